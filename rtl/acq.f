@@ -1,0 +1,1 @@
+rtl/acq/bdg_acq.sv

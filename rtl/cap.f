@@ -1,0 +1,1 @@
+rtl/cap/bdg_cap.sv

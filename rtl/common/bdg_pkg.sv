@@ -1,0 +1,395 @@
+// Budgie-BDM shared definitions
+package bdg_pkg;
+
+  // Fixed geometry
+  localparam int LANES = 64;
+  localparam int IQ_IN_W = 16;
+  localparam int SAMPLE_W = 12;
+  localparam int SYMBOL_W = 16;
+  localparam int LLR_W = 6;
+  localparam int MSG_W = 8;
+  localparam int POST_W = 10;
+  localparam int TIME_W = 64;
+  localparam int BURST_ID_W = 8;
+  localparam int SCHED_ENTRIES = 16;
+  localparam int ENTRY_W = 4;
+  localparam int PROFILES = 4;
+  localparam int PROFILE_W = 2;
+  localparam int MODCOD_ENTRIES = 64;
+  localparam int MODCOD_IDX_W = 6;
+  localparam int MODCOD_PAGES = 2;
+  localparam int MODCOD_ADDR_W = MODCOD_IDX_W + 1;
+  localparam int FIR_HALF_TAPS = 17;
+  localparam int FIR_COEF_W = 18;
+  localparam int RING_INDEX_W = 17;
+  localparam int HEADER_SYMBOLS = 128;
+  localparam int UW_SYMBOLS = 64;
+  localparam int MAX_CODEWORDS = 15;
+  localparam int CW_INDEX_W = 4;
+
+  // Code geometry limits of the table format
+  localparam int MAX_LIFT = 16;
+  localparam int LIFT_W = 5;
+  localparam int COLS_W = 6;
+  localparam int ROWS_W = 5;
+  localparam int MAX_COLS_FMT = 48;
+  localparam int MAX_ROWS_FMT = 24;
+  localparam int MAX_INFO_COLS = 47;
+  localparam int CODE_ADDR_W = 11;
+  localparam int CODE_LEN_W = 12;
+  localparam int SHIFT_DIV_W = 6;
+  localparam int SHIFT_MOD_W = 4;
+
+  // Banks
+  localparam int BANKS = 3;
+  localparam int BANK_ID_W = 2;
+  localparam int BANK_WORDS = MAX_COLS_FMT * MAX_LIFT;
+  localparam int BANK_ADDR_W = 10;
+  localparam int BANK_DATA_W = LANES * POST_W;
+  localparam int BANK_RD_LATENCY = 2;
+
+  // Host side
+  localparam int AXIL_ADDR_W = 16;
+  localparam int AXIL_DATA_W = 32;
+  localparam int AXI_ID_W = 4;
+  localparam int AXI_DATA_W = 128;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int REC_BEATS_W = 10;
+  localparam int FRAME_HEADER_BYTES = 32;
+  localparam int STATUS_RECORD_BYTES = 64;
+  localparam int RING_OFFSET_W = 32;
+
+  // Replay starts this many samples ahead of the detected preamble
+  localparam int REPLAY_LEAD = 8;
+
+  // Soft reset length in clocks
+  localparam int RX_RESET_CYCLES = 16;
+
+  // Record types, in byte 3 of the first word of every record
+  localparam logic [7:0] REC_TYPE_FRAME = 8'hF5;
+  localparam logic [7:0] REC_TYPE_STATUS = 8'h5A;
+
+  localparam logic [31:0] BDG_ID_VALUE = 32'hBD60_0100;
+
+  // ---------------------------------------------------------------------------
+  // Basic data types
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] q;
+    logic signed [SAMPLE_W-1:0] i;
+  } bdg_sample_t;
+
+  typedef struct packed {
+    logic signed [SYMBOL_W-1:0] q;
+    logic signed [SYMBOL_W-1:0] i;
+  } bdg_symbol_t;
+
+  typedef logic signed [LLR_W-1:0] bdg_llr_t;
+
+  // Loop gain: mant x 2^-shift
+  typedef struct packed {
+    logic [15:0] mant;
+    logic [5:0]  shift;
+  } bdg_gain_t;
+
+  // ---------------------------------------------------------------------------
+  // Receive profile
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [11:0] cic_ratio;
+    logic [5:0]  cic_shift;
+    logic [15:0] cic_gain;
+    logic        hb_enable;
+    logic [11:0] agc_target;
+    logic [3:0]  agc_shift;
+    logic        agc_hold;
+    logic [FIR_HALF_TAPS-1:0][FIR_COEF_W-1:0] fir_taps;
+  } bdg_fe_prof_t;
+
+  typedef struct packed {
+    logic [13:0] preamble_len;
+    logic [6:0]  seg_len;
+    logic [3:0]  fft_log2;
+    logic [10:0] win_sym;
+    logic [9:0]  bin_limit;
+    logic [15:0] cfar_alpha;
+    logic [31:0] freq_scale;
+  } bdg_acq_prof_t;
+
+  typedef struct packed {
+    bdg_gain_t kp;
+    bdg_gain_t ki;
+  } bdg_tim_prof_t;
+
+  typedef struct packed {
+    bdg_gain_t pre_k1;
+    bdg_gain_t pre_k2;
+    bdg_gain_t pre_k3;
+    bdg_gain_t trk_k1;
+    bdg_gain_t trk_k2;
+    bdg_gain_t trk_k3;
+    logic      dd_mode;
+    logic [7:0] lock_threshold;
+  } bdg_pll_prof_t;
+
+  typedef struct packed {
+    logic [3:0] m2m4_log2;
+    logic [7:0] llr_scale;
+  } bdg_dmp_prof_t;
+
+  // The part of a profile that travels with the burst
+  typedef struct packed {
+    bdg_acq_prof_t acq;
+    bdg_tim_prof_t tim;
+    bdg_pll_prof_t pll;
+    bdg_dmp_prof_t dmp;
+    logic [31:0]   sample_period;
+  } bdg_rx_prof_t;
+
+  // ---------------------------------------------------------------------------
+  // Modcod table entry
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     qpsk;
+    logic [CW_INDEX_W-1:0]    codewords;
+    logic [LIFT_W-1:0]        lift_m;
+    logic [COLS_W-1:0]        cols;
+    logic [ROWS_W-1:0]        rows;
+    logic [COLS_W-1:0]        info_cols;
+    logic [MAX_COLS_FMT-1:0]  punct_mask;
+    logic [CODE_ADDR_W-1:0]   code_base;
+    logic [CODE_LEN_W-1:0]    code_len;
+  } bdg_modcod_t;
+
+  // Code table word: one circulant
+  typedef struct packed {
+    logic                   layer_end;
+    logic [COLS_W-1:0]      col;
+    logic [SHIFT_DIV_W-1:0] shift_div;
+    logic [SHIFT_MOD_W-1:0] shift_mod;
+  } bdg_circ_t;
+
+  // ---------------------------------------------------------------------------
+  // Burst descriptor
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic {
+    DESC_START = 1'b0,
+    DESC_END   = 1'b1
+  } bdg_desc_kind_e;
+
+  typedef struct packed {
+    logic missed;
+    logic config_err;
+    logic win_cut;
+    logic overrun;
+    logic no_detect;
+    logic empty_entry;
+    logic truncated;
+    logic slip;
+  } bdg_flags_t;
+
+  typedef struct packed {
+    logic                     detect;
+    logic [RING_INDEX_W-1:0]  index;
+    logic [7:0]               index_frac;
+    logic signed [31:0]       freq;
+    logic [15:0]              phase;
+    logic [15:0]              amplitude;
+    logic [31:0]              peak;
+    logic [31:0]              noise;
+    logic [9:0]               peak_bin;
+    logic [10:0]              peak_hyp;
+    logic [TIME_W-1:0]        arrival_time;
+  } bdg_acq_res_t;
+
+  typedef struct packed {
+    logic [31:0]             overrun_count;
+    logic signed [31:0]      tim_rate;
+    logic                    locked;
+    logic [7:0]              slips;
+    logic signed [31:0]      pll_freq;
+    logic [15:0]             snr_pre;
+    logic [15:0]             snr_pay;
+    logic [15:0]             hdr_margin;
+  } bdg_res_t;
+
+  typedef struct packed {
+    bdg_desc_kind_e              kind;
+    logic [BURST_ID_W-1:0]       burst_id;
+    logic [ENTRY_W-1:0]          entry;
+    logic [PROFILE_W-1:0]        profile;
+    logic                        page;
+    logic [TIME_W-1:0]           win_time;
+    logic                        skip;
+    bdg_flags_t                  flags;
+    bdg_rx_prof_t                prof;
+    bdg_acq_res_t                acq;
+    logic [MODCOD_IDX_W-1:0]     modcod_index;
+    bdg_modcod_t                 modcod;
+    bdg_res_t                    res;
+  } bdg_desc_t;
+
+  // ---------------------------------------------------------------------------
+  // Bank tokens
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    TOK_START = 2'd0,
+    TOK_CW    = 2'd1,
+    TOK_END   = 2'd2
+  } bdg_tok_kind_e;
+
+  typedef struct packed {
+    logic [BANK_ID_W-1:0]   bank;
+    logic [CW_INDEX_W-1:0]  cw_index;
+    logic                   truncated;
+    logic [5:0]             iterations;
+    logic                   parity_ok;
+  } bdg_cw_t;
+
+  typedef enum logic [2:0] {
+    BANK_FREE     = 3'd0,
+    BANK_FILLING  = 3'd1,
+    BANK_FULL     = 3'd2,
+    BANK_DECODING = 3'd3,
+    BANK_DECODED  = 3'd4,
+    BANK_DRAINING = 3'd5
+  } bdg_bank_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Global configuration from registers
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [23:0] pre_poly;
+    logic [23:0] pre_seed;
+    logic [63:0] unique_word;
+    logic [31:0] derand_poly;
+    logic [31:0] derand_seed;
+    logic [5:0]  iter_cap;
+    logic [3:0]  norm;
+  } bdg_cfg_t;
+
+  typedef enum logic {
+    RING_FRAME  = 1'b0,
+    RING_STATUS = 1'b1
+  } bdg_ring_e;
+
+  // AXI responses
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // ---------------------------------------------------------------------------
+  // Register map (byte addresses)
+  // ---------------------------------------------------------------------------
+
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_CTRL = 16'h0004;
+  localparam logic [15:0] REG_STATUS = 16'h0008;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h000C;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0010;
+  localparam logic [15:0] REG_PAGE0_INFLIGHT = 16'h0014;
+  localparam logic [15:0] REG_PAGE1_INFLIGHT = 16'h0018;
+  localparam logic [15:0] REG_TIME_LO = 16'h0020;
+  localparam logic [15:0] REG_TIME_HI = 16'h0024;
+  localparam logic [15:0] REG_PPS_LOAD_LO = 16'h0028;
+  localparam logic [15:0] REG_PPS_LOAD_HI = 16'h002C;
+  localparam logic [15:0] REG_PPS_CTRL = 16'h0030;
+  localparam logic [15:0] REG_PPS_LAST_LO = 16'h0034;
+  localparam logic [15:0] REG_PPS_LAST_HI = 16'h0038;
+  localparam logic [15:0] REG_PRE_POLY = 16'h0040;
+  localparam logic [15:0] REG_PRE_SEED = 16'h0044;
+  localparam logic [15:0] REG_UW_LO = 16'h0048;
+  localparam logic [15:0] REG_UW_HI = 16'h004C;
+  localparam logic [15:0] REG_DERAND_POLY = 16'h0050;
+  localparam logic [15:0] REG_DERAND_SEED = 16'h0054;
+  localparam logic [15:0] REG_DEC_CTRL = 16'h0058;
+  localparam logic [15:0] REG_SCHED_PROD = 16'h0060;
+  localparam logic [15:0] REG_SCHED_CONS = 16'h0064;
+
+  // Counters, read-only, cleared by rst_n only
+  localparam logic [15:0] REG_CNT_OPENED = 16'h0080;
+  localparam logic [15:0] REG_CNT_MISSED = 16'h0084;
+  localparam logic [15:0] REG_CNT_DETECTED = 16'h0088;
+  localparam logic [15:0] REG_CNT_FRAMES = 16'h008C;
+  localparam logic [15:0] REG_CNT_CRC_FAIL = 16'h0090;
+  localparam logic [15:0] REG_CNT_PARITY_FAIL = 16'h0094;
+  localparam logic [15:0] REG_CNT_OVERRUN = 16'h0098;
+  localparam logic [15:0] REG_CNT_DROPPED = 16'h009C;
+  localparam logic [15:0] REG_CNT_STATUS = 16'h00A0;
+
+  // DMA rings
+  localparam logic [15:0] REG_FR_BASE_LO = 16'h0100;
+  localparam logic [15:0] REG_FR_BASE_HI = 16'h0104;
+  localparam logic [15:0] REG_FR_SIZE = 16'h0108;
+  localparam logic [15:0] REG_FR_TAIL = 16'h010C;
+  localparam logic [15:0] REG_FR_HEAD = 16'h0110;
+  localparam logic [15:0] REG_ST_BASE_LO = 16'h0120;
+  localparam logic [15:0] REG_ST_BASE_HI = 16'h0124;
+  localparam logic [15:0] REG_ST_SIZE = 16'h0128;
+  localparam logic [15:0] REG_ST_TAIL = 16'h012C;
+  localparam logic [15:0] REG_ST_HEAD = 16'h0130;
+  localparam logic [15:0] REG_DMA_ERR = 16'h0140;
+  localparam logic [15:0] REG_DMA_ERR_ADDR_LO = 16'h0144;
+  localparam logic [15:0] REG_DMA_ERR_ADDR_HI = 16'h0148;
+
+  // Windows
+  localparam logic [15:0] REG_SCHED_BASE = 16'h0400;
+  localparam int SCHED_STRIDE = 32;
+  localparam logic [15:0] REG_PROF_BASE = 16'h0800;
+  localparam int PROF_STRIDE = 256;
+  localparam logic [15:0] REG_MODCOD_BASE = 16'h1000;
+  localparam int MODCOD_STRIDE = 16;
+  localparam logic [15:0] REG_CODE_BASE = 16'h4000;
+
+  // Schedule entry word offsets
+  localparam int SCHED_START_LO = 'h00;
+  localparam int SCHED_START_HI = 'h04;
+  localparam int SCHED_LENGTH = 'h08;
+  localparam int SCHED_DOPPLER = 'h0C;
+  localparam int SCHED_DOPPLER_RATE = 'h10;
+  localparam int SCHED_MODE = 'h14;
+
+  // Profile word offsets
+  localparam int PROF_FE_CIC = 'h00;
+  localparam int PROF_FE_CIC_GAIN = 'h04;
+  localparam int PROF_FE_AGC = 'h08;
+  localparam int PROF_SAMPLE_PERIOD = 'h0C;
+  localparam int PROF_GROUP_DELAY = 'h10;
+  localparam int PROF_ACQ_GEOM = 'h14;
+  localparam int PROF_ACQ_WIN = 'h18;
+  localparam int PROF_ACQ_ALPHA = 'h1C;
+  localparam int PROF_ACQ_FREQ_SCALE = 'h20;
+  localparam int PROF_TIM_KP = 'h24;
+  localparam int PROF_TIM_KI = 'h28;
+  localparam int PROF_PLL_PRE_K1 = 'h2C;
+  localparam int PROF_PLL_PRE_K2 = 'h30;
+  localparam int PROF_PLL_PRE_K3 = 'h34;
+  localparam int PROF_PLL_TRK_K1 = 'h38;
+  localparam int PROF_PLL_TRK_K2 = 'h3C;
+  localparam int PROF_PLL_TRK_K3 = 'h40;
+  localparam int PROF_PLL_MODE = 'h44;
+  localparam int PROF_DMP = 'h48;
+  localparam int PROF_FIR_TAPS = 'h80;
+
+  // Interrupt status bits
+  localparam int IRQ_STATUS_REC = 0;
+  localparam int IRQ_FRAME_REC = 1;
+  localparam int IRQ_MISSED = 2;
+  localparam int IRQ_OVERRUN = 3;
+  localparam int IRQ_DMA_ERROR = 4;
+  localparam int IRQ_SCHED_EMPTY = 5;
+  localparam int IRQ_PPS = 6;
+  localparam int IRQ_RX_RESET_DONE = 7;
+  localparam int IRQ_DMA_RESET_DONE = 8;
+  localparam int IRQ_WIN_CUT = 9;
+  localparam int IRQ_BITS = 10;
+
+endpackage

@@ -1,0 +1,27 @@
+// Behavioural 1R1W RAM, contents undefined after power-up
+// A read and a write to the same address in one clock return the old data.
+module bdg_ram_1r1w_model #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 32
+) (
+    input  logic                     clk,
+    input  logic                     rd_en,
+    input  logic [$clog2(DEPTH)-1:0] rd_addr,
+    output logic [WIDTH-1:0]         rd_data,
+    input  logic                     wr_en,
+    input  logic [$clog2(DEPTH)-1:0] wr_addr,
+    input  logic [WIDTH-1:0]         wr_data
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
+    end
+    if (rd_en) begin
+      rd_data <= mem[rd_addr];
+    end
+  end
+
+endmodule

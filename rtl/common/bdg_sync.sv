@@ -1,0 +1,23 @@
+// Synchronizer wrapper for an asynchronous level input
+module bdg_sync #(
+    parameter int STAGES = 3
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic d,
+    output logic q
+);
+
+  logic [STAGES-1:0] chain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain <= '0;
+    end else begin
+      chain <= {chain[STAGES-2:0], d};
+    end
+  end
+
+  assign q = chain[STAGES-1];
+
+endmodule

@@ -1,0 +1,13 @@
+// Front-end output to the capture ring, real time, no ready
+interface bdg_win_if;
+  import bdg_pkg::*;
+
+  logic                  valid;
+  bdg_sample_t           sample;
+  logic                  sow;
+  logic                  in_win;
+  logic [BURST_ID_W-1:0] burst_id;
+
+  modport src(output valid, sample, sow, in_win, burst_id);
+  modport dst(input valid, sample, sow, in_win, burst_id);
+endinterface

@@ -1,0 +1,1 @@
+rtl/ctl/bdg_ctl.sv

@@ -1,0 +1,1 @@
+rtl/dma/bdg_dma.sv

@@ -1,0 +1,1 @@
+rtl/dmp/bdg_dmp.sv

@@ -1,0 +1,1 @@
+rtl/fe/bdg_fe.sv

@@ -1,0 +1,1 @@
+rtl/ldp/bdg_ldp.sv

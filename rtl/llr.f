@@ -1,0 +1,1 @@
+rtl/llr/bdg_llr.sv

@@ -1,0 +1,1 @@
+rtl/out/bdg_out.sv

@@ -1,0 +1,1 @@
+rtl/pll/bdg_pll.sv

@@ -1,0 +1,1 @@
+rtl/tim/bdg_tim.sv
