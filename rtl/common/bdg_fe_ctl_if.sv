@@ -9,7 +9,8 @@ interface bdg_fe_ctl_if;
   logic                  open;
   logic [BURST_ID_W-1:0] open_id;
   logic                  close;
+  logic                  close_cut;
 
-  modport ctl(output start, prof, doppler, doppler_rate, open, open_id, close);
-  modport fe(input start, prof, doppler, doppler_rate, open, open_id, close);
+  modport ctl(output start, prof, doppler, doppler_rate, open, open_id, close, close_cut);
+  modport fe(input start, prof, doppler, doppler_rate, open, open_id, close, close_cut);
 endinterface

@@ -8,6 +8,10 @@ interface bdg_win_if;
   logic                  in_win;
   logic [BURST_ID_W-1:0] burst_id;
 
-  modport src(output valid, sample, sow, in_win, burst_id);
-  modport dst(input valid, sample, sow, in_win, burst_id);
+  // End of window, one clock after its last sample; cut when closed early
+  logic                  eow;
+  logic                  cut;
+
+  modport src(output valid, sample, sow, in_win, burst_id, eow, cut);
+  modport dst(input valid, sample, sow, in_win, burst_id, eow, cut);
 endinterface

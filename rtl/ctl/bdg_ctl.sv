@@ -54,6 +54,7 @@ module bdg_ctl
   assign fe_ctl.open = 1'b0;
   assign fe_ctl.open_id = '0;
   assign fe_ctl.close = 1'b0;
+  assign fe_ctl.close_cut = 1'b0;
   assign win_desc.valid = 1'b0;
   assign win_desc.desc = '0;
   assign cfg.cfg = '0;

@@ -16,4 +16,6 @@ module bdg_fe
   assign win.sow = 1'b0;
   assign win.in_win = 1'b0;
   assign win.burst_id = '0;
+  assign win.eow = 1'b0;
+  assign win.cut = 1'b0;
 endmodule

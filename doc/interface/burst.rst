@@ -1,0 +1,98 @@
+Burst format
+============
+
+A burst is a run of symbols at one symbol rate, shaped with root-raised-cosine
+pulses and sent in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Symbols
+     - Modulation
+   * - Preamble
+     - P, 256 to 8,192 (profile register)
+     - BPSK, preamble LFSR output
+   * - Header
+     - 128
+     - BPSK, the RM(32,6) codeword of the modcod index, sent four times
+   * - Unique word (each codeword)
+     - 64
+     - BPSK, bits of the unique-word register
+   * - Payload (each codeword)
+     - transmitted bits / bits per symbol
+     - BPSK or QPSK, from the modcod entry
+
+A burst carries C codewords (the modcod entry's ``codewords`` field), each
+preceded by its own unique word. Every field has the same symbol energy.
+
+Symbol mapping
+--------------
+
+Bit 0 maps to +1 and bit 1 to -1. A BPSK symbol carries one bit on the
+in-phase rail and nothing on the quadrature rail. A QPSK symbol carries two
+bits with Gray mapping: the first bit (b0) sets the sign of I and the second
+(b1) the sign of Q, each rail at amplitude 1/sqrt(2) of the BPSK amplitude.
+The receiver's LLRs are positive for bit 0, and a QPSK symbol yields the LLR
+of b0 (from I) before that of b1 (from Q).
+
+LFSR form
+---------
+
+The preamble generator and the derandomizer use the same Galois form. With
+state ``s`` and polynomial register ``p`` (width 24 bits for the preamble,
+32 for the derandomizer), each step outputs ``s[0]`` and then updates::
+
+    s = (s >> 1) ^ (s[0] ? p : 0)
+
+The state is loaded from the seed register at the start of each use. The
+preamble symbol k is the kth output bit mapped as above, so the first
+preamble symbol is the seed's bit 0. For an m-sequence the polynomial
+register holds the feedback taps of a primitive polynomial in this form, for
+example ``0x00B400`` (degree 16) with any nonzero seed. The derandomizer
+restarts from its seed for every codeword.
+
+Unique word
+-----------
+
+Unique-word symbol k (k from 0 to 63) is bit k of the 64-bit unique-word
+register (``UW_HI`` holds bits 63 to 32), mapped as above.
+
+Header
+------
+
+The header carries the 6-bit modcod index h. The RM(32,6) codeword bit i,
+for i from 0 to 31, is::
+
+    c[i] = h[0] ^ parity(h[5:1] & i[4:0])
+
+The 32 bits are sent in order of i, and the block of 32 symbols is sent four
+times, identical each time. The receiver sums the four soft copies, takes the
+32-point Walsh-Hadamard transform W[a] = sum over i of y[i] (-1)^parity(a & i),
+picks the a with the largest |W[a]| (the lowest a on a tie), and sets
+h[5:1] = a and h[0] = 1 when W[a] is negative, else 0.
+
+Codeword bit order
+------------------
+
+The codes are quasi-cyclic with lifting factor Z = 64 m, m from 1 to 16.
+Within each column block of Z bits the bits go on the air in lane order:
+transmitted bit j of column block c is codeword bit c Z + (j mod 64) m +
+floor(j / 64). The information bits are numbered the same way, and
+information block bit n is bit n of the codeword (the information columns
+are columns 0 to kb - 1 and are never punctured). Punctured column blocks are
+not sent. Transmitted column blocks go in increasing column order.
+
+With this order 64 consecutive channel bits fill one bank word: transmitted
+bit j of a block lands in word floor(j / 64), lane j mod 64.
+
+Information block, CRC and randomization
+----------------------------------------
+
+The information block has k = kb Z bits: the payload of k - 32 bits followed
+by a CRC-32 with the Ethernet polynomial, as zlib computes it. Bytes are
+formed from information bits LSB first: byte n holds bits 8n (bit 0 of the
+byte) to 8n + 7. The CRC is zlib's ``crc32`` of the payload bytes, stored
+little-endian in the last four bytes of the block. The transmitter XORs bit n
+of the block with output bit n of the derandomizer LFSR before encoding, and
+the receiver does the same after decoding.
