@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+"""Run the project's test lists under the simulator and Verilator."""
+
+import argparse
+import concurrent.futures
+import glob
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+PASS_RE = re.compile(r"^TEST PASSED checks=(\d+)\s*$", re.M)
+FAIL_RE = re.compile(r"TEST FAILED|^\s*%?(Error|ERROR|Fatal|FATAL)\b|Assertion failed|assertion failed", re.M)
+RESULT_RE = re.compile(r"^\s*(\d+) passed, (\d+) failed", re.M)
+
+
+def read_list(path):
+    entries = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = shlex.split(line)
+            entries.append((words, f"{os.path.relpath(path, ROOT)}:{number}"))
+    return entries
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+class Test:
+    def __init__(self, words, where):
+        self.name = words[0]
+        self.where = where
+        if len(words) >= 4 and words[1].endswith(".f"):
+            self.kind = "sim"
+            self.filelist = words[1]
+            self.top = words[2]
+            self.seed = int(words[3])
+            self.plusargs = words[4:]
+        else:
+            self.kind = "command"
+            self.command = words[1:]
+            if self.command and self.command[0] == "python3":
+                self.command[0] = sys.executable
+
+
+def run(cmd, log, timeout, cwd=ROOT, env=None):
+    start = time.time()
+    try:
+        result = subprocess.run(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                timeout=timeout, env=env)
+        text = result.stdout.decode(errors="replace")
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        text = (expired.stdout or b"").decode(errors="replace") + f"\nwall-clock limit of {timeout} s reached\n"
+        code = -1
+    with open(log, "w") as handle:
+        handle.write(" ".join(shlex.quote(str(word)) for word in cmd) + "\n" + text)
+    return code, text, time.time() - start
+
+
+def verilator_build(test, build, timeout):
+    """Build once per file list and top; tests that share them reuse the model."""
+    key = hashlib.sha1(f"{test.filelist}:{test.top}".encode()).hexdigest()[:10]
+    folder = os.path.join(build, "verilator", f"{test.top}_{key}")
+    os.makedirs(folder, exist_ok=True)
+    lock = os.path.join(folder, "lock")
+    binary = os.path.join(folder, "obj", "V" + test.top)
+    with open(lock, "w") as handle:
+        import fcntl
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        stamp = os.path.join(folder, "built")
+        if os.path.exists(stamp) and os.path.exists(binary):
+            return binary, 0, ""
+        cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique", "-O2", "--top-module", test.top,
+               "-f", test.filelist, "--Mdir", os.path.join(folder, "obj"), "-j", "2",
+               "-CFLAGS", "-O1", "--output-split", "20000"]
+        code, text, _ = run(cmd, os.path.join(folder, "build.log"), timeout)
+        if code == 0 and os.path.exists(binary):
+            open(stamp, "w").close()
+        return binary, code, text
+
+
+def judge(code, text):
+    passed = PASS_RE.search(text)
+    if code != 0:
+        return False, f"exit code {code}"
+    if FAIL_RE.search(text):
+        return False, "error reported"
+    if not passed:
+        return False, "no TEST PASSED line"
+    if int(passed.group(1)) == 0:
+        return False, "no checks made"
+    return True, f"checks={passed.group(1)}"
+
+
+def run_one(test, simulator, build, timeout):
+    folder = os.path.join(build, simulator, test.name)
+    os.makedirs(folder, exist_ok=True)
+    log = os.path.join(folder, "run.log")
+    if test.kind == "command":
+        code, text, seconds = run(test.command, log, timeout)
+        counts = RESULT_RE.findall(text)
+        if code != 0:
+            return False, f"exit code {code}", seconds, log
+        if not counts or int(counts[-1][1]) != 0 or int(counts[-1][0]) == 0:
+            return False, "no passing result line", seconds, log
+        return True, f"{counts[-1][0]} passed", seconds, log
+    if simulator == "sim":
+        hook = os.environ.get("BDG_SIM_HOOK", os.path.join(ROOT, "tools", "sim_run.sh"))
+        cmd = [hook, folder, test.filelist, test.top, str(test.seed)] + test.plusargs
+        code, text, seconds = run(cmd, log, timeout)
+    else:
+        binary, code, text = verilator_build(test, build, timeout)
+        if code != 0:
+            with open(log, "w") as handle:
+                handle.write(text)
+            return False, "Verilator build failed", 0.0, log
+        cmd = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"] + test.plusargs
+        code, text, seconds = run(cmd, log, timeout, cwd=folder)
+    ok, why = judge(code, text)
+    return ok, why, seconds, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", action="append", help="only the lists of these folders under dv/")
+    parser.add_argument("--test", action="append", help="only these tests")
+    parser.add_argument("--sim", default="both", choices=["sim", "verilator", "both"])
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
+    args = parser.parse_args()
+
+    tests = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.list"))):
+        unit = os.path.basename(os.path.dirname(path))
+        if args.unit and unit not in args.unit:
+            continue
+        tests += [Test(words, where) for words, where in read_list(path)]
+    if args.test:
+        tests = [test for test in tests if test.name in args.test]
+    known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
+    simulators = ["sim", "verilator"] if args.sim == "both" else [args.sim]
+
+    jobs = []
+    for test in tests:
+        for simulator in simulators if test.kind == "sim" else ["command"]:
+            jobs.append((test, simulator))
+
+    passed = failed = expected = 0
+    unexpected_passes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, test, simulator, args.build, args.timeout): (test, simulator)
+                   for test, simulator in jobs}
+        for future in concurrent.futures.as_completed(futures):
+            test, simulator = futures[future]
+            try:
+                ok, why, seconds, log = future.result()
+            except Exception as error:  # a crash of the runner itself is a failure
+                ok, why, seconds, log = False, f"runner error: {error}", 0.0, "-"
+            label = f"{test.name} [{simulator}]"
+            if ok:
+                passed += 1
+                state = "PASS"
+                if test.name in known:
+                    unexpected_passes.append(label)
+            elif test.name in known:
+                expected += 1
+                state = "KNOWN"
+                why += f" (known issue: {known[test.name]})"
+            else:
+                failed += 1
+                state = "FAIL"
+            print(f"{state:5} {label:50} {seconds:7.1f} s  {why}  {os.path.relpath(log, ROOT) if log != '-' else ''}",
+                  flush=True)
+
+    for label in unexpected_passes:
+        print(f"note: {label} passed but is listed in dv/known_issues.list")
+    if not jobs:
+        print("no tests selected")
+        return 1
+    print(f"known issues that failed as listed: {expected}")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
