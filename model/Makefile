@@ -1,0 +1,17 @@
+# Murphi models of the ring, bank and decoder-pipeline protocols
+
+BUILD ?= $(abspath ../build/model)
+MODELS := ring_banks decoder_hazard
+LIMIT := 300
+
+.PHONY: all $(MODELS)
+
+all: $(MODELS)
+
+$(MODELS):
+	@mkdir -p $(BUILD)
+	rumur $@.m --output $(BUILD)/$@.c
+	cc -O2 -mcx16 -o $(BUILD)/$@ $(BUILD)/$@.c -lpthread
+	timeout $(LIMIT) $(BUILD)/$@ > $(BUILD)/$@.log 2>&1; status=$$?; \
+	  tail -4 $(BUILD)/$@.log; \
+	  grep -q "No error found" $(BUILD)/$@.log && test $$status -eq 0
