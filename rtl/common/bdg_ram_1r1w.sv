@@ -1,4 +1,6 @@
-// Two-port RAM wrapper, one read and one write port, one-cycle read latency
+// Two-port RAM wrapper, one read and one write port, one-cycle read latency.
+// Arrays up to 4,096 bits stay flops; larger ones are tiled from the PDK's
+// register-file macros when BDG_RAM_MACROS is defined for synthesis.
 module bdg_ram_1r1w #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32
@@ -12,6 +14,37 @@ module bdg_ram_1r1w #(
     input  logic [WIDTH-1:0]         wr_data
 );
 
+  localparam int FLOP_LIMIT = 4096;
+
+`ifdef BDG_RAM_MACROS
+  if (DEPTH * WIDTH > FLOP_LIMIT) begin : g_macro
+    bdg_ram_1r1w_tiled #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tiled (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
+    );
+  end else begin : g_flops
+    bdg_ram_1r1w_model #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_model (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
+    );
+  end
+`else
   bdg_ram_1r1w_model #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
@@ -24,5 +57,6 @@ module bdg_ram_1r1w #(
       .wr_addr(wr_addr),
       .wr_data(wr_data)
   );
+`endif
 
 endmodule

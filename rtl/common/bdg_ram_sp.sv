@@ -1,4 +1,6 @@
-// Single-port RAM wrapper, no write mask, one-cycle read latency
+// Single-port RAM wrapper, no write mask, one-cycle read latency. Arrays up to
+// 4,096 bits stay flops; larger ones are tiled from the PDK's single-port
+// macros when BDG_RAM_MACROS is defined for synthesis.
 module bdg_ram_sp #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32
@@ -11,6 +13,35 @@ module bdg_ram_sp #(
     output logic [WIDTH-1:0]         rdata
 );
 
+  localparam int FLOP_LIMIT = 4096;
+
+`ifdef BDG_RAM_MACROS
+  if (DEPTH * WIDTH > FLOP_LIMIT) begin : g_macro
+    bdg_ram_sp_tiled #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tiled (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end else begin : g_flops
+    bdg_ram_sp_model #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_model (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end
+`else
   bdg_ram_sp_model #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
@@ -22,5 +53,6 @@ module bdg_ram_sp #(
       .wdata(wdata),
       .rdata(rdata)
   );
+`endif
 
 endmodule

@@ -1,0 +1,115 @@
+Budgie-BDM interface specification
+==================================
+
+Budgie-BDM takes complex baseband samples from a digital downconverter,
+captures scheduled windows into a ring, finds each burst's preamble, tracks
+timing and carrier, decodes the LDPC codewords and writes one frame record per
+codeword and one status record per burst into two rings in host memory.
+Everything runs on one clock, ``clk``, at 425 MHz, and the sample rate is
+carried by the input valid. This document is what a verification engineer
+needs to build a model of the block without reading its RTL: the ports, the
+registers, the air format, the record formats, the ring protocol, the decoder
+arithmetic and every error outcome.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 12 55
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 425 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axis_iq_tvalid``
+     - in
+     - 1
+     - sample valid, at most one sample per clock
+   * - ``s_axis_iq_tready``
+     - out
+     - 1
+     - high whenever the receive path is out of reset; the block never
+       stalls the DDC
+   * - ``s_axis_iq_tdata``
+     - in
+     - 32
+     - ``[15:0]`` I, ``[31:16]`` Q, two's complement
+   * - ``pps``
+     - in
+     - 1
+     - pulse per second, asynchronous, rising edge
+   * - ``s_axil_*``
+     - AXI4-Lite slave
+     - 16 / 32
+     - register port: AW, W, B, AR and R channels with ``prot``
+   * - ``m_axi_aw*``
+     - AXI4 master
+     - id 4, addr 40
+     - write address: ``awid``, ``awaddr``, ``awlen``, ``awsize``,
+       ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``awqos``,
+       ``awvalid``, ``awready``
+   * - ``m_axi_w*``
+     - AXI4 master
+     - data 128
+     - write data: ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``
+   * - ``m_axi_b*``
+     - AXI4 master
+     - id 4
+     - write response: ``bid``, ``bresp``, ``bvalid``, ``bready``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, active high
+
+The master has no read channels. The top-level parameters set the sizes of
+the RAMs so that proofs and layout can run at reduced sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``RING_SAMPLES``
+     - 131,072
+     - capture ring depth in samples
+   * - ``MAX_FFT``
+     - 1,024
+     - largest acquisition FFT
+   * - ``MAX_Z``
+     - 1,024
+     - largest lifting factor
+   * - ``MAX_ROWS``
+     - 24
+     - largest base matrix height
+   * - ``MAX_COLS``
+     - 48
+     - largest base matrix width
+   * - ``CODE_TABLE_DEPTH``
+     - 2,048
+     - circulants in the code table
+   * - ``AXI_ADDR_WIDTH``
+     - 40
+     - DMA address width
+
+.. include:: interface/burst.rst
+.. include:: interface/registers.rst
+.. include:: interface/control.rst
+.. include:: interface/frontend.rst
+.. include:: interface/capture.rst
+.. include:: interface/acquisition.rst
+.. include:: interface/tracking.rst
+.. include:: interface/demapper.rst
+.. include:: interface/decoder.rst
+.. include:: interface/records.rst
+.. include:: interface/dma.rst
+.. include:: interface/chain.rst
