@@ -1,0 +1,340 @@
+Acquisition
+===========
+
+Acquisition searches one captured window for the preamble over timing
+hypotheses at half-symbol steps and over frequency bins. Sixty-four
+correlation lanes form segment sums of the preamble for 64 consecutive
+hypotheses while the preamble region streams past once. The sums are turned
+from segment-major to lane-major order in a banked RAM, each lane's sums go
+through one streaming FFT, and a single-pass detector keeps the largest cell,
+its neighbours and the sum of all cells. At the end we run a CFAR test,
+interpolate the peak in timing and frequency and return the job's descriptor
+with the ``acq`` fields filled.
+
+Everything in this section is exact integer arithmetic. A model that follows
+it reproduces every field of the result bit for bit.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``ring.job_valid``, ``job_ready``, ``job_desc``
+     - in, out, in
+     - One START descriptor per window. ``job_ready`` is high only while the
+       unit is idle, so one job is taken at a time.
+   * - ``ring.req_valid``, ``req_ready``, ``req_start``, ``req_count``
+     - out, in, out
+     - One read request per pass.
+   * - ``ring.rd_valid``, ``rd_ready``, ``rd_sample``, ``rd_last``
+     - in, out, in, in
+     - Samples of the requested region, in order. ``rd_ready`` is high for the
+       whole of a pass's stream and low otherwise.
+   * - ``ring.res_valid``, ``res_ready``, ``res_desc``
+     - out, in, out
+     - The job's descriptor with the result filled in.
+   * - ``cfg.cfg.pre_poly``, ``pre_seed``
+     - in
+     - Preamble LFSR, sampled when the job is accepted.
+   * - ``evt.detected``
+     - out
+     - One-clock pulse in the clock in which a result with ``detect`` set is
+       accepted.
+
+Every valid is held with its payload stable until it is accepted. The unit
+takes the rest of the ``rd_*`` stream of a request without stalling. It never
+has more than one request outstanding and issues the next one only after the
+last sample of the previous one.
+
+Settings
+--------
+
+The settings come from ``job_desc.prof`` and are latched with the job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Symbol
+     - Use and legal range
+   * - ``acq.preamble_len``
+     - P
+     - Preamble symbols, 256 to 8,192.
+   * - ``acq.seg_len``
+     - L
+     - Symbols per segment, 8 to 64. Values outside are clamped to this range.
+   * - ``acq.fft_log2``
+     - m
+     - FFT size N = 2^m, m from 6 to log2(``MAX_FFT``). Values outside are
+       clamped to this range.
+   * - ``acq.win_sym``
+     - W
+     - Timing window in symbols, a multiple of 32 from 32 to 1,024. The unit
+       runs ``win_sym / 32`` passes (bits 5 and up), clamped to 1 to 32.
+       Below, W means 32 times the number of passes.
+   * - ``acq.bin_limit``
+     - B
+     - Largest searched bin magnitude, 0 to 1,023.
+   * - ``acq.cfar_alpha``
+     - alpha
+     - CFAR threshold in units of 1/256.
+   * - ``acq.freq_scale``
+     - F
+     - Unsigned, cycles per symbol times 2^32 per bin, that is
+       2^32 / (N L) rounded as software likes.
+   * - ``sample_period``
+     -
+     - Clocks per sample, unsigned Q16.16.
+   * - ``win_time``
+     -
+     - Time of the window's first sample.
+
+The number of segments is Nseg = ceil(P / L). The control unit's profile check
+guarantees Nseg <= N.
+
+Passes and ring reads
+---------------------
+
+Hypothesis h, from 0 to 2W - 1, means that preamble symbol 0 is at window
+sample h (samples are counted from the window's first sample, at 2 samples
+per symbol). Pass p takes hypotheses 64 p to 64 p + 63, one per lane, lane
+j = h - 64 p. For pass p the unit issues one request with ``req_start`` =
+64 p and ``req_count`` = 2 P + 64, and takes that many samples. Passes run in
+order p = 0, 1, and so on. The ring waits for the writer where samples are not
+stored yet, so the first pass runs at the writer's pace and later passes at
+up to one sample per clock.
+
+Segment sums
+------------
+
+The preamble bits c(n), for n from 0 to P - 1, are the outputs of the
+preamble LFSR (see Burst format) started from ``pre_seed`` for every pass.
+Bit 0 means +1 and bit 1 means -1. Segment k of hypothesis h, for k from 0
+to Nseg - 1, covers symbols n from k L to min((k + 1) L, P) - 1, so only the
+last segment can be short. Its sum on each rail is::
+
+    S_h[k].i = sum over n of (c(n) == 0 ? +x[h + 2n].i : -x[h + 2n].i)
+    S_h[k].q = sum over n of (c(n) == 0 ? +x[h + 2n].q : -x[h + 2n].q)
+
+where x[s] is window sample s as 12-bit signed I and Q. The sum is exact and
+then clamped to 18 bits signed, [-131072, 131071]. Only +131,072 can occur
+(64 samples of -2,048 negated) and it becomes +131,071.
+
+In hardware lane j of pass p sees sample 64 p + t at stream position t and
+adds it when t - j = 2 n is even with 0 <= n < P. Lane j closes segment k at
+position t = j + 2 (k + 1) L - 2, so the lanes that close in one clock are 2L
+apart and fall into different banks of the corner turn. The last segment of
+every lane is written after the stream in a 16-clock drain.
+
+Corner turn
+-----------
+
+The sums go to four single-port banks, bank j / 16, each 16 x ``MAX_FFT``
+words of 36 bits (Q in bits 35 to 18, I in 17 to 0) at address
+(j mod 16) x ``MAX_FFT`` + k. A bank takes at most one write per clock. The
+FFT phase reads them back, one per clock, lane by lane.
+
+FFT
+---
+
+Each hypothesis h gets an N-point FFT of the sequence a[k] = S_h[k] for
+k < Nseg and a[k] = 0 for Nseg <= k < N. It is a decimation-in-frequency
+radix-2^2 transform with a scale of 1/2 at every stage, so the result is
+the DFT divided by N and no stage can overflow. The streaming pipeline
+computes exactly the following in-place algorithm on complex values with
+18-bit signed rails::
+
+    for s in 0 .. m - 1:
+        D = N >> (s + 1)
+        for every block start base = 0, 2D, 4D, ... below N, and i in 0 .. D - 1:
+            u = a[base + i]
+            v = a[base + D + i]
+            if s is odd and (base / 2D) is odd:
+                v = (v.q, -v.i)                    # times -j, exact
+            a[base + i]     = R(u + v)             # per rail
+            a[base + D + i] = R(u - v)
+        if s is odd and s <= m - 2:                 # twiddles after each pair
+            M = 4 D
+            for t in 0 .. N - 1:
+                p = t mod M, q = p / D, n3 = p mod D
+                e = n3 x (0, 2, 1, 3)[q]
+                a[t] = T(a[t], e x 1024 / M)
+
+    R(x) = sat18((x + 1) >> 1)
+    T(a, k): (wr, wi) = twiddle(k)
+             re = sat18((a.i x wr - a.q x wi + 8192) >> 14)
+             im = sat18((a.i x wi + a.q x wr + 8192) >> 14)
+
+The sums inside R and T are exact, ``>>`` is an arithmetic shift (floor) and
+sat18 clamps to [-131072, 131071]. For odd m the last stage is a plain
+radix-2 butterfly. The twiddle for k from 0 to 767 is the 16-bit pair
+(wr, wi) = (cos, -sin) of 2 pi k / 1024, built from the table
+c[r] = round(16384 cos(2 pi r / 1024)), r from 0 to 256 (round half away
+from zero)::
+
+    quadrant = k >> 8, r = k mod 256
+    quadrant 0: cos =  c[r],        sin =  c[256 - r]
+    quadrant 1: cos = -c[256 - r],  sin =  c[r]
+    quadrant 2: cos = -c[r],        sin = -c[256 - r]
+
+After the last stage a[t] holds bin b = bitrev_m(t), the m-bit reversal of
+t, and the pipeline delivers the cells in that order. Bin b has the signed
+bin number bs = b for b < N/2 and bs = b - N otherwise. A carrier of f cycles
+per symbol puts the peak near bs = f N L.
+
+The magnitude of a cell is M(h, b) = Y.i^2 + Y.q^2, 36 bits unsigned, exact.
+
+Detector
+--------
+
+A cell (h, b) is searched when abs(bs) <= B. Over the searched cells the
+detector finds the peak (h0, b0), the cell with the largest M. On a tie the
+first in delivery order wins, which is the smallest h and then the smallest
+bitrev_m(b). The cell count C is the number of searched cells,
+2W x min(N, 2B + 1), and S is the sum of M over them (57 bits).
+
+The peak has up to four neighbours: in timing (h0 - 1, b0) and (h0 + 1, b0),
+and in frequency (h0, (b0 - 1) mod N) and (h0, (b0 + 1) mod N). Bins wrap as
+the FFT does. A neighbour is present when it is a searched cell, so the
+timing neighbours are missing at h = 0 and h = 2W - 1, and a frequency
+neighbour is missing when it lies beyond the bin limit. A missing neighbour
+has the value 0 in everything below. The neighbourhood sum is
+E = M(peak) + the four neighbour values.
+
+The burst is detected when::
+
+    256 x C x M(peak) > alpha x (S - E)
+
+with both sides exact (at most 73 bits). alpha / 256 is the threshold on the
+ratio of the peak to the mean cell.
+
+Interpolation
+-------------
+
+The fraction on each axis comes from a parabola through the neighbour on
+each side (y-, y+) and the peak (y0), with missing neighbours at 0, in units
+of 1/256::
+
+    num = y+ - y-
+    den = 2 (2 y0 - y- - y+)
+    frac = sign(num) x floor(256 |num| / den),  0 if den = 0
+
+Because y0 is the largest cell, frac lies in [-128, 128], and a missing
+neighbour never pulls the fraction towards its own side. The timing fraction
+frac_t uses the timing neighbours (y- at h0 - 1) and the frequency fraction
+frac_f the frequency neighbours (y- at bin b0 - 1).
+
+Results
+-------
+
+The result is ``job_desc`` unchanged except for ``acq`` and
+``flags.no_detect``. Every field is filled whether or not the burst was
+detected. With pos = 256 h0 + frac_t (at least 0, because frac_t >= 0 at
+h0 = 0) and fbin = 256 bs0 + frac_f:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``acq.detect``
+     - The CFAR test above.
+   * - ``acq.index``
+     - pos >> 8, the preamble start in samples from the window's first sample.
+   * - ``acq.index_frac``
+     - pos mod 256, in 1/256 sample.
+   * - ``acq.freq``
+     - (fbin x F) >> 8, arithmetic shift, low 32 bits. Cycles per symbol
+       times 2^32.
+   * - ``acq.phase``
+     - The angle of the peak cell Y(h0, b0) in cycles times 2^16, from the
+       CORDIC below. It is not corrected for timing or frequency.
+   * - ``acq.amplitude``
+     - min(65535, floor(sqrt(M(peak)))).
+   * - ``acq.peak``
+     - min(2^32 - 1, M(peak)).
+   * - ``acq.noise``
+     - min(2^32 - 1, floor((S - E) / C)).
+   * - ``acq.peak_bin``
+     - b0, the natural FFT bin index (0 to N - 1).
+   * - ``acq.peak_hyp``
+     - h0.
+   * - ``acq.arrival_time``
+     - ``win_time`` + ((pos x ``sample_period``) >> 24), modulo 2^64.
+   * - ``flags.no_detect``
+     - The inverse of ``detect``.
+
+The phase is computed from (x, y) = (Y.i, Y.q) of the peak by a 16-step
+vectoring CORDIC with 21-bit signed x and y and a 16-bit angle z::
+
+    z = 0
+    if x < 0: x = -x, y = -y, z = 32768
+    for i in 0 .. 15:
+        if y >= 0: x, y, z = x + (y >> i), y - (x >> i), z + A[i]
+        else:      x, y, z = x - (y >> i), y + (x >> i), z - A[i]
+    phase = z mod 65536
+
+with A[i] = round(65536 atan(2^-i) / (2 pi)): 8192, 4836, 2555, 1297, 651,
+326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0. The angle is within 24 units
+(0.13 degree) of the exact angle whenever abs(Y.i) + abs(Y.q) is at least 64.
+
+Acquisition time
+----------------
+
+A job takes, in clocks from the job handshake to the result's valid::
+
+    T = 116 + sum over passes of (T_wait,p + 2P + 64 + 65 N + 59)
+
+where T_wait,p is the time the ring makes pass p wait for the writer. The 116
+clocks are the job set-up and the final arithmetic, and the 59 clocks per pass
+are the request, the lane pipeline, the 16-clock drain and the FFT and
+detector pipelines. The FFT of a pass runs 64 N points plus N + 28 points
+of zeros to flush the pipeline. For example P = 1,024, N = 128 and W = 64 take
+116 + 2 x (2,112 + 8,320 + 59) = 21,098 clocks with no writer wait.
+
+At 50 Msym/s the front end delivers 100 Msps, one sample every 4.25 clocks,
+and a burst of Ns symbols with its guard lasts 8.5 Ns clocks. Back-to-back
+bursts are sustained when the later passes, the FFTs and the final
+arithmetic fit in the next burst's air time. Some profiles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - N
+     - W
+     - T without the first pass's wait
+     - Sustained at 50 Msym/s
+   * - 1,024
+     - 128
+     - 64
+     - 21,098 (about 28,000 with the first pass at the writer's pace)
+     - yes, bursts of at least 2,500 symbols
+   * - 2,048
+     - 512
+     - 128
+     - about 150,000
+     - yes, bursts of at least 18,000 symbols
+   * - 8,192
+     - 1,024
+     - 64
+     - about 166,000
+     - only for bursts of over 19,500 symbols, so not for one 16,384-bit
+       rate-4/5 codeword
+
+A profile outside the envelope makes later bursts queue in the capture ring,
+which reports overrun if it fills.
+
+Reset
+-----
+
+``rst_n`` returns the unit to idle in the clock it is sampled low, dropping
+any job in progress with no result. While ``rst_n`` is low ``job_ready``,
+``req_valid``, ``rd_ready`` and ``res_valid`` are low. The first job after
+reset can be taken in the first clock after ``rst_n`` rises. The ring must
+treat its outstanding request as cancelled. RAM contents are never relied
+on, so no clearing time is needed.

@@ -1,0 +1,27 @@
+// Checker binding for acquisition
+bind bdg_acq bdg_acq_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .job_valid   (ring.job_valid),
+    .job_ready   (ring.job_ready),
+    .job_desc    (ring.job_desc),
+    .req_valid   (ring.req_valid),
+    .req_ready   (ring.req_ready),
+    .req_start   (ring.req_start),
+    .req_count   (ring.req_count),
+    .rd_valid    (ring.rd_valid),
+    .rd_ready    (ring.rd_ready),
+    .rd_sample   (ring.rd_sample),
+    .rd_last     (ring.rd_last),
+    .res_valid   (ring.res_valid),
+    .res_ready   (ring.res_ready),
+    .res_desc    (ring.res_desc),
+    .detected    (evt.detected),
+    .last_take   (last_take),
+    .close_vector(close_vector),
+    .bank_we     (bank_we),
+    .feed_read   (feed_read),
+    .feed_bank   (feed_lane[5:4]),
+    .frame_end   (u_det.v2 && u_det.end2),
+    .reads_idle  (u_det.read_state == 3'd0)
+);

@@ -1,0 +1,92 @@
+// Assertions for acquisition: ring handshakes, reset quiet, corner-turn bank rule
+module bdg_acq_chk
+  import bdg_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 job_valid,
+    input logic                                 job_ready,
+    input bdg_desc_t                            job_desc,
+    input logic                                 req_valid,
+    input logic                                 req_ready,
+    input logic        [RING_INDEX_W-1:0]       req_start,
+    input logic        [RING_INDEX_W-1:0]       req_count,
+    input logic                                 rd_valid,
+    input logic                                 rd_ready,
+    input bdg_sample_t                          rd_sample,
+    input logic                                 rd_last,
+    input logic                                 res_valid,
+    input logic                                 res_ready,
+    input bdg_desc_t                            res_desc,
+    input logic                                 detected,
+    input logic                                 last_take,
+    input logic        [             3:0][15:0] close_vector,
+    input logic        [             3:0]       bank_we,
+    input logic                                 feed_read,
+    input logic        [             1:0]       feed_bank,
+    input logic                                 frame_end,
+    input logic                                 reads_idle
+);
+
+  // Valid held with stable payload until accepted
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(
+      job_desc
+  ));
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req_start
+  ) && $stable(
+      req_count
+  ));
+
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_sample
+  ) && $stable(
+      rd_last
+  ));
+
+  a_res_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && !res_ready |=> res_valid && $stable(
+      res_desc
+  ));
+
+  // One request at a time, never while its stream is open
+  a_req_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !rd_ready);
+
+  // The ring's last flag agrees with the requested count
+  a_rd_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid && rd_ready |-> rd_last == last_take);
+
+  // Nothing is accepted or offered while in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !job_ready && !req_valid && !rd_ready && !res_valid);
+
+  // Detection event only with a detected result being taken
+  a_detected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    detected |-> res_valid && res_ready && res_desc.acq.detect);
+
+  // Corner turn: one close per bank per clock, and no write meets a read
+  for (genvar b = 0; b < 4; b++) begin : g_bank
+    a_one_close :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(close_vector[b]));
+
+    a_no_collision :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(bank_we[b] && feed_read && feed_bank == 2'(b)));
+  end
+
+  // Detector neighbour reads finish inside one frame
+  a_reads_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end |-> reads_idle);
+
+endmodule

@@ -1,0 +1,59 @@
+// Run-time length delay line for one FFT stage
+module bdg_acq_delay #(
+    parameter int MAX_DEPTH = 512,
+    parameter int WIDTH = 36,
+    parameter int DEPTH_W = $clog2(MAX_DEPTH) + 1
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               en,
+    input  logic [DEPTH_W-1:0] depth,
+    input  logic [  WIDTH-1:0] din,
+    output logic [  WIDTH-1:0] dout
+);
+
+  localparam int PTR_W = (MAX_DEPTH > 1) ? $clog2(MAX_DEPTH) : 1;
+  localparam bit USE_RAM = (MAX_DEPTH * WIDTH) > 4096;
+
+  logic [  PTR_W-1:0] wr_ptr;
+  logic [  PTR_W-1:0] next_ptr;
+  logic [DEPTH_W-1:0] wr_ptr_ext;
+
+  assign wr_ptr_ext = DEPTH_W'(wr_ptr);
+  assign next_ptr   = (wr_ptr_ext + 1'b1 >= depth) ? '0 : wr_ptr + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+    end else if (en) begin
+      wr_ptr <= next_ptr;
+    end
+  end
+
+  if (USE_RAM) begin : g_ram
+    // Reading one slot ahead hides the RAM latency, so depth must be at least 2
+    bdg_ram_1r1w #(
+        .DEPTH(MAX_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (en),
+        .rd_addr(next_ptr),
+        .rd_data(dout),
+        .wr_en  (en),
+        .wr_addr(wr_ptr),
+        .wr_data(din)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] line[2**PTR_W];
+
+    assign dout = line[wr_ptr];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        line[wr_ptr] <= din;
+      end
+    end
+  end
+
+endmodule

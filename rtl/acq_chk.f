@@ -1,0 +1,2 @@
+rtl/acq/bdg_acq_chk.sv
+rtl/acq/bdg_acq_bind.sv
