@@ -1,1 +1,2 @@
+rtl/out/bdg_out_derand.sv
 rtl/out/bdg_out.sv

@@ -1,33 +1,596 @@
+// Output unit. For each decoded bank we read the information words twice:
+// the first pass derandomizes and checks the CRC, then the 32-byte frame
+// header goes out, and the second pass derandomizes again and sends the
+// block, two words per beat. Each burst ends with a 64-byte status record
+// built from its END descriptor. Records leave through a small FIFO whose
+// slots are reserved before the bank reads that fill them are issued.
 module bdg_out
   import bdg_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    bdg_tok_if.dst    tok,
-    bdg_bank_if.owner bank,
-    bdg_free_if.src   release_bank,
-    bdg_rec_if.src    rec,
-    bdg_cfg_if.unit   cfg,
-    bdg_evt_if.out    evt
+    input logic             clk,
+    input logic             rst_n,
+          bdg_tok_if.dst    tok,
+          bdg_bank_if.owner bank,
+          bdg_free_if.src   release_bank,
+          bdg_rec_if.src    rec,
+          bdg_cfg_if.unit   cfg,
+          bdg_evt_if.out    evt
 );
-  // Placeholder until the unit lands
-  assign tok.ready = 1'b0;
-  assign bank.rd_en = 1'b0;
-  assign bank.rd_addr = '0;
+
+  localparam int WORD_W = LANES;
+  localparam int WORDS_W = BANK_ADDR_W;
+  localparam int CRC_W = 32;
+  localparam int DERAND_W = 32;
+  localparam int FIFO_DEPTH = 4;
+  localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int FIFO_COUNT_W = FIFO_PTR_W + 1;
+  localparam int HEADER_BEATS = FRAME_HEADER_BYTES / AXI_STRB_W;
+  localparam int STATUS_BEATS = STATUS_RECORD_BYTES / AXI_STRB_W;
+  localparam int STATUS_BITS = STATUS_RECORD_BYTES * 8;
+  localparam int SEQ_STATUS_W = 16;
+  localparam int COUNT_W = CW_INDEX_W;
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
+  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_SETUP,
+    S_CHECK,
+    S_CHECK_WAIT,
+    S_COMPARE,
+    S_HEADER,
+    S_SEND,
+    S_SEND_WAIT,
+    S_RELEASE,
+    S_STATUS_CALC,
+    S_STATUS_SEND
+  } state_e;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]  data;
+    logic                   first;
+    logic                   last;
+    bdg_ring_e              ring;
+    logic [REC_BEATS_W-1:0] beats;
+    logic                   crc_fail;
+    logic                   parity_fail;
+    logic                   page;
+  } beat_t;
+
+  localparam logic [15:0] CRC_BYTES = 16'd4;
+  localparam logic [REC_BEATS_W-1:0] HEADER_BEAT_COUNT = REC_BEATS_W'(HEADER_BEATS);
+  localparam logic [REC_BEATS_W-1:0] STATUS_BEAT_COUNT = REC_BEATS_W'(STATUS_BEATS);
+  localparam logic [FIFO_COUNT_W-1:0] FIFO_FULL = FIFO_COUNT_W'(FIFO_DEPTH);
+  localparam logic [1:0] HEADER_LAST = 2'(HEADER_BEATS - 1);
+  localparam logic [1:0] STATUS_LAST = 2'(STATUS_BEATS - 1);
+
+  // Reflected CRC-32, one bit per step in information bit order
+  function automatic logic [CRC_W-1:0] crc_bit(input logic [CRC_W-1:0] crc, input logic data);
+    return (crc >> 1) ^ ((crc[0] ^ data) ? CRC_POLY : '0);
+  endfunction
+
+  function automatic logic [CRC_W-1:0] crc_full(input logic [CRC_W-1:0] crc,
+                                                input logic [WORD_W-1:0] data);
+    logic [CRC_W-1:0] value;
+    value = crc;
+    for (int i = 0; i < WORD_W; i++) begin
+      value = crc_bit(value, data[i]);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [CRC_W-1:0] crc_half(input logic [CRC_W-1:0] crc,
+                                                input logic [CRC_W-1:0] data);
+    logic [CRC_W-1:0] value;
+    value = crc;
+    for (int i = 0; i < CRC_W; i++) begin
+      value = crc_bit(value, data[i]);
+    end
+    return value;
+  endfunction
+
+  state_e state;
+
+  // Burst context from the START token
+  logic [BURST_ID_W-1:0] ctx_burst_id;
+  logic [ENTRY_W-1:0] ctx_entry;
+  logic [PROFILE_W-1:0] ctx_profile;
+  logic ctx_page;
+  logic [MODCOD_IDX_W-1:0] ctx_modcod_index;
+  logic [CW_INDEX_W-1:0] ctx_codewords;
+  logic ctx_overrun;
+  logic [TIME_W-1:0] ctx_arrival;
+  logic [COLS_W-1:0] ctx_info_cols;
+  logic [LIFT_W-1:0] ctx_lift_m;
+  logic [WORDS_W-1:0] words;
+  logic [15:0] payload_bytes;
+  logic [REC_BEATS_W-1:0] record_beats;
+  logic [15:0] record_bytes;
+
+  // Codeword context from the CW token
+  logic [BANK_ID_W-1:0] cw_bank;
+  logic [CW_INDEX_W-1:0] cw_index;
+  logic cw_truncated;
+  logic [5:0] cw_iterations;
+  logic cw_parity_ok;
+
+  // Per-burst and running counters
+  logic [COUNT_W-1:0] frames_count;
+  logic [COUNT_W-1:0] frames_crc_ok;
+  logic [COUNT_W-1:0] frames_parity_ok;
+  logic [31:0] frame_seq;
+  logic [SEQ_STATUS_W-1:0] status_seq;
+
+  // Bank read pipeline
+  logic [WORDS_W-1:0] read_word;
+  logic read_issue;
+  logic read_last;
+  logic sending;
+  logic [BANK_RD_LATENCY-1:0] pipe_valid;
+  logic [BANK_RD_LATENCY-1:0] pipe_last;
+  logic [BANK_RD_LATENCY-1:0] pipe_odd;
+  logic [LANES-1:0] derand_bits;
+  logic [LANES-1:0] derand_delay;
+  logic derand_busy;
+  logic derand_setup;
+  logic derand_restart;
+  logic [LANES-1:0] signs;
+  logic hard_valid;
+  logic hard_last;
+  logic hard_odd;
+  logic [WORD_W-1:0] hard_word;
+  logic [WORD_W-1:0] pend_low;
+
+  // CRC check
+  logic [CRC_W-1:0] crc_state;
+  logic [CRC_W-1:0] crc_received;
+  logic [CRC_W-1:0] crc_computed;
+  logic crc_done;
+  logic crc_ok;
+  logic send_done;
+
+  // Records
+  logic [HEADER_BEATS-1:0][AXI_DATA_W-1:0] header;
+  logic [STATUS_BITS-1:0] status_rec;
+  logic [31:0] status_arrival_low;
+  logic status_page;
+  logic [1:0] beat_index;
+
+  // Output FIFO
+  beat_t fifo_mem[FIFO_DEPTH];
+  logic [FIFO_PTR_W-1:0] fifo_wr;
+  logic [FIFO_PTR_W-1:0] fifo_rd;
+  logic [FIFO_COUNT_W-1:0] fifo_count;
+  logic [FIFO_COUNT_W-1:0] committed;
+  logic fifo_push;
+  logic fifo_pop;
+  logic reserve;
+  beat_t push_beat;
+  beat_t head_beat;
+
+  logic tok_take;
+  logic release_done;
+  logic header_push;
+  logic status_push;
+  logic data_push;
+
+  assign tok.ready = rst_n && (state == S_IDLE);
+  assign tok_take = tok.valid && tok.ready;
+  assign release_bank.valid = rst_n && (state == S_RELEASE);
+  assign release_bank.bank = cw_bank;
+  assign release_done = release_bank.valid && release_bank.ready;
+
+  // Burst sizes
+  always_ff @(posedge clk) begin
+    words <= WORDS_W'(ctx_info_cols) * WORDS_W'(ctx_lift_m);
+    payload_bytes <= {3'b000, words, 3'b000} - CRC_BYTES;
+    record_beats <= HEADER_BEAT_COUNT + ((words + 1'b1) >> 1);
+    record_bytes <= 16'({record_beats, 4'b0000});
+  end
+
+  // Control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      beat_index <= '0;
+    end else begin
+      case (state)
+        S_IDLE: begin
+          if (tok_take) begin
+            case (tok.kind)
+              TOK_START: state <= S_SETUP;
+              TOK_CW: state <= S_CHECK;
+              TOK_END: state <= S_STATUS_CALC;
+              default: state <= S_IDLE;
+            endcase
+          end
+        end
+        S_SETUP: begin
+          if (!derand_busy) begin
+            state <= S_IDLE;
+          end
+        end
+        S_CHECK: begin
+          if (read_last) begin
+            state <= S_CHECK_WAIT;
+          end
+        end
+        S_CHECK_WAIT: begin
+          if (crc_done) begin
+            state <= S_COMPARE;
+          end
+        end
+        S_COMPARE: begin
+          state <= S_HEADER;
+          beat_index <= '0;
+        end
+        S_HEADER: begin
+          if (header_push) begin
+            beat_index <= beat_index + 1'b1;
+            if (beat_index == HEADER_LAST) begin
+              state <= S_SEND;
+            end
+          end
+        end
+        S_SEND: begin
+          if (read_issue && read_last) begin
+            state <= S_SEND_WAIT;
+          end
+        end
+        S_SEND_WAIT: begin
+          if (send_done) begin
+            state <= S_RELEASE;
+          end
+        end
+        S_RELEASE: begin
+          if (release_done) begin
+            state <= S_IDLE;
+          end
+        end
+        S_STATUS_CALC: begin
+          state <= S_STATUS_SEND;
+          beat_index <= '0;
+        end
+        S_STATUS_SEND: begin
+          if (status_push) begin
+            beat_index <= beat_index + 1'b1;
+            if (beat_index == STATUS_LAST) begin
+              state <= S_IDLE;
+            end
+          end
+        end
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Token contents
+  always_ff @(posedge clk) begin
+    if (tok_take && tok.kind == TOK_START) begin
+      ctx_burst_id <= tok.desc.burst_id;
+      ctx_entry <= tok.desc.entry;
+      ctx_profile <= tok.desc.profile;
+      ctx_page <= tok.desc.page;
+      ctx_modcod_index <= tok.desc.modcod_index;
+      ctx_codewords <= tok.desc.modcod.codewords;
+      ctx_overrun <= tok.desc.flags.overrun;
+      ctx_arrival <= tok.desc.acq.arrival_time;
+      ctx_info_cols <= tok.desc.modcod.info_cols;
+      ctx_lift_m <= tok.desc.modcod.lift_m;
+    end
+    if (tok_take && tok.kind == TOK_CW) begin
+      cw_bank <= tok.cw.bank;
+      cw_index <= tok.cw.cw_index;
+      cw_truncated <= tok.cw.truncated;
+      cw_iterations <= tok.cw.iterations;
+      cw_parity_ok <= tok.cw.parity_ok;
+    end
+  end
+
+  // Derandomizer
+  assign derand_setup   = tok_take && tok.kind == TOK_START;
+  assign derand_restart = (tok_take && tok.kind == TOK_CW) || (state == S_COMPARE);
+
+  bdg_out_derand #(
+      .DERAND_W(DERAND_W)
+  ) u_derand (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .setup  (derand_setup),
+      .poly   (cfg.cfg.derand_poly),
+      .seed   (cfg.cfg.derand_seed),
+      .busy   (derand_busy),
+      .restart(derand_restart),
+      .step   (read_issue),
+      .bits   (derand_bits)
+  );
+
+  // Bank reads; a send-pass read of an even word reserves its beat's FIFO slot
+  assign reserve = (state == S_SEND) && !read_word[0] && (committed < FIFO_FULL);
+  assign read_issue = (state == S_CHECK) || ((state == S_SEND) && (read_word[0] || reserve));
+  assign read_last = (read_word == words - 1'b1);
+  assign bank.rd_en = rst_n && read_issue;
+  assign bank.rd_addr = read_word;
   assign bank.wr_en = 1'b0;
   assign bank.wr_addr = '0;
   assign bank.wr_data = '0;
-  assign release_bank.valid = 1'b0;
-  assign release_bank.bank = '0;
-  assign rec.valid = 1'b0;
-  assign rec.data = '0;
-  assign rec.ring = RING_FRAME;
-  assign rec.first = 1'b0;
-  assign rec.last = 1'b0;
-  assign rec.beats = '0;
-  assign evt.frame = 1'b0;
-  assign evt.frame_crc_fail = 1'b0;
-  assign evt.frame_parity_fail = 1'b0;
-  assign evt.status = 1'b0;
-  assign evt.status_page = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_word <= '0;
+      sending <= 1'b0;
+      pipe_valid <= '0;
+    end else begin
+      if (tok_take) begin
+        read_word <= '0;
+        sending   <= 1'b0;
+      end else if (state == S_COMPARE) begin
+        read_word <= '0;
+        sending   <= 1'b1;
+      end else if (read_issue) begin
+        read_word <= read_word + 1'b1;
+      end
+      pipe_valid <= {pipe_valid[BANK_RD_LATENCY-2:0], read_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_last <= {pipe_last[BANK_RD_LATENCY-2:0], read_last};
+    pipe_odd <= {pipe_odd[BANK_RD_LATENCY-2:0], read_word[0]};
+    derand_delay <= derand_bits;
+  end
+
+  // Hard decisions
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      signs[lane] = bank.rd_data[POST_W*lane+POST_W-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hard_valid <= 1'b0;
+    end else begin
+      hard_valid <= pipe_valid[BANK_RD_LATENCY-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hard_last <= pipe_last[BANK_RD_LATENCY-1];
+    hard_odd  <= pipe_odd[BANK_RD_LATENCY-1];
+    hard_word <= signs ^ derand_delay;
+  end
+
+  // CRC over the payload; the last 32 bits of the block are the received CRC
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc_done  <= 1'b0;
+      send_done <= 1'b0;
+    end else begin
+      if (tok_take) begin
+        crc_done  <= 1'b0;
+        send_done <= 1'b0;
+      end else if (hard_valid && hard_last) begin
+        crc_done  <= 1'b1;
+        send_done <= sending;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tok_take) begin
+      crc_state <= CRC_INIT;
+    end else if (hard_valid && !sending) begin
+      if (hard_last) begin
+        crc_state <= crc_half(crc_state, hard_word[CRC_W-1:0]);
+        crc_received <= hard_word[WORD_W-1:CRC_W];
+      end else begin
+        crc_state <= crc_full(crc_state, hard_word);
+      end
+    end
+  end
+
+  assign crc_computed = ~crc_state;
+
+  // Frame header
+  always_ff @(posedge clk) begin
+    if (state == S_COMPARE) begin
+      crc_ok <= (crc_computed == crc_received);
+      header[0] <= {
+        frame_seq,
+        record_bytes,
+        payload_bytes,
+        10'b0,
+        cw_iterations,
+        4'b0,
+        ctx_overrun,
+        cw_truncated,
+        cw_parity_ok,
+        crc_computed == crc_received,
+        ctx_codewords,
+        cw_index,
+        REC_TYPE_FRAME,
+        2'b0,
+        ctx_modcod_index,
+        1'b0,
+        ctx_page,
+        ctx_profile,
+        ctx_entry,
+        ctx_burst_id
+      };
+      header[1] <= {ctx_arrival, crc_computed, crc_received};
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frames_count <= '0;
+      frames_crc_ok <= '0;
+      frames_parity_ok <= '0;
+      frame_seq <= '0;
+      status_seq <= '0;
+    end else begin
+      if (tok_take && tok.kind == TOK_START) begin
+        frames_count <= '0;
+        frames_crc_ok <= '0;
+        frames_parity_ok <= '0;
+      end else if (state == S_HEADER && header_push && beat_index == '0) begin
+        frames_count <= frames_count + 1'b1;
+        frames_crc_ok <= frames_crc_ok + COUNT_W'(crc_ok);
+        frames_parity_ok <= frames_parity_ok + COUNT_W'(cw_parity_ok);
+        frame_seq <= frame_seq + 1'b1;
+      end
+      if (state == S_STATUS_SEND && status_push && beat_index == '0) begin
+        status_seq <= status_seq + 1'b1;
+      end
+    end
+  end
+
+  // Status record
+  always_ff @(posedge clk) begin
+    if (tok_take && tok.kind == TOK_END) begin
+      status_page <= tok.desc.page;
+      status_arrival_low <= tok.desc.acq.arrival_time[31:0];
+      status_rec <= {
+        tok.desc.res.tim_rate,
+        tok.desc.res.pll_freq,
+        tok.desc.res.snr_pay,
+        tok.desc.res.snr_pre,
+        tok.desc.acq.amplitude,
+        tok.desc.acq.phase,
+        tok.desc.acq.freq,
+        tok.desc.acq.index_frac,
+        7'b0,
+        tok.desc.acq.index,
+        5'b0,
+        tok.desc.acq.peak_hyp,
+        6'b0,
+        tok.desc.acq.peak_bin,
+        tok.desc.acq.noise,
+        tok.desc.acq.peak,
+        32'b0,
+        tok.desc.win_time,
+        tok.desc.res.overrun_count,
+        tok.desc.res.hdr_margin,
+        status_seq,
+        tok.desc.res.slips,
+        frames_parity_ok,
+        frames_crc_ok,
+        frames_count,
+        2'b0,
+        tok.desc.res.locked,
+        tok.desc.acq.detect,
+        tok.desc.flags.slip,
+        tok.desc.flags.truncated,
+        tok.desc.flags.empty_entry,
+        tok.desc.flags.no_detect,
+        tok.desc.flags.overrun,
+        tok.desc.flags.win_cut,
+        tok.desc.flags.config_err,
+        tok.desc.flags.missed,
+        REC_TYPE_STATUS,
+        2'b0,
+        tok.desc.modcod_index,
+        1'b0,
+        tok.desc.page,
+        tok.desc.profile,
+        tok.desc.entry,
+        tok.desc.burst_id
+      };
+    end else if (state == S_STATUS_CALC) begin
+      status_rec[6*32+:32] <= status_arrival_low - status_rec[4*32+:32];
+    end
+  end
+
+  // Beats into the FIFO
+  assign header_push = (state == S_HEADER) && (committed < FIFO_FULL);
+  assign status_push = (state == S_STATUS_SEND) && (committed < FIFO_FULL);
+  assign data_push   = hard_valid && sending && (hard_odd || hard_last);
+
+  always_ff @(posedge clk) begin
+    if (hard_valid && sending && !hard_odd) begin
+      pend_low <= hard_word;
+    end
+  end
+
+  always_comb begin
+    push_beat = '0;
+    push_beat.ring = RING_FRAME;
+    push_beat.beats = record_beats;
+    push_beat.crc_fail = !crc_ok;
+    push_beat.parity_fail = !cw_parity_ok;
+    push_beat.page = ctx_page;
+    if (state == S_STATUS_SEND) begin
+      push_beat.data  = status_rec[{beat_index, 7'b0}+:AXI_DATA_W];
+      push_beat.first = (beat_index == '0);
+      push_beat.last  = (beat_index == STATUS_LAST);
+      push_beat.ring  = RING_STATUS;
+      push_beat.beats = STATUS_BEAT_COUNT;
+      push_beat.page  = status_page;
+    end else if (state == S_HEADER) begin
+      push_beat.data  = header[beat_index[0]];
+      push_beat.first = (beat_index == '0);
+    end else begin
+      push_beat.data = hard_odd ? {hard_word, pend_low} : {{WORD_W{1'b0}}, hard_word};
+      push_beat.last = hard_last;
+    end
+  end
+
+  assign fifo_push = header_push || status_push || data_push;
+  assign fifo_pop  = rec.valid && rec.ready;
+  assign head_beat = fifo_mem[fifo_rd];
+
+  always_ff @(posedge clk) begin
+    if (fifo_push) begin
+      fifo_mem[fifo_wr] <= push_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_wr <= '0;
+      fifo_rd <= '0;
+      fifo_count <= '0;
+      committed <= '0;
+    end else begin
+      if (fifo_push) begin
+        fifo_wr <= fifo_wr + 1'b1;
+      end
+      if (fifo_pop) begin
+        fifo_rd <= fifo_rd + 1'b1;
+      end
+      fifo_count <= fifo_count + FIFO_COUNT_W'(fifo_push) - FIFO_COUNT_W'(fifo_pop);
+      committed <= committed + FIFO_COUNT_W'(header_push || status_push || reserve)
+          - FIFO_COUNT_W'(fifo_pop);
+    end
+  end
+
+  assign rec.valid = rst_n && (fifo_count != '0);
+  assign rec.data  = head_beat.data;
+  assign rec.ring  = head_beat.ring;
+  assign rec.first = head_beat.first;
+  assign rec.last  = head_beat.last;
+  assign rec.beats = head_beat.beats;
+
+  // Events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt.frame <= 1'b0;
+      evt.frame_crc_fail <= 1'b0;
+      evt.frame_parity_fail <= 1'b0;
+      evt.status <= 1'b0;
+      evt.status_page <= 1'b0;
+    end else begin
+      evt.frame <= fifo_pop && head_beat.last && head_beat.ring == RING_FRAME;
+      evt.frame_crc_fail <= fifo_pop && head_beat.last && head_beat.ring == RING_FRAME
+          && head_beat.crc_fail;
+      evt.frame_parity_fail <= fifo_pop && head_beat.last && head_beat.ring == RING_FRAME
+          && head_beat.parity_fail;
+      evt.status <= fifo_pop && head_beat.last && head_beat.ring == RING_STATUS;
+      evt.status_page <= fifo_pop && head_beat.last && head_beat.ring == RING_STATUS
+          && head_beat.page;
+    end
+  end
+
 endmodule

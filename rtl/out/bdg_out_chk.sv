@@ -1,0 +1,103 @@
+// Assertions on the output unit's links and record FIFO
+module bdg_out_chk
+  import bdg_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            tok_valid,
+    input logic                            tok_ready,
+    input bdg_tok_kind_e                   tok_kind,
+    input bdg_cw_t                         tok_cw,
+    input logic                            rd_en,
+    input logic                            release_valid,
+    input logic                            release_ready,
+    input logic          [  BANK_ID_W-1:0] release_bank,
+    input logic                            rec_valid,
+    input logic                            rec_ready,
+    input logic          [ AXI_DATA_W-1:0] rec_data,
+    input bdg_ring_e                       rec_ring,
+    input logic                            rec_first,
+    input logic                            rec_last,
+    input logic          [REC_BEATS_W-1:0] rec_beats,
+    input logic          [            2:0] fifo_count,
+    input logic          [            2:0] committed,
+    input logic                            fifo_push
+);
+
+  localparam int FIFO_DEPTH = 4;
+
+  logic owner;
+  logic [BANK_ID_W-1:0] owned_bank;
+  logic [REC_BEATS_W-1:0] beat_count;
+  logic [REC_BEATS_W-1:0] record_beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner <= 1'b0;
+      owned_bank <= '0;
+      beat_count <= '0;
+      record_beats <= '0;
+    end else begin
+      if (tok_valid && tok_ready && tok_kind == TOK_CW) begin
+        owner <= 1'b1;
+        owned_bank <= tok_cw.bank;
+      end else if (release_valid && release_ready) begin
+        owner <= 1'b0;
+      end
+      if (rec_valid && rec_ready) begin
+        beat_count <= rec_last ? '0 : beat_count + 1'b1;
+        if (rec_first) begin
+          record_beats <= rec_beats;
+        end
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Token link from the decoder
+  tok_held :
+  assert property (tok_valid && !tok_ready |=> tok_valid && $stable(tok_kind) && $stable(tok_cw));
+  tok_ready_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !tok_ready && !rec_valid && !release_valid);
+
+  // Bank port used only while owned, released bank is the owned one
+  read_owned :
+  assert property (rd_en |-> owner);
+  release_owned :
+  assert property (release_valid |-> owner && release_bank == owned_bank);
+  release_held :
+  assert property (release_valid && !release_ready |=> release_valid && $stable(release_bank));
+
+  // Record stream
+  rec_held :
+  assert property (rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_data
+  ) && $stable(
+      rec_ring
+  ) && $stable(
+      rec_first
+  ) && $stable(
+      rec_last
+  ) && $stable(
+      rec_beats
+  ));
+  rec_first_flag :
+  assert property (rec_valid |-> rec_first == (beat_count == '0));
+  rec_last_flag :
+  assert property (rec_valid && !rec_first |-> rec_last == (beat_count == record_beats - 1'b1)
+                   && rec_beats == record_beats);
+  rec_single :
+  assert property (rec_valid && rec_first |-> rec_last == (rec_beats == REC_BEATS_W'(1)));
+  rec_status_size :
+  assert property (rec_valid && rec_ring == RING_STATUS |-> rec_beats == REC_BEATS_W'(4));
+
+  // Record FIFO
+  fifo_bound :
+  assert property (committed <= 3'(FIFO_DEPTH) && fifo_count <= committed);
+  fifo_no_overflow :
+  assert property (fifo_push |-> fifo_count < 3'(FIFO_DEPTH) || (rec_valid && rec_ready));
+
+endmodule

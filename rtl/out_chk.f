@@ -1,0 +1,2 @@
+rtl/out/bdg_out_chk.sv
+rtl/out/bdg_out_bind.sv
