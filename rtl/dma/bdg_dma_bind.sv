@@ -1,0 +1,35 @@
+// Checker binding for the DMA
+bind bdg_dma bdg_dma_chk #(
+    .ADDR_W(AXI_ADDR_WIDTH)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rx_rst_n    (rx_rst_n),
+    .rec_valid   (rec.valid),
+    .rec_ready   (rec.ready),
+    .rec_data    (rec.data),
+    .rec_ring    (rec.ring),
+    .rec_first   (rec.first),
+    .rec_last    (rec.last),
+    .rec_beats   (rec.beats),
+    .awaddr      (m_axi_awaddr),
+    .awlen       (m_axi_awlen),
+    .awvalid     (m_axi_awvalid),
+    .awready     (m_axi_awready),
+    .wdata       (m_axi_wdata),
+    .wlast       (m_axi_wlast),
+    .wvalid      (m_axi_wvalid),
+    .wready      (m_axi_wready),
+    .bid         (m_axi_bid),
+    .bvalid      (m_axi_bvalid),
+    .bready      (m_axi_bready),
+    .size        (ctl.size),
+    .tail        (ctl.tail),
+    .issue       (issue_ptr),
+    .head        (ctl.head),
+    .commit      (u_issue.commit),
+    .commit_ring (u_issue.ring),
+    .commit_bytes(u_issue.bytes),
+    .used        (used),
+    .meta_count  (meta_count)
+);
