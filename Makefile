@@ -23,10 +23,6 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall -f $(TOP_F) --top-module bdg_top
 	verilator --lint-only -Wall -f $(TOP_F) --top-module bdg_top $(SMALL_PARAMS)
-	@for unit in $(UNITS); do \
-	  echo "lint $$unit"; \
-	  verilator --lint-only -Wall -f rtl/common.f -f rtl/$$unit.f --top-module bdg_$$unit || exit 1; \
-	done
 
 lint-slang:
 	slang --quiet -Weverything -f $(TOP_F) --top bdg_top

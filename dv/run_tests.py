@@ -74,9 +74,35 @@ def run(cmd, log, timeout, cwd=ROOT, env=None):
     return code, text, time.time() - start
 
 
+def list_sources(filelist, seen=None):
+    """Every file a file list names, following -f, so a build is redone when any changes."""
+    seen = set() if seen is None else seen
+    files = []
+    with open(os.path.join(ROOT, filelist)) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F") and index + 1 < len(words):
+            nested = words[index + 1]
+            if nested not in seen:
+                seen.add(nested)
+                files += [nested] + list_sources(nested, seen)
+            index += 2
+            continue
+        if not word.startswith(("-", "+")) and os.path.exists(os.path.join(ROOT, word)):
+            files.append(word)
+        index += 1
+    return files
+
+
 def verilator_build(test, build, timeout):
-    """Build once per file list and top; tests that share them reuse the model."""
-    key = hashlib.sha1(f"{test.filelist}:{test.top}".encode()).hexdigest()[:10]
+    """Build once per file list, top and source contents; tests that share them reuse the model."""
+    digest = hashlib.sha1(f"{test.filelist}:{test.top}".encode())
+    for path in [test.filelist] + list_sources(test.filelist):
+        with open(os.path.join(ROOT, path), "rb") as handle:
+            digest.update(path.encode() + handle.read())
+    key = digest.hexdigest()[:12]
     folder = os.path.join(build, "verilator", f"{test.top}_{key}")
     os.makedirs(folder, exist_ok=True)
     lock = os.path.join(folder, "lock")
