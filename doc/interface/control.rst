@@ -1,0 +1,237 @@
+Control
+=======
+
+Control owns the register file, the 64-bit time counter, the burst schedule,
+the four receive profiles, the modcod table and the interrupt. It drives the
+front end's window events, hands a START descriptor for every schedule entry
+to the capture ring, and generates the receive reset for the chain. All
+timings below count clocks of ``clk`` and refer to the time counter value
+``T`` of a clock, which is what TIME_LO and TIME_HI would read in that
+clock.
+
+Time counter and PPS
+--------------------
+
+The counter reads 0 after a clock edge that samples ``rst_n`` low and goes up
+by one at every edge that samples it high. Neither the receive reset nor the DMA reset touches it.
+
+The ``pps`` input passes through a three-stage synchronizer and a registered
+rising-edge detector. We call the first clock edge that samples ``pps`` high
+the PPS edge, and the clock that follows it clock k. The counter is loaded at
+the end of clock k + 3, so a load is 4 clocks late, and control adds the
+latency back:
+
+* if PPS_CTRL.arm is set in clock k + 3, the counter reads PPS_LOAD + 4 in
+  clock k + 4, that is PPS_LOAD in clock k as if it had been loaded there, and
+  arm clears;
+* on every PPS edge, armed or not, PPS_LAST takes the counter value of clock
+  k (before any load) and IRQ_PPS is set, both at the end of clock k + 5.
+
+When the counter already runs on time the load changes nothing, and PPS_LAST
+equals PPS_LOAD. A software write of arm = 1 that takes effect at the same
+edge as the load clears it leaves arm set. PPS_LOAD must be written while
+arm is clear. A ``pps`` that is high when ``rst_n`` ends counts as an edge.
+
+TIME_LO and TIME_HI read one 64-bit value: reading TIME_LO copies the upper
+half into TIME_HI in the same clock. PPS_LAST changes as one 64-bit value.
+
+Schedule
+--------
+
+The schedule is a ring of 16 entries with the software producer index
+SCHED_PROD and the hardware consumer index SCHED_CONS (both 5 bits, slot =
+index modulo 16). The entry at SCHED_CONS is the head. Entries are processed
+strictly in order, one at a time at the head, while the window of the
+previous entry may still be open.
+
+Head clock
+~~~~~~~~~~
+
+An entry's head clock is the first clock in which all of these hold: it is
+pending (SCHED_PROD differs from SCHED_CONS), CTRL.rx_enable is set,
+``rx_rst_n`` is high, and the previous entry has been taken at least one clock
+earlier. For example the head clock of the first entry after an idle period
+is the clock in which ``BVALID`` of the SCHED_PROD write rises, and the head
+clock of an entry behind a taken one is the clock after the take. Clearing
+rx_enable stops further entries from reaching the head, but an entry past its
+head clock runs to the end.
+
+In its head clock the entry's words are copied, together with the group delay
+``G`` and the validity of its profile. With start ``S``, length ``N`` and
+``T0`` the counter in the head clock:
+
+* if the profile is not valid, or N is below 4, the entry is a configuration
+  error;
+* otherwise, if S < T0 + 8, the entry is missed;
+* otherwise its window is scheduled.
+
+Scheduled window
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Clock
+     - Port activity
+   * - T = S
+     - ``fe_ctl.start`` high for one clock with ``prof`` (the profile's
+       front-end settings), ``doppler`` and ``doppler_rate`` valid. If the
+       previous window is still open and would not close in this clock,
+       ``fe_ctl.close_cut`` is high in the same clock and IRQ_WIN_CUT is set.
+   * - T = S + G
+     - the START descriptor is offered on ``win_desc``. If ``win_desc.ready``
+       is high in this clock it is taken and ``fe_ctl.open`` is high with
+       ``open_id`` = the burst id.
+   * - T = S + G + N
+     - ``fe_ctl.close`` high for one clock, unless the window was cut.
+
+If ``win_desc.ready`` is low in the clock T = S + G, the offered descriptor
+already carries the missed flag and skip in that clock and keeps them until
+it is taken, and no window opens. In every case the descriptor is held
+stable from the clock it is offered until it is taken. ``fe_ctl.open`` is the
+AND of the offer, ``win_desc.ready`` and the descriptor being a window, so the
+capture ring's ready must not depend on ``win_desc.valid`` or the payload. The
+front end latches ``prof``, ``doppler`` and ``doppler_rate`` at start, and
+``close`` of one window may come in the same clock as ``open`` of the next.
+
+Each event happens in clock n + 2, where n is the first clock with T at or
+past the event's time minus 2. When the counter runs freely this is the clock
+in which T equals the event's time. A PPS load that moves the counter over a
+time therefore fires the event 2 clocks after the jump, and one that moves it
+back delays the event.
+
+Missed entries and configuration errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A missed entry or a configuration error issues no front-end event and opens
+no window, and does not cut the previous window. Its START descriptor is
+offered 7 clocks after the head clock and carries skip and the missed or
+config_err flag (a configuration error never also carries missed).
+
+Descriptors and takes
+~~~~~~~~~~~~~~~~~~~~~
+
+An entry is taken when its START descriptor is accepted on ``win_desc``. At
+the take SCHED_CONS advances by one, the burst id advances by one (modulo
+256), the in-flight count of the descriptor's page goes up by one, and the
+counters and IRQ_MISSED and IRQ_SCHED_EMPTY are updated. The descriptor
+holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - kind
+     - START
+   * - burst_id
+     - 0 after ``rst_n`` or a receive reset, then one more per take
+   * - entry
+     - the slot, SCHED_CONS modulo 16
+   * - profile, page
+     - the entry's MODE and CTRL.page, as they were when the descriptor was
+       formed (the clock before it is offered)
+   * - win_time
+     - S
+   * - skip
+     - set for missed entries and configuration errors
+   * - flags
+     - missed or config_err, all others clear
+   * - prof
+     - the profile's ``bdg_rx_prof_t`` fields, read when the descriptor was
+       formed
+   * - acq, modcod_index, modcod, res
+     - 0
+
+Page in-flight counts
+~~~~~~~~~~~~~~~~~~~~~
+
+PAGEn_INFLIGHT counts takes on page n less status events (``evt.status`` with
+``evt.status_page``) of page n. A take and a status event on the same page
+in the same clock leave it unchanged, and it never goes below 0. Software
+switches CTRL.page, waits for the old page's count to reach 0, and may then
+rewrite that page and the code table regions that only it uses.
+
+Modcod lookup
+-------------
+
+``modcod_rd`` takes a request in every clock in which ``rst_n`` is high
+(``req_ready`` is high then). The address is {page, index}, and ``rsp_valid``
+comes exactly 2 clocks after the request with the entry, or all zeros when
+the entry's valid bit is clear. Requests may come every clock, and
+``req_write`` is ignored.
+
+Code table port
+---------------
+
+Control is the master of ``code_wr`` and issues one request at a time:
+``req_valid`` with ``req_write``, ``req_addr`` and ``req_wdata`` held stable
+until ``req_ready``. After a read request it waits for ``rsp_valid`` before it
+issues anything else. No request is raised while ``rx_rst_n`` is low.
+
+Receive reset
+-------------
+
+Writing CTRL.rx_reset = 1 starts the receive reset at the edge that raises
+``BVALID`` (clock e is the first clock after that edge). Then:
+
+* ``rx_rst_n`` is low in clocks e + 1 to e + 16 (``RX_RESET_CYCLES``);
+* from clock e + 1 no descriptor is offered, and the sequencer forgets the
+  head entry (which stays pending and has a new head clock after the reset),
+  any offered descriptor that was not taken, and the open window, for which
+  no close is sent (a front-end event in clock e + 1 reaches the front end in
+  its reset and has no effect);
+* the burst id returns to 0;
+* the two in-flight counts are added to CNT_DROPPED and cleared before
+  ``rx_rst_n`` returns high;
+* IRQ_RX_RESET_DONE is set at the end of clock e + 16, and CTRL.rx_reset
+  reads 1 from clock e to clock e + 16.
+
+Registers, tables, the schedule indices and the time counter keep their
+values. The register port keeps working during the reset, except that
+code table accesses wait for it to end. A code table read whose request was
+taken but not answered when ``rx_rst_n`` goes low is answered SLVERR unless
+``rsp_valid`` comes in that same clock.
+
+``rx_rst_n`` is also low in every clock in which ``rst_n`` is low and in the
+first clock after.
+
+DMA reset
+---------
+
+Writing CTRL.dma_reset = 1 raises ``dma_ctl.reset_req`` from the clock after
+the edge that raises ``BVALID``. It stays high until a clock in which
+``dma_ctl.reset_done`` is high. It is low from the next clock, CTRL.dma_reset
+reads 0 and IRQ_DMA_RESET_DONE is set at that edge. A new write of
+CTRL.dma_reset = 1 that takes effect at that same edge keeps the request
+raised and sets no interrupt. ``reset_done`` while no request is raised is
+ignored.
+
+Other ports
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Behaviour
+   * - ``cfg``
+     - the global settings, straight from PRE_POLY, PRE_SEED, UW, DERAND_POLY,
+       DERAND_SEED and DEC_CTRL
+   * - ``dma_ctl`` outputs
+     - enable = CTRL.dma_enable; base, size and tail from the ring registers
+   * - ``dma_ctl.err_valid``
+     - one clock per bus error; control copies ring, response and address
+       and sets IRQ_DMA_ERROR
+   * - ``dma_ctl.rec_written``
+     - one clock per record written, bit 0 the frame ring and bit 1 the
+       status ring
+   * - ``evt``
+     - every input is a one-clock event, counted once per clock in which it
+       is high (``overrun`` adds ``overrun_samples`` to CNT_OVERRUN and sets
+       IRQ_OVERRUN)
+   * - ``irq``
+     - registered OR of IRQ_STATUS and IRQ_ENABLE

@@ -1,0 +1,6 @@
+-f rtl/common.f
+-f rtl/ctl.f
+-f rtl/ctl_chk.f
++incdir+dv/ctl
+dv/ctl/bdg_ctl_tb_pkg.sv
+dv/ctl/bdg_ctl_tb.sv

@@ -1,0 +1,132 @@
+// Assertions on the control unit's ports and schedule indices
+module bdg_ctl_chk
+  import bdg_pkg::*;
+  import bdg_ctl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rx_rst_n,
+
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic                   bvalid,
+    input logic                   bready,
+    input logic [            1:0] bresp,
+    input logic                   arvalid,
+    input logic                   arready,
+    input logic                   rvalid,
+    input logic                   rready,
+    input logic [AXIL_DATA_W-1:0] rdata,
+    input logic [            1:0] rresp,
+
+    input logic      desc_valid,
+    input logic      desc_ready,
+    input bdg_desc_t desc,
+    input logic      fe_open,
+    input logic      fe_start,
+    input logic      fe_close,
+    input logic      fe_close_cut,
+
+    input logic code_req_valid,
+    input logic code_req_ready,
+    input logic code_req_write,
+    input logic [CODE_ADDR_W-1:0] code_req_addr,
+    input logic modcod_req_valid,
+    input logic modcod_req_ready,
+    input logic modcod_rsp_valid,
+
+    input logic [SCHED_INDEX_W-1:0] sched_prod,
+    input logic [SCHED_INDEX_W-1:0] sched_cons,
+    input logic                     take
+);
+
+  int writes_open;
+  int reads_open;
+
+  // Transactions accepted and not yet answered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open <= 0;
+      reads_open  <= 0;
+    end else begin
+      writes_open <= writes_open + int'(awvalid && awready) - int'(bvalid && bready);
+      reads_open  <= reads_open + int'(arvalid && arready) - int'(rvalid && rready);
+    end
+  end
+
+  // Nothing accepted or answered in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid);
+
+  // Responses held and stable until taken
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ));
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ));
+
+  // One response pending per channel, and never a response without a request
+  a_write_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 2);
+  a_read_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 2);
+  a_b_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> writes_open > 0);
+  a_r_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_open > 0);
+
+  // Descriptor held stable while offered, never offered in the receive reset
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rx_rst_n)
+      desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc
+  ));
+  a_desc_not_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_rst_n |-> !desc_valid);
+  a_open_with_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_open |-> desc_valid && desc_ready && !desc.skip);
+  a_cut_with_start :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_close_cut |-> fe_start && !fe_close);
+
+  // Code table request held until taken
+  a_code_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_req_valid && !code_req_ready |=> code_req_valid && $stable(
+      code_req_write
+  ) && $stable(
+      code_req_addr
+  ));
+
+  // Modcod answers exactly two clocks after each request
+  a_modcod_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      modcod_req_valid && modcod_req_ready |-> ##2 modcod_rsp_valid);
+  a_modcod_no_stray :
+  assert property (@(posedge clk) disable iff (!rst_n) modcod_rsp_valid |-> $past(
+      modcod_req_valid && modcod_req_ready, 2
+  ));
+
+  // Schedule indices
+  a_sched_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      SCHED_INDEX_W'(sched_prod - sched_cons) <= SCHED_INDEX_W'(SCHED_ENTRIES));
+  a_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> sched_prod != sched_cons);
+  a_cons_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> sched_cons == $past(
+      sched_cons
+  ) + SCHED_INDEX_W'($past(
+      take
+  )));
+
+endmodule

@@ -1,0 +1,139 @@
+// Control unit types and constants
+package bdg_ctl_pkg;
+  import bdg_pkg::*;
+
+  localparam int SCHED_INDEX_W = ENTRY_W + 1;
+  localparam int GROUP_DELAY_W = 24;
+  localparam int INFLIGHT_W = 16;
+  localparam int COUNT_W = 32;
+  localparam int WORD_W = AXIL_DATA_W;
+  localparam int STRB_W = AXIL_DATA_W / 8;
+
+  // Clocks from the first sample of pps high to the counter load
+  localparam int PPS_LATENCY = 4;
+
+  // Event compare pipeline: an event fires this many clocks after its compare
+  localparam int CMP_LEAD = 2;
+
+  // Shortest window that closes on time
+  localparam int MIN_WINDOW = 4;
+
+  // Register defaults
+  localparam logic [23:0] PRE_POLY_RESET = 24'h00B400;
+  localparam logic [23:0] PRE_SEED_RESET = 24'h000001;
+  localparam logic [63:0] UW_RESET = 64'h0347_76C7_2728_95B0;
+  localparam logic [31:0] DERAND_POLY_RESET = 32'hA300_0000;
+  localparam logic [31:0] DERAND_SEED_RESET = 32'hFFFF_FFFF;
+  localparam logic [5:0] ITER_CAP_RESET = 6'd25;
+  localparam logic [3:0] NORM_RESET = 4'd12;
+
+  // CTRL fields
+  localparam int CTRL_RX_ENABLE = 0;
+  localparam int CTRL_DMA_ENABLE = 1;
+  localparam int CTRL_PAGE = 4;
+  localparam int CTRL_RX_RESET = 8;
+  localparam int CTRL_DMA_RESET = 9;
+
+  // STATUS fields
+  localparam int STATUS_WINDOW_OPEN = 0;
+  localparam int STATUS_HEAD_BUSY = 1;
+  localparam int STATUS_DESC_PENDING = 2;
+  localparam int STATUS_RX_RESET = 8;
+  localparam int STATUS_DMA_RESET = 9;
+  localparam int STATUS_DMA_HALTED = 10;
+  localparam int STATUS_SCHED_COUNT = 16;
+
+  // Address windows
+  localparam logic [15:0] SCHED_END = REG_SCHED_BASE + 16'(SCHED_ENTRIES * SCHED_STRIDE);
+  localparam logic [15:0] PROF_END = REG_PROF_BASE + 16'(PROFILES * PROF_STRIDE);
+  localparam logic [15:0] MODCOD_END =
+      REG_MODCOD_BASE + 16'(MODCOD_PAGES * MODCOD_ENTRIES * MODCOD_STRIDE);
+  localparam int MODCOD_WORDS = MODCOD_STRIDE / 4;
+  localparam int PROF_FIR_END = PROF_FIR_TAPS + 4 * FIR_HALF_TAPS;
+
+  // One schedule entry as software writes it
+  typedef struct packed {
+    logic [TIME_W-1:0]    start;
+    logic [31:0]          length;
+    logic signed [31:0]   doppler;
+    logic signed [31:0]   doppler_rate;
+    logic [PROFILE_W-1:0] mode;
+  } bdg_sched_entry_t;
+
+  // One receive profile as the sequencer sees it
+  typedef struct packed {
+    bdg_fe_prof_t             fe;
+    bdg_rx_prof_t             rx;
+    logic [GROUP_DELAY_W-1:0] group_delay;
+  } bdg_prof_t;
+
+  // Modcod entry packing in the four table words
+  localparam int MC_VALID = 0;
+  localparam int MC_QPSK = 1;
+  localparam int MC_CODEWORDS = 4;
+  localparam int MC_LIFT_M = 8;
+  localparam int MC_ROWS = 16;
+  localparam int MC_COLS = 24;
+  localparam int MC_CODE_BASE = 0;
+  localparam int MC_CODE_LEN = 16;
+  localparam int MC_PUNCT_HI_W = MAX_COLS_FMT - 32;
+  localparam int MC_INFO_COLS = 16;
+
+  // Bits of each modcod word that hold fields
+  localparam logic [31:0] MC_WORD0_MASK = 32'h3F1F_1FF3;
+  localparam logic [31:0] MC_WORD1_MASK = 32'h0FFF_07FF;
+  localparam logic [31:0] MC_WORD2_MASK = 32'hFFFF_FFFF;
+  localparam logic [31:0] MC_WORD3_MASK = 32'h003F_FFFF;
+
+  // Code table word packing
+  localparam int CIRC_SHIFT_MOD = 0;
+  localparam int CIRC_SHIFT_DIV = 8;
+  localparam int CIRC_COL = 16;
+  localparam int CIRC_LAYER_END = 31;
+
+  // Gain word packing
+  localparam int GAIN_SHIFT = 16;
+
+  // Address decode
+  function automatic logic in_sched(input logic [AXIL_ADDR_W-1:0] addr);
+    return addr >= REG_SCHED_BASE && addr < SCHED_END && addr[4:2] <= 3'(SCHED_MODE / 4);
+  endfunction
+
+  function automatic logic in_prof(input logic [AXIL_ADDR_W-1:0] addr);
+    logic [7:0] offset;
+    offset = {addr[7:2], 2'b00};
+    return addr >= REG_PROF_BASE && addr < PROF_END
+        && (offset <= 8'(PROF_DMP) || (offset >= 8'(PROF_FIR_TAPS) && offset < 8'(PROF_FIR_END)));
+  endfunction
+
+  function automatic logic in_modcod(input logic [AXIL_ADDR_W-1:0] addr);
+    return addr >= REG_MODCOD_BASE && addr < MODCOD_END;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [STRB_W-1:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < STRB_W; b++) begin
+      mask[8*b+:8] = {8{strb[b]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] gain_word(input bdg_gain_t gain);
+    logic [31:0] word;
+    word = '0;
+    word[15:0] = gain.mant;
+    word[GAIN_SHIFT+:6] = gain.shift;
+    return word;
+  endfunction
+
+  // Gain words carry 22 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bdg_gain_t gain_field(input logic [31:0] word);
+    bdg_gain_t gain;
+    gain.mant  = word[15:0];
+    gain.shift = word[GAIN_SHIFT+:6];
+    return gain;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,357 @@
+// Schedule sequencer. The head entry is copied when it reaches the head, its
+// start, open and close times are formed over four clocks, and three pipelined
+// comparators then fire the front-end start, the window open and the close at
+// exact clocks. An entry leaves the head only when its START descriptor is
+// taken, which is also when its window opens; the open window moves to its own
+// slot so the next entry can be prepared while it runs.
+module bdg_ctl_seq
+  import bdg_pkg::*;
+  import bdg_ctl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rx_rst_n,
+
+    input logic [TIME_W-1:0] time_now,
+    input logic              rx_enable,
+    input logic              page,
+
+    input  logic             [SCHED_INDEX_W-1:0] sched_prod,
+    output logic             [SCHED_INDEX_W-1:0] sched_cons,
+    input  bdg_sched_entry_t                     entries   [SCHED_ENTRIES],
+    input  bdg_prof_t                            profiles  [     PROFILES],
+    input  logic             [     PROFILES-1:0] prof_ok,
+
+    bdg_fe_ctl_if.ctl fe_ctl,
+    bdg_desc_if.src   win_desc,
+
+    // Events
+    output logic take,
+    output logic take_page,
+    output logic take_opened,
+    output logic take_missed,
+    output logic sched_empty,
+    output logic win_cut,
+
+    // Status
+    output logic window_open,
+    output logic head_busy,
+    output logic desc_pending
+);
+
+  localparam int PREP_STEPS = 4;
+  localparam int OFFSET_W = 34;
+  localparam int HALF_W = TIME_W / 2;
+
+  typedef enum logic [1:0] {
+    HEAD_IDLE,
+    HEAD_PREP,
+    HEAD_WAIT,
+    HEAD_OFFER
+  } head_state_e;
+
+  head_state_e                          head_state;
+  logic             [              1:0] prep_step;
+  logic                                 head_armed;
+  logic                                 decided;
+  logic                                 started;
+
+  // Head copy
+  bdg_sched_entry_t                     head;
+  logic             [      ENTRY_W-1:0] head_slot;
+  logic             [GROUP_DELAY_W-1:0] head_delay;
+  logic                                 head_ok;
+
+  // Event times, each less the compare lead
+  logic signed      [     OFFSET_W-1:0] open_offset;
+  logic signed      [     OFFSET_W-1:0] close_offset;
+  logic             [         HALF_W:0] start_lo;
+  logic             [         HALF_W:0] open_lo;
+  logic             [         HALF_W:0] close_lo;
+  logic             [       HALF_W-1:0] start_hi;
+  logic             [       HALF_W-1:0] open_hi;
+  logic             [       HALF_W-1:0] close_hi;
+  logic             [       TIME_W-1:0] start_target;
+  logic             [       TIME_W-1:0] open_target;
+  logic             [       TIME_W-1:0] close_target;
+
+  // Window slot
+  logic                                 win_open;
+  logic             [       TIME_W-1:0] win_close_target;
+
+  // Descriptor register
+  logic                                 desc_valid;
+  logic                                 desc_window;
+  bdg_desc_t                            desc;
+  logic             [   BURST_ID_W-1:0] next_id;
+
+  logic                                 start_reached;
+  logic                                 open_reached;
+  logic                                 close_reached;
+  logic                                 pending;
+  logic                                 load_head;
+  logic                                 first_check;
+  logic                                 fire_start;
+  logic                                 fire_open;
+  logic                                 fire_close;
+  logic                                 fire_cut;
+  logic                                 skip_now;
+  logic                                 skip_missed;
+  logic                                 late;
+  logic                                 offer_valid;
+  bdg_sched_entry_t                     slot_entry;
+
+  assign pending = sched_prod != sched_cons;
+  assign slot_entry = entries[sched_cons[ENTRY_W-1:0]];
+  assign load_head = head_state == HEAD_IDLE && pending && rx_enable && rx_rst_n;
+
+  // Head state
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rx_rst_n) begin
+      head_state <= HEAD_IDLE;
+      prep_step <= '0;
+      head_armed <= 1'b0;
+      decided <= 1'b0;
+      started <= 1'b0;
+    end else begin
+      head_armed <= head_state == HEAD_WAIT;
+      case (head_state)
+        HEAD_IDLE: begin
+          if (load_head) begin
+            head_state <= HEAD_PREP;
+            prep_step <= '0;
+            decided <= 1'b0;
+            started <= 1'b0;
+          end
+        end
+        HEAD_PREP: begin
+          prep_step <= prep_step + 2'd1;
+          if (prep_step == 2'(PREP_STEPS - 1)) begin
+            head_state <= HEAD_WAIT;
+          end
+        end
+        HEAD_WAIT: begin
+          if (first_check) begin
+            decided <= 1'b1;
+          end
+          if (fire_start) begin
+            started <= 1'b1;
+          end
+          if (skip_now || fire_open) begin
+            head_state <= HEAD_OFFER;
+            head_armed <= 1'b0;
+          end
+        end
+        HEAD_OFFER: begin
+          if (take) begin
+            head_state <= HEAD_IDLE;
+          end
+        end
+        default: head_state <= HEAD_IDLE;
+      endcase
+    end
+  end
+
+  // Head copy, taken in the head clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head <= '0;
+    end else if (load_head) begin
+      head <= slot_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_head) begin
+      head_slot <= sched_cons[ENTRY_W-1:0];
+      head_delay <= profiles[slot_entry.mode].group_delay;
+      head_ok <= prof_ok[slot_entry.mode] && slot_entry.length >= 32'(MIN_WINDOW);
+    end
+  end
+
+  // Event times: start - 2, start + delay - 2, start + delay + length - 2
+  always_ff @(posedge clk) begin
+    if (head_state == HEAD_PREP) begin
+      case (prep_step)
+        2'd0: begin
+          open_offset <= OFFSET_W'(head_delay) - OFFSET_W'(CMP_LEAD);
+          start_lo <= {1'b0, head.start[HALF_W-1:0]} - (HALF_W + 1)'(CMP_LEAD);
+        end
+        2'd1: begin
+          close_offset <= open_offset + OFFSET_W'(head.length);
+          open_lo <= {1'b0, head.start[HALF_W-1:0]} + {1'b0, open_offset[HALF_W-1:0]};
+          start_hi <= head.start[TIME_W-1:HALF_W] - HALF_W'(start_lo[HALF_W]);
+        end
+        2'd2: begin
+          close_lo <= {1'b0, head.start[HALF_W-1:0]} + {1'b0, close_offset[HALF_W-1:0]};
+          open_hi <= head.start[TIME_W-1:HALF_W]
+              + {{(HALF_W - 2) {open_offset[OFFSET_W-1]}}, open_offset[OFFSET_W-1:HALF_W]}
+              + HALF_W'(open_lo[HALF_W]);
+        end
+        default: begin
+          close_hi <= head.start[TIME_W-1:HALF_W]
+              + {{(HALF_W - 2) {close_offset[OFFSET_W-1]}}, close_offset[OFFSET_W-1:HALF_W]}
+              + HALF_W'(close_lo[HALF_W]);
+        end
+      endcase
+    end
+  end
+
+  assign start_target = {start_hi, start_lo[HALF_W-1:0]};
+  assign open_target  = {open_hi, open_lo[HALF_W-1:0]};
+  assign close_target = {close_hi, close_lo[HALF_W-1:0]};
+
+  // Comparators
+  bdg_ctl_cmp u_start_cmp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .time_now(time_now),
+      .target  (start_target),
+      .arm     (head_state == HEAD_WAIT),
+      .reached (start_reached)
+  );
+
+  bdg_ctl_cmp u_open_cmp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .time_now(time_now),
+      .target  (open_target),
+      .arm     (head_state == HEAD_WAIT),
+      .reached (open_reached)
+  );
+
+  bdg_ctl_cmp u_close_cmp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .time_now(time_now),
+      .target  (win_close_target),
+      .arm     (win_open),
+      .reached (close_reached)
+  );
+
+  // Decisions. The first compare after the times are formed tells whether
+  // the start has passed already.
+  assign first_check = head_state == HEAD_WAIT && head_armed && !decided;
+  assign skip_now = first_check && (!head_ok || start_reached);
+  assign skip_missed = head_ok;
+  assign fire_start = head_state == HEAD_WAIT && head_armed && !skip_now && !started
+      && start_reached;
+  assign fire_open = head_state == HEAD_WAIT && head_armed && !skip_now && open_reached;
+  assign fire_close = win_open && close_reached;
+  assign fire_cut = fire_start && win_open && !fire_close;
+
+  // Window slot
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rx_rst_n) begin
+      win_open <= 1'b0;
+    end else if (take && desc_window) begin
+      win_open <= 1'b1;
+    end else if (fire_close || fire_cut) begin
+      win_open <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && desc_window) begin
+      win_close_target <= close_target;
+    end
+  end
+
+  // Front-end events
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rx_rst_n) begin
+      fe_ctl.start <= 1'b0;
+      fe_ctl.close <= 1'b0;
+      fe_ctl.close_cut <= 1'b0;
+    end else begin
+      fe_ctl.start <= fire_start;
+      fe_ctl.close <= fire_close;
+      fe_ctl.close_cut <= fire_cut;
+    end
+  end
+
+  assign fe_ctl.prof = profiles[head.mode].fe;
+  assign fe_ctl.doppler = head.doppler;
+  assign fe_ctl.doppler_rate = head.doppler_rate;
+  assign fe_ctl.open = take && desc_window;
+  assign fe_ctl.open_id = desc.burst_id;
+
+  // Descriptor, formed the clock before it is offered
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rx_rst_n) begin
+      desc_valid  <= 1'b0;
+      desc_window <= 1'b0;
+    end else if (skip_now || fire_open) begin
+      desc_valid  <= 1'b1;
+      desc_window <= !skip_now;
+    end else if (take) begin
+      desc_valid  <= 1'b0;
+      desc_window <= 1'b0;
+    end else if (late) begin
+      desc_window <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skip_now || fire_open) begin
+      desc <= '0;
+      desc.kind <= DESC_START;
+      desc.burst_id <= next_id;
+      desc.entry <= head_slot;
+      desc.profile <= head.mode;
+      desc.page <= page;
+      desc.win_time <= head.start;
+      desc.skip <= skip_now;
+      desc.flags.missed <= skip_now && skip_missed;
+      desc.flags.config_err <= skip_now && !skip_missed;
+      desc.prof <= profiles[head.mode].rx;
+    end else if (late) begin
+      desc.skip <= 1'b1;
+      desc.flags.missed <= 1'b1;
+    end
+  end
+
+  // A window descriptor that is not taken in its open clock is missed from
+  // that clock on, so the payload never changes while it is offered.
+  assign offer_valid = desc_valid && rx_rst_n;
+  assign late = offer_valid && desc_window && !win_desc.ready;
+  assign take = offer_valid && win_desc.ready;
+
+  always_comb begin
+    win_desc.valid = offer_valid;
+    win_desc.desc  = desc;
+    if (late) begin
+      win_desc.desc.skip = 1'b1;
+      win_desc.desc.flags.missed = 1'b1;
+    end
+  end
+
+  // Consumer index and burst id
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sched_cons <= '0;
+    end else if (take) begin
+      sched_cons <= sched_cons + SCHED_INDEX_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rx_rst_n) begin
+      next_id <= '0;
+    end else if (take) begin
+      next_id <= next_id + BURST_ID_W'(1);
+    end
+  end
+
+  // Events and status
+  assign take_page = desc.page;
+  assign take_opened = take && desc_window;
+  assign take_missed = take && desc.flags.missed;
+  assign sched_empty = take && (sched_prod == sched_cons + SCHED_INDEX_W'(1));
+  assign win_cut = fire_cut;
+
+  assign window_open = win_open;
+  assign head_busy = head_state != HEAD_IDLE;
+  assign desc_pending = desc_valid;
+
+endmodule

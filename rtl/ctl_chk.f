@@ -1,0 +1,2 @@
+rtl/ctl/bdg_ctl_chk.sv
+rtl/ctl/bdg_ctl_bind.sv

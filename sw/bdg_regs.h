@@ -1,0 +1,230 @@
+/* Budgie-BDM register map: byte offsets from the block's base address. */
+#ifndef BDG_REGS_H
+#define BDG_REGS_H
+
+/* Global registers */
+#define BDG_ID                  0x0000u
+#define BDG_CTRL                0x0004u
+#define BDG_STATUS              0x0008u
+#define BDG_IRQ_STATUS          0x000Cu
+#define BDG_IRQ_ENABLE          0x0010u
+#define BDG_PAGE0_INFLIGHT      0x0014u
+#define BDG_PAGE1_INFLIGHT      0x0018u
+#define BDG_TIME_LO             0x0020u
+#define BDG_TIME_HI             0x0024u
+#define BDG_PPS_LOAD_LO         0x0028u
+#define BDG_PPS_LOAD_HI         0x002Cu
+#define BDG_PPS_CTRL            0x0030u
+#define BDG_PPS_LAST_LO         0x0034u
+#define BDG_PPS_LAST_HI         0x0038u
+#define BDG_PRE_POLY            0x0040u
+#define BDG_PRE_SEED            0x0044u
+#define BDG_UW_LO               0x0048u
+#define BDG_UW_HI               0x004Cu
+#define BDG_DERAND_POLY         0x0050u
+#define BDG_DERAND_SEED         0x0054u
+#define BDG_DEC_CTRL            0x0058u
+#define BDG_SCHED_PROD          0x0060u
+#define BDG_SCHED_CONS          0x0064u
+
+#define BDG_ID_VALUE            0xBD600100u
+
+/* Counters, read only */
+#define BDG_CNT_OPENED          0x0080u
+#define BDG_CNT_MISSED          0x0084u
+#define BDG_CNT_DETECTED        0x0088u
+#define BDG_CNT_FRAMES          0x008Cu
+#define BDG_CNT_CRC_FAIL        0x0090u
+#define BDG_CNT_PARITY_FAIL     0x0094u
+#define BDG_CNT_OVERRUN         0x0098u
+#define BDG_CNT_DROPPED         0x009Cu
+#define BDG_CNT_STATUS          0x00A0u
+
+/* DMA rings */
+#define BDG_FR_BASE_LO          0x0100u
+#define BDG_FR_BASE_HI          0x0104u
+#define BDG_FR_SIZE             0x0108u
+#define BDG_FR_TAIL             0x010Cu
+#define BDG_FR_HEAD             0x0110u
+#define BDG_ST_BASE_LO          0x0120u
+#define BDG_ST_BASE_HI          0x0124u
+#define BDG_ST_SIZE             0x0128u
+#define BDG_ST_TAIL             0x012Cu
+#define BDG_ST_HEAD             0x0130u
+#define BDG_DMA_ERR             0x0140u
+#define BDG_DMA_ERR_ADDR_LO     0x0144u
+#define BDG_DMA_ERR_ADDR_HI     0x0148u
+
+#define BDG_RING_BASE_MASK      0xFFFFF000u
+#define BDG_RING_BASE_HI_MASK   0x000000FFu
+#define BDG_RING_SIZE_MASK      0xFFFFF000u
+#define BDG_RING_TAIL_MASK      0xFFFFFFF0u
+
+/* CTRL */
+#define BDG_CTRL_RX_ENABLE      (1u << 0)
+#define BDG_CTRL_DMA_ENABLE     (1u << 1)
+#define BDG_CTRL_PAGE           (1u << 4)
+#define BDG_CTRL_RX_RESET       (1u << 8)
+#define BDG_CTRL_DMA_RESET      (1u << 9)
+
+/* STATUS */
+#define BDG_STATUS_WINDOW_OPEN  (1u << 0)
+#define BDG_STATUS_HEAD_BUSY    (1u << 1)
+#define BDG_STATUS_DESC_PENDING (1u << 2)
+#define BDG_STATUS_RX_RESET     (1u << 8)
+#define BDG_STATUS_DMA_RESET    (1u << 9)
+#define BDG_STATUS_DMA_HALTED   (1u << 10)
+#define BDG_STATUS_SCHED_COUNT_SHIFT 16
+#define BDG_STATUS_SCHED_COUNT_MASK  (0x1Fu << 16)
+
+/* Interrupt bits of IRQ_STATUS and IRQ_ENABLE */
+#define BDG_IRQ_STATUS_REC      (1u << 0)
+#define BDG_IRQ_FRAME_REC       (1u << 1)
+#define BDG_IRQ_MISSED          (1u << 2)
+#define BDG_IRQ_OVERRUN         (1u << 3)
+#define BDG_IRQ_DMA_ERROR       (1u << 4)
+#define BDG_IRQ_SCHED_EMPTY     (1u << 5)
+#define BDG_IRQ_PPS             (1u << 6)
+#define BDG_IRQ_RX_RESET_DONE   (1u << 7)
+#define BDG_IRQ_DMA_RESET_DONE  (1u << 8)
+#define BDG_IRQ_WIN_CUT         (1u << 9)
+#define BDG_IRQ_ALL             0x3FFu
+
+/* PPS_CTRL */
+#define BDG_PPS_CTRL_ARM        (1u << 0)
+#define BDG_PPS_LATENCY         4u
+
+/* PRE_POLY, PRE_SEED */
+#define BDG_PRE_MASK            0x00FFFFFFu
+
+/* DEC_CTRL */
+#define BDG_DEC_ITER_CAP_SHIFT  0
+#define BDG_DEC_ITER_CAP_MASK   0x0000003Fu
+#define BDG_DEC_NORM_SHIFT      8
+#define BDG_DEC_NORM_MASK       0x00000F00u
+
+/* Schedule indices */
+#define BDG_SCHED_INDEX_MASK    0x1Fu
+#define BDG_SCHED_ENTRIES       16u
+
+/* DMA_ERR */
+#define BDG_DMA_ERR_RESP_SHIFT  0
+#define BDG_DMA_ERR_RESP_MASK   0x00000003u
+#define BDG_DMA_ERR_RING        (1u << 4)
+#define BDG_DMA_ERR_HALTED      (1u << 8)
+
+/* Schedule entry i */
+#define BDG_SCHED_BASE          0x0400u
+#define BDG_SCHED_STRIDE        32u
+#define BDG_SCHED(i)            (BDG_SCHED_BASE + (i) * BDG_SCHED_STRIDE)
+#define BDG_SCHED_START_LO      0x00u
+#define BDG_SCHED_START_HI      0x04u
+#define BDG_SCHED_LENGTH        0x08u
+#define BDG_SCHED_DOPPLER       0x0Cu
+#define BDG_SCHED_DOPPLER_RATE  0x10u
+#define BDG_SCHED_MODE          0x14u
+#define BDG_SCHED_MODE_MASK     0x3u
+#define BDG_SCHED_MIN_LENGTH    4u
+#define BDG_SCHED_MIN_LEAD      8u
+
+/* Profile p */
+#define BDG_PROF_BASE           0x0800u
+#define BDG_PROF_STRIDE         256u
+#define BDG_PROF(p)             (BDG_PROF_BASE + (p) * BDG_PROF_STRIDE)
+#define BDG_PROF_FE_CIC         0x00u
+#define BDG_PROF_FE_CIC_GAIN    0x04u
+#define BDG_PROF_FE_AGC         0x08u
+#define BDG_PROF_SAMPLE_PERIOD  0x0Cu
+#define BDG_PROF_GROUP_DELAY    0x10u
+#define BDG_PROF_ACQ_GEOM       0x14u
+#define BDG_PROF_ACQ_WIN        0x18u
+#define BDG_PROF_ACQ_ALPHA      0x1Cu
+#define BDG_PROF_ACQ_FREQ_SCALE 0x20u
+#define BDG_PROF_TIM_KP         0x24u
+#define BDG_PROF_TIM_KI         0x28u
+#define BDG_PROF_PLL_PRE_K1     0x2Cu
+#define BDG_PROF_PLL_PRE_K2     0x30u
+#define BDG_PROF_PLL_PRE_K3     0x34u
+#define BDG_PROF_PLL_TRK_K1     0x38u
+#define BDG_PROF_PLL_TRK_K2     0x3Cu
+#define BDG_PROF_PLL_TRK_K3     0x40u
+#define BDG_PROF_PLL_MODE       0x44u
+#define BDG_PROF_DMP            0x48u
+#define BDG_PROF_FIR_TAP(k)     (0x80u + 4u * (k))
+#define BDG_PROF_FIR_TAPS       17u
+
+#define BDG_FE_CIC_RATIO_SHIFT      0
+#define BDG_FE_CIC_RATIO_MASK       0x00000FFFu
+#define BDG_FE_CIC_SHIFT_SHIFT      16
+#define BDG_FE_CIC_SHIFT_MASK       0x003F0000u
+#define BDG_FE_HB_ENABLE            (1u << 24)
+#define BDG_FE_CIC_GAIN_MASK        0x0000FFFFu
+#define BDG_FE_AGC_TARGET_SHIFT     0
+#define BDG_FE_AGC_TARGET_MASK      0x00000FFFu
+#define BDG_FE_AGC_SHIFT_SHIFT      16
+#define BDG_FE_AGC_SHIFT_MASK       0x000F0000u
+#define BDG_FE_AGC_HOLD             (1u << 24)
+#define BDG_GROUP_DELAY_MASK        0x00FFFFFFu
+#define BDG_ACQ_PREAMBLE_SHIFT      0
+#define BDG_ACQ_PREAMBLE_MASK       0x00003FFFu
+#define BDG_ACQ_SEG_LEN_SHIFT       16
+#define BDG_ACQ_SEG_LEN_MASK        0x007F0000u
+#define BDG_ACQ_FFT_LOG2_SHIFT      24
+#define BDG_ACQ_FFT_LOG2_MASK       0x0F000000u
+#define BDG_ACQ_WIN_SYM_SHIFT       0
+#define BDG_ACQ_WIN_SYM_MASK        0x000007FFu
+#define BDG_ACQ_BIN_LIMIT_SHIFT     16
+#define BDG_ACQ_BIN_LIMIT_MASK      0x03FF0000u
+#define BDG_ACQ_ALPHA_MASK          0x0000FFFFu
+#define BDG_GAIN_MANT_SHIFT         0
+#define BDG_GAIN_MANT_MASK          0x0000FFFFu
+#define BDG_GAIN_SHIFT_SHIFT        16
+#define BDG_GAIN_SHIFT_MASK         0x003F0000u
+#define BDG_PLL_DD_MODE             (1u << 0)
+#define BDG_PLL_LOCK_THRESHOLD_SHIFT 8
+#define BDG_PLL_LOCK_THRESHOLD_MASK 0x0000FF00u
+#define BDG_DMP_M2M4_LOG2_SHIFT     0
+#define BDG_DMP_M2M4_LOG2_MASK      0x0000000Fu
+#define BDG_DMP_LLR_SCALE_SHIFT     8
+#define BDG_DMP_LLR_SCALE_MASK      0x0000FF00u
+#define BDG_FIR_TAP_MASK            0x0003FFFFu
+
+/* Modcod table: page p, entry i, word w */
+#define BDG_MODCOD_BASE         0x1000u
+#define BDG_MODCOD_PAGE_STRIDE  0x400u
+#define BDG_MODCOD_STRIDE       16u
+#define BDG_MODCOD(p, i, w)     (BDG_MODCOD_BASE + (p) * BDG_MODCOD_PAGE_STRIDE + \
+                                 (i) * BDG_MODCOD_STRIDE + 4u * (w))
+
+#define BDG_MC0_VALID               (1u << 0)
+#define BDG_MC0_QPSK                (1u << 1)
+#define BDG_MC0_CODEWORDS_SHIFT     4
+#define BDG_MC0_CODEWORDS_MASK      0x000000F0u
+#define BDG_MC0_LIFT_M_SHIFT        8
+#define BDG_MC0_LIFT_M_MASK         0x00001F00u
+#define BDG_MC0_ROWS_SHIFT          16
+#define BDG_MC0_ROWS_MASK           0x001F0000u
+#define BDG_MC0_COLS_SHIFT          24
+#define BDG_MC0_COLS_MASK           0x3F000000u
+#define BDG_MC1_CODE_BASE_SHIFT     0
+#define BDG_MC1_CODE_BASE_MASK      0x000007FFu
+#define BDG_MC1_CODE_LEN_SHIFT      16
+#define BDG_MC1_CODE_LEN_MASK       0x0FFF0000u
+#define BDG_MC3_PUNCT_HI_SHIFT      0
+#define BDG_MC3_PUNCT_HI_MASK       0x0000FFFFu
+#define BDG_MC3_INFO_COLS_SHIFT     16
+#define BDG_MC3_INFO_COLS_MASK      0x003F0000u
+
+/* Code table: circulant i */
+#define BDG_CODE_BASE           0x4000u
+#define BDG_CODE(i)             (BDG_CODE_BASE + 4u * (i))
+#define BDG_CODE_DEPTH          2048u
+#define BDG_CIRC_SHIFT_MOD_SHIFT    0
+#define BDG_CIRC_SHIFT_MOD_MASK     0x0000000Fu
+#define BDG_CIRC_SHIFT_DIV_SHIFT    8
+#define BDG_CIRC_SHIFT_DIV_MASK     0x00003F00u
+#define BDG_CIRC_COL_SHIFT          16
+#define BDG_CIRC_COL_MASK           0x003F0000u
+#define BDG_CIRC_LAYER_END          (1u << 31)
+
+#endif
