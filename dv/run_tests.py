@@ -173,6 +173,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
 
     tests = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.list"))):
