@@ -1,0 +1,418 @@
+// Acquisition unit testbench; the case runs from +test=NAME
+module bdg_acq_tb;
+  import bdg_pkg::*;
+  import bdg_acq_tb_pkg::*;
+
+  localparam int MaxFft = 1024;
+  localparam real ClockPeriod = 2.353;
+
+  bdg_acq_tb_if tb ();
+  bdg_acq_if ring ();
+  bdg_cfg_if cfg ();
+  bdg_evt_if evt ();
+
+  bdg_acq #(
+      .MAX_FFT(MaxFft)
+  ) dut (
+      .clk  (tb.clk),
+      .rst_n(tb.rst_n),
+      .ring (ring),
+      .cfg  (cfg),
+      .evt  (evt)
+  );
+
+  initial begin
+    tb.clk = 1'b0;
+    forever #(ClockPeriod / 2.0) tb.clk = ~tb.clk;
+  end
+
+  // Cycle count and watchdog
+  longint watchdog_limit = 4_000_000;
+  initial tb.cycle = 0;
+  always @(posedge tb.clk) begin
+    tb.cycle <= tb.cycle + 1;
+    if (tb.cycle > watchdog_limit) $fatal(1, "watchdog: %0d clocks without finishing", tb.cycle);
+  end
+
+  bdg_rng rng;
+  bdg_acq_gen gen;
+  bdg_acq_model model;
+  bdg_acq_ring ring_model;
+  bdg_acq_scoreboard scoreboard;
+
+  int sanity_checks;
+  longint last_job_cycle;
+  longint reset_release_cycle;
+  int sanity_errors;
+  int detections;
+  int jobs_run;
+  real freq_error_sum;
+  int freq_error_count;
+
+  bit [23:0] pre_poly = 24'h00B400;
+  bit [23:0] pre_seed = 24'h00ACE1;
+
+  function automatic void sanity_fail(string text);
+    sanity_errors++;
+    $error("acq sanity: %s", text);
+  endfunction
+
+  // Random descriptor with the acquisition settings of the case
+  function automatic bdg_desc_t make_desc(int preamble_len, int seg_len, int fft_log2, int win_sym,
+                                          int bin_limit, int alpha, real freq_bins);
+    bit [$bits(bdg_desc_t)-1:0] raw;
+    bdg_desc_t desc;
+    real scale;
+    for (int b = 0; b < $bits(bdg_desc_t); b += 32) raw[b+:32] = 32'(rng.next());
+    desc = raw;
+    desc.kind = DESC_START;
+    desc.skip = 1'b0;
+    desc.acq = '0;
+    desc.prof.acq.preamble_len = 14'(preamble_len);
+    desc.prof.acq.seg_len = 7'(seg_len);
+    desc.prof.acq.fft_log2 = 4'(fft_log2);
+    desc.prof.acq.win_sym = 11'(win_sym);
+    desc.prof.acq.bin_limit = 10'(bin_limit);
+    desc.prof.acq.cfar_alpha = 16'(alpha);
+    scale = 4294967296.0 / real'((1 << fft_log2) * seg_len);
+    desc.prof.acq.freq_scale = 32'(longint'(scale + 0.5));
+    desc.prof.sample_period = 32'(rng.range(1 << 16, 200 << 16));
+    return desc;
+  endfunction
+
+  task automatic reset_unit(int clocks);
+    @(posedge tb.clk);
+    tb.rst_n <= 1'b0;
+    scoreboard.expected.delete();
+    repeat (clocks) begin
+      @(posedge tb.clk);
+      if (ring.job_ready !== 1'b0 || ring.req_valid !== 1'b0 || ring.rd_ready !== 1'b0 ||
+          ring.res_valid !== 1'b0)
+        sanity_fail($sformatf(
+                    "in reset: job_ready %b req_valid %b rd_ready %b res_valid %b",
+                    ring.job_ready,
+                    ring.req_valid,
+                    ring.rd_ready,
+                    ring.res_valid
+                    ));
+      sanity_checks++;
+    end
+    tb.rst_n <= 1'b1;
+    reset_release_cycle = tb.cycle + 1;
+  endtask
+
+  task automatic check_first_clock();
+    sanity_checks++;
+    if (last_job_cycle != reset_release_cycle)
+      sanity_fail($sformatf(
+                  "job offered in the first clock after reset was taken %0d clocks late",
+                  last_job_cycle - reset_release_cycle
+                  ));
+  endtask
+
+  // One job from window build to result; wait_result = 0 returns after the job is taken
+  task automatic run_job(int preamble_len, int seg_len, int fft_log2, int win_sym, int bin_limit,
+                         int alpha, bit present, real start, real freq_bins, real esn0_db,
+                         bit noiseless, int stored_extra, bit wait_result = 1,
+                         bit check_position = 1);
+    bdg_desc_t desc;
+    bdg_desc_t want;
+    int passes;
+    int length;
+    int results_before;
+    real freq_cycles;
+    real error_bins;
+    real float_amp;
+    int fft_size;
+    longint wait_start;
+
+    fft_size = 1 << fft_log2;
+    desc = make_desc(preamble_len, seg_len, fft_log2, win_sym, bin_limit, alpha, freq_bins);
+    passes = win_sym >> 5;
+    length = 64 * passes + 2 * preamble_len + 64 + stored_extra;
+    if (length < 1) length = 1;
+
+    gen.present = present;
+    gen.start = start;
+    gen.preamble_len = preamble_len;
+    gen.freq = freq_bins / real'(fft_size * seg_len);
+    gen.phase = rng.uniform_range(-3.14159, 3.14159);
+    gen.poly = pre_poly;
+    gen.seed = pre_seed;
+    if (noiseless) gen.noise_sigma = 0.0;
+    else gen.set_esn0(esn0_db);
+    gen.make(length);
+
+    model.search(desc, pre_poly, pre_seed, gen.window_i, gen.window_q, 1, want);
+    scoreboard.expected.push_back(want);
+    ring_model.load(gen.window_i, gen.window_q, length, preamble_len, passes);
+    ring_model.written_at_start = rng.range(0, 64);
+
+    // Job, then a new LFSR setting at once to show the unit latched the old one
+    cfg.cfg.pre_poly <= pre_poly;
+    cfg.cfg.pre_seed <= pre_seed;
+    ring.job_desc <= desc;
+    ring.job_valid <= 1'b1;
+    results_before = scoreboard.results;
+    wait_start = tb.cycle;
+    do begin
+      @(posedge tb.clk);
+      if (tb.cycle - wait_start > 2000)
+        $fatal(
+            1,
+            "watchdog: job (P=%0d L=%0d N=%0d W=%0d) not taken after 2000 clocks",
+            preamble_len,
+            seg_len,
+            fft_size,
+            win_sym
+        );
+    end while (!(ring.job_ready && tb.rst_n));
+    ring.job_valid <= 1'b0;
+    last_job_cycle = tb.cycle;
+    ring.job_desc <= make_desc(256, 8, 6, 32, 0, 0, 0.0);
+    cfg.cfg.pre_poly <= 24'(rng.next());
+    cfg.cfg.pre_seed <= 24'(rng.next());
+    jobs_run++;
+    if (!wait_result) return;
+    wait_start = tb.cycle;
+    while (scoreboard.results == results_before) begin
+      @(posedge tb.clk);
+      if (tb.cycle - wait_start > 4 * (passes * (2 * preamble_len + 65 * fft_size + 124) +
+                                       length * 5) + 20000)
+        $fatal(
+            1,
+            "watchdog: no result for job (P=%0d L=%0d N=%0d W=%0d) after %0d clocks",
+            preamble_len,
+            seg_len,
+            fft_size,
+            win_sym,
+            tb.cycle - wait_start
+        );
+    end
+
+    // Model against a floating-point DFT on every 16th hypothesis
+    sanity_checks++;
+    if (model.fft_max_error > real'(fft_log2))
+      sanity_fail($sformatf(
+                  "the specified FFT is %0.2f LSB away from the DFT / N (N=%0d), more than m = %0d",
+                  model.fft_max_error,
+                  fft_size,
+                  fft_log2
+                  ));
+
+    // Peak amplitude against the floating-point DFT of the model's own segment sums
+    float_amp = model.float_peak_amplitude();
+    sanity_checks++;
+    if (want.acq.amplitude > float_amp + fft_log2 + 1.0 ||
+        want.acq.amplitude < float_amp - fft_log2 - 1.0)
+      sanity_fail($sformatf(
+                  "peak amplitude %0d against the DFT's %0.2f", want.acq.amplitude, float_amp));
+
+    if (want.acq.detect) detections++;
+    if (present && check_position && want.acq.detect) begin
+      freq_cycles = real'(want.acq.freq) / 4294967296.0;
+      error_bins  = (freq_cycles - gen.freq) * fft_size * seg_len;
+      freq_error_sum += error_bins * error_bins;
+      freq_error_count++;
+      sanity_checks++;
+      if (error_bins > 0.5 || error_bins < -0.5 ||
+          real'(want.acq.index) + want.acq.index_frac / 256.0 > start + 1.0 ||
+          real'(want.acq.index) + want.acq.index_frac / 256.0 < start - 1.0)
+        sanity_fail($sformatf(
+                    "estimate of the model: index %0d+%0d/256 for %0.2f, freq error %0.3f bins",
+                    want.acq.index,
+                    want.acq.index_frac,
+                    start,
+                    error_bins
+                    ));
+    end
+    $display(
+        "job %0d: P=%0d L=%0d N=%0d W=%0d B=%0d start=%0.2f f=%0.3f bins -> detect %0d h%0d b%0d frac_t %0d frac_f %0d peak %0d noise %0d, %0d clocks",
+        jobs_run, preamble_len, seg_len, fft_size, win_sym, bin_limit, start, freq_bins,
+        want.acq.detect, want.acq.peak_hyp, want.acq.peak_bin, model.frac_t, model.frac_f,
+        want.acq.peak, want.acq.noise, scoreboard.result_cycle[$]);
+  endtask
+
+  // Acquisition time of the last job against the specified formula
+  task automatic check_time(int preamble_len, int fft_log2, int passes);
+    longint expected;
+    longint seen;
+    longint slack;
+    expected = 24 + 280;
+    for (int p = 0; p < passes; p++)
+      expected += ring_model.pass_wait[p] + 2 * preamble_len + 64 + 20 + 65 * (1 << fft_log2) + 40;
+    seen  = scoreboard.result_cycle[$];
+    slack = 16 + expected / 100;
+    sanity_checks++;
+    $display("acquisition time: %0d clocks, formula %0d (ring waits %p)", seen, expected,
+             ring_model.pass_wait);
+    if (seen > expected + slack || seen < expected - slack)
+      sanity_fail(
+          $sformatf(
+          "acquisition took %0d clocks, the formula gives %0d (+-%0d)", seen, expected, slack));
+  endtask
+
+  string test_name;
+  int trials;
+  real esn0_db;
+  int alpha_measure;
+
+  initial begin
+    tb.rst_n = 1'b0;
+    ring.job_valid = 1'b0;
+    ring.job_desc = '0;
+    cfg.cfg = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "seg_l8";
+    if (!$value$plusargs("trials=%d", trials)) trials = 10;
+    if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = -10.0;
+    if (!$value$plusargs("alpha=%d", alpha_measure)) alpha_measure = 3700;
+    rng = new(64'h5EED_0000 + $urandom);
+    gen = new(rng);
+    model = new(MaxFft);
+    ring_model = new(ring, tb, rng);
+    scoreboard = new(ring, tb, evt, rng);
+    fork
+      ring_model.run();
+      scoreboard.run();
+    join_none
+    repeat (4) @(posedge tb.clk);
+    tb.rst_n <= 1'b1;
+    @(posedge tb.clk);
+
+    case (test_name)
+      // Segment sums at L = 8, 16 and 64, seen through bit-exact results
+      "seg_l8": begin
+        run_job(256, 8, 6, 32, 31, 2000, 1, 37.0, 3.3, 0.0, 1, 0);
+        run_job(256, 8, 6, 32, 32, 2000, 1, 12.5, -7.8, 0.0, 0, 0);
+        run_job(300, 8, 6, 64, 20, 2000, 1, 100.0, 1.0, 3.0, 0, -200);
+      end
+      "seg_l16": begin
+        ring_model.gap_percent = 30;
+        scoreboard.res_ready_percent = 50;
+        run_job(512, 16, 6, 64, 31, 2000, 1, 81.0, -2.25, 0.0, 1, 0);
+        run_job(512, 16, 7, 64, 40, 2000, 1, 3.0, 10.6, -3.0, 0, 0);
+      end
+      "seg_l64": begin
+        run_job(1024, 64, 6, 32, 31, 2000, 1, 20.0, 0.4, 0.0, 1, 0);
+        run_job(1000, 64, 6, 32, 31, 2000, 1, 50.5, -0.45, 0.0, 0, 0);
+      end
+
+      // Offset on a bin edge, at the search limit and beyond it
+      "bin_edge": begin
+        run_job(1024, 16, 7, 32, 20, 2000, 1, 10.0, 5.5, 0.0, 0, 0);
+        run_job(1024, 16, 7, 32, 20, 2000, 1, 10.0, 20.0, 0.0, 0, 0);
+        run_job(1024, 16, 7, 32, 20, 2000, 1, 10.0, -20.0, 0.0, 0, 0);
+        run_job(1024, 16, 7, 32, 20, 2000, 1, 10.0, 20.5, 0.0, 0, 0, 1, 0);
+        run_job(1024, 16, 7, 32, 63, 2000, 1, 10.0, -63.5, 0.0, 0, 0, 1, 0);
+      end
+
+      // Preamble at the first and at the last hypothesis
+      "hyp_edges": begin
+        run_job(512, 16, 6, 64, 31, 2000, 1, 0.0, 1.2, 0.0, 0, 0);
+        run_job(512, 16, 6, 64, 31, 2000, 1, 127.0, -1.2, 0.0, 0, 0);
+      end
+
+      // Largest sizes: N = 1,024 with P = 8,192
+      "n1024_p8192": begin
+        watchdog_limit = 600_000;
+        run_job(8192, 8, 10, 32, 200, 3000, 1, 29.0, 40.3, -12.0, 0, 0);
+        check_time(8192, 10, 1);
+      end
+
+      "noise_only": begin
+        run_job(1024, 16, 7, 64, 63, 3700, 0, 0.0, 0.0, 0.0, 0, 0);
+        run_job(256, 8, 6, 32, 31, 3700, 0, 0.0, 0.0, 0.0, 0, 0);
+      end
+
+      // Writer-pace first pass, then a job at full rate with gaps
+      "acq_time": begin
+        ring_model.writer_pace = 1;
+        run_job(1024, 16, 7, 64, 63, 3700, 1, 40.0, 3.0, -5.0, 0, 0);
+        check_time(1024, 7, 2);
+        ring_model.writer_pace = 0;
+        run_job(1024, 16, 7, 64, 63, 3700, 1, 90.0, -3.0, -5.0, 0, 0);
+        check_time(1024, 7, 2);
+        ring_model.gap_percent = 20;
+        run_job(256, 8, 6, 96, 31, 3700, 1, 150.0, 2.0, 0.0, 0, 0);
+        check_time(256, 6, 3);
+      end
+
+      // Reset in the middle of a pass and of an FFT, a job in the first clock after each
+      "reset": begin
+        run_job(512, 16, 6, 64, 31, 2000, 1, 20.0, 1.0, 0.0, 0, 0, 0);
+        repeat (700) @(posedge tb.clk);
+        reset_unit(3);
+        run_job(512, 16, 6, 64, 31, 2000, 1, 50.0, -2.0, 0.0, 0, 0);
+        check_first_clock();
+        sanity_checks++;
+        if (scoreboard.result_cycle.size() != 1)
+          sanity_fail("a result of the dropped job came out");
+        run_job(256, 8, 6, 32, 31, 2000, 1, 5.0, 2.0, 0.0, 0, 0, 0);
+        repeat (1200) @(posedge tb.clk);
+        reset_unit(1);
+        run_job(256, 8, 6, 32, 31, 2000, 1, 9.0, -2.0, 0.0, 0, 0);
+        check_first_clock();
+      end
+
+      // Random settings, ring gaps, result backpressure and short stored windows
+      "random": begin
+        ring_model.gap_percent = 25;
+        scoreboard.res_ready_percent = 40;
+        for (int job = 0; job < 6; job++) begin
+          int p_len;
+          int s_len;
+          int f_log2;
+          int w_sym;
+          s_len  = rng.range(6, 70);
+          f_log2 = rng.range(6, 8);
+          p_len  = rng.range(256, 1024);
+          while ((p_len + ((s_len < 8) ? 8 : (s_len > 64) ? 64 : s_len) - 1) /
+                 ((s_len < 8) ? 8 : (s_len > 64) ? 64 : s_len) > (1 << f_log2))
+          p_len = p_len - 64;
+          w_sym = rng.range(1, 3) * 32 + rng.range(0, 31);
+          run_job(p_len, s_len, f_log2, w_sym, rng.range(0, 1023), rng.range(0, 8000), rng.bit1(),
+                  rng.range(0, 64 * (w_sym >> 5) - 1), rng.uniform_range(-20.0, 20.0),
+                  rng.uniform_range(-10.0, 5.0), 0, rng.range(0, 1) ? -int'(rng.range(0, 600)) : 0,
+                  1, 0);
+        end
+      end
+
+      // Detection and false-alarm measurement (+trials, +esn0, +alpha)
+      "detect_measure": begin
+        int false_alarms;
+        int detected_trials;
+        ring_model.writer_pace = 0;
+        for (int trial = 0; trial < trials; trial++)
+        run_job(1024, 16, 7, 64, 63, alpha_measure, 1, rng.uniform_range(0.0, 127.0),
+                rng.uniform_range(-63.0, 63.0), esn0_db, 0, 0, 1, 0);
+        detected_trials = detections;
+        $display("detection: %0d of %0d at Es/N0 %0.1f dB, rms frequency error %0.3f bins",
+                 detections, trials, esn0_db, (freq_error_count > 0) ? $sqrt
+                 (freq_error_sum / freq_error_count) : 0.0);
+        detections = 0;
+        for (int trial = 0; trial < trials; trial++)
+        run_job(1024, 16, 7, 64, 63, alpha_measure, 0, 0.0, 0.0, 0.0, 0, 0);
+        false_alarms = detections;
+        $display("false alarms: %0d of %0d", false_alarms, trials);
+        if (trials >= 200) begin
+          sanity_checks += 3;
+          if (detected_trials * 100 < 95 * trials) sanity_fail("detection below 95%");
+          if (freq_error_count == 0 || freq_error_sum / freq_error_count > 0.0625)
+            sanity_fail("rms frequency error not under a quarter bin");
+          if (false_alarms * 100 > trials) sanity_fail("false alarms above 1%");
+        end else $display("fewer than 200 trials: the targets are not evaluated");
+      end
+
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    repeat (10) @(posedge tb.clk);
+    if (scoreboard.expected.size() != 0)
+      scoreboard.fail($sformatf("%0d results missing", scoreboard.expected.size()));
+    if (ring_model.errors + scoreboard.errors + sanity_errors == 0 && scoreboard.results > 0)
+      $display("TEST PASSED checks=%0d", ring_model.checks + scoreboard.checks + sanity_checks);
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
