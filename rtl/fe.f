@@ -1,1 +1,7 @@
+rtl/fe/bdg_fe_sin_table.sv
+rtl/fe/bdg_fe_mixer.sv
+rtl/fe/bdg_fe_cic.sv
+rtl/fe/bdg_fe_fir.sv
+rtl/fe/bdg_fe_halfband.sv
+rtl/fe/bdg_fe_agc.sv
 rtl/fe/bdg_fe.sv

@@ -1,0 +1,100 @@
+// Front-end testbench: integer filter models and profile helpers
+package bdg_fe_tb_pkg;
+  import bdg_pkg::*;
+
+  typedef logic signed [127:0] wide_t;
+
+  localparam int HALFBAND_TAPS = 27;
+
+  function automatic wide_t floor_shift(wide_t value, int bits);
+    return value >>> bits;
+  endfunction
+
+  function automatic longint saturate(wide_t value, int bits);
+    wide_t high = (wide_t'(1) <<< (bits - 1)) - 1;
+    wide_t low = -(wide_t'(1) <<< (bits - 1));
+    if (value > high) return longint'(high);
+    if (value < low) return longint'(low);
+    return longint'(value);
+  endfunction
+
+  function automatic int halfband_tap(int index);
+    int unique_taps[14] = '{94, 0, -393, 0, 1123, 0, -2624, 0, 5558, 0, -12047, 0, 41067, 65536};
+    return index <= 13 ? unique_taps[index] : unique_taps[26-index];
+  endfunction
+
+  // Bit-exact chain with the NCO at phase 0 and the AGC held at unity
+  class fe_filter_model;
+    bdg_fe_prof_t prof;
+    longint cic_taps[$];
+
+    function new(bdg_fe_prof_t prof);
+      longint base[$];
+      this.prof = prof;
+      cic_taps  = '{1};
+      for (int stage = 0; stage < 5; stage++) begin
+        longint next[$];
+        for (int j = 0; j < cic_taps.size() + int'(prof.cic_ratio) - 1; j++) next.push_back(0);
+        foreach (cic_taps[j]) begin
+          for (int r = 0; r < int'(prof.cic_ratio); r++) next[j+r] += cic_taps[j];
+        end
+        cic_taps = next;
+      end
+    endfunction
+
+    function automatic longint mix(int x);
+      return longint'(floor_shift(wide_t'(x) * 32767 + 16384, 15));
+    endfunction
+
+    function automatic longint fir_tap(int index);
+      int unique_index = index <= 16 ? index : 32 - index;
+      return longint'($signed(prof.fir_taps[unique_index]));
+    endfunction
+
+    // Outputs of one rail for the accepted inputs of a run
+    function automatic void run(input int inputs[$], output longint outputs[$]);
+      longint mixed[$];
+      longint normalized[$];
+      longint filtered[$];
+      longint stage[$];
+      int ratio = int'(prof.cic_ratio);
+      foreach (inputs[k]) mixed.push_back(mix(inputs[k]));
+      for (int n = 0; (n + 1) * ratio <= mixed.size(); n++) begin
+        wide_t  sum = 0;
+        wide_t  shifted;
+        longint a;
+        foreach (cic_taps[j]) begin
+          int k = n * ratio + ratio - 1 - j;
+          if (k >= 0) sum += wide_t'(cic_taps[j]) * wide_t'(mixed[k]);
+        end
+        shifted = floor_shift(sum, int'(prof.cic_shift));
+        a = saturate(shifted, 18);
+        normalized.push_back(saturate(
+                             floor_shift(wide_t'(a) * wide_t'(prof.cic_gain) + 16384, 15), 18));
+      end
+      foreach (normalized[n]) begin
+        wide_t sum = 0;
+        for (int i = 0; i < 33; i++) begin
+          if (n - i >= 0) sum += wide_t'(fir_tap(i)) * wide_t'(normalized[n-i]);
+        end
+        filtered.push_back(saturate(floor_shift(sum + 32768, 16), 18));
+      end
+      if (prof.hb_enable) begin
+        for (int n = 0; 2 * n + 1 < filtered.size(); n++) begin
+          wide_t sum = 0;
+          for (int i = 0; i < HALFBAND_TAPS; i++) begin
+            if (2 * n + 1 - i >= 0) sum += wide_t'(halfband_tap(i)) * wide_t'(filtered[2*n+1-i]);
+          end
+          stage.push_back(saturate(floor_shift(sum + 65536, 17), 18));
+        end
+      end else begin
+        stage = filtered;
+      end
+      outputs.delete();
+      foreach (stage[n]) begin
+        outputs.push_back(saturate(floor_shift(wide_t'(stage[n]) * 65536 + 2097152, 22), 12));
+      end
+    endfunction
+  endclass
+
+endpackage

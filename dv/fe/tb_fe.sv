@@ -1,0 +1,520 @@
+// Front-end testbench
+module tb_fe;
+  import bdg_pkg::*;
+  import bdg_fe_tb_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam real PI = 3.14159265358979;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  logic s_axis_iq_tvalid;
+  logic s_axis_iq_tready;
+  logic [31:0] s_axis_iq_tdata;
+
+  bdg_fe_ctl_if ctl ();
+  bdg_win_if win ();
+
+  bdg_fe dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axis_iq_tvalid(s_axis_iq_tvalid),
+      .s_axis_iq_tready(s_axis_iq_tready),
+      .s_axis_iq_tdata (s_axis_iq_tdata),
+      .ctl             (ctl),
+      .win             (win)
+  );
+
+  string scenario;
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("fe tb: %s", what);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "fe tb: watchdog after %0d cycles", cycle);
+  end
+
+  // Ready follows reset
+  always @(posedge clk) begin
+    check(s_axis_iq_tready == rst_n, "tready differs from reset state");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Capture of accepted inputs and emitted outputs
+  // ---------------------------------------------------------------------------
+
+  bit capturing = 0;
+  int in_i[$];
+  int in_q[$];
+  longint in_time[$];
+  int out_i[$];
+  int out_q[$];
+  longint out_time[$];
+
+  always @(posedge clk) begin
+    if (capturing && s_axis_iq_tvalid && s_axis_iq_tready) begin
+      in_i.push_back(int'($signed(s_axis_iq_tdata[15:0])));
+      in_q.push_back(int'($signed(s_axis_iq_tdata[31:16])));
+      in_time.push_back(cycle);
+    end
+    if (capturing && win.valid) begin
+      out_i.push_back(int'(win.sample.i));
+      out_q.push_back(int'(win.sample.q));
+      out_time.push_back(cycle);
+    end
+  end
+
+  task automatic clear_capture();
+    in_i.delete();
+    in_q.delete();
+    in_time.delete();
+    out_i.delete();
+    out_q.delete();
+    out_time.delete();
+  endtask
+
+  task automatic idle_ctl();
+    ctl.start <= 1'b0;
+    ctl.open <= 1'b0;
+    ctl.close <= 1'b0;
+    ctl.close_cut <= 1'b0;
+    ctl.open_id <= '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bit-exact filter runs
+  // ---------------------------------------------------------------------------
+
+  function automatic bdg_fe_prof_t random_profile(int ratio, bit halfband);
+    bdg_fe_prof_t prof;
+    int bits = 0;
+    prof = '0;
+    prof.cic_ratio = 12'(ratio);
+    while ((1 << bits) < ratio) bits++;
+    prof.cic_shift  = 6'(5 * bits);
+    prof.cic_gain   = 16'(20000 + $urandom_range(40000));
+    prof.hb_enable  = halfband;
+    prof.agc_hold   = 1'b1;
+    prof.agc_target = 12'(1000);
+    prof.agc_shift  = 4'(4);
+    for (int tap = 0; tap < FIR_HALF_TAPS - 1; tap++) begin
+      prof.fir_taps[tap] = 18'(int'($urandom_range(16000)) - 8000);
+    end
+    prof.fir_taps[FIR_HALF_TAPS-1] = 18'(40000 + $urandom_range(30000));
+    return prof;
+  endfunction
+
+  // Drain, start a run, feed inputs with gaps, drain, compare with the model
+  task automatic filter_run(bdg_fe_prof_t prof, int inputs, int valid_percent, bit reset_before,
+                            bit reset_during);
+    fe_filter_model model;
+    longint expected_i[$];
+    longint expected_q[$];
+    int accepted = 0;
+    int mismatches = 0;
+    if (reset_before) begin
+      rst_n <= 1'b0;
+      s_axis_iq_tvalid <= 1'b1;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      s_axis_iq_tvalid <= 1'b0;
+      repeat (400) @(posedge clk);
+    end
+    clear_capture();
+    capturing = 1;
+    // Start with a sample in the same clock, the first after any reset
+    ctl.start <= 1'b1;
+    ctl.prof <= prof;
+    ctl.doppler <= '0;
+    ctl.doppler_rate <= '0;
+    while (accepted < inputs) begin
+      bit valid = $urandom_range(99) < valid_percent || accepted == 0;
+      s_axis_iq_tvalid <= valid;
+      s_axis_iq_tdata  <= $urandom;
+      @(posedge clk);
+      ctl.start <= 1'b0;
+      ctl.prof  <= random_profile(3, 1);
+      if (valid) accepted++;
+      if (reset_during && accepted == inputs / 2) begin
+        // Reset in mid-stream: the run restarts with the next start
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        capturing = 0;
+        s_axis_iq_tvalid <= 1'b0;
+        filter_run(prof, inputs, valid_percent, 0, 0);
+        return;
+      end
+    end
+    s_axis_iq_tvalid <= 1'b0;
+    repeat (400) @(posedge clk);
+    capturing = 0;
+
+    model = new(prof);
+    model.run(in_i, expected_i);
+    model.run(in_q, expected_q);
+    check(out_i.size() == expected_i.size(), $sformatf(
+          "R=%0d hb=%0d: %0d outputs, expected %0d",
+          prof.cic_ratio,
+          prof.hb_enable,
+          out_i.size(),
+          expected_i.size()
+          ));
+    foreach (expected_i[n]) begin
+      if (n >= out_i.size()) break;
+      if (out_i[n] != int'(expected_i[n]) || out_q[n] != int'(expected_q[n])) begin
+        mismatches++;
+        if (mismatches <= 5) begin
+          check(0, $sformatf(
+                "R=%0d hb=%0d output %0d: expected %0d,%0d seen %0d,%0d",
+                prof.cic_ratio,
+                prof.hb_enable,
+                n,
+                expected_i[n],
+                expected_q[n],
+                out_i[n],
+                out_q[n]
+                ));
+        end
+      end else begin
+        checks++;
+      end
+    end
+    check(mismatches == 0, $sformatf(
+          "R=%0d hb=%0d: %0d mismatches", prof.cic_ratio, prof.hb_enable, mismatches));
+    report_latency(prof);
+  endtask
+
+  // Clocks from the input that completes an output to that output
+  task automatic report_latency(bdg_fe_prof_t prof);
+    int ratio = int'(prof.cic_ratio);
+    int per_output = prof.hb_enable ? 2 * ratio : ratio;
+    longint latency = -1;
+    bit constant = 1;
+    foreach (out_time[n]) begin
+      int trigger = (n + 1) * per_output - 1;
+      if (trigger < in_time.size()) begin
+        longint seen = out_time[n] - in_time[trigger];
+        if (latency < 0) latency = seen;
+        else if (seen != latency) constant = 0;
+      end
+    end
+    check(constant && latency > 0, $sformatf(
+          "R=%0d hb=%0d: latency not constant", prof.cic_ratio, prof.hb_enable));
+    $display("fe latency R=%0d hb=%0d L=%0d clocks", prof.cic_ratio, prof.hb_enable, latency);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // NCO: floating-point reference of the phase recurrence and the rotation
+  // ---------------------------------------------------------------------------
+
+  task automatic nco_run(longint doppler, longint rate, int samples, output real error_dbc);
+    bdg_fe_prof_t prof;
+    real error_power = 0.0;
+    real signal_power = 0.0;
+    real worst = 0.0;
+    real worst_phase = 0.0;
+    longint frequency;
+    longint phase = 0;
+    int k = 0;
+    int amplitude = 30000;
+    mailbox #(int) mixer_i = new();
+    prof = random_profile(1, 0);
+    prof.cic_shift = 0;
+    prof.cic_gain = 16'd32768;
+    s_axis_iq_tvalid <= 1'b0;
+    repeat (100) @(posedge clk);
+    ctl.start <= 1'b1;
+    ctl.prof <= prof;
+    ctl.doppler <= 32'(doppler);
+    ctl.doppler_rate <= 32'(rate);
+    s_axis_iq_tvalid <= 1'b1;
+    s_axis_iq_tdata <= {16'd0, 16'(amplitude)};
+    // 56-bit frequency as the specification defines it, in a 64-bit integer
+    frequency = doppler <<< 24;
+    fork
+      begin
+        int accepted = 1;
+        while (accepted < samples) begin
+          bit valid = $urandom_range(99) < 80;
+          @(posedge clk);
+          ctl.start <= 1'b0;
+          s_axis_iq_tvalid <= valid;
+          accepted += int'(valid);
+        end
+        @(posedge clk);
+        s_axis_iq_tvalid <= 1'b0;
+      end
+      begin
+        while (k < samples) begin
+          @(posedge clk);
+          if (dut.u_mixer.out_valid) begin
+            real angle = -2.0 * PI * real'(phase) / 4294967296.0;
+            real ideal_i = amplitude * 32767.0 / 32768.0 * $cos(angle);
+            real ideal_q = amplitude * 32767.0 / 32768.0 * $sin(angle);
+            real seen_i = real'(dut.u_mixer.out_i);
+            real seen_q = real'(dut.u_mixer.out_q);
+            real error = (seen_i - ideal_i) ** 2 + (seen_q - ideal_q) ** 2;
+            real float_cycles;
+            real measured;
+            real phase_error;
+            error_power += error;
+            signal_power += ideal_i ** 2 + ideal_q ** 2;
+            if (error > worst) worst = error;
+            // Floating-point phase of a linear chirp against the measured one
+            float_cycles = real'(doppler) / 4294967296.0 * k +
+                real'(rate) / 72057594037927936.0 * real'(k) * real'(k - 1) / 2.0;
+            measured = $atan2(-seen_q, seen_i) / (2.0 * PI);
+            phase_error = measured - (float_cycles - $floor(float_cycles));
+            phase_error = phase_error - $floor(phase_error + 0.5);
+            if (magnitude(phase_error) > worst_phase) worst_phase = magnitude(phase_error);
+            phase = (phase + (frequency >>> 24)) & 64'hFFFF_FFFF;
+            frequency = ((frequency + rate) <<< 8) >>> 8;
+            k++;
+          end
+        end
+      end
+    join
+    error_dbc = 10.0 * $log10(error_power / signal_power);
+    $display(
+        "fe nco doppler=%0d rate=%0d: error power %0.1f dBc, worst error %0.2f LSB, worst phase %0.2e cycles",
+        doppler, rate, error_dbc, $sqrt(worst), worst_phase);
+    check($sqrt(worst) < 4.0, $sformatf("NCO error of %0.2f LSB exceeds 4", $sqrt(worst)));
+    // Truncating the frequency to 32 bits costs at most 2^-32 cycles per sample
+    check(worst_phase < 1e-4 + samples * 2.4e-10, $sformatf(
+          "NCO phase off the floating-point chirp by %0.2e cycles", worst_phase));
+    check(error_dbc < -70.0, $sformatf("NCO error power %0.1f dBc above -70", error_dbc));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AGC against a floating-point loop
+  // ---------------------------------------------------------------------------
+
+  task automatic agc_run(int amplitude, int target, int shift);
+    bdg_fe_prof_t prof;
+    real gain = 1.0;
+    real level_sum = 0.0;
+    int settle_dut = -1;
+    int settle_model = -1;
+    int window = 64;
+    real dut_levels[$];
+    real model_levels[$];
+    real tau = real'(1 << (12 + shift)) / real'(target);
+    int samples = int'(20.0 * tau) + 2000;
+    prof = random_profile(1, 0);
+    prof.cic_shift = 0;
+    prof.cic_gain = 16'd32768;
+    prof.fir_taps = '0;
+    prof.fir_taps[FIR_HALF_TAPS-1] = 18'd65536;
+    prof.agc_hold = 1'b0;
+    prof.agc_target = 12'(target);
+    prof.agc_shift = 4'(shift);
+    s_axis_iq_tvalid <= 1'b0;
+    repeat (400) @(posedge clk);
+    clear_capture();
+    capturing = 1;
+    ctl.start <= 1'b1;
+    ctl.prof <= prof;
+    ctl.doppler <= 32'sd558345748;
+    ctl.doppler_rate <= '0;
+    for (int k = 0; k < samples; k++) begin
+      s_axis_iq_tvalid <= 1'b1;
+      s_axis_iq_tdata  <= {16'd0, 16'(amplitude)};
+      @(posedge clk);
+      ctl.start <= 1'b0;
+    end
+    s_axis_iq_tvalid <= 1'b0;
+    repeat (400) @(posedge clk);
+    capturing = 0;
+
+    // Model: constant envelope after the mixer, gain updated per sample
+    for (int n = 0; n < out_i.size(); n++) begin
+      real angle = 2.0 * PI * 558345748.0 / 4294967296.0 * n;
+      real g_i = amplitude * $cos(angle) * 32767.0 / 32768.0;
+      real g_q = amplitude * $sin(angle) * 32767.0 / 32768.0;
+      real y_i = g_i * gain / 64.0;
+      real y_q = g_q * gain / 64.0;
+      real level = magnitude(y_i) + magnitude(y_q);
+      model_levels.push_back(level);
+      gain = gain + gain * (target - level) / real'(1 << (12 + shift));
+      dut_levels.push_back(
+          real'((out_i[n] < 0 ? -out_i[n] : out_i[n]) + (out_q[n] < 0 ? -out_q[n] : out_q[n])));
+    end
+    for (int n = window; n < out_i.size(); n++) begin
+      real dut_mean = 0.0;
+      real model_mean = 0.0;
+      for (int j = n - window; j < n; j++) begin
+        dut_mean += dut_levels[j] / window;
+        model_mean += model_levels[j] / window;
+      end
+      if (settle_dut < 0 && magnitude(dut_mean - target) < 0.1 * target) settle_dut = n;
+      if (settle_model < 0 && magnitude(model_mean - target) < 0.1 * target) settle_model = n;
+      if (n == out_i.size() - 1) level_sum = dut_mean;
+    end
+    $display(
+        "fe agc amplitude=%0d target=%0d shift=%0d: settled after %0d samples (model %0d), final level %0.1f",
+        amplitude, target, shift, settle_dut, settle_model, level_sum);
+    check(settle_dut > 0, "AGC never settled");
+    check(magnitude(level_sum - target) < 0.03 * target, $sformatf(
+          "AGC final level %0.1f, target %0d", level_sum, target));
+    check(magnitude(settle_dut - settle_model) <= 0.25 * settle_model + 16, $sformatf(
+          "AGC settling %0d samples, model %0d", settle_dut, settle_model));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Window tags against the rules of the specification
+  // ---------------------------------------------------------------------------
+
+  bit tag_open = 0;
+  bit tag_pending = 0;
+  int tag_id = 0;
+  bit expect_eow = 0;
+  bit expect_cut = 0;
+  int sow_count = 0;
+  int eow_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && scenario == "windows") begin
+      // Outputs of this clock follow the events of the clock before
+      check(win.eow == expect_eow, $sformatf("eow %0d, expected %0d", win.eow, expect_eow));
+      if (win.eow) check(win.cut == expect_cut, "eow cut flag");
+      if (win.valid) begin
+        check(win.sow == tag_pending, $sformatf("sow %0d, expected %0d", win.sow, tag_pending));
+        check(win.in_win == tag_open, $sformatf("in_win %0d, expected %0d", win.in_win, tag_open));
+        if (win.in_win) check(win.burst_id == 8'(tag_id), "burst id on window sample");
+        if (win.sow) begin
+          tag_pending = 0;
+          sow_count++;
+        end
+      end
+      eow_count += int'(win.eow);
+      expect_eow = tag_open && (ctl.open || ctl.close);
+      expect_cut = ctl.close ? ctl.close_cut : 1'b1;
+      if (ctl.close) begin
+        tag_open = 0;
+        tag_pending = 0;
+      end
+      if (ctl.open) begin
+        tag_open = 1;
+        tag_pending = 1;
+        tag_id = int'(ctl.open_id);
+      end
+    end
+  end
+
+  task automatic window_run();
+    bdg_fe_prof_t prof = random_profile(4, 1);
+    int opened = 0;
+    int id = 10;
+    ctl.start <= 1'b1;
+    ctl.prof <= prof;
+    ctl.doppler <= '0;
+    ctl.doppler_rate <= '0;
+    s_axis_iq_tvalid <= 1'b1;
+    @(posedge clk);
+    ctl.start <= 1'b0;
+    // Fill the pipeline so that outputs flow
+    repeat (200) @(posedge clk);
+    for (int k = 0; k < 3000; k++) begin
+      int action = $urandom_range(99);
+      s_axis_iq_tvalid <= $urandom_range(99) < 70;
+      s_axis_iq_tdata <= $urandom;
+      ctl.open <= 1'b0;
+      ctl.close <= 1'b0;
+      ctl.close_cut <= 1'($urandom);
+      if (action < 2) begin
+        // Touching windows
+        ctl.close <= 1'b1;
+        ctl.open <= 1'b1;
+        ctl.open_id <= 8'(id++);
+        opened++;
+      end else if (action < 4) begin
+        ctl.open <= 1'b1;
+        ctl.open_id <= 8'(id++);
+        opened++;
+      end else if (action < 6) begin
+        ctl.close <= 1'b1;
+      end
+      @(posedge clk);
+    end
+    ctl.open  <= 1'b0;
+    ctl.close <= 1'b1;
+    @(posedge clk);
+    ctl.close <= 1'b0;
+    repeat (50) @(posedge clk);
+    $display("fe windows: %0d opened, %0d sow, %0d eow", opened, sow_count, eow_count);
+    check(eow_count == opened, $sformatf("%0d windows opened, %0d eow", opened, eow_count));
+    check(sow_count > opened / 2, "too few sow markers");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    real spur;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "filters";
+    idle_ctl();
+    ctl.prof <= '0;
+    ctl.doppler <= '0;
+    ctl.doppler_rate <= '0;
+    s_axis_iq_tvalid <= 1'b0;
+    s_axis_iq_tdata <= '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    case (scenario)
+      "filters": begin
+        filter_run(random_profile(1, 0), 600, 100, 0, 0);
+        filter_run(random_profile(1, 1), 600, 60, 0, 0);
+        filter_run(random_profile(5, 1), 1500, 80, 0, 0);
+        filter_run(random_profile(16, 0), 2000, 50, 0, 0);
+        filter_run(random_profile(3, 1), 900, 90, 1, 0);
+        filter_run(random_profile(7, 0), 1400, 70, 0, 1);
+      end
+      "filters_wide": begin
+        filter_run(random_profile(2048, 0), 2048 * 40, 100, 0, 0);
+        filter_run(random_profile(100, 1), 100 * 100, 100, 0, 0);
+      end
+      "nco": begin
+        nco_run(64'sd123456789, 0, 4000, spur);
+        nco_run(-64'sd987654321, 64'sd400000000, 4000, spur);
+        nco_run(64'sd2147483000, -64'sd1000000000, 4000, spur);
+      end
+      "agc": begin
+        agc_run(6000, 1000, 4);
+        agc_run(20000, 1500, 3);
+        agc_run(2000, 400, 2);
+      end
+      "windows": window_run();
+      default:   $fatal(1, "fe tb: unknown scenario %s", scenario);
+    endcase
+
+    if (errors == 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

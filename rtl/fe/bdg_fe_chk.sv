@@ -1,0 +1,39 @@
+// Front-end assertions: input never stalled, window tag rules, pipeline flags
+module bdg_fe_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_axis_iq_tready,
+    input logic win_valid,
+    input logic win_sow,
+    input logic win_in_win,
+    input logic win_eow,
+    input logic mixed_valid,
+    input logic mixed_first,
+    input logic cic_valid,
+    input logic cic_first,
+    input logic fir_valid,
+    input logic fir_first,
+    input logic half_valid,
+    input logic half_first
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  assert property (rst_n |-> s_axis_iq_tready)
+  else $error("fe: input not ready out of reset");
+  assert property (win_sow |-> win_valid && win_in_win)
+  else $error("fe: sow without a window sample");
+  assert property (win_valid && win_in_win && !win_sow |-> !win_eow)
+  else $error("fe: eow together with a sample of the same window");
+  assert property (mixed_first |-> mixed_valid)
+  else $error("fe: mixer first marker without a sample");
+  assert property (cic_first |-> cic_valid)
+  else $error("fe: CIC first marker without a sample");
+  assert property (fir_first |-> fir_valid)
+  else $error("fe: FIR first marker without a sample");
+  assert property (half_first |-> half_valid)
+  else $error("fe: halfband first marker without a sample");
+
+endmodule

@@ -1,0 +1,287 @@
+// Five-stage CIC decimator with gain normalization. Integrators and combs work
+// in 72-bit modular arithmetic split into three 24-bit chunks, each chunk one
+// clock behind the one below it so that every add is 24 bits with a registered
+// carry. The decimation counter and the first-sample marker restart the phase
+// and clear every state, and with a ratio of 1 the filter passes its input.
+module bdg_fe_cic (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               in_valid,
+    input logic               in_first,
+    input logic signed [16:0] in_i,
+    input logic signed [16:0] in_q,
+
+    input logic [11:0] ratio,
+    input logic [ 5:0] shift,
+    input logic [15:0] gain,
+
+    output logic               out_valid,
+    output logic               out_first,
+    output logic signed [17:0] out_i,
+    output logic signed [17:0] out_q
+);
+
+  localparam int RAILS = 2;
+  localparam int STAGES = 5;
+  localparam int CHUNKS = 3;
+  localparam int CHUNK_W = 24;
+  localparam int WIDE_W = CHUNKS * CHUNK_W;
+  localparam int OUT_W = 18;
+  localparam int NORM_STAGES = 5;
+
+  // Chunk c enters c clocks after chunk 0
+  logic [WIDE_W-1:0] wide_in[RAILS];
+  logic [CHUNK_W-1:0] skew_1[RAILS];
+  logic [CHUNK_W-1:0] skew_2a[RAILS];
+  logic [CHUNK_W-1:0] skew_2b[RAILS];
+  logic [CHUNKS-1:0] in_valid_skew;
+  logic [CHUNKS-1:0] in_first_skew;
+
+  assign wide_in[0] = WIDE_W'(in_i);
+  assign wide_in[1] = WIDE_W'(in_q);
+
+  always_ff @(posedge clk) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      skew_1[rail]  <= wide_in[rail][CHUNK_W+:CHUNK_W];
+      skew_2a[rail] <= wide_in[rail][2*CHUNK_W+:CHUNK_W];
+      skew_2b[rail] <= skew_2a[rail];
+    end
+  end
+
+  logic [1:0] valid_delay;
+  logic [1:0] first_delay;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_delay <= '0;
+      first_delay <= '0;
+    end else begin
+      valid_delay <= {valid_delay[0], in_valid};
+      first_delay <= {first_delay[0], in_valid && in_first};
+    end
+  end
+
+  assign in_valid_skew = {valid_delay, in_valid};
+  assign in_first_skew = {first_delay, in_valid && in_first};
+
+  // Integrators
+  logic [CHUNK_W-1:0] integ[RAILS][STAGES+1][CHUNKS];
+  logic integ_carry[RAILS][STAGES+1][CHUNKS];
+  logic [CHUNKS-1:0] integ_valid[STAGES+1];
+  logic [CHUNKS-1:0] integ_first[STAGES+1];
+
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      integ[rail][0][0] = wide_in[rail][CHUNK_W-1:0];
+      integ[rail][0][1] = skew_1[rail];
+      integ[rail][0][2] = skew_2b[rail];
+    end
+    integ_valid[0] = in_valid_skew;
+    integ_first[0] = in_first_skew;
+  end
+
+  for (genvar stage = 1; stage <= STAGES; stage++) begin : g_integ
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        integ_valid[stage] <= '0;
+        integ_first[stage] <= '0;
+      end else begin
+        integ_valid[stage] <= integ_valid[stage-1];
+        integ_first[stage] <= integ_first[stage-1];
+      end
+    end
+
+    for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
+      for (genvar chunk = 0; chunk < CHUNKS; chunk++) begin : g_chunk
+        logic carry_in;
+        logic [CHUNK_W-1:0] held;
+
+        assign carry_in = chunk == 0 ? 1'b0 : integ_carry[rail][stage][(chunk+CHUNKS-1)%CHUNKS];
+        assign held = integ_first[stage-1][chunk] ? '0 : integ[rail][stage][chunk];
+
+        always_ff @(posedge clk) begin
+          if (integ_valid[stage-1][chunk]) begin
+            {integ_carry[rail][stage][chunk], integ[rail][stage][chunk]} <=
+                {1'b0, held} + {1'b0, integ[rail][stage-1][chunk]} + (CHUNK_W + 1)'(carry_in);
+          end
+        end
+      end
+    end
+  end
+
+  // Decimation, phase restarted by the first sample
+  logic [11:0] count;
+  logic [11:0] count_now;
+  logic keep;
+  logic first_pending;
+  logic keep_first;
+  logic [CHUNKS-1:0] keep_skew;
+  logic [CHUNKS-1:0] keep_first_skew;
+  logic [1:0] keep_delay;
+  logic [1:0] keep_first_delay;
+
+  always_comb begin
+    count_now = integ_first[STAGES][0] ? '0 : count;
+    keep = ratio <= 12'd1 || count_now == ratio - 12'd1;
+    keep_first = keep && (integ_first[STAGES][0] || first_pending);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count <= '0;
+      first_pending <= 1'b0;
+      keep_delay <= '0;
+      keep_first_delay <= '0;
+    end else begin
+      if (integ_valid[STAGES][0]) begin
+        count <= keep ? '0 : count_now + 12'd1;
+        first_pending <= (integ_first[STAGES][0] || first_pending) && !keep;
+      end
+      keep_delay <= {keep_delay[0], integ_valid[STAGES][0] && keep};
+      keep_first_delay <= {keep_first_delay[0], integ_valid[STAGES][0] && keep_first};
+    end
+  end
+
+  assign keep_skew = {keep_delay, keep};
+  assign keep_first_skew = {keep_first_delay, keep_first};
+
+  // Combs
+  logic [CHUNK_W-1:0] comb[RAILS][STAGES+1][CHUNKS];
+  logic [CHUNK_W-1:0] comb_previous[RAILS][STAGES+1][CHUNKS];
+  logic comb_borrow[RAILS][STAGES+1][CHUNKS];
+  logic [CHUNKS-1:0] comb_valid[STAGES+1];
+  logic [CHUNKS-1:0] comb_first[STAGES+1];
+
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+        comb[rail][0][chunk] = integ[rail][STAGES][chunk];
+      end
+    end
+    comb_valid[0] = integ_valid[STAGES] & keep_skew;
+    comb_first[0] = integ_valid[STAGES] & keep_first_skew;
+  end
+
+  for (genvar stage = 1; stage <= STAGES; stage++) begin : g_comb
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        comb_valid[stage] <= '0;
+        comb_first[stage] <= '0;
+      end else begin
+        comb_valid[stage] <= comb_valid[stage-1];
+        comb_first[stage] <= comb_first[stage-1];
+      end
+    end
+
+    for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
+      for (genvar chunk = 0; chunk < CHUNKS; chunk++) begin : g_chunk
+        logic borrow_in;
+        logic [CHUNK_W-1:0] delayed;
+        logic [CHUNK_W:0] difference;
+
+        assign borrow_in = chunk == 0 ? 1'b0 : comb_borrow[rail][stage][(chunk+CHUNKS-1)%CHUNKS];
+        assign delayed = comb_first[stage-1][chunk] ? '0 : comb_previous[rail][stage][chunk];
+        assign difference = {1'b0, comb[rail][stage-1][chunk]} - {1'b0, delayed} -
+            (CHUNK_W + 1)'(borrow_in);
+
+        always_ff @(posedge clk) begin
+          if (comb_valid[stage-1][chunk]) begin
+            comb[rail][stage][chunk] <= difference[CHUNK_W-1:0];
+            comb_borrow[rail][stage][chunk] <= difference[CHUNK_W];
+            comb_previous[rail][stage][chunk] <= comb[rail][stage-1][chunk];
+          end
+        end
+      end
+    end
+  end
+
+  // Chunks back in line
+  logic [CHUNK_W-1:0] align_0a[RAILS];
+  logic [CHUNK_W-1:0] align_0b[RAILS];
+  logic [CHUNK_W-1:0] align_1[RAILS];
+  logic signed [WIDE_W-1:0] wide_out[RAILS];
+
+  always_ff @(posedge clk) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      align_0a[rail] <= comb[rail][STAGES][0];
+      align_0b[rail] <= align_0a[rail];
+      align_1[rail]  <= comb[rail][STAGES][1];
+    end
+  end
+
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      wide_out[rail] = {comb[rail][STAGES][2], align_1[rail], align_0b[rail]};
+    end
+  end
+
+  // Normalization: shift, saturate, gain, round
+  logic [NORM_STAGES-1:0] norm_valid;
+  logic [NORM_STAGES-1:0] norm_first;
+  logic signed [WIDE_W-1:0] coarse[RAILS];
+  logic signed [WIDE_W-1:0] shifted[RAILS];
+  logic signed [OUT_W-1:0] saturated[RAILS];
+  logic signed [OUT_W+16:0] scaled[RAILS];
+  logic signed [OUT_W+16:0] rounded[RAILS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      norm_valid <= '0;
+      norm_first <= '0;
+    end else begin
+      norm_valid <= {norm_valid[NORM_STAGES-2:0], comb_valid[STAGES][CHUNKS-1]};
+      norm_first <= {norm_first[NORM_STAGES-2:0], comb_first[STAGES][CHUNKS-1]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      coarse[rail]  <= wide_out[rail] >>> {shift[5:3], 3'b000};
+      shifted[rail] <= coarse[rail] >>> shift[2:0];
+      if (shifted[rail][WIDE_W-1:OUT_W-1] == '0 || shifted[rail][WIDE_W-1:OUT_W-1] == '1) begin
+        saturated[rail] <= shifted[rail][OUT_W-1:0];
+      end else begin
+        saturated[rail] <= shifted[rail][WIDE_W-1] ? {1'b1, {(OUT_W - 1) {1'b0}}} :
+            {1'b0, {(OUT_W - 1) {1'b1}}};
+      end
+      scaled[rail] <= saturated[rail] * $signed({1'b0, gain});
+    end
+  end
+
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      rounded[rail] = (scaled[rail] + (OUT_W + 17)'(16384)) >>> 15;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_first <= 1'b0;
+    end else begin
+      out_valid <= norm_valid[NORM_STAGES-2];
+      out_first <= norm_first[NORM_STAGES-2];
+    end
+  end
+
+  logic signed [OUT_W-1:0] result[RAILS];
+
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      if (rounded[rail] > (OUT_W + 17)'(131071)) begin
+        result[rail] = 18'sd131071;
+      end else if (rounded[rail] < -(OUT_W + 17)'(131072)) begin
+        result[rail] = -18'sd131072;
+      end else begin
+        result[rail] = OUT_W'(rounded[rail]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_i <= result[0];
+    out_q <= result[1];
+  end
+
+endmodule

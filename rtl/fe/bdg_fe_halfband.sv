@@ -1,0 +1,170 @@
+// Fixed 27-tap halfband, decimating by two, with a bypass of equal latency.
+// Only the seven mirrored pairs and the centre tap are non-zero. The output
+// phase restarts at the first sample of a run, so output n follows input
+// 2n + 1.
+module bdg_fe_halfband (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               in_valid,
+    input logic               in_first,
+    input logic signed [17:0] in_i,
+    input logic signed [17:0] in_q,
+
+    input logic enable,
+
+    output logic               out_valid,
+    output logic               out_first,
+    output logic signed [17:0] out_i,
+    output logic signed [17:0] out_q
+);
+
+  localparam int RAILS = 2;
+  localparam int TAPS = 27;
+  localparam int PAIRS = 7;
+  localparam int CENTRE = 13;
+  localparam int DATA_W = 18;
+  localparam int PAIR_W = DATA_W + 1;
+  localparam int COEF_W = 18;
+  localparam int SUM_W = PAIR_W + COEF_W + 3;
+  // Delay line, pre-add, multiply, three tree levels, round
+  localparam int STAGES = 7;
+
+  // Taps 0, 2, ..., 12 (value / 2^17); the centre tap is 2^16
+  localparam logic signed [COEF_W-1:0] COEF[PAIRS] = '{
+      18'sd94,
+      -18'sd393,
+      18'sd1123,
+      -18'sd2624,
+      18'sd5558,
+      -18'sd12047,
+      18'sd41067
+  };
+
+  logic signed [DATA_W-1:0] line[RAILS][TAPS];
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      line[0][0] <= in_i;
+      line[1][0] <= in_q;
+      for (int rail = 0; rail < RAILS; rail++) begin
+        for (int tap = 1; tap < TAPS; tap++) begin
+          line[rail][tap] <= in_first ? '0 : line[rail][tap-1];
+        end
+      end
+    end
+  end
+
+  // Output phase
+  logic phase;
+  logic keep;
+  logic first_pending;
+  logic keep_first;
+
+  always_comb begin
+    keep = !in_first && phase;
+    keep_first = keep && first_pending;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= 1'b0;
+      first_pending <= 1'b0;
+    end else if (in_valid) begin
+      phase <= in_first ? 1'b1 : !phase;
+      first_pending <= in_first || (first_pending && !keep);
+    end
+  end
+
+  logic [STAGES-1:0] keep_pipe;
+  logic [STAGES-1:0] keep_first_pipe;
+  logic [STAGES-1:0] valid_pipe;
+  logic [STAGES-1:0] first_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keep_pipe <= '0;
+      keep_first_pipe <= '0;
+      valid_pipe <= '0;
+      first_pipe <= '0;
+    end else begin
+      keep_pipe <= {keep_pipe[STAGES-2:0], in_valid && keep};
+      keep_first_pipe <= {keep_first_pipe[STAGES-2:0], in_valid && keep_first};
+      valid_pipe <= {valid_pipe[STAGES-2:0], in_valid};
+      first_pipe <= {first_pipe[STAGES-2:0], in_valid && in_first};
+    end
+  end
+
+  // Filter arithmetic
+  logic signed [PAIR_W-1:0] pair[RAILS][PAIRS];
+  logic signed [DATA_W-1:0] centre[RAILS];
+  logic signed [SUM_W-1:0] product[RAILS][PAIRS+1];
+  logic signed [SUM_W-1:0] level_1[RAILS][4];
+  logic signed [SUM_W-1:0] level_2[RAILS][2];
+  logic signed [SUM_W-1:0] level_3[RAILS];
+
+  always_ff @(posedge clk) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      for (int index = 0; index < PAIRS; index++) begin
+        pair[rail][index] <= PAIR_W'(line[rail][2*index]) + PAIR_W'(line[rail][TAPS-1-2*index]);
+      end
+      centre[rail] <= line[rail][CENTRE];
+      for (int index = 0; index < PAIRS; index++) begin
+        product[rail][index] <= SUM_W'(pair[rail][index] * COEF[index]);
+      end
+      product[rail][PAIRS] <= SUM_W'(centre[rail]) <<< 16;
+      for (int node = 0; node < 4; node++) begin
+        level_1[rail][node] <= product[rail][2*node] + product[rail][2*node+1];
+      end
+      level_2[rail][0] <= level_1[rail][0] + level_1[rail][1];
+      level_2[rail][1] <= level_1[rail][2] + level_1[rail][3];
+      level_3[rail] <= level_2[rail][0] + level_2[rail][1];
+    end
+  end
+
+  // Bypass path of the same length
+  logic signed [DATA_W-1:0] bypass_i[STAGES-1];
+  logic signed [DATA_W-1:0] bypass_q[STAGES-1];
+
+  always_ff @(posedge clk) begin
+    bypass_i[0] <= in_i;
+    bypass_q[0] <= in_q;
+    for (int stage = 1; stage < STAGES - 1; stage++) begin
+      bypass_i[stage] <= bypass_i[stage-1];
+      bypass_q[stage] <= bypass_q[stage-1];
+    end
+  end
+
+  // Round at 2^-17 and saturate
+  logic signed [ SUM_W-1:0] rounded[RAILS];
+  logic signed [DATA_W-1:0] result [RAILS];
+
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      rounded[rail] = (level_3[rail] + SUM_W'(65536)) >>> 17;
+      if (rounded[rail] > SUM_W'(131071)) begin
+        result[rail] = 18'sd131071;
+      end else if (rounded[rail] < -SUM_W'(131072)) begin
+        result[rail] = -18'sd131072;
+      end else begin
+        result[rail] = DATA_W'(rounded[rail]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_first <= 1'b0;
+    end else begin
+      out_valid <= enable ? keep_pipe[STAGES-2] : valid_pipe[STAGES-2];
+      out_first <= enable ? keep_first_pipe[STAGES-2] : first_pipe[STAGES-2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_i <= enable ? result[0] : bypass_i[STAGES-2];
+    out_q <= enable ? result[1] : bypass_q[STAGES-2];
+  end
+
+endmodule
