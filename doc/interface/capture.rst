@@ -1,0 +1,229 @@
+Capture ring
+============
+
+The capture ring (``bdg_cap``) stores the front end's window samples in a
+single-port RAM, hands each window to acquisition and then replays it to the
+timing loop. Samples are packed four to a RAM word, so the writer and both
+readers share one port at full rate. The writer always wins the port, and the
+two readers take turns for what is left. The writer needs at most one access
+every four clocks and each reader one every four clocks when it streams one
+sample per clock, so the port is never the bottleneck.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``RING_SAMPLES``
+     - 131,072
+     - Ring size in samples, a power of two, at least 64
+   * - ``QUEUE_DEPTH``
+     - 8
+     - Windows held at once, a power of two
+
+The RAM has ``RING_SAMPLES / 4`` words of 96 bits. Sample ``s`` of a word
+occupies bits ``24 s + 23`` down to ``24 s`` in ``bdg_sample_t`` layout (Q in
+the upper 12 bits).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Use
+   * - ``win``
+     - ``bdg_win_if.dst``
+     - Front-end samples and window tags, real time
+   * - ``win_desc``
+     - ``bdg_desc_if.dst``
+     - START descriptor of every schedule entry, in entry order
+   * - ``acq``
+     - ``bdg_acq_if.cap``
+     - Acquisition jobs, ring reads and results
+   * - ``replay``
+     - ``bdg_link_if.src``
+     - Replayed bursts to the timing loop, data is ``bdg_sample_t``
+   * - ``done``
+     - ``bdg_done_if.cap``
+     - Burst done from the demapper, always accepted (``ready`` is 1 out of
+       reset)
+   * - ``evt``
+     - ``bdg_evt_if.cap``
+     - Overrun pulses to the counters
+
+Window queue
+------------
+
+Every START descriptor from control takes one queue entry, in order, and
+``win_desc.ready`` is high exactly when an entry is free. Control sends a
+window's descriptor before it opens the window, so the descriptor must be
+accepted at least one clock before the window's first sample (``sow``)
+reaches the ring. A ``sow`` that finds no descriptor waiting is not stored.
+
+An entry holds the descriptor fields that control fills (``kind``,
+``burst_id``, ``entry``, ``profile``, ``page``, ``win_time``, ``skip``,
+``flags`` and ``prof``), the window's first RAM word, its stored length in
+samples and its state. The other descriptor fields (``acq``,
+``modcod_index``, ``modcod`` and ``res``) read as zero in the job
+descriptor. An entry is freed when its burst's END has been accepted on the
+replay link and its window is released.
+
+Entries with ``skip`` set (missed, configuration error) get no window, no
+acquisition and no storage. When such an entry becomes the oldest, it goes out
+on the replay link as its START descriptor followed by the same descriptor with
+``kind`` set to END.
+
+Writing
+-------
+
+Window tags arrive on ``win`` as follows. A ``valid`` sample with ``sow`` set
+starts a window for the oldest entry that has not yet started (entries with
+``skip`` are passed over), and it is the window's sample 0. Later ``valid``
+samples with ``in_win`` set are samples 1, 2 and so on. An ``eow`` pulse ends
+the window. When ``eow`` and a ``valid`` sample come in the same clock, the
+``eow`` applies first, so the sample belongs to the next window (it carries
+``sow``). An ``eow`` while no window is open ends the oldest entry not yet
+started as an empty window (the front end sends this for a window that closed
+before its first output sample). ``win.burst_id`` must match the entry's
+``burst_id`` on ``sow``. A ``sow`` while a window is open ends that window
+first, as if ``eow`` with ``cut`` had come.
+
+Sample ``i`` of a window is stored in lane ``i mod 4`` of RAM word
+``(F + floor(i / 4)) mod (RING_SAMPLES / 4)``, with ``F`` the window's first
+word. Every window starts on a new word, so ``F`` is the word after the
+previous window's last word (0 after reset). A word is written once it holds
+four samples, or when the window's storage ends with a partly filled word,
+whose unused lanes are written as zero.
+
+The ring is full when the next word to write is the release word plus
+``RING_SAMPLES / 4`` (one lap ahead). The writer never writes a word at or
+past that point. A window sample that arrives when its word would be past it
+is dropped. After a window's first dropped sample, every later sample of that
+window is dropped too and counted, so stored samples are never joined across a
+gap. Because the check is made on the first sample of each word, a window that
+overruns always ends its storage on a whole word.
+
+The window's storage is final when the window ended (``eow``), when it
+overran, or when its burst ended on the replay link (see below). The stored
+length then no longer changes.
+
+Overrun reporting
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal or field
+     - Meaning
+   * - ``evt.overrun``
+     - High in every clock in which a window sample is dropped
+   * - ``evt.overrun_samples``
+     - Number of window samples dropped in this clock (1 when ``overrun`` is
+       high, else 0)
+   * - END ``flags.overrun``
+     - Set when the burst's window dropped at least one sample
+   * - END ``res.overrun_count``
+     - Samples of the window dropped before the END was sent
+
+A burst's END can leave while its window is still open and dropping (the
+stored samples ran out). Its window then stops being written before the END
+is built, and any later samples of that window are discarded without being
+counted, so the sum of
+``evt.overrun_samples`` equals the sum of ``res.overrun_count`` over the
+bursts.
+
+Acquisition port
+----------------
+
+The ring offers the oldest window not yet searched (entries with ``skip`` are
+passed over) as a job, once that window has started. ``job_desc`` is the
+entry's START descriptor. One job is open at a time, from its acceptance until
+its result is accepted.
+
+Read requests (``req_start``, ``req_count``) name samples relative to the
+window's first sample. ``req_count`` must be at least 1. The ring returns
+exactly ``req_count`` samples on ``rd_sample`` in index order, with
+``rd_last`` on the last one, and a region can be read any number of times. A
+sample that is stored is returned from the RAM. A sample past the stored
+length is returned as zero once the window's storage is final, and waited for
+while it is not (the reader follows the writer a whole word behind). The next
+request is accepted while the previous one is still returning data, so
+back-to-back requests stream without a gap. Each request sustains one sample
+per clock when the samples are stored.
+
+``res_ready`` is high when the ring's one-deep result buffer is empty. The
+result is the job's descriptor with ``acq`` filled, and its ``burst_id`` must
+be the job's. Acquisition of the next window can therefore run while the
+previous burst replays.
+
+Replay
+------
+
+Bursts leave on the replay link in entry order. A burst with a window starts
+after two things: its acquisition result is in the buffer and the previous
+burst's END has been accepted. With ``S = acq.index - REPLAY_LEAD`` (signed),
+the burst goes out as follows.
+
+1. START, the result descriptor with ``kind`` START. ``skip`` is set when
+   ``acq.detect`` is clear, and also when the window's storage is final and
+   ``S`` is at or past the stored length. When the burst is detected, START is
+   presented only once its first data beat is known to exist: ``S`` is
+   negative, the sample ``S`` is stored, or the storage is final.
+2. Data beats, one sample each, for indices ``S``, ``S + 1`` and so on. Indices
+   below 0 give zero samples (the lead-in). Beats follow the writer a whole
+   word behind, at up to one per clock. ``replay.burst_id`` is the burst id
+   on every beat.
+3. END, the same descriptor with ``kind`` END, ``flags.overrun`` and
+   ``flags.win_cut`` (the ``cut`` of the window's ``eow``, if it has come)
+   ORed in and ``res.overrun_count`` set.
+
+The data beats stop at the first of two events. Either ``done`` names the
+burst while its beats are going out, in which case a beat already presented is
+still completed and no further beat is presented, or the window's storage is
+final and every stored sample from ``S`` on has been sent. A ``done`` for any
+other burst id, or for this burst before its START is accepted or after its
+data stopped, is ignored.
+
+When a burst's data beats stop (or, for a burst without data beats, once its
+START is accepted) and its window is still being written, writing of that
+window stops there, one clock before the END is presented. The partial word is
+written with zero padding and later samples of that window are ignored. Only
+that window is affected, because the window being written always belongs to
+the burst replayed or to a later one.
+
+Release
+-------
+
+The release word is the first RAM word that must still be kept. It moves only
+forward:
+
+- when a detected burst's START is accepted, to the word holding sample
+  ``max(S, 0)`` of its window, or the window's end if that is earlier;
+- when a burst's END is accepted (after its storage is final), to the word
+  after its window's last stored word.
+
+After reset the release word, the write word and every pointer are 0. Reads
+of a window and the replay only ever touch words from the window's first word
+to its last stored word, which the writer cannot reach again before they are
+released.
+
+Resets
+------
+
+``rst_n`` clears the queue, the pointers, the result buffer and every
+handshake. ``win_desc.ready``, ``acq.req_ready``, ``acq.res_ready`` and
+``done.ready`` are low in reset and no valid is driven. The RAM contents
+are not cleared and are never read before they are written. A window in flight
+at reset is lost, and the front end restarts its windows after its own reset.
+
+Throughput
+----------
+
+The writer takes at most one sample per clock with no backpressure. Each
+reader delivers one sample per clock while its data is stored and its
+consumer is ready. Between windows the queue adds no gap. The RAM sees at
+most one write per four window samples plus one read per four samples read.

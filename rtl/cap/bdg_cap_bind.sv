@@ -1,0 +1,68 @@
+// Checker binds for the capture ring
+bind bdg_cap bdg_cap_chk #(
+    .RING_SAMPLES(RING_SAMPLES),
+    .QUEUE_DEPTH (QUEUE_DEPTH)
+) u_cap_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .win_desc_valid   (win_desc.valid),
+    .win_desc_ready   (win_desc.ready),
+    .win_desc_desc    (win_desc.desc),
+    .job_valid        (acq.job_valid),
+    .job_ready        (acq.job_ready),
+    .job_desc         (acq.job_desc),
+    .req_valid        (acq.req_valid),
+    .req_ready        (acq.req_ready),
+    .req_start        (acq.req_start),
+    .req_count        (acq.req_count),
+    .rd_valid         (acq.rd_valid),
+    .rd_ready         (acq.rd_ready),
+    .rd_sample        (acq.rd_sample),
+    .rd_last          (acq.rd_last),
+    .res_valid        (acq.res_valid),
+    .res_ready        (acq.res_ready),
+    .res_desc         (acq.res_desc),
+    .replay_valid     (replay.valid),
+    .replay_ready     (replay.ready),
+    .replay_data      (replay.data),
+    .replay_burst_id  (replay.burst_id),
+    .replay_desc_valid(replay.desc_valid),
+    .replay_desc_ready(replay.desc_ready),
+    .replay_desc      (replay.desc),
+    .done_ready       (done.ready),
+    .queue_used       (queue_used),
+    .pending_used     (pending_used),
+    .pending_pop      (pending_pop),
+    .release_word     (release_word),
+    .write_word       (write_word),
+    .writer_ram_write (writer_ram_write),
+    .writer_ram_word  (writer_ram_word),
+    .acq_ram_grant    (acq_ram_grant),
+    .acq_ram_word     (acq_ram_word),
+    .replay_ram_grant (replay_ram_grant),
+    .replay_ram_word  (replay_ram_word),
+    .replay_cmd       (replay_cmd),
+    .replay_start     (replay_start),
+    .replay_index     (replay_index),
+    .open_now         (u_writer.open_now),
+    .win_burst_id     (win.burst_id),
+    .open_burst_id    (entry_desc[u_writer.open_entry].burst_id),
+    .job_open         (job_open),
+    .job_burst_id     (entry_desc[acq_entry].burst_id)
+);
+
+bind bdg_cap_reader bdg_cap_reader_chk #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_reader_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fifo_count   (fifo_count),
+    .stage_valid  (stage_valid),
+    .pop          (pop),
+    .request_valid(request_valid),
+    .ram_request  (ram_request),
+    .ram_grant    (ram_grant),
+    .out_valid    (out_valid),
+    .out_ready    (out_ready),
+    .stop         (stop)
+);

@@ -1,0 +1,160 @@
+// Capture ring assertions: handshakes, queue bounds and the ring invariants
+module bdg_cap_chk
+  import bdg_pkg::*;
+#(
+    parameter int RING_SAMPLES = 131072,
+    parameter int QUEUE_DEPTH  = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptor input
+    input logic      win_desc_valid,
+    input logic      win_desc_ready,
+    input bdg_desc_t win_desc_desc,
+
+    // Acquisition port
+    input logic                           job_valid,
+    input logic                           job_ready,
+    input bdg_desc_t                      job_desc,
+    input logic                           req_valid,
+    input logic                           req_ready,
+    input logic        [RING_INDEX_W-1:0] req_start,
+    input logic        [RING_INDEX_W-1:0] req_count,
+    input logic                           rd_valid,
+    input logic                           rd_ready,
+    input bdg_sample_t                    rd_sample,
+    input logic                           rd_last,
+    input logic                           res_valid,
+    input logic                           res_ready,
+    input bdg_desc_t                      res_desc,
+
+    // Replay link
+    input logic                         replay_valid,
+    input logic                         replay_ready,
+    input bdg_sample_t                  replay_data,
+    input logic        [BURST_ID_W-1:0] replay_burst_id,
+    input logic                         replay_desc_valid,
+    input logic                         replay_desc_ready,
+    input bdg_desc_t                    replay_desc,
+    input logic                         done_ready,
+
+    // Internal state
+    input logic        [   $clog2(QUEUE_DEPTH):0] queue_used,
+    input logic        [   $clog2(QUEUE_DEPTH):0] pending_used,
+    input logic        [                     1:0] pending_pop,
+    input logic        [$clog2(RING_SAMPLES/4):0] release_word,
+    input logic        [$clog2(RING_SAMPLES/4):0] write_word,
+    input logic                                   writer_ram_write,
+    input logic        [$clog2(RING_SAMPLES/4):0] writer_ram_word,
+    input logic                                   acq_ram_grant,
+    input logic        [$clog2(RING_SAMPLES/4):0] acq_ram_word,
+    input logic                                   replay_ram_grant,
+    input logic        [$clog2(RING_SAMPLES/4):0] replay_ram_word,
+    input logic                                   replay_cmd,
+    input logic signed [        RING_INDEX_W+1:0] replay_start,
+    input logic signed [        RING_INDEX_W+1:0] replay_index,
+    input logic                                   open_now,
+    input logic        [          BURST_ID_W-1:0] win_burst_id,
+    input logic        [          BURST_ID_W-1:0] open_burst_id,
+    input logic                                   job_open,
+    input logic        [          BURST_ID_W-1:0] job_burst_id
+);
+
+  localparam int RING_WORDS = RING_SAMPLES / 4;
+  localparam int WORD_W = $clog2(RING_WORDS) + 1;
+  localparam int INDEX_W = RING_INDEX_W + 2;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Handshakes: valid held and payload stable until taken
+  assert property (win_desc_valid && !win_desc_ready |=> win_desc_valid && $stable(win_desc_desc))
+  else $error("cap: win_desc dropped or changed before ready");
+  assert property (job_valid && !job_ready |=> job_valid && $stable(job_desc))
+  else $error("cap: job dropped or changed before ready");
+  assert property (req_valid && !req_ready |=> req_valid && $stable(
+      req_start
+  ) && $stable(
+      req_count
+  ))
+  else $error("cap: read request dropped or changed before ready");
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_sample) && $stable(rd_last))
+  else $error("cap: read data dropped or changed before ready");
+  assert property (res_valid && !res_ready |=> res_valid && $stable(res_desc))
+  else $error("cap: result dropped or changed before ready");
+  assert property (replay_valid && !replay_ready |=> replay_valid && $stable(
+      replay_data
+  ) && $stable(
+      replay_burst_id
+  ))
+  else $error("cap: replay beat dropped or changed before ready");
+  assert property (replay_desc_valid && !replay_desc_ready |=> replay_desc_valid && $stable(
+      replay_desc
+  ))
+  else $error("cap: replay descriptor dropped or changed before ready");
+  assert property (!(replay_valid && replay_desc_valid))
+  else $error("cap: replay data and descriptor valid together");
+  assert property (rst_n |-> done_ready)
+  else $error("cap: done not accepted");
+  assert property (req_valid |-> req_count != '0)
+  else $error("cap: read request with zero count");
+  assert property (replay_valid |-> !$isunknown(replay_data))
+  else $error("cap: replay beat carries unknown data");
+  assert property (rd_valid |-> !$isunknown(rd_sample))
+  else $error("cap: acquisition read carries unknown data");
+
+  // Queue bounds
+  assert property (queue_used <= ($clog2(QUEUE_DEPTH) + 1)'(QUEUE_DEPTH))
+  else $error("cap: window queue overflow");
+  assert property (pending_used <= queue_used)
+  else $error("cap: pending list larger than the queue");
+  assert property (($clog2(QUEUE_DEPTH) + 1)'(pending_pop) <= pending_used)
+  else $error("cap: pending list underflow");
+
+  // Ring invariants
+  logic [WORD_W-1:0] write_ahead;
+  logic [WORD_W-1:0] written_span;
+  logic [WORD_W-1:0] acq_ahead;
+  logic [WORD_W-1:0] replay_ahead;
+
+  always_comb begin
+    write_ahead = writer_ram_word - release_word;
+    written_span = write_word - release_word;
+    acq_ahead = acq_ram_word - release_word;
+    replay_ahead = replay_ram_word - release_word;
+  end
+
+  assert property (writer_ram_write |-> write_ahead < WORD_W'(RING_WORDS))
+  else $error("cap: writer at or past release");
+  assert property (written_span <= WORD_W'(RING_WORDS))
+  else $error("cap: write pointer more than a lap ahead of release");
+  assert property ((release_word - $past(release_word)) <= WORD_W'(RING_WORDS))
+  else $error("cap: release moved backwards");
+  assert property (acq_ram_grant |-> acq_ahead < written_span)
+  else $error("cap: acquisition read outside the kept region");
+  assert property (replay_ram_grant |-> replay_ahead < written_span)
+  else $error("cap: replay read outside the kept region");
+
+  // Replay indices rise by one within a burst, so no sample goes out twice
+  logic signed [INDEX_W-1:0] expected_index;
+
+  always_ff @(posedge clk) begin
+    if (replay_cmd) begin
+      expected_index <= replay_start;
+    end else if (replay_valid && replay_ready) begin
+      expected_index <= expected_index + INDEX_W'(1);
+    end
+  end
+
+  assert property (replay_valid |-> replay_index == expected_index)
+  else $error("cap: replay index skipped or repeated");
+
+  // Window and job order
+  assert property (open_now |-> win_burst_id == open_burst_id)
+  else $error("cap: window start names another burst than its descriptor");
+  assert property (res_valid && job_open |-> res_desc.burst_id == job_burst_id)
+  else $error("cap: result for another burst than the job");
+
+endmodule

@@ -1,0 +1,33 @@
+// Capture ring reader assertions: FIFO bounds and output handshake
+module bdg_cap_reader_chk #(
+    parameter int FIFO_DEPTH = 4
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count,
+    input logic                            stage_valid,
+    input logic                            pop,
+    input logic                            request_valid,
+    input logic                            ram_request,
+    input logic                            ram_grant,
+    input logic                            out_valid,
+    input logic                            out_ready,
+    input logic                            stop
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  assert property (32'(fifo_count) + 32'(stage_valid) + 32'(request_valid) <= FIFO_DEPTH)
+  else $error("cap reader: item FIFO overflow");
+  assert property (pop |-> fifo_count != '0)
+  else $error("cap reader: item FIFO underflow");
+  assert property (ram_grant |-> ram_request)
+  else $error("cap reader: grant without request");
+  assert property (ram_request && !ram_grant && !stop |=> ram_request)
+  else $error("cap reader: request withdrawn before grant");
+  assert property (out_valid && !out_ready |=> out_valid)
+  else $error("cap reader: output dropped before ready");
+
+endmodule
