@@ -282,24 +282,62 @@ with A[i] = round(65536 atan(2^-i) / (2 pi)): 8192, 4836, 2555, 1297, 651,
 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0. The angle is within 24 units
 (0.13 degree) of the exact angle whenever abs(Y.i) + abs(Y.q) is at least 64.
 
+Skipped jobs
+------------
+
+The ring does not send jobs with ``skip`` set, but if one comes it is not
+searched. The unit issues no read request and returns the descriptor in the
+clock after the handshake (T = 1) with ``acq`` all zero, so ``detect`` is
+clear. Everything else, ``flags`` included, is returned unchanged, and
+``evt.detected`` stays low.
+
 Acquisition time
 ----------------
 
-A job takes, in clocks from the job handshake to the result's valid::
+A job taken in clock c (the clock of the ``job_valid`` and ``job_ready``
+handshake) has ``res_valid`` high for the first time in clock c + T, with::
 
-    T = 116 + sum over passes of (T_wait,p + 2P + 64 + 65 N + 59)
+    T = 114 + sum over passes p of (T_wait,p + 2P + 64 + 65 N + 59)
 
-where T_wait,p is the time the ring makes pass p wait for the writer. The 116
-clocks are the job set-up and the final arithmetic, and the 59 clocks per pass
-are the request, the lane pipeline, the 16-clock drain and the FFT and
-detector pipelines. The FFT of a pass runs 64 N points plus N + 28 points
-of zeros to flush the pipeline. For example P = 1,024, N = 128 and W = 64 take
-116 + 2 x (2,112 + 8,320 + 59) = 21,098 clocks with no writer wait.
+This is exact, and there are no other terms. T_wait,p counts the clocks of
+pass p in which the ring holds the unit back: clocks with ``req_valid`` high
+and ``req_ready`` low, and clocks with ``rd_ready`` high and ``rd_valid`` low.
+Backpressure on ``res_ready`` comes after T and does not change it.
+
+The constant terms break down as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+   * - Set-up (the segment count), up to the first ``req_valid``
+     - 18, once
+   * - Request clock
+     - 1 per pass
+   * - Stream
+     - 2P + 64 per pass
+   * - Drain of the last segments into the corner turn
+     - 20 per pass
+   * - FFT feed: a start clock, 64 N points, N + 28 zeros to flush the
+       pipeline and a closing clock
+     - 65 N + 30 per pass
+   * - FFT and detector pipelines emptying
+     - 8 per pass
+   * - The detector's last candidate
+     - 3, once
+   * - Final arithmetic (CFAR test, divisions, products, CORDIC, square root)
+     - 93, once
+
+For example P = 1,024, N = 128 and W = 64 (two passes) take
+114 + 2 x (2,112 + 8,320 + 59) = 21,096 clocks when the ring never waits.
 
 At 50 Msym/s the front end delivers 100 Msps, one sample every 4.25 clocks,
-and a burst of Ns symbols with its guard lasts 8.5 Ns clocks. Back-to-back
-bursts are sustained when the later passes, the FFTs and the final
-arithmetic fit in the next burst's air time. Some profiles:
+and a burst of Ns symbols with its guard lasts 8.5 Ns clocks. The first pass
+runs at the writer's pace, so its wait overlaps the burst's own air time.
+Back-to-back bursts are sustained when the rest of T (the later passes, the
+FFTs and the final arithmetic) fits in the next burst's air time. Some
+profiles:
 
 .. list-table::
    :header-rows: 1
@@ -307,22 +345,22 @@ arithmetic fit in the next burst's air time. Some profiles:
    * - P
      - N
      - W
-     - T without the first pass's wait
+     - T with no ring wait
      - Sustained at 50 Msym/s
    * - 1,024
      - 128
      - 64
-     - 21,098 (about 28,000 with the first pass at the writer's pace)
+     - 21,096 (about 28,000 with the first pass at the writer's pace)
      - yes, bursts of at least 2,500 symbols
    * - 2,048
      - 512
      - 128
-     - about 150,000
+     - 150,110
      - yes, bursts of at least 18,000 symbols
    * - 8,192
      - 1,024
      - 64
-     - about 166,000
+     - 166,248
      - only for bursts of over 19,500 symbols, so not for one 16,384-bit
        rate-4/5 codeword
 
@@ -332,9 +370,13 @@ which reports overrun if it fills.
 Reset
 -----
 
-``rst_n`` returns the unit to idle in the clock it is sampled low, dropping
-any job in progress with no result. While ``rst_n`` is low ``job_ready``,
-``req_valid``, ``rd_ready`` and ``res_valid`` are low. The first job after
-reset can be taken in the first clock after ``rst_n`` rises. The ring must
-treat its outstanding request as cancelled. RAM contents are never relied
-on, so no clearing time is needed.
+``rst_n`` returns the unit to idle in the clock in which it is sampled low.
+A job in progress is dropped at any point (set-up, stream, FFT, final
+arithmetic, or a result waiting for ``res_ready``) and gives no result and no
+``evt.detected``. While ``rst_n`` is low ``job_ready``, ``req_valid``,
+``rd_ready`` and ``res_valid`` are low. The ring must treat its outstanding
+request as cancelled and drop the rest of that stream.
+
+The first job after reset can be taken in the first clock after ``rst_n``
+rises, and it runs exactly as it would after any other job. RAM contents are
+never relied on, so no clearing time is needed.

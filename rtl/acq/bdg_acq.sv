@@ -3,7 +3,8 @@
 // drain writes every lane's last segment, and the FFT then takes each lane's
 // sums lane by lane into the detector. After the last pass the detector
 // closes its last candidate, the post unit works out the result, and the
-// descriptor goes back to the ring with the acq fields filled.
+// descriptor goes back to the ring with the acq fields filled. A job with
+// skip set is not searched and comes back in the next clock with acq clear.
 module bdg_acq
   import bdg_pkg::*;
 #(
@@ -151,7 +152,9 @@ module bdg_acq
     end else begin
       case (state)
         ACQ_IDLE: begin
-          if (ring.job_valid) begin
+          if (ring.job_valid && ring.job_desc.skip) begin
+            state <= ACQ_RESULT;
+          end else if (ring.job_valid) begin
             state       <= ACQ_SETUP;
             setup_first <= 1'b1;
           end
@@ -220,6 +223,16 @@ module bdg_acq
   end
 
   // Job latch
+  logic skipped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skipped <= 1'b0;
+    end else if (state == ACQ_IDLE && ring.job_valid) begin
+      skipped <= ring.job_desc.skip;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state == ACQ_IDLE && ring.job_valid) begin
       job      <= ring.job_desc;
@@ -414,8 +427,12 @@ module bdg_acq
   // Ports
   always_comb begin
     ring.res_desc = job;
-    ring.res_desc.acq = result;
-    ring.res_desc.flags.no_detect = !post_detect;
+    if (!skipped) begin
+      ring.res_desc.acq = result;
+      ring.res_desc.flags.no_detect = !post_detect;
+    end else begin
+      ring.res_desc.acq = '0;
+    end
   end
 
   assign ring.job_ready = rst_n && (state == ACQ_IDLE);
@@ -425,6 +442,6 @@ module bdg_acq
   assign ring.rd_ready  = rst_n && (state == ACQ_STREAM);
   assign ring.res_valid = rst_n && (state == ACQ_RESULT);
 
-  assign evt.detected   = result_take && post_detect;
+  assign evt.detected   = result_take && ring.res_desc.acq.detect;
 
 endmodule

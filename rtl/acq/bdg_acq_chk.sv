@@ -70,6 +70,11 @@ module bdg_acq_chk
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !job_ready && !req_valid && !rd_ready && !res_valid);
 
+  // A skipped job comes straight back with acq cleared and no ring read
+  a_skip_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_ready && job_desc.skip |=> res_valid && !req_valid && (res_desc.acq == '0));
+
   // Detection event only with a detected result being taken
   a_detected :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,6 +6,7 @@ module bdg_acq_delay #(
 ) (
     input  logic               clk,
     input  logic               rst_n,
+    input  logic               restart,
     input  logic               en,
     input  logic [DEPTH_W-1:0] depth,
     input  logic [  WIDTH-1:0] din,
@@ -22,8 +23,10 @@ module bdg_acq_delay #(
   assign wr_ptr_ext = DEPTH_W'(wr_ptr);
   assign next_ptr   = (wr_ptr_ext + 1'b1 >= depth) ? '0 : wr_ptr + 1'b1;
 
+  // Restart at every run, because a pointer left past a shorter depth by the
+  // previous job would skew the first block of the next one
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       wr_ptr <= '0;
     end else if (en) begin
       wr_ptr <= next_ptr;

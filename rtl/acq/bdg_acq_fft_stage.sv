@@ -82,21 +82,25 @@ module bdg_acq_fft_stage #(
   end
 
   // Butterfly
+  // The turn by -j swaps the rails and flips the adder and subtractor on Q,
+  // so no negation sits in front of the add.
   assign u_i = WIDE_W'($signed(line_out[RAIL_W-1:0]));
   assign u_q = WIDE_W'($signed(line_out[2*RAIL_W-1:RAIL_W]));
   always_comb begin
     if (last_quarter) begin
-      v_i = WIDE_W'($signed(din[2*RAIL_W-1:RAIL_W]));
-      v_q = -WIDE_W'($signed(din[RAIL_W-1:0]));
+      v_i    = WIDE_W'($signed(din[2*RAIL_W-1:RAIL_W]));
+      v_q    = WIDE_W'($signed(din[RAIL_W-1:0]));
+      sum_q  = u_q - v_q;
+      diff_q = u_q + v_q;
     end else begin
-      v_i = WIDE_W'($signed(din[RAIL_W-1:0]));
-      v_q = WIDE_W'($signed(din[2*RAIL_W-1:RAIL_W]));
+      v_i    = WIDE_W'($signed(din[RAIL_W-1:0]));
+      v_q    = WIDE_W'($signed(din[2*RAIL_W-1:RAIL_W]));
+      sum_q  = u_q + v_q;
+      diff_q = u_q - v_q;
     end
   end
   assign sum_i  = u_i + v_i;
-  assign sum_q  = u_q + v_q;
   assign diff_i = u_i - v_i;
-  assign diff_q = u_q - v_q;
 
   always_comb begin
     if (!used) begin
@@ -115,12 +119,13 @@ module bdg_acq_fft_stage #(
       .MAX_DEPTH(MAX_DELAY),
       .WIDTH    (2 * RAIL_W)
   ) u_delay (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (en && used),
-      .depth(depth),
-      .din  (line_in),
-      .dout (line_out)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .restart(start),
+      .en     (en && used),
+      .depth  (depth),
+      .din    (line_in),
+      .dout   (line_out)
   );
 
   always_ff @(posedge clk) begin

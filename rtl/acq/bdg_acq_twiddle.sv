@@ -90,26 +90,27 @@ module bdg_acq_twiddle
   logic        [    COEF_W-1:0] cos_near;
   logic        [    COEF_W-1:0] cos_far;
   logic        [    COEF_W-1:0] cosine;
-  logic        [    COEF_W-1:0] sine;
+  logic        [    COEF_W-1:0] minus_sine;
 
   assign table_offset = index_q[7:0];
   assign near = {1'b0, table_offset};
   assign far = 9'd256 - near;
   assign cos_near = quarter_cos(near);
   assign cos_far = quarter_cos(far);
+  // The coefficient is (cos, -sin), and every table entry is at most 2^14
   always_comb begin
     case (index_q[9:8])
       2'd1: begin
-        cosine = -cos_far;
-        sine   = cos_near;
+        cosine     = -cos_far;
+        minus_sine = -cos_near;
       end
       2'd2: begin
-        cosine = -cos_near;
-        sine   = -cos_far;
+        cosine     = -cos_near;
+        minus_sine = cos_far;
       end
       default: begin
-        cosine = cos_near;
-        sine   = cos_far;
+        cosine     = cos_near;
+        minus_sine = -cos_far;
       end
     endcase
   end
@@ -137,7 +138,7 @@ module bdg_acq_twiddle
       index_q <= table_index;
       data_0  <= din;
       coef_re <= $signed(cosine);
-      coef_im <= -$signed(sine);
+      coef_im <= $signed(minus_sine);
       data_1  <= data_0;
       prod_rr <= a_re * coef_re;
       prod_ii <= a_im * coef_im;
