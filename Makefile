@@ -14,7 +14,19 @@ UNITS := ctl fe cap acq tim pll dmp llr ldp out dma
 # Reduced sizes used by the formal proofs and block layout
 SMALL_PARAMS := -GRING_SAMPLES=4096 -GMAX_FFT=64 -GMAX_Z=128 -GCODE_TABLE_DEPTH=256
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal coverage clean
+# Synthesis and layout (outside CI). make synth times the full design, or one
+# unit with SYNTH_UNIT=dma; make pnr lays out one unit (PNR_UNIT) to GDS.
+SYN_BUILD := $(BUILD)/syn
+SYNTH_UNIT ?=
+SYNTH_TOP = $(if $(SYNTH_UNIT),bdg_$(SYNTH_UNIT),bdg_top)
+SYNTH_LISTS = $(if $(SYNTH_UNIT),rtl/common.f rtl/$(SYNTH_UNIT).f,$(TOP_F)) rtl/ram_macros.f
+SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS = $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
+  $(foreach macro,fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64,$(SYN_LIB_DIR)/$(macro).lib)
+PNR_UNIT ?= dma
+PNR_TARGET ?= finish
+
+.PHONY: all lint lint-verilator lint-slang test elab model formal coverage clean synth pnr
 
 all: lint test elab
 
@@ -36,6 +48,17 @@ elab:
 
 model:
 	$(MAKE) -C model
+
+synth:
+	$(call synth_run,$(SYNTH_TOP),$(SYNTH_LISTS),,$(SYN_BUILD)/$(SYNTH_TOP))
+	NETLIST=$(SYN_BUILD)/$(SYNTH_TOP)/$(SYNTH_TOP)_flat.v TOP=$(SYNTH_TOP) SDC=syn/bdg_top.sdc \
+	  REPORT_DIR=$(SYN_BUILD)/$(SYNTH_TOP) LIB_FILES="$(SYN_LIBS)" \
+	  sta -no_init -exit syn/report_timing.tcl > $(SYN_BUILD)/$(SYNTH_TOP)/sta.log 2>&1
+	tail -2 $(SYN_BUILD)/$(SYNTH_TOP)/sta.log
+
+pnr:
+	$(call synth_run,bdg_$(PNR_UNIT),rtl/common.f rtl/$(PNR_UNIT).f rtl/ram_macros.f,,$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist)
+	$(call pnr_run,$(SYN_BUILD)/pnr_$(PNR_UNIT),$(PNR_UNIT),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist/bdg_$(PNR_UNIT).v,$(PNR_TARGET))
 
 clean:
 	rm -rf $(BUILD)

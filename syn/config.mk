@@ -1,0 +1,30 @@
+# Layout of one unit of Budgie-BDM on asap7, from a synthesized netlist.
+# BDG_ROOT, BDG_UNIT and BDG_NETLIST come from the top Makefile (make pnr).
+
+export PLATFORM = asap7
+
+BDG_UNIT ?= dma
+export DESIGN_NAME = bdg_$(BDG_UNIT)
+export DESIGN_NICKNAME = bdg_$(BDG_UNIT)
+
+export SYNTH_NETLIST_FILES = $(BDG_NETLIST)
+export SDC_FILE = $(BDG_ROOT)/syn/bdg_top.sdc
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros of the tiling
+BDG_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(BDG_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BDG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
