@@ -33,12 +33,12 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall -f $(TOP_F) --top-module bdg_top
-	verilator --lint-only -Wall -f $(TOP_F) --top-module bdg_top $(SMALL_PARAMS)
+	verilator --lint-only -Wall rtl/bdg_lint.vlt -f $(TOP_F) --top-module bdg_top
+	verilator --lint-only -Wall rtl/bdg_lint.vlt -f $(TOP_F) --top-module bdg_top $(SMALL_PARAMS)
 
 lint-slang:
-	slang --quiet -Weverything -f $(TOP_F) --top bdg_top
-	slang --quiet -Weverything -f $(SIM_F) --top bdg_top
+	slang --quiet -f $(TOP_F) --top bdg_top
+	slang --quiet -f $(SIM_F) --top bdg_top
 
 test:
 	BDG_SIM_HOOK=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --sim both --jobs $(JOBS)

@@ -14,9 +14,9 @@ module bdg_ram_1r1w #(
     input  logic [WIDTH-1:0]         wr_data
 );
 
+`ifdef BDG_RAM_MACROS
   localparam int FLOP_LIMIT = 4096;
 
-`ifdef BDG_RAM_MACROS
   if (DEPTH * WIDTH > FLOP_LIMIT) begin : g_macro
     bdg_ram_1r1w_tiled #(
         .DEPTH(DEPTH),

@@ -13,9 +13,9 @@ module bdg_ram_sp #(
     output logic [WIDTH-1:0]         rdata
 );
 
+`ifdef BDG_RAM_MACROS
   localparam int FLOP_LIMIT = 4096;
 
-`ifdef BDG_RAM_MACROS
   if (DEPTH * WIDTH > FLOP_LIMIT) begin : g_macro
     bdg_ram_sp_tiled #(
         .DEPTH(DEPTH),
