@@ -1,1 +1,2 @@
+rtl/llr/bdg_llr_banks.sv
 rtl/llr/bdg_llr.sv
