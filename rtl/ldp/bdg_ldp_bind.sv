@@ -1,0 +1,28 @@
+// Checker binding for the decoder
+bind bdg_ldp bdg_ldp_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (in_tok.valid),
+    .in_ready      (in_tok.ready),
+    .in_kind       (in_tok.kind),
+    .in_cw         (in_tok.cw),
+    .out_valid     (out_tok.valid),
+    .out_ready     (out_tok.ready),
+    .out_kind      (out_tok.kind),
+    .out_cw        (out_tok.cw),
+    .rd_en         (bank.rd_en),
+    .rd_addr       (bank.rd_addr),
+    .wr_en         (bank.wr_en),
+    .wr_addr       (bank.wr_addr),
+    .rel_valid     (release_bank.valid),
+    .rel_ready     (release_bank.ready),
+    .rel_bank      (release_bank.bank),
+    .code_req_valid(code_wr.req_valid),
+    .code_req_ready(code_wr.req_ready),
+    .code_req_write(code_wr.req_write),
+    .code_rsp_valid(code_wr.rsp_valid),
+    .iter_cap      (iter_cap),
+    .q_credit      (u_core.q_credit),
+    .res_credit    (u_core.res_credit),
+    .chk_rd        (u_core.chk_rd)
+);
