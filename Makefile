@@ -26,7 +26,7 @@ SYN_LIBS = $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
 PNR_UNIT ?= dma
 PNR_TARGET ?= finish
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal coverage clean synth pnr
+.PHONY: all lint lint-verilator lint-slang test elab model formal coverage mutants clean synth pnr
 
 all: lint test elab
 
@@ -48,6 +48,14 @@ elab:
 
 model:
 	$(MAKE) -C model
+
+coverage:
+	$(PYTHON) dv/run_tests.py --sim verilator --coverage --build $(BUILD)/coverage --jobs $(JOBS)
+	verilator_coverage --write-info $(BUILD)/coverage/rtl.info $$(find $(BUILD)/coverage/verilator -name coverage.dat)
+	$(PYTHON) scripts/coverage_report.py $(BUILD)/coverage/rtl.info
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
 
 synth:
 	$(call synth_run,$(SYNTH_TOP),$(SYNTH_LISTS),,$(SYN_BUILD)/$(SYNTH_TOP))

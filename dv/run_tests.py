@@ -96,9 +96,12 @@ def list_sources(filelist, seen=None):
     return files
 
 
+COVERAGE = False
+
+
 def verilator_build(test, build, timeout):
     """Build once per file list, top and source contents; tests that share them reuse the model."""
-    digest = hashlib.sha1(f"{test.filelist}:{test.top}".encode())
+    digest = hashlib.sha1(f"{test.filelist}:{test.top}:{COVERAGE}".encode())
     for path in [test.filelist] + list_sources(test.filelist):
         with open(os.path.join(ROOT, path), "rb") as handle:
             digest.update(path.encode() + handle.read())
@@ -117,6 +120,8 @@ def verilator_build(test, build, timeout):
                "--x-assign", "unique", "--x-initial", "unique", "-O2", "--top-module", test.top,
                "-f", test.filelist, "--Mdir", os.path.join(folder, "obj"), "-j", "2",
                "-CFLAGS", "-O1", "--output-split", "20000"]
+        if COVERAGE:
+            cmd += ["--coverage-line", "--coverage-user"]
         code, text, _ = run(cmd, os.path.join(folder, "build.log"), timeout)
         if code == 0 and os.path.exists(binary):
             open(stamp, "w").close()
@@ -159,6 +164,8 @@ def run_one(test, simulator, build, timeout):
                 handle.write(text)
             return False, "Verilator build failed", 0.0, log
         cmd = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"] + test.plusargs
+        if COVERAGE:
+            cmd.append(f"+verilator+coverage+file+{os.path.join(folder, 'coverage.dat')}")
         code, text, seconds = run(cmd, log, timeout, cwd=folder)
     ok, why = judge(code, text)
     return ok, why, seconds, log
@@ -172,7 +179,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
+    parser.add_argument("--coverage", action="store_true", help="Verilator models with line and branch coverage")
     args = parser.parse_args()
+    global COVERAGE
+    COVERAGE = args.coverage
     args.build = os.path.abspath(args.build)
 
     tests = []
