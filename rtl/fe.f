@@ -1,4 +1,5 @@
 rtl/fe/bdg_fe_sin_table.sv
+rtl/fe/bdg_fe_product_sum.sv
 rtl/fe/bdg_fe_mixer.sv
 rtl/fe/bdg_fe_cic.sv
 rtl/fe/bdg_fe_fir.sv

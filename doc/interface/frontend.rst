@@ -176,8 +176,8 @@ moves toward the target level ``prof.agc_target`` of ``|yi| + |yq|``::
     e = agc_target - (|yi(n)| + |yq(n)|)
     G = clamp(G + floor(G e / 2^(12 + agc_shift)), 256, 2^20 - 1)
 
-The new gain is applied within 6 clocks, so at more than one output sample
-per 6 clocks a few samples still use the previous gain. The loop therefore
+The new gain is applied within 14 clocks, so at more than one output sample
+per 14 clocks a few samples still use the previous gain. The loop therefore
 settles to a mean ``|yi| + |yq|`` of ``agc_target`` with a time constant of
 about ``2^(12 + agc_shift) / agc_target`` output samples. With ``agc_hold``
 set the gain stays at 1.0 for the whole run.
@@ -223,9 +223,9 @@ accepted describes the signal around input sample ``k - D``, and it leaves
 
 The profile's group delay register, which delays the window events, is
 therefore ``round(D T) + L`` clocks, with ``T`` the input sample period in
-clocks and ``L`` the pipeline latency from the results table (44 clocks). For
+clocks and ``L`` the pipeline latency from the results table (57 clocks). For
 example, at ``R = 10`` with the halfband on and 50 Msps (``T = 8.5``),
-``D = 312.5`` samples and the group delay is 2,700 clocks.
+``D = 312.5`` samples and the group delay is 2,713 clocks.
 
 Because the filters start from a cleared state, the first output whose whole
 span lies after the start leaves after ``5 (R - 1) + 32 R + 26 R hb_enable``
@@ -249,7 +249,7 @@ Results
      - Value
      - Measured by
    * - Pipeline latency ``L``
-     - 44 clocks, for every ratio and halfband setting tested (R of 1, 3, 5,
+     - 57 clocks, for every ratio and halfband setting tested (R of 1, 3, 5,
        7, 16, 100 and 2,048)
      - ``make test`` (``fe_filters``, ``fe_filters_wide``)
    * - Mixer error power against the ideal rotation, which bounds the largest
@@ -260,7 +260,7 @@ Results
      - under 1e-5 cycles
      - ``make test`` (``fe_nco``)
    * - AGC settling to within 10 % of the target
-     - within 10 % of the floating-point loop (for example 306 samples against
+     - within 10 % of the floating-point loop (for example 304 samples against
        311 at ``agc_shift = 4``), final level within 0.6 % of the target
      - ``make test`` (``fe_agc``)
 

@@ -5,6 +5,8 @@ module tb_fe;
 
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam real PI = 3.14159265358979;
+  // Pipeline latency L of the specification
+  localparam longint LATENCY = 57;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -218,6 +220,13 @@ module tb_fe;
     end
     check(constant && latency > 0, $sformatf(
           "R=%0d hb=%0d: latency not constant", prof.cic_ratio, prof.hb_enable));
+    check(latency == LATENCY, $sformatf(
+          "R=%0d hb=%0d: latency %0d clocks, expected %0d",
+          prof.cic_ratio,
+          prof.hb_enable,
+          latency,
+          LATENCY
+          ));
     $display("fe latency R=%0d hb=%0d L=%0d clocks", prof.cic_ratio, prof.hb_enable, latency);
   endtask
 

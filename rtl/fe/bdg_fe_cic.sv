@@ -1,6 +1,6 @@
 // Five-stage CIC decimator with gain normalization. Integrators and combs work
-// in 72-bit modular arithmetic split into three 24-bit chunks, each chunk one
-// clock behind the one below it so that every add is 24 bits with a registered
+// in 72-bit modular arithmetic split into four 18-bit chunks, each chunk one
+// clock behind the one below it so that every add is 18 bits with a registered
 // carry. The decimation counter and the first-sample marker restart the phase
 // and clear every state, and with a ratio of 1 the filter passes its input.
 module bdg_fe_cic (
@@ -24,17 +24,16 @@ module bdg_fe_cic (
 
   localparam int RAILS = 2;
   localparam int STAGES = 5;
-  localparam int CHUNKS = 3;
-  localparam int CHUNK_W = 24;
+  localparam int CHUNKS = 4;
+  localparam int CHUNK_W = 18;
   localparam int WIDE_W = CHUNKS * CHUNK_W;
   localparam int OUT_W = 18;
-  localparam int NORM_STAGES = 5;
+  localparam int SUM_LATENCY = 4;
+  localparam int NORM_STAGES = 4 + SUM_LATENCY;
 
   // Chunk c enters c clocks after chunk 0
   logic [WIDE_W-1:0] wide_in[RAILS];
-  logic [CHUNK_W-1:0] skew_1[RAILS];
-  logic [CHUNK_W-1:0] skew_2a[RAILS];
-  logic [CHUNK_W-1:0] skew_2b[RAILS];
+  logic [CHUNK_W-1:0] skew[RAILS][CHUNKS][CHUNKS-1];
   logic [CHUNKS-1:0] in_valid_skew;
   logic [CHUNKS-1:0] in_first_skew;
 
@@ -43,22 +42,25 @@ module bdg_fe_cic (
 
   always_ff @(posedge clk) begin
     for (int rail = 0; rail < RAILS; rail++) begin
-      skew_1[rail]  <= wide_in[rail][CHUNK_W+:CHUNK_W];
-      skew_2a[rail] <= wide_in[rail][2*CHUNK_W+:CHUNK_W];
-      skew_2b[rail] <= skew_2a[rail];
+      for (int chunk = 1; chunk < CHUNKS; chunk++) begin
+        skew[rail][chunk][0] <= wide_in[rail][chunk*CHUNK_W+:CHUNK_W];
+        for (int delay = 1; delay < chunk; delay++) begin
+          skew[rail][chunk][delay] <= skew[rail][chunk][delay-1];
+        end
+      end
     end
   end
 
-  logic [1:0] valid_delay;
-  logic [1:0] first_delay;
+  logic [CHUNKS-2:0] valid_delay;
+  logic [CHUNKS-2:0] first_delay;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_delay <= '0;
       first_delay <= '0;
     end else begin
-      valid_delay <= {valid_delay[0], in_valid};
-      first_delay <= {first_delay[0], in_valid && in_first};
+      valid_delay <= {valid_delay[CHUNKS-3:0], in_valid};
+      first_delay <= {first_delay[CHUNKS-3:0], in_valid && in_first};
     end
   end
 
@@ -74,8 +76,9 @@ module bdg_fe_cic (
   always_comb begin
     for (int rail = 0; rail < RAILS; rail++) begin
       integ[rail][0][0] = wide_in[rail][CHUNK_W-1:0];
-      integ[rail][0][1] = skew_1[rail];
-      integ[rail][0][2] = skew_2b[rail];
+      for (int chunk = 1; chunk < CHUNKS; chunk++) begin
+        integ[rail][0][chunk] = skew[rail][chunk][chunk-1];
+      end
     end
     integ_valid[0] = in_valid_skew;
     integ_first[0] = in_first_skew;
@@ -118,8 +121,8 @@ module bdg_fe_cic (
   logic keep_first;
   logic [CHUNKS-1:0] keep_skew;
   logic [CHUNKS-1:0] keep_first_skew;
-  logic [1:0] keep_delay;
-  logic [1:0] keep_first_delay;
+  logic [CHUNKS-2:0] keep_delay;
+  logic [CHUNKS-2:0] keep_first_delay;
 
   always_comb begin
     count_now = integ_first[STAGES][0] ? '0 : count;
@@ -138,8 +141,8 @@ module bdg_fe_cic (
         count <= keep ? '0 : count_now + 12'd1;
         first_pending <= (integ_first[STAGES][0] || first_pending) && !keep;
       end
-      keep_delay <= {keep_delay[0], integ_valid[STAGES][0] && keep};
-      keep_first_delay <= {keep_first_delay[0], integ_valid[STAGES][0] && keep_first};
+      keep_delay <= {keep_delay[CHUNKS-3:0], integ_valid[STAGES][0] && keep};
+      keep_first_delay <= {keep_first_delay[CHUNKS-3:0], integ_valid[STAGES][0] && keep_first};
     end
   end
 
@@ -196,32 +199,37 @@ module bdg_fe_cic (
     end
   end
 
-  // Chunks back in line
-  logic [CHUNK_W-1:0] align_0a[RAILS];
-  logic [CHUNK_W-1:0] align_0b[RAILS];
-  logic [CHUNK_W-1:0] align_1[RAILS];
+  // Chunks back in line, chunk c held CHUNKS - 1 - c clocks
+  logic [CHUNK_W-1:0] align[RAILS][CHUNKS-1][CHUNKS-1];
   logic signed [WIDE_W-1:0] wide_out[RAILS];
 
   always_ff @(posedge clk) begin
     for (int rail = 0; rail < RAILS; rail++) begin
-      align_0a[rail] <= comb[rail][STAGES][0];
-      align_0b[rail] <= align_0a[rail];
-      align_1[rail]  <= comb[rail][STAGES][1];
+      for (int chunk = 0; chunk < CHUNKS - 1; chunk++) begin
+        align[rail][chunk][0] <= comb[rail][STAGES][chunk];
+        for (int delay = 1; delay < CHUNKS - 1 - chunk; delay++) begin
+          align[rail][chunk][delay] <= align[rail][chunk][delay-1];
+        end
+      end
     end
   end
 
   always_comb begin
     for (int rail = 0; rail < RAILS; rail++) begin
-      wide_out[rail] = {comb[rail][STAGES][2], align_1[rail], align_0b[rail]};
+      wide_out[rail][WIDE_W-1-:CHUNK_W] = comb[rail][STAGES][CHUNKS-1];
+      for (int chunk = 0; chunk < CHUNKS - 1; chunk++) begin
+        wide_out[rail][chunk*CHUNK_W+:CHUNK_W] = align[rail][chunk][CHUNKS-2-chunk];
+      end
     end
   end
 
-  // Normalization: shift, saturate, gain, round
+  // Normalization: shift, saturate, gain with the rounding offset
   logic [NORM_STAGES-1:0] norm_valid;
   logic [NORM_STAGES-1:0] norm_first;
   logic signed [WIDE_W-1:0] coarse[RAILS];
   logic signed [WIDE_W-1:0] shifted[RAILS];
-  logic signed [OUT_W-1:0] saturated[RAILS];
+  logic signed [OUT_W-1:0] saturated[RAILS][1];
+  logic signed [16:0] gain_wide[RAILS][1];
   logic signed [OUT_W+16:0] scaled[RAILS];
   logic signed [OUT_W+16:0] rounded[RAILS];
 
@@ -240,18 +248,39 @@ module bdg_fe_cic (
       coarse[rail]  <= wide_out[rail] >>> {shift[5:3], 3'b000};
       shifted[rail] <= coarse[rail] >>> shift[2:0];
       if (shifted[rail][WIDE_W-1:OUT_W-1] == '0 || shifted[rail][WIDE_W-1:OUT_W-1] == '1) begin
-        saturated[rail] <= shifted[rail][OUT_W-1:0];
+        saturated[rail][0] <= shifted[rail][OUT_W-1:0];
       end else begin
-        saturated[rail] <= shifted[rail][WIDE_W-1] ? {1'b1, {(OUT_W - 1) {1'b0}}} :
+        saturated[rail][0] <= shifted[rail][WIDE_W-1] ? {1'b1, {(OUT_W - 1) {1'b0}}} :
             {1'b0, {(OUT_W - 1) {1'b1}}};
       end
-      scaled[rail] <= saturated[rail] * $signed({1'b0, gain});
     end
+  end
+
+  // The Q rail takes its copy of the gain one clock after the I rail, so
+  // synthesis cannot join the two copies; the gain holds still for a run.
+  always_ff @(posedge clk) begin
+    gain_wide[0][0] <= signed'({1'b0, gain});
+    gain_wide[1][0] <= gain_wide[0][0];
+  end
+
+  for (genvar rail = 0; rail < RAILS; rail++) begin : g_scale
+    bdg_fe_product_sum #(
+        .TERMS (1),
+        .DATA_W(OUT_W),
+        .COEF_W(17),
+        .SUM_W (OUT_W + 17)
+    ) u_sum (
+        .clk   (clk),
+        .data  (saturated[rail]),
+        .coef  (gain_wide[rail]),
+        .offset((OUT_W + 17)'(16384)),
+        .sum   (scaled[rail])
+    );
   end
 
   always_comb begin
     for (int rail = 0; rail < RAILS; rail++) begin
-      rounded[rail] = (scaled[rail] + (OUT_W + 17)'(16384)) >>> 15;
+      rounded[rail] = scaled[rail] >>> 15;
     end
   end
 

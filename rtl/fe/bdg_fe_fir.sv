@@ -1,8 +1,8 @@
 // Compensation and matched filter, 33 symmetric taps from the profile. Every
 // tap is computed in parallel because with a CIC ratio of 1 a sample can
-// arrive every clock: pre-add the mirrored pair, multiply, then a pipelined
-// adder tree with one add level per stage. The first sample of a run clears
-// the delay line.
+// arrive every clock: pre-add the mirrored pair, then one pipelined sum of the
+// 17 products with the rounding offset. The first sample of a run clears the
+// delay line.
 module bdg_fe_fir
   import bdg_pkg::*;
 (
@@ -28,9 +28,9 @@ module bdg_fe_fir
   localparam int PAIR_W = DATA_W + 1;
   localparam int PRODUCT_W = PAIR_W + FIR_COEF_W;
   localparam int SUM_W = PRODUCT_W + 5;
-  localparam int LEVELS = 5;
-  // Delay line, pre-add, multiply, tree levels, round
-  localparam int STAGES = 3 + LEVELS + 1;
+  localparam int SUM_LATENCY = 4;
+  // Delay line, pre-add, sum, round
+  localparam int STAGES = 2 + SUM_LATENCY + 1;
 
   logic signed [DATA_W-1:0] line[RAILS][TAPS];
 
@@ -59,9 +59,12 @@ module bdg_fe_fir
     end
   end
 
-  // Pre-add and multiply
+  // Pre-add, with the taps registered next to the multipliers. The Q rail
+  // takes its copy one clock after the I rail, so synthesis cannot join the
+  // two copies and each drives one rail only; the taps hold still for a run.
   logic signed [PAIR_W-1:0] pair[RAILS][FIR_HALF_TAPS];
-  logic signed [PRODUCT_W-1:0] product[RAILS][FIR_HALF_TAPS];
+  logic signed [FIR_COEF_W-1:0] coef[RAILS][FIR_HALF_TAPS];
+  logic signed [SUM_W-1:0] sum[RAILS];
 
   always_ff @(posedge clk) begin
     for (int rail = 0; rail < RAILS; rail++) begin
@@ -69,36 +72,27 @@ module bdg_fe_fir
         pair[rail][tap] <= PAIR_W'(line[rail][tap]) + PAIR_W'(line[rail][TAPS-1-tap]);
       end
       pair[rail][FIR_HALF_TAPS-1] <= PAIR_W'(line[rail][FIR_HALF_TAPS-1]);
-      for (int tap = 0; tap < FIR_HALF_TAPS; tap++) begin
-        product[rail][tap] <= pair[rail][tap] * $signed(taps[tap]);
-      end
+    end
+    for (int tap = 0; tap < FIR_HALF_TAPS; tap++) begin
+      coef[0][tap] <= taps[tap];
+      coef[1][tap] <= coef[0][tap];
     end
   end
 
-  // Adder tree: 17, 9, 5, 3, 2, 1
-  logic signed [SUM_W-1:0] level_1[RAILS] [9];
-  logic signed [SUM_W-1:0] level_2[RAILS] [5];
-  logic signed [SUM_W-1:0] level_3[RAILS] [3];
-  logic signed [SUM_W-1:0] level_4[RAILS] [2];
-  logic signed [SUM_W-1:0] level_5[RAILS];
-
-  always_ff @(posedge clk) begin
-    for (int rail = 0; rail < RAILS; rail++) begin
-      for (int node = 0; node < 8; node++) begin
-        level_1[rail][node] <= SUM_W'(product[rail][2*node]) + SUM_W'(product[rail][2*node+1]);
-      end
-      level_1[rail][8] <= SUM_W'(product[rail][16]);
-      for (int node = 0; node < 4; node++) begin
-        level_2[rail][node] <= level_1[rail][2*node] + level_1[rail][2*node+1];
-      end
-      level_2[rail][4] <= level_1[rail][8];
-      level_3[rail][0] <= level_2[rail][0] + level_2[rail][1];
-      level_3[rail][1] <= level_2[rail][2] + level_2[rail][3];
-      level_3[rail][2] <= level_2[rail][4];
-      level_4[rail][0] <= level_3[rail][0] + level_3[rail][1];
-      level_4[rail][1] <= level_3[rail][2];
-      level_5[rail] <= level_4[rail][0] + level_4[rail][1];
-    end
+  // Products and sum with the rounding offset
+  for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
+    bdg_fe_product_sum #(
+        .TERMS (FIR_HALF_TAPS),
+        .DATA_W(PAIR_W),
+        .COEF_W(FIR_COEF_W),
+        .SUM_W (SUM_W)
+    ) u_sum (
+        .clk   (clk),
+        .data  (pair[rail]),
+        .coef  (coef[rail]),
+        .offset(SUM_W'(32768)),
+        .sum   (sum[rail])
+    );
   end
 
   // Round at 2^-16 and saturate
@@ -107,7 +101,7 @@ module bdg_fe_fir
 
   always_comb begin
     for (int rail = 0; rail < RAILS; rail++) begin
-      rounded[rail] = (level_5[rail] + SUM_W'(32768)) >>> 16;
+      rounded[rail] = sum[rail] >>> 16;
       if (rounded[rail] > SUM_W'(131071)) begin
         result[rail] = 18'sd131071;
       end else if (rounded[rail] < -SUM_W'(131072)) begin

@@ -27,18 +27,20 @@ module bdg_fe_halfband (
   localparam int PAIR_W = DATA_W + 1;
   localparam int COEF_W = 18;
   localparam int SUM_W = PAIR_W + COEF_W + 3;
-  // Delay line, pre-add, multiply, three tree levels, round
-  localparam int STAGES = 7;
+  localparam int SUM_LATENCY = 4;
+  // Delay line, pre-add, sum, round
+  localparam int STAGES = 2 + SUM_LATENCY + 1;
 
-  // Taps 0, 2, ..., 12 (value / 2^17); the centre tap is 2^16
-  localparam logic signed [COEF_W-1:0] COEF[PAIRS] = '{
+  // Taps 0, 2, ..., 12 and the centre tap 13 (value / 2^17)
+  localparam logic signed [COEF_W-1:0] COEF[PAIRS+1] = '{
       18'sd94,
       -18'sd393,
       18'sd1123,
       -18'sd2624,
       18'sd5558,
       -18'sd12047,
-      18'sd41067
+      18'sd41067,
+      18'sd65536
   };
 
   logic signed [DATA_W-1:0] line[RAILS][TAPS];
@@ -95,31 +97,32 @@ module bdg_fe_halfband (
     end
   end
 
-  // Filter arithmetic
-  logic signed [PAIR_W-1:0] pair[RAILS][PAIRS];
-  logic signed [DATA_W-1:0] centre[RAILS];
-  logic signed [SUM_W-1:0] product[RAILS][PAIRS+1];
-  logic signed [SUM_W-1:0] level_1[RAILS][4];
-  logic signed [SUM_W-1:0] level_2[RAILS][2];
-  logic signed [SUM_W-1:0] level_3[RAILS];
+  // Pre-add, with the centre tap as a term of its own
+  logic signed [PAIR_W-1:0] term[RAILS] [PAIRS+1];
+  logic signed [ SUM_W-1:0] sum [RAILS];
 
   always_ff @(posedge clk) begin
     for (int rail = 0; rail < RAILS; rail++) begin
       for (int index = 0; index < PAIRS; index++) begin
-        pair[rail][index] <= PAIR_W'(line[rail][2*index]) + PAIR_W'(line[rail][TAPS-1-2*index]);
+        term[rail][index] <= PAIR_W'(line[rail][2*index]) + PAIR_W'(line[rail][TAPS-1-2*index]);
       end
-      centre[rail] <= line[rail][CENTRE];
-      for (int index = 0; index < PAIRS; index++) begin
-        product[rail][index] <= SUM_W'(pair[rail][index] * COEF[index]);
-      end
-      product[rail][PAIRS] <= SUM_W'(centre[rail]) <<< 16;
-      for (int node = 0; node < 4; node++) begin
-        level_1[rail][node] <= product[rail][2*node] + product[rail][2*node+1];
-      end
-      level_2[rail][0] <= level_1[rail][0] + level_1[rail][1];
-      level_2[rail][1] <= level_1[rail][2] + level_1[rail][3];
-      level_3[rail] <= level_2[rail][0] + level_2[rail][1];
+      term[rail][PAIRS] <= PAIR_W'(line[rail][CENTRE]);
     end
+  end
+
+  for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
+    bdg_fe_product_sum #(
+        .TERMS (PAIRS + 1),
+        .DATA_W(PAIR_W),
+        .COEF_W(COEF_W),
+        .SUM_W (SUM_W)
+    ) u_sum (
+        .clk   (clk),
+        .data  (term[rail]),
+        .coef  (COEF),
+        .offset(SUM_W'(65536)),
+        .sum   (sum[rail])
+    );
   end
 
   // Bypass path of the same length
@@ -141,7 +144,7 @@ module bdg_fe_halfband (
 
   always_comb begin
     for (int rail = 0; rail < RAILS; rail++) begin
-      rounded[rail] = (level_3[rail] + SUM_W'(65536)) >>> 17;
+      rounded[rail] = sum[rail] >>> 17;
       if (rounded[rail] > SUM_W'(131071)) begin
         result[rail] = 18'sd131071;
       end else if (rounded[rail] < -SUM_W'(131072)) begin

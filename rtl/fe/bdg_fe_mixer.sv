@@ -30,7 +30,13 @@ module bdg_fe_mixer (
   localparam int ANGLE_W = 13;
   // 2 pi x 2^13, so the residual angle comes out in units of 2^-20 rad
   localparam logic [15:0] TWO_PI_SCALED = 16'd51472;
-  localparam int STAGES = 6;
+  localparam int SUM_LATENCY = 4;
+  localparam int CORRECTION_W = AMP_W + 20 + 2;
+  localparam int MIX_W = 34;
+  // Phase, table, correction, clamp, then the data meet the NCO words; the Q
+  // rail runs one clock behind the I rail
+  localparam int DATA_STAGES = 5 + SUM_LATENCY;
+  localparam int STAGES = DATA_STAGES + SUM_LATENCY - 1;
 
   logic [FREQ_W-1:0] start_freq;
   logic [FREQ_W-1:0] rate;
@@ -41,8 +47,9 @@ module bdg_fe_mixer (
   // Input and flag pipeline
   logic [STAGES-1:0] valid_pipe;
   logic [STAGES-1:0] first_pipe;
-  logic signed [15:0] data_i[STAGES];
-  logic signed [15:0] data_q[STAGES];
+  logic signed [15:0] data_i[DATA_STAGES];
+  logic signed [15:0] data_q[DATA_STAGES];
+  logic signed [16:0] data_i_negated;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -57,10 +64,11 @@ module bdg_fe_mixer (
   always_ff @(posedge clk) begin
     data_i[0] <= in_i;
     data_q[0] <= in_q;
-    for (int stage = 1; stage < STAGES; stage++) begin
+    for (int stage = 1; stage < DATA_STAGES; stage++) begin
       data_i[stage] <= data_i[stage-1];
       data_q[stage] <= data_q[stage-1];
     end
+    data_i_negated <= -17'(data_i[DATA_STAGES-2]);
   end
 
   // Frequency, low half on the sample's clock
@@ -81,17 +89,31 @@ module bdg_fe_mixer (
     end
   end
 
-  // High half and phase one clock later
-  logic [HALF_W-1:0] high_now;
-  logic [HALF_W-1:HALF_W-4] low_late_now;
+  // High half and phase one clock later. The first sample of a run loads the
+  // start values here a clock early, which keeps the run-start choice off the
+  // carry chains.
   logic [PHASE_W-1:0] phase;
-  logic [PHASE_W-1:0] phase_now;
   logic [PHASE_W-1:9] sample_phase;
+  logic [ HALF_W-1:0] high_next;
+  logic [PHASE_W-1:0] phase_next;
+
+  // Both sums are built as carry-select adders, because a single ripple over
+  // 28 or 32 bits behind the enable does not fit in the clock.
+  function automatic logic [PHASE_W-1:0] select_sum(logic [PHASE_W-1:0] left,
+                                                    logic [PHASE_W-1:0] right, logic carry_in);
+    logic [  PHASE_W/2:0] low;
+    logic [PHASE_W/2-1:0] high_0;
+    logic [PHASE_W/2-1:0] high_1;
+    low = {1'b0, left[PHASE_W/2-1:0]} + {1'b0, right[PHASE_W/2-1:0]} + (PHASE_W / 2 + 1)'(carry_in);
+    high_0 = left[PHASE_W-1:PHASE_W/2] + right[PHASE_W-1:PHASE_W/2];
+    high_1 = left[PHASE_W-1:PHASE_W/2] + right[PHASE_W-1:PHASE_W/2] + 1'b1;
+    return {low[PHASE_W/2] ? high_1 : high_0, low[PHASE_W/2-1:0]};
+  endfunction
 
   always_comb begin
-    high_now = first_pipe[0] ? start_freq[FREQ_W-1:HALF_W] : freq_high;
-    low_late_now = first_pipe[0] ? start_freq[HALF_W-1:HALF_W-4] : freq_low_late;
-    phase_now = first_pipe[0] ? '0 : phase;
+    high_next =
+        HALF_W'(select_sum(PHASE_W'(freq_high), PHASE_W'(rate[FREQ_W-1:HALF_W]), freq_carry));
+    phase_next = select_sum(phase, {freq_high, freq_low_late}, 1'b0);
   end
 
   always_ff @(posedge clk) begin
@@ -99,15 +121,19 @@ module bdg_fe_mixer (
       freq_high <= '0;
       freq_low_late <= '0;
       phase <= '0;
+    end else if (in_valid && in_first) begin
+      freq_high <= start_freq[FREQ_W-1:HALF_W];
+      freq_low_late <= start_freq[HALF_W-1:HALF_W-4];
+      phase <= '0;
     end else if (valid_pipe[0]) begin
-      freq_high <= high_now + rate[FREQ_W-1:HALF_W] + HALF_W'(freq_carry);
+      freq_high <= high_next;
       freq_low_late <= freq_low[HALF_W-1:HALF_W-4];
-      phase <= phase_now + {high_now, low_late_now};
+      phase <= phase_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    sample_phase <= phase_now[PHASE_W-1:9];
+    sample_phase <= phase[PHASE_W-1:9];
   end
 
   // Table lookup and residual angle
@@ -135,33 +161,38 @@ module bdg_fe_mixer (
 
   logic signed [AMP_W-1:0] coarse_sin;
   logic signed [AMP_W-1:0] coarse_cos;
+  logic signed [AMP_W-1:0] coarse_sin_negated;
   // The low 16 bits of the scaled angle are below the table's precision
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RESIDUAL_W+16-1:0] angle_product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ANGLE_W-1:0] angle_next;
-  logic [ANGLE_W-1:0] angle;
+  logic signed [ANGLE_W:0] angle[1];
 
   always_ff @(posedge clk) begin
     case (quadrant)
       2'd0: begin
         coarse_sin <= $signed(table_direct);
+        coarse_sin_negated <= -$signed(table_direct);
         coarse_cos <= $signed(table_mirror);
       end
       2'd1: begin
         coarse_sin <= $signed(table_mirror);
+        coarse_sin_negated <= -$signed(table_mirror);
         coarse_cos <= -$signed(table_direct);
       end
       2'd2: begin
         coarse_sin <= -$signed(table_direct);
+        coarse_sin_negated <= $signed(table_direct);
         coarse_cos <= -$signed(table_mirror);
       end
       default: begin
         coarse_sin <= -$signed(table_mirror);
+        coarse_sin_negated <= $signed(table_mirror);
         coarse_cos <= $signed(table_direct);
       end
     endcase
-    angle <= angle_next;
+    angle[0] <= {1'b0, angle_next};
   end
 
   always_comb begin
@@ -169,17 +200,32 @@ module bdg_fe_mixer (
     angle_next = angle_product[16+:ANGLE_W];
   end
 
-  // First-order correction
-  logic signed [AMP_W-1:0] coarse_sin_late;
-  logic signed [AMP_W-1:0] coarse_cos_late;
-  logic signed [AMP_W+ANGLE_W:0] sin_correction;
-  logic signed [AMP_W+ANGLE_W:0] cos_correction;
+  // First-order correction. The coarse value enters the sum at 2^20, and
+  // the cosine subtracts its correction as floor((2^19 - 1 - s a) / 2^20).
+  logic signed [AMP_W-1:0] correction_data[2][1];
+  logic signed [CORRECTION_W-1:0] correction_offset[2];
+  logic signed [CORRECTION_W-1:0] correction_sum[2];
 
-  always_ff @(posedge clk) begin
-    coarse_sin_late <= coarse_sin;
-    coarse_cos_late <= coarse_cos;
-    sin_correction  <= coarse_cos * $signed({1'b0, angle});
-    cos_correction  <= coarse_sin * $signed({1'b0, angle});
+  always_comb begin
+    correction_data[0][0] = coarse_cos;
+    correction_data[1][0] = coarse_sin_negated;
+    correction_offset[0]  = (CORRECTION_W'(coarse_sin) << 20) | CORRECTION_W'(524288);
+    correction_offset[1]  = (CORRECTION_W'(coarse_cos) << 20) | CORRECTION_W'(524287);
+  end
+
+  for (genvar wave = 0; wave < 2; wave++) begin : g_correction
+    bdg_fe_product_sum #(
+        .TERMS (1),
+        .DATA_W(AMP_W),
+        .COEF_W(ANGLE_W + 1),
+        .SUM_W (CORRECTION_W)
+    ) u_sum (
+        .clk   (clk),
+        .data  (correction_data[wave]),
+        .coef  (angle),
+        .offset(correction_offset[wave]),
+        .sum   (correction_sum[wave])
+    );
   end
 
   logic signed [AMP_W+1:0] fine_sin;
@@ -188,8 +234,8 @@ module bdg_fe_mixer (
   logic signed [AMP_W-1:0] nco_cos;
 
   always_comb begin
-    fine_sin = (AMP_W + 2)'(coarse_sin_late) + (AMP_W + 2)'((sin_correction + 31'sd524288) >>> 20);
-    fine_cos = (AMP_W + 2)'(coarse_cos_late) - (AMP_W + 2)'((cos_correction + 31'sd524288) >>> 20);
+    fine_sin = (AMP_W + 2)'(correction_sum[0] >>> 20);
+    fine_cos = (AMP_W + 2)'(correction_sum[1] >>> 20);
   end
 
   always_ff @(posedge clk) begin
@@ -199,25 +245,42 @@ module bdg_fe_mixer (
         AMP_W'(fine_cos);
   end
 
-  // Complex multiply by cos - j sin
-  logic signed [31:0] product_ic;
-  logic signed [31:0] product_qs;
-  logic signed [31:0] product_qc;
-  logic signed [31:0] product_is;
+  // Complex multiply by cos - j sin, rounded at 2^-15. The Q rail takes its
+  // own copy of the NCO words one clock later, so that each register drives
+  // one rail only.
+  logic signed [16:0] mix_data[2][2];
+  logic signed [AMP_W-1:0] mix_coef[2][2];
+  logic signed [MIX_W-1:0] mix_sum[2];
+  logic signed [MIX_W-1:0] mix_sum_i_late;
 
   always_ff @(posedge clk) begin
-    product_ic <= data_i[4] * nco_cos;
-    product_qs <= data_q[4] * nco_sin;
-    product_qc <= data_q[4] * nco_cos;
-    product_is <= data_i[4] * nco_sin;
+    mix_coef[1][0] <= nco_cos;
+    mix_coef[1][1] <= nco_sin;
+    mix_sum_i_late <= mix_sum[0];
   end
 
-  logic signed [33:0] sum_i;
-  logic signed [33:0] sum_q;
-
   always_comb begin
-    sum_i = 34'(product_ic) + 34'(product_qs) + 34'sd16384;
-    sum_q = 34'(product_qc) - 34'(product_is) + 34'sd16384;
+    mix_data[0][0] = 17'(data_i[DATA_STAGES-2]);
+    mix_data[0][1] = 17'(data_q[DATA_STAGES-2]);
+    mix_data[1][0] = 17'(data_q[DATA_STAGES-1]);
+    mix_data[1][1] = data_i_negated;
+    mix_coef[0][0] = nco_cos;
+    mix_coef[0][1] = nco_sin;
+  end
+
+  for (genvar rail = 0; rail < 2; rail++) begin : g_mix
+    bdg_fe_product_sum #(
+        .TERMS (2),
+        .DATA_W(17),
+        .COEF_W(AMP_W),
+        .SUM_W (MIX_W)
+    ) u_sum (
+        .clk   (clk),
+        .data  (mix_data[rail]),
+        .coef  (mix_coef[rail]),
+        .offset(MIX_W'(16384)),
+        .sum   (mix_sum[rail])
+    );
   end
 
   always_ff @(posedge clk) begin
@@ -230,9 +293,7 @@ module bdg_fe_mixer (
     end
   end
 
-  always_ff @(posedge clk) begin
-    out_i <= 17'(sum_i >>> 15);
-    out_q <= 17'(sum_q >>> 15);
-  end
+  assign out_i = 17'(mix_sum_i_late >>> 15);
+  assign out_q = 17'(mix_sum[1] >>> 15);
 
 endmodule
