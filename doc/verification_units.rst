@@ -77,8 +77,9 @@ registers just after each job is taken, to show that they were latched. The
 ring model checks each read request (start 64 p, count 2 P + 64), serves the
 window's samples with ``rd_last`` on the last one and zeros past the stored
 end, and can pace the first pass at the writer's rate (one sample every 4.25
-clocks) or run at full rate with random ``rd_valid`` gaps. Results are taken
-with random backpressure, and ``evt.detected`` is checked in every clock.
+clocks) or run at full rate with random ``rd_valid`` gaps and ``req_ready``
+backpressure. Results are taken with random backpressure, and
+``evt.detected`` is checked in every clock.
 
 The windows are synthetic: a raised-cosine preamble at a chosen start,
 carrier offset and phase, random symbols after it, and white noise at a given
@@ -94,6 +95,15 @@ also compared with a floating-point DFT divided by N on every 16th hypothesis,
 and must stay within m LSB. The peak amplitude must be within m + 1 of the
 floating-point value. For detected preambles the model's own estimate must be
 within one sample and half a bin of the truth.
+
+The acquisition time is checked with no tolerance, because the specification
+gives it as exact with no other terms. From the job handshake to the first
+``res_valid`` the scoreboard counts the clocks in which the ring holds the unit
+back (``req_valid`` high with ``req_ready`` low, or ``rd_ready`` high with
+``rd_valid`` low), adds them to the formula for the job's clamped settings and
+expects ``res_valid`` in exactly that clock. Every job of acq_time,
+acq_n1024_p8192 and acq_skip and the job after each reset in acq_reset is
+checked this way.
 
 .. list-table::
    :header-rows: 1
@@ -113,11 +123,23 @@ within one sample and half a bin of the truth.
    * - acq_noise_only
      - Windows with no preamble.
    * - acq_time
-     - The time from job to result against the specified formula, within 16
-       clocks plus 1%. The ring's waits are counted as T_wait.
+     - The time from job to result against the specified formula, exactly.
+       The first pass at the writer's pace, full rate, read gaps, request
+       backpressure with result backpressure, clamped settings (L = 70,
+       ``win_sym`` 20 and 2,047), and noise-only windows over eight passes.
    * - acq_reset
-     - A reset in mid-pass and one in mid-transform, each followed by a job
-       in the first clock after it, which must be taken in that clock.
+     - A reset during set-up, the stream, the FFT and the final arithmetic,
+       and while a detected result and a skipped job's result wait for
+       ``res_ready``. No result and no ``evt.detected`` may come from the
+       dropped job, and the outputs must be low while ``rst_n`` is low. Each
+       reset is followed by a job in the first clock after it, which must be
+       taken in that clock and give the exact result and time.
+   * - acq_skip
+     - Jobs with ``skip`` set and otherwise random contents, among normal
+       jobs, back to back and under result backpressure. No read may be
+       requested, the result must come in the clock after the job with
+       ``acq`` all zero and everything else unchanged, and ``evt.detected``
+       must stay low.
    * - acq_random
      - Random settings including clamped ones, ring gaps, result
        backpressure and short stored windows.

@@ -28,10 +28,6 @@ class bdg_acq_ring;
   int req_start;
   int req_count;
   int taken;
-  longint req_wait;
-  longint stream_gaps;
-  bit waiting_req;
-  longint pass_wait[$];
 
   int errors;
   int checks;
@@ -53,7 +49,6 @@ class bdg_acq_ring;
     this.preamble_len = preamble_len;
     this.passes = passes;
     next_pass = 0;
-    pass_wait.delete();
     writer_start = tb.cycle;
   endfunction
 
@@ -77,7 +72,6 @@ class bdg_acq_ring;
       @(posedge tb.clk);
       if (!tb.rst_n) begin
         active = 0;
-        waiting_req = 0;
         vif.req_ready <= 1'b0;
         vif.rd_valid  <= 1'b0;
         vif.rd_last   <= 1'b0;
@@ -93,15 +87,7 @@ class bdg_acq_ring;
              "rd_ready low in the middle of a stream (sample %0d of %0d)", taken, req_count));
       if (vif.rd_valid && vif.rd_ready) begin
         taken++;
-        if (taken == req_count) begin
-          active = 0;
-          pass_wait.push_back(req_wait + stream_gaps);
-        end
-      end
-      if (vif.req_valid && !vif.req_ready) begin
-        if (!waiting_req) req_wait = 0;
-        waiting_req = 1;
-        req_wait++;
+        if (taken == req_count) active = 0;
       end
       if (vif.req_valid && vif.req_ready) begin
         checks++;
@@ -116,14 +102,11 @@ class bdg_acq_ring;
                vif.req_count
                ));
         if (next_pass >= passes) fail($sformatf("request for pass %0d of %0d", next_pass, passes));
-        if (!waiting_req) req_wait = 0;
-        waiting_req = 0;
         next_pass++;
         active = 1;
         req_start = vif.req_start;
         req_count = vif.req_count;
         taken = 0;
-        stream_gaps = 0;
       end
 
       // Outputs for the next clock
@@ -142,7 +125,6 @@ class bdg_acq_ring;
           vif.rd_valid  <= 1'b0;
           vif.rd_last   <= 1'b0;
           vif.rd_sample <= '0;
-          stream_gaps++;
         end
       end else begin
         vif.rd_valid  <= 1'b0;
@@ -170,6 +152,10 @@ class bdg_acq_scoreboard;
   longint job_cycle;
   longint result_cycle[$];
   longint last_time;
+
+  // Clocks in which the ring holds the unit back, counted from the job to its first res_valid
+  longint ring_wait;
+  longint result_wait[$];
 
   function new(virtual bdg_acq_if vif, virtual bdg_acq_tb_if tb, virtual bdg_evt_if evt,
                bdg_rng rng);
@@ -257,6 +243,10 @@ class bdg_acq_scoreboard;
         busy = 0;
         continue;
       end
+      if (busy && last_time < 0 &&
+          ((vif.req_valid && !vif.req_ready) || (vif.rd_ready && !vif.rd_valid)))
+        ring_wait++;
+
       checks++;
       if (evt.detected !== (vif.res_valid && vif.res_ready && vif.res_desc.acq.detect))
         fail($sformatf(
@@ -271,6 +261,7 @@ class bdg_acq_scoreboard;
         busy = 1;
         job_cycle = tb.cycle;
         last_time = -1;
+        ring_wait = 0;
       end else if (busy && vif.job_ready && !(vif.res_valid && vif.res_ready))
         fail("job_ready high while a job is in progress");
       if (vif.res_valid && last_time < 0) last_time = tb.cycle - job_cycle;
@@ -278,6 +269,7 @@ class bdg_acq_scoreboard;
         if (expected.size() == 0) fail("result with no job outstanding");
         else compare(vif.res_desc, expected.pop_front());
         result_cycle.push_back(last_time);
+        result_wait.push_back(ring_wait);
         results++;
         busy = 0;
       end

@@ -127,6 +127,11 @@ class bdg_acq_model;
     bin_limit = prof.bin_limit;
   endfunction
 
+  // Clocks from the job handshake to the first res_valid, given the ring's wait over all passes
+  function longint acq_time(longint ring_wait);
+    return 114 + ring_wait + longint'(passes) * (2 * preamble_len + 64 + 65 * fft_size + 59);
+  endfunction
+
   // In-place transform of the specification on one hypothesis
   function void fft_fixed(ref int re[], ref int im[]);
     int span;

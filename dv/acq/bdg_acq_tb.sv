@@ -87,13 +87,14 @@ module bdg_acq_tb;
     repeat (clocks) begin
       @(posedge tb.clk);
       if (ring.job_ready !== 1'b0 || ring.req_valid !== 1'b0 || ring.rd_ready !== 1'b0 ||
-          ring.res_valid !== 1'b0)
+          ring.res_valid !== 1'b0 || evt.detected !== 1'b0)
         sanity_fail($sformatf(
-                    "in reset: job_ready %b req_valid %b rd_ready %b res_valid %b",
+                    "in reset: job_ready %b req_valid %b rd_ready %b res_valid %b detected %b",
                     ring.job_ready,
                     ring.req_valid,
                     ring.rd_ready,
-                    ring.res_valid
+                    ring.res_valid,
+                    evt.detected
                     ));
       sanity_checks++;
     end
@@ -129,6 +130,8 @@ module bdg_acq_tb;
     fft_size = 1 << fft_log2;
     desc = make_desc(preamble_len, seg_len, fft_log2, win_sym, bin_limit, alpha, freq_bins);
     passes = win_sym >> 5;
+    if (passes < 1) passes = 1;
+    if (passes > 32) passes = 32;
     length = 64 * passes + 2 * preamble_len + 64 + stored_extra;
     if (length < 1) length = 1;
 
@@ -227,30 +230,104 @@ module bdg_acq_tb;
                     ));
     end
     $display(
-        "job %0d: P=%0d L=%0d N=%0d W=%0d B=%0d start=%0.2f f=%0.3f bins -> detect %0d h%0d b%0d frac_t %0d frac_f %0d peak %0d noise %0d, %0d clocks",
+        "job %0d: P=%0d L=%0d N=%0d W=%0d B=%0d start=%0.2f f=%0.3f bins -> detect %0d h%0d b%0d frac_t %0d frac_f %0d peak %0d noise %0d, %0d clocks with ring wait %0d",
         jobs_run, preamble_len, seg_len, fft_size, win_sym, bin_limit, start, freq_bins,
         want.acq.detect, want.acq.peak_hyp, want.acq.peak_bin, model.frac_t, model.frac_f,
-        want.acq.peak, want.acq.noise, scoreboard.result_cycle[$]);
+        want.acq.peak, want.acq.noise, scoreboard.result_cycle[$], scoreboard.result_wait[$]);
   endtask
 
-  // Acquisition time of the last job against the specified formula
-  task automatic check_time(int preamble_len, int fft_log2, int passes);
+  // Job with skip set, otherwise random, returned with acq clear and no ring read
+  task automatic run_skip_job(bit wait_result = 1);
+    bit [$bits(bdg_desc_t)-1:0] raw;
+    bdg_desc_t desc;
+    bdg_desc_t want;
+    int results_before;
+    longint wait_start;
+
+    for (int b = 0; b < $bits(bdg_desc_t); b += 32) raw[b+:32] = 32'(rng.next());
+    desc = raw;
+    desc.kind = DESC_START;
+    desc.skip = 1'b1;
+    want = desc;
+    want.acq = '0;
+    scoreboard.expected.push_back(want);
+
+    ring.job_desc  <= desc;
+    ring.job_valid <= 1'b1;
+    results_before = scoreboard.results;
+    wait_start = tb.cycle;
+    do begin
+      @(posedge tb.clk);
+      if (tb.cycle - wait_start > 2000)
+        $fatal(1, "watchdog: skipped job (burst %0d) not taken after 2000 clocks", desc.burst_id);
+    end while (!(ring.job_ready && tb.rst_n));
+    ring.job_valid <= 1'b0;
+    last_job_cycle = tb.cycle;
+    ring.job_desc <= make_desc(256, 8, 6, 32, 0, 0, 0.0);
+    jobs_run++;
+    if (!wait_result) return;
+
+    // No read until the result is taken
+    wait_start = tb.cycle;
+    while (scoreboard.results == results_before) begin
+      @(posedge tb.clk);
+      sanity_checks++;
+      if (ring.req_valid !== 1'b0 || ring.rd_ready !== 1'b0)
+        sanity_fail($sformatf(
+                    "skipped job (burst %0d): expected no read, seen req_valid %b rd_ready %b",
+                    desc.burst_id,
+                    ring.req_valid,
+                    ring.rd_ready
+                    ));
+      if (tb.cycle - wait_start > 2000)
+        $fatal(
+            1, "watchdog: no result for skipped job (burst %0d) after 2000 clocks", desc.burst_id
+        );
+    end
+    sanity_checks++;
+    if (scoreboard.result_cycle[$] != 1)
+      sanity_fail($sformatf(
+                  "skipped job (burst %0d): expected res_valid 1 clock after the job, seen %0d",
+                  desc.burst_id,
+                  scoreboard.result_cycle[$]
+                  ));
+    $display("job %0d: skipped, burst %0d flags %b, result after %0d clocks", jobs_run,
+             desc.burst_id, desc.flags, scoreboard.result_cycle[$]);
+  endtask
+
+  // Job offered in the first clock after reset; the dropped job must have left no result
+  task automatic job_after_reset(string point, int results_before);
+    run_job(256, 8, 6, 32, 31, 2000, 1, rng.uniform_range(0.0, 63.0), rng.uniform_range(-5.0, 5.0),
+            0.0, 0, 0);
+    check_first_clock();
+    check_time();
+    sanity_checks++;
+    if (scoreboard.results != results_before + 1)
+      sanity_fail($sformatf(
+                  "reset in %s: expected 1 result (the next job's), seen %0d",
+                  point,
+                  scoreboard.results - results_before
+                  ));
+  endtask
+
+  // Acquisition time of the last result against the specified formula, which is exact
+  function automatic void check_time();
     longint expected;
     longint seen;
-    longint slack;
-    expected = 24 + 280;
-    for (int p = 0; p < passes; p++)
-      expected += ring_model.pass_wait[p] + 2 * preamble_len + 64 + 20 + 65 * (1 << fft_log2) + 40;
-    seen  = scoreboard.result_cycle[$];
-    slack = 16 + expected / 100;
+    expected = model.acq_time(scoreboard.result_wait[$]);
+    seen = scoreboard.result_cycle[$];
     sanity_checks++;
-    $display("acquisition time: %0d clocks, formula %0d (ring waits %p)", seen, expected,
-             ring_model.pass_wait);
-    if (seen > expected + slack || seen < expected - slack)
-      sanity_fail(
-          $sformatf(
-          "acquisition took %0d clocks, the formula gives %0d (+-%0d)", seen, expected, slack));
-  endtask
+    if (seen != expected)
+      sanity_fail($sformatf(
+                  "time: P=%0d N=%0d passes=%0d ring wait %0d: expected res_valid %0d clocks after the job, seen %0d",
+                  model.preamble_len,
+                  model.fft_size,
+                  model.passes,
+                  scoreboard.result_wait[$],
+                  expected,
+                  seen
+                  ));
+  endfunction
 
   string test_name;
   int trials;
@@ -316,7 +393,7 @@ module bdg_acq_tb;
       "n1024_p8192": begin
         watchdog_limit = 600_000;
         run_job(8192, 8, 10, 32, 200, 3000, 1, 29.0, 40.3, -12.0, 0, 0);
-        check_time(8192, 10, 1);
+        check_time();
       end
 
       "noise_only": begin
@@ -324,34 +401,110 @@ module bdg_acq_tb;
         run_job(256, 8, 6, 32, 31, 3700, 0, 0.0, 0.0, 0.0, 0, 0);
       end
 
-      // Writer-pace first pass, then a job at full rate with gaps
+      // Every ring wait of the formula: writer pace, read gaps and request backpressure
       "acq_time": begin
         ring_model.writer_pace = 1;
         run_job(1024, 16, 7, 64, 63, 3700, 1, 40.0, 3.0, -5.0, 0, 0);
-        check_time(1024, 7, 2);
+        check_time();
         ring_model.writer_pace = 0;
         run_job(1024, 16, 7, 64, 63, 3700, 1, 90.0, -3.0, -5.0, 0, 0);
-        check_time(1024, 7, 2);
+        check_time();
         ring_model.gap_percent = 20;
         run_job(256, 8, 6, 96, 31, 3700, 1, 150.0, 2.0, 0.0, 0, 0);
-        check_time(256, 6, 3);
+        check_time();
+        ring_model.req_ready_percent = 30;
+        scoreboard.res_ready_percent = 25;
+        run_job(1024, 70, 6, 20, 63, 3700, 1, 20.0, 1.5, 0.0, 0, 0, 1, 0);
+        check_time();
+        ring_model.gap_percent = 5;
+        run_job(256, 8, 6, 2047, 31, 3700, 1, 1500.0, -2.0, 0.0, 0, 0);
+        check_time();
+        for (int job = 0; job < 3; job++) begin
+          run_job(256, 8, 6, 256, 31, 3700, 0, 0.0, 0.0, 0.0, 0, 0);
+          check_time();
+        end
       end
 
-      // Reset in the middle of a pass and of an FFT, a job in the first clock after each
+      // Skipped jobs among normal ones, back to back and under result backpressure
+      "skip": begin
+        run_job(512, 16, 6, 32, 31, 2000, 1, 20.0, 1.0, 0.0, 1, 0);
+        check_time();
+        run_skip_job();
+        run_skip_job();
+        run_job(256, 8, 6, 64, 31, 2000, 0, 0.0, 0.0, 0.0, 0, 0);
+        check_time();
+        run_skip_job();
+        scoreboard.res_ready_percent = 30;
+        ring_model.gap_percent = 20;
+        for (int job = 0; job < 6; job++) run_skip_job();
+        run_job(512, 16, 7, 64, 40, 2000, 1, 70.0, -3.5, 0.0, 0, 0);
+        check_time();
+        run_skip_job();
+        scoreboard.res_ready_percent = 100;
+        run_job(256, 8, 6, 32, 31, 2000, 1, 33.0, 2.5, 0.0, 1, 0);
+        check_time();
+        run_skip_job();
+      end
+
+      // Reset at every step of a job, then a job in the first clock after it
       "reset": begin
+        int results_before;
+        longint due;
+
+        // Set-up
+        results_before = scoreboard.results;
+        run_job(512, 16, 6, 64, 31, 2000, 1, 20.0, 1.0, 0.0, 1, 0, 0);
+        repeat (3) @(posedge tb.clk);
+        reset_unit(2);
+        job_after_reset("set-up", results_before);
+
+        // Stream of the first pass
+        results_before = scoreboard.results;
         run_job(512, 16, 6, 64, 31, 2000, 1, 20.0, 1.0, 0.0, 0, 0, 0);
         repeat (700) @(posedge tb.clk);
         reset_unit(3);
-        run_job(512, 16, 6, 64, 31, 2000, 1, 50.0, -2.0, 0.0, 0, 0);
-        check_first_clock();
-        sanity_checks++;
-        if (scoreboard.result_cycle.size() != 1)
-          sanity_fail("a result of the dropped job came out");
+        job_after_reset("the stream", results_before);
+
+        // FFT
+        results_before = scoreboard.results;
         run_job(256, 8, 6, 32, 31, 2000, 1, 5.0, 2.0, 0.0, 0, 0, 0);
         repeat (1200) @(posedge tb.clk);
         reset_unit(1);
-        run_job(256, 8, 6, 32, 31, 2000, 1, 9.0, -2.0, 0.0, 0, 0);
-        check_first_clock();
+        job_after_reset("the FFT", results_before);
+
+        // Final arithmetic, 40 clocks before the result is due
+        results_before = scoreboard.results;
+        run_job(256, 8, 6, 32, 31, 2000, 1, 45.0, -1.0, 0.0, 1, 0, 0);
+        due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
+        while (tb.cycle < due - 40) begin
+          @(posedge tb.clk);
+          due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
+        end
+        reset_unit(2);
+        job_after_reset("the final arithmetic", results_before);
+
+        // Detected result waiting for res_ready
+        results_before = scoreboard.results;
+        scoreboard.res_ready_percent = 0;
+        run_job(256, 8, 6, 32, 31, 2000, 1, 12.0, 3.0, 0.0, 1, 0, 0);
+        sanity_checks++;
+        if (!scoreboard.expected[0].acq.detect)
+          sanity_fail(
+              "the job held at res_ready is not a detection, so evt.detected is not tested");
+        while (!ring.res_valid) @(posedge tb.clk);
+        repeat (5) @(posedge tb.clk);
+        reset_unit(2);
+        scoreboard.res_ready_percent = 100;
+        job_after_reset("a result waiting for res_ready", results_before);
+
+        // Skipped job's result waiting for res_ready
+        results_before = scoreboard.results;
+        scoreboard.res_ready_percent = 0;
+        run_skip_job(0);
+        repeat (4) @(posedge tb.clk);
+        reset_unit(1);
+        scoreboard.res_ready_percent = 100;
+        job_after_reset("a skipped job's result", results_before);
       end
 
       // Random settings, ring gaps, result backpressure and short stored windows
