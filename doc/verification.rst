@@ -1,0 +1,289 @@
+Verification
+============
+
+The block is checked at the top level by a class-based SystemVerilog
+testbench that drives the ports the way the system does: a DDC model on
+``s_axis_iq``, a host on the register port, host memory behind the DMA
+master, and a PPS source. Expected values come from a transaction-level
+reference model written from the interface specification, never from the
+design. The same testbench runs under the simulator and under Verilator 5.052
+(``--binary --timing --assert``), from random initial register state, with
+every bound checker active. Units that need more than the top level can show
+(acquisition, decoder, capture ring, DMA) have testbenches of their own under
+``dv/<unit>/``; this document covers the top level and the model.
+
+Reference model
+---------------
+
+The model lives in ``dv/common`` as the package ``bdg_tb_pkg``. It has two
+kinds of parts.
+
+Bit-exact parts follow the specification to the bit:
+
+* the preamble and derandomizer LFSRs in the Galois form of the burst format;
+* the CRC-32, byte by byte as zlib computes it (checked against zlib, see
+  below);
+* the RM(32,6) header encoder and the fast Hadamard decision with the lowest
+  index winning a tie;
+* the codeword bit order (lane order inside each column block, punctured
+  blocks dropped) and the information block layout of payload, CRC and
+  randomization;
+* the LDPC encoder (``bdg_ldpc_encoder``) and the layered min-sum decoder
+  (``bdg_ldpc_model``), loaded from the shipped code tables in
+  ``bdg_codes_pkg``.
+
+The receive chain is modelled in floating point with the scaling of the
+specification, so that each stage can be checked with a stated tolerance:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Model
+   * - Front end
+     - NCO removing the entry's Doppler and rate per input sample, CIC as five
+       boxcars with the profile's normalization, the 33 loaded FIR taps, the
+       specified 27-tap halfband, and the AGC update rule without output
+       rounding. Filters are applied without delay, which is what the window
+       opening one group delay late gives at the ports.
+   * - Acquisition
+     - Segment sums by preamble sign over 2W hypotheses, zero-padded FFT of N
+       points, magnitude squared, peak and neighbours within the bin limit,
+       the CFAR test ``C x peak > alpha x (S - E)`` and parabolic
+       interpolation on both axes.
+   * - Tracking
+     - Cubic Farrow interpolation, Gardner timing loop, carrier loop with a
+       data-aided detector on known symbols and a decision-directed (or
+       Costas) detector elsewhere, third-order loop filter, unique-word
+       quarter-turn resolution.
+   * - Demapper
+     - Data-aided Es/N0 over the second half of the preamble, M2M4, and 6-bit
+       LLRs with the gain ``4 A / N0 x llr_scale / 16`` (divided by sqrt(2) for
+       QPSK).
+
+At the top level the model rebuilds the exact input samples of each window
+(the DDC model's samples are a pure function of the sample index), runs the
+front end, the search and the loops on them, decodes the header, and runs the
+bit-exact decoder on its own LLRs. Because the front end is not modelled to
+the bit, the decoder result is a prediction of the outcome (parity and CRC
+flags), not of the iteration count. Frames are checked against the
+generator's payload.
+
+Burst generator and channel
+---------------------------
+
+``bdg_burst`` randomizes scalars only: the modcod entry among the loaded
+ones, Es/N0, the Doppler and Doppler rate predicted by the schedule entry,
+the residual frequency (in thousandths of an acquisition bin) and rate, the
+arrival time inside the timing window (half symbols and a fraction), the
+symbol-rate error (ppm) and the carrier phase. ``bdg_burst_gen`` then builds
+the payload bits in plain code, the CRC, the randomization, the encoding, the
+bit order, the BPSK and QPSK mapping, the preamble, the four header copies
+and the unique words. The channel applies root-raised-cosine pulses
+(roll-off 0.35, matching the FIR taps the testbench loads), the symbol-rate
+error, the arrival time, the carrier phase, frequency and rate, and adds AWGN
+at a fixed noise floor, the signal amplitude setting Es/N0.
+
+Testbench components
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Behaviour
+   * - DDC model (``bdg_iq_driver``)
+     - Drives sample n in the clock at or after ``t0 + n Ts`` of the time
+       counter, delayed by a jitter of up to ``jitter_max`` clocks that is a
+       function of n (so the model knows the clock each sample is taken in),
+       and counts samples refused while ``s_axis_iq_tready`` is low.
+   * - Register master (``bdg_axil_master``)
+     - Address and data in either order with random delays, random ``BREADY``
+       and ``RREADY``, response checks, one access at a time.
+   * - Host memory (``bdg_axi_mem``)
+     - Random ``AWREADY`` and ``WREADY``, random B latency, SLVERR or DECERR
+       injection by burst number, and protocol checks (INCR, 16-byte beats,
+       at most 16 beats, no 4 KB crossing, W after AW, ``WLAST`` placement).
+   * - Register helpers (``bdg_regs``, ``bdg_profile_cfg``)
+     - Program a profile from the symbol rate, input rate, R, halfband, P, L,
+       N, W, bin limit, CFAR ratio, loop bandwidths and front-end gains, using
+       the specification's formulas for the sample period, group delay,
+       frequency scale, FIR taps and loop gains. Also schedule entries,
+       modcod entries (words 1 to 3 before word 0), the code table and the
+       rings.
+   * - Host (``bdg_host``)
+     - Polls the head registers, parses records between tail and head
+       (frame ring first), hands them to the scoreboard and advances the
+       tails.
+   * - Scoreboard (``bdg_scoreboard``)
+     - Checks every frame and status record in burst order (below).
+
+Scoreboard checks
+-----------------
+
+Every status record is matched to the next expected burst, so counts and
+order are exact in both rings. The status record must carry the burst id,
+entry, profile, page, window time and flags the scenario implies, and its
+frame count must equal the frame records seen for that burst. Frame and
+status sequence numbers must count up by one from zero.
+
+For each frame record the scoreboard checks the header fields, payload and
+record lengths, ``truncated`` and ``overrun`` clear, iterations within 1 to
+the cap, the parity flag against the model's decode, ``CRC ok`` against the
+two CRC fields, the computed CRC against the generator, and every byte of the
+information block against the generator's payload and CRC.
+
+For a detected burst the status record is checked against the generator and
+the model with these tolerances:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Expected
+     - Tolerance
+   * - arrival time
+     - window time plus the true preamble position in window samples times
+       the sample period
+     - 0.25 symbol, plus 40 clocks while the front-end latency L is not
+       given by the specification (``+fe_latency=N`` sets it)
+   * - ``acq.freq``
+     - residual carrier after the front-end NCO at the arrival time
+     - 0.5 bin
+   * - ``acq.index``
+     - within one sample of ``peak_hyp``
+     - exact rule
+   * - SNR, preamble
+     - Es/N0 of the generator
+     - 2 dB
+   * - lock and slips
+     - locked, no slip
+     - exact
+   * - modcod index
+     - index sent in the header
+     - exact
+
+Before any expectation is used the model must recover the burst itself:
+detection, index within half a sample of the truth, the header index, the
+preamble SNR within 1.5 dB and every codeword decoded. A test fails if the
+model fails, so a broken generator cannot pass silently.
+
+Tests
+-----
+
+Each test is one line of ``dv/top/tests.list`` and has a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_smoke``
+     - Reset, register reads and writes, an entry whose start has passed and
+       an entry with an unwritten profile
+     - Reset values of ID, CTRL, STATUS, the LFSR, unique-word and decoder
+       registers, SLVERR on an unmapped address and on a refused producer
+       index, the time counter, one status record with ``missed`` and one
+       with ``config error``, the counters, SCHED_CONS, the status ring head,
+       IRQ_STATUS bits and the ``irq`` output with its W1C clear
+   * - ``top_main_path``
+     - Two bursts back to back with a 256-symbol guard: QPSK, rate 1/2,
+       1,024-bit code (``r12_k1024``), two codewords, 25 Msym/s from
+       100 Msps, R = 1 with the halfband, P = 256, L = 8, N = 64, W = 32,
+       Es/N0 6 dB, Doppler, Doppler rate and symbol-rate error on, input
+       valid jitter of up to 2 clocks, host memory ready 70% (AW) and 80% (W)
+       of clocks with B latency of 1 to 12 clocks
+     - Every frame and status record, and the frame, status, opened and
+       detected counters
+   * - ``top_touching_windows``
+     - The same bursts with each entry starting where the previous window
+       ends, so the start cuts the previous window one group delay early
+     - Two status records and all frames, IRQ WIN_CUT set. The ``window
+       cut`` flag of the first record may be either value, because the ring
+       adds the cut to END only if it came before END left
+   * - ``top_empty_entry``
+     - A header naming modcod index 9, never written, then a normal burst
+     - Status record with ``detect`` and ``empty entry``, modcod index 9, no
+       frames, then the normal burst
+   * - ``top_noise_only``
+     - A window with noise only, then a normal burst
+     - Status record with ``no detection`` and no frames, then the normal
+       burst
+   * - ``top_host_stall``
+     - Four bursts while host memory accepts no write until the third window
+       is half written
+     - No record while stalled, then all four bursts in order and decoded
+   * - ``top_rx_reset``
+     - Receive reset after the first burst has left the air and is in the
+       chain, and a second entry starting about 40 clocks after the reset
+       ends
+     - No record for the dropped burst, the second burst with burst id 0 and
+       both sequence numbers restarted, CNT_DROPPED, IRQ_RX_RESET_DONE, at
+       most 32 input samples refused
+
+   * - ``top_dma_error``
+     - The two bursts of ``top_main_path`` with SLVERR on the second AXI burst
+       (the first burst's second frame record), then a DMA reset
+     - DMA halted with SLVERR, the frame ring and the failing burst's address
+       in DMA_ERR, IRQ DMA_ERROR, only the record before the error visible
+       while halted, IRQ DMA_RESET_DONE, then every record exactly once and
+       in order
+
+Cover points
+------------
+
+The scoreboard samples a covergroup on every status record: each flag
+(missed, configuration error, window cut, overrun, no detection, empty entry,
+truncated, slip), the frame count (none and each value), frames with a failed
+CRC or parity, and a peak at hypothesis 0. Under Verilator they are read from
+the coverage data file (``--coverage-user``).
+
+Theory checks
+-------------
+
+Three scripts in ``dv/theory`` check the model against theory. Each builds
+the model program ``bdg_model_check.sv`` with Verilator, runs it, and reads
+what it writes under ``build/theory``. They are listed in
+``dv/theory/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Script
+     - Check
+   * - ``crc_zlib.py``
+     - 200 CRC vectors of the model (lengths 0 to 600 bytes) against
+       ``zlib.crc32``.
+   * - ``acq_detection.py``
+     - The model's search on preamble symbols with AWGN at P = 1,024, L = 16,
+       N = 128, W = 32 and 97 bins, at one sample per hypothesis step with
+       ideal pulses. Noise cells have the mean 2 P sigma^2. At -18.5 dB the
+       detection rate at a fixed threshold agrees with the noncentral
+       chi-square prediction computed from each trial's exact noncentrality,
+       and the false-alarm rate is within its bound. At -10 dB the model
+       meets the requirements' targets: detection at least 95%, false alarms
+       at most 1% on noise-only windows and RMS frequency error under a
+       quarter bin, over 200 trials each, with the CFAR threshold set for a
+       design false-alarm rate of 0.1%.
+   * - ``pll_jitter.py``
+     - The model's carrier loop with the Costas detector at Es/N0 0 dB and
+       Bn = 0.001: RMS phase error within 20% of
+       sqrt(Bn / (Es/N0) / S_L), S_L = 1 / (1 + 1 / (2 Es/N0)). A third-order
+       loop follows a ramp of 1e-7 cycles per symbol squared for 1e6 symbols
+       without a cycle slip.
+
+These are checks of the model. The targets on the design are measured by the
+unit testbenches and the loop harness.
+
+Limitations
+-----------
+
+* The front end's pipeline latency L is not yet given by the specification,
+  so the group delay register is written without it and the arrival-time
+  tolerance carries 40 clocks of margin.
+* The acquisition theory check uses ideal pulses at whole-sample timing
+  offsets, so it does not cover the loss from fractional timing offsets.
+* The model's LLR gain uses the preamble estimate for every block, while the
+  demapper switches to M2M4 estimates from block 2 on. The model predicts the
+  decode outcome, not the iteration count.

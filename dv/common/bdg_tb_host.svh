@@ -1,0 +1,548 @@
+// Host software model and scoreboard for the frame and status rings
+
+class bdg_frame_rec;
+  int burst_id;
+  int entry;
+  int profile;
+  int page;
+  int modcod_index;
+  int cw_index;
+  int codewords;
+  bit crc_ok;
+  bit parity_ok;
+  bit truncated;
+  bit overrun;
+  int iterations;
+  int payload_bytes;
+  int record_bytes;
+  int seq_number;
+  bit [31:0] crc_received;
+  bit [31:0] crc_computed;
+  longint unsigned arrival_time;
+  byte unsigned block[];
+endclass
+
+class bdg_status_rec;
+  int burst_id;
+  int entry;
+  int profile;
+  int page;
+  int modcod_index;
+  bdg_flags_t flags;
+  bit detect;
+  bit locked;
+  int frames;
+  int frames_crc_ok;
+  int frames_parity_ok;
+  int slips;
+  int seq_number;
+  int hdr_margin;
+  int dropped;
+  longint unsigned win_time;
+  int unsigned arrival_offset;
+  int unsigned peak;
+  int unsigned noise;
+  int peak_bin;
+  int peak_hyp;
+  int index;
+  int index_frac;
+  int freq;
+  int phase;
+  int amplitude;
+  int snr_pre;
+  int snr_pay;
+  int pll_freq;
+  int tim_rate;
+endclass
+
+// What the scoreboard expects of one burst
+class bdg_expect;
+  int burst_id;
+  int entry;
+  int profile;
+  int page;
+  bit missed;
+  bit config_err;
+  bit empty_entry;
+  bit no_detect;
+  bit win_cut;
+  bit win_cut_any;
+  bit check_modcod;
+  bit any_outcome;
+  longint unsigned win_time;
+  bdg_burst burst;
+  bdg_profile_cfg prof;
+  bit expect_frames;
+  bit model_parity_ok[$];
+  int iter_cap = 25;
+
+  // Model results
+  real model_index;
+  bit model_detect;
+  real truth_index;
+  real expected_arrival;
+  real model_snr_db;
+  bit [5:0] model_header;
+endclass
+
+class bdg_scoreboard;
+
+  // Cover points of the test plan, sampled on every status record
+  bdg_status_rec cov_rec;
+  covergroup status_cov;
+    missed: coverpoint cov_rec.flags.missed;
+    config_err: coverpoint cov_rec.flags.config_err;
+    win_cut: coverpoint cov_rec.flags.win_cut;
+    overrun: coverpoint cov_rec.flags.overrun;
+    no_detect: coverpoint cov_rec.flags.no_detect;
+    empty_entry: coverpoint cov_rec.flags.empty_entry;
+    truncated: coverpoint cov_rec.flags.truncated;
+    slip: coverpoint cov_rec.flags.slip;
+    frames: coverpoint cov_rec.frames {bins none = {0}; bins some[] = {[1 : 15]};}
+    crc_fail: coverpoint (cov_rec.frames != cov_rec.frames_crc_ok);
+    parity_fail: coverpoint (cov_rec.frames != cov_rec.frames_parity_ok);
+    peak_hyp_edge: coverpoint cov_rec.peak_hyp {bins first = {0}; bins inner = {[1 : 2046]};}
+  endgroup
+
+  function new();
+    status_cov = new();
+  endfunction
+
+  int checks;
+  int errors;
+  bdg_expect expected[$];
+  bdg_frame_rec pending_frames[$];
+  int frame_sequence;
+  int status_sequence;
+  int frames_seen;
+  int status_seen;
+
+  // Tolerances, stated in the test plan
+  real arrival_tol_symbols = 0.5;
+  real freq_tol_bins = 0.5;
+  real snr_tol_db = 2.0;
+
+  function void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  function void add(bdg_expect e);
+    expected.push_back(e);
+  endfunction
+
+  function void frame(bdg_frame_rec f);
+    check(f.seq_number == frame_sequence, $sformatf(
+          "frame seq_number %0d, expected %0d", f.seq_number, frame_sequence));
+    frame_sequence++;
+    frames_seen++;
+    pending_frames.push_back(f);
+  endfunction
+
+  function void compare_frame(bdg_expect e, bdg_frame_rec f, int cw);
+    bdg_frame_truth truth;
+    bit [31:0] crc;
+    int k;
+    string who;
+    who = $sformatf("burst %0d frame %0d", e.burst_id, cw);
+    truth = e.burst.frames[cw];
+    k = e.burst.code.info_bits();
+    check(
+        f.burst_id == e.burst_id && f.entry == e.entry && f.profile == e.profile && f.page == e.page,
+        $sformatf(
+        "%s: header ids %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
+        who,
+        f.burst_id,
+        f.entry,
+        f.profile,
+        f.page,
+        e.burst_id,
+        e.entry,
+        e.profile,
+        e.page
+        ));
+    check(f.modcod_index == e.burst.modcod_index, $sformatf(
+          "%s: modcod index %0d, expected %0d", who, f.modcod_index, e.burst.modcod_index));
+    check(f.cw_index == cw && f.codewords == e.burst.code.codewords, $sformatf(
+          "%s: codeword %0d of %0d, expected %0d of %0d",
+          who,
+          f.cw_index,
+          f.codewords,
+          cw,
+          e.burst.code.codewords
+          ));
+    check(f.payload_bytes == k / 8 - 4, $sformatf(
+          "%s: payload bytes %0d, expected %0d", who, f.payload_bytes, k / 8 - 4));
+    check(f.record_bytes == ((32 + k / 8 + 15) / 16) * 16, $sformatf(
+          "%s: record bytes %0d, expected %0d", who, f.record_bytes, ((32 + k / 8 + 15) / 16) * 16
+          ));
+    check(!f.truncated && !f.overrun, $sformatf(
+          "%s: truncated %0d overrun %0d, expected 0", who, f.truncated, f.overrun));
+    check(f.iterations >= 1 && f.iterations <= e.iter_cap, $sformatf(
+          "%s: %0d iterations outside 1..%0d", who, f.iterations, e.iter_cap));
+    crc = bdg_crc32::of_bits(truth.block, k - 32);
+    check(f.crc_computed == crc || !f.parity_ok, $sformatf(
+          "%s: computed CRC %08h, expected %08h", who, f.crc_computed, crc));
+    check(f.crc_ok == (f.crc_computed == f.crc_received), $sformatf(
+          "%s: CRC ok %0d but computed %08h received %08h",
+          who,
+          f.crc_ok,
+          f.crc_computed,
+          f.crc_received
+          ));
+    if (cw < e.model_parity_ok.size())
+      check(f.parity_ok == e.model_parity_ok[cw], $sformatf(
+            "%s: parity ok %0d, model %0d", who, f.parity_ok, e.model_parity_ok[cw]));
+    if (f.parity_ok && f.crc_ok) begin
+      for (int n = 0; n < k / 8; n++) begin
+        byte unsigned value;
+        for (int b = 0; b < 8; b++) value[b] = truth.block[8*n+b];
+        if (f.block[n] != value) begin
+          check(0, $sformatf("%s: block byte %0d is %02h, expected %02h", who, n, f.block[n], value
+                ));
+          break;
+        end
+      end
+      checks++;
+    end
+  endfunction
+
+  function void status(bdg_status_rec s);
+    bdg_expect e;
+    bdg_frame_rec f;
+    int nframes;
+    real arrival;
+    real tol;
+    real residual;
+    real freq;
+    real snr_db;
+    string who;
+
+    cov_rec = s;
+    status_cov.sample();
+    $display(
+        "status: burst %0d flags %08b detect %0d frames %0d modcod %0d hyp %0d bin %0d index %0d.%0d freq %0d peak %0d noise %0d snr %0d/%0d locked %0d slips %0d pll_freq %0d tim_rate %0d",
+        s.burst_id, s.flags, s.detect, s.frames, s.modcod_index, s.peak_hyp, s.peak_bin, s.index,
+        s.index_frac, s.freq, s.peak, s.noise, s.snr_pre, s.snr_pay, s.locked, s.slips, s.pll_freq,
+        s.tim_rate);
+    check(s.seq_number == (status_sequence & 16'hFFFF), $sformatf(
+          "status seq_number %0d, expected %0d", s.seq_number, status_sequence));
+    status_sequence++;
+    status_seen++;
+    if (expected.size() == 0) begin
+      check(0, $sformatf("status record of burst %0d with none expected", s.burst_id));
+      return;
+    end
+    e   = expected.pop_front();
+    who = $sformatf("burst %0d status", e.burst_id);
+    check(
+        s.burst_id == e.burst_id && s.entry == e.entry && s.profile == e.profile && s.page == e.page,
+        $sformatf(
+        "%s: ids %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
+        who,
+        s.burst_id,
+        s.entry,
+        s.profile,
+        s.page,
+        e.burst_id,
+        e.entry,
+        e.profile,
+        e.page
+        ));
+    check(s.win_time == e.win_time, $sformatf(
+          "%s: window time %0d, expected %0d", who, s.win_time, e.win_time));
+    check(s.flags.missed == e.missed && s.flags.config_err == e.config_err, $sformatf(
+          "%s: missed %0d config error %0d, expected %0d %0d",
+          who,
+          s.flags.missed,
+          s.flags.config_err,
+          e.missed,
+          e.config_err
+          ));
+    if (!e.any_outcome) begin
+      check(
+          s.flags.no_detect == e.no_detect && s.detect == !(e.no_detect || e.missed || e.config_err),
+          $sformatf(
+          "%s: detect %0d no detection %0d, expected no detection %0d",
+          who,
+          s.detect,
+          s.flags.no_detect,
+          e.no_detect
+          ));
+      check(s.flags.empty_entry == e.empty_entry, $sformatf(
+            "%s: empty entry %0d, expected %0d", who, s.flags.empty_entry, e.empty_entry));
+      check(s.flags.win_cut == e.win_cut || e.win_cut_any, $sformatf(
+            "%s: window cut %0d, expected %0d", who, s.flags.win_cut, e.win_cut));
+      check(!s.flags.overrun && !s.flags.truncated && s.dropped == 0, $sformatf(
+            "%s: overrun %0d truncated %0d dropped %0d, expected none",
+            who,
+            s.flags.overrun,
+            s.flags.truncated,
+            s.dropped
+            ));
+    end
+    // A skipped burst carries acq all zero, so the offset is 0 - win_time modulo 2^32
+    if (e.missed || e.config_err) begin
+      check(s.arrival_offset == 32'(-e.win_time) && s.peak == 0 && s.modcod_index == 0 && !s.detect,
+            $sformatf(
+            "%s: skipped burst with arrival offset %0d peak %0d modcod %0d detect %0d",
+            who,
+            s.arrival_offset,
+            s.peak,
+            s.modcod_index,
+            s.detect
+            ));
+    end
+
+    // Frames of this burst came first, in codeword order
+    nframes = 0;
+    while (pending_frames.size() > 0 && pending_frames[0].burst_id == e.burst_id) begin
+      f = pending_frames.pop_front();
+      if (e.burst != null && nframes < e.burst.code.codewords) compare_frame(e, f, nframes);
+      nframes++;
+    end
+    if (!e.any_outcome)
+      check(nframes == ((e.expect_frames && e.burst != null) ? e.burst.code.codewords : 0),
+            $sformatf(
+            "%s: %0d frame records, expected %0d",
+            who,
+            nframes,
+            (e.expect_frames && e.burst != null) ? e.burst.code.codewords : 0
+            ));
+    check(s.frames == nframes, $sformatf(
+          "%s: frames field %0d, %0d records seen", who, s.frames, nframes));
+    if (e.burst == null) return;
+
+    if (e.check_modcod)
+      check(s.modcod_index == e.burst.modcod_index && s.detect, $sformatf(
+            "%s: modcod index %0d detect %0d, expected %0d detected",
+            who,
+            s.modcod_index,
+            s.detect,
+            e.burst.modcod_index
+            ));
+
+    // Detected burst against the generator's truth
+    if (e.expect_frames && s.detect) begin
+      check(s.modcod_index == e.burst.modcod_index, $sformatf(
+            "%s: modcod index %0d, expected %0d", who, s.modcod_index, e.burst.modcod_index));
+      arrival = real'(s.win_time) + real'(s.arrival_offset);
+      tol = arrival_tol_symbols * e.burst.symbol_period;
+      check(bdg_dsp::abs_real(arrival - e.expected_arrival) <= tol, $sformatf(
+            "%s: arrival %.1f clk, expected %.1f within %.1f (generator %.1f)",
+            who,
+            arrival,
+            e.expected_arrival,
+            tol,
+            e.burst.arrival_time
+            ));
+      residual = e.burst.residual_cycles_per_symbol(arrival, e.prof.clock_hz / e.prof.symbol_rate);
+      freq = real'(s.freq) / 4294967296.0;
+      check(bdg_dsp::abs_real(freq - residual) <= freq_tol_bins * e.prof.bin_cycles_per_symbol(),
+            $sformatf(
+            "%s: acquisition frequency %.3e cyc/sym, truth %.3e within %.1f bins",
+            who,
+            freq,
+            residual,
+            freq_tol_bins
+            ));
+      check(s.peak_hyp == s.index || s.peak_hyp == s.index + 1, $sformatf(
+            "%s: index %0d.%0d not next to peak hypothesis %0d",
+            who,
+            s.index,
+            s.index_frac,
+            s.peak_hyp
+            ));
+      snr_db = 10.0 * $log10((real'(s.snr_pre) + 0.5) / 256.0);
+      check(bdg_dsp::abs_real(snr_db - e.burst.esn0_db) <= snr_tol_db, $sformatf(
+            "%s: preamble SNR %.2f dB, generator %.2f dB within %.1f",
+            who,
+            snr_db,
+            e.burst.esn0_db,
+            snr_tol_db
+            ));
+      check(s.locked && s.slips == 0 && !s.flags.slip, $sformatf(
+            "%s: locked %0d slips %0d, expected locked without slips", who, s.locked, s.slips));
+      check(s.frames_crc_ok == nframes && s.frames_parity_ok == nframes, $sformatf(
+            "%s: %0d CRC ok and %0d parity ok of %0d frames",
+            who,
+            s.frames_crc_ok,
+            s.frames_parity_ok,
+            nframes
+            ));
+    end
+  endfunction
+
+  function int outstanding();
+    return expected.size();
+  endfunction
+
+endclass
+
+// Host: reads records between tail and head, hands them to the scoreboard, moves the tails
+class bdg_host;
+
+  bdg_axil_master bus;
+  bdg_axi_mem memory;
+  bdg_scoreboard sb;
+  longint unsigned frame_base;
+  int frame_size;
+  longint unsigned status_base;
+  int status_size;
+  int frame_tail;
+  int status_tail;
+  int poll_clocks = 200;
+  bit stalled;
+  bit running;
+
+  function new(bdg_axil_master bus, bdg_axi_mem memory, bdg_scoreboard sb);
+    this.bus = bus;
+    this.memory = memory;
+    this.sb = sb;
+    frame_tail = 0;
+    status_tail = 0;
+    stalled = 0;
+  endfunction
+
+  function bit [31:0] word(longint unsigned base, int size, int offset);
+    return memory.read32(base + longint'((offset % size)));
+  endfunction
+
+  function bdg_frame_rec parse_frame(int at);
+    bdg_frame_rec f;
+    bit [31:0] w[8];
+    int k_bytes;
+    for (int i = 0; i < 8; i++) w[i] = word(frame_base, frame_size, at + 4 * i);
+    f = new();
+    sb.check(w[0][31:24] == REC_TYPE_FRAME, $sformatf(
+             "frame ring offset %0d: type %02h, expected %02h", at, w[0][31:24], REC_TYPE_FRAME));
+    f.burst_id = w[0][7:0];
+    f.entry = w[0][11:8];
+    f.profile = w[0][13:12];
+    f.page = w[0][14];
+    f.modcod_index = w[0][21:16];
+    f.cw_index = w[1][3:0];
+    f.codewords = w[1][7:4];
+    f.crc_ok = w[1][8];
+    f.parity_ok = w[1][9];
+    f.truncated = w[1][10];
+    f.overrun = w[1][11];
+    f.iterations = w[1][21:16];
+    f.payload_bytes = w[2][15:0];
+    f.record_bytes = w[2][31:16];
+    f.seq_number = w[3];
+    f.crc_received = w[4];
+    f.crc_computed = w[5];
+    f.arrival_time = {w[7], w[6]};
+    k_bytes = f.payload_bytes + 4;
+    if (f.record_bytes < 48 || f.record_bytes > 6048) f.record_bytes = 48;
+    f.block = new[k_bytes];
+    foreach (f.block[n])
+    f.block[n] = memory.mem.exists(frame_base + longint'((at + 32 + n) % frame_size)) ?
+        memory.mem[frame_base+longint'((at+32+n)%frame_size)] : 8'h00;
+    return f;
+  endfunction
+
+  function bdg_status_rec parse_status(int at);
+    bdg_status_rec s;
+    bit [31:0] w[16];
+    for (int i = 0; i < 16; i++) w[i] = word(status_base, status_size, at + 4 * i);
+    s = new();
+    sb.check(w[0][31:24] == REC_TYPE_STATUS, $sformatf(
+             "status ring offset %0d: type %02h, expected %02h", at, w[0][31:24], REC_TYPE_STATUS));
+    s.burst_id = w[0][7:0];
+    s.entry = w[0][11:8];
+    s.profile = w[0][13:12];
+    s.page = w[0][14];
+    s.modcod_index = w[0][21:16];
+    s.flags.missed = w[1][0];
+    s.flags.config_err = w[1][1];
+    s.flags.win_cut = w[1][2];
+    s.flags.overrun = w[1][3];
+    s.flags.no_detect = w[1][4];
+    s.flags.empty_entry = w[1][5];
+    s.flags.truncated = w[1][6];
+    s.flags.slip = w[1][7];
+    s.detect = w[1][8];
+    s.locked = w[1][9];
+    s.frames = w[1][15:12];
+    s.frames_crc_ok = w[1][19:16];
+    s.frames_parity_ok = w[1][23:20];
+    s.slips = w[1][31:24];
+    s.seq_number = w[2][15:0];
+    s.hdr_margin = w[2][31:16];
+    s.dropped = w[3];
+    s.win_time = {w[5], w[4]};
+    s.arrival_offset = w[6];
+    s.peak = w[7];
+    s.noise = w[8];
+    s.peak_bin = w[9][9:0];
+    s.peak_hyp = w[9][26:16];
+    s.index = w[10][16:0];
+    s.index_frac = w[10][31:24];
+    s.freq = w[11];
+    s.phase = w[12][15:0];
+    s.amplitude = w[12][31:16];
+    s.snr_pre = w[13][15:0];
+    s.snr_pay = w[13][31:16];
+    s.pll_freq = w[14];
+    s.tim_rate = w[15];
+    return s;
+  endfunction
+
+  // One poll: frames first, so a burst's frames are in before its status record
+  task automatic poll();
+    bit [31:0] head;
+    bdg_frame_rec f;
+    bdg_status_rec s;
+    bit moved;
+    if (stalled) return;
+    bus.read(REG_FR_HEAD, head);
+    moved = 0;
+    while (frame_tail != int'(head)) begin
+      f = parse_frame(frame_tail);
+      if (f.record_bytes > (int'(head) - frame_tail + frame_size) % frame_size) begin
+        sb.check(0, $sformatf(
+                 "frame record at %0d of %0d bytes runs past the head at %0d",
+                 frame_tail,
+                 f.record_bytes,
+                 head
+                 ));
+        frame_tail = int'(head);
+        break;
+      end
+      sb.frame(f);
+      frame_tail = (frame_tail + f.record_bytes) % frame_size;
+      moved = 1;
+    end
+    if (moved) bus.write(REG_FR_TAIL, 32'(frame_tail));
+    bus.read(REG_ST_HEAD, head);
+    moved = 0;
+    while (status_tail != int'(head)) begin
+      if (STATUS_RECORD_BYTES > (int'(head) - status_tail + status_size) % status_size) begin
+        sb.check(0, $sformatf(
+                 "status ring head %0d is not a whole record past the tail %0d", head, status_tail
+                 ));
+        status_tail = int'(head);
+        break;
+      end
+      s = parse_status(status_tail);
+      sb.status(s);
+      status_tail = (status_tail + STATUS_RECORD_BYTES) % status_size;
+      moved = 1;
+    end
+    if (moved) bus.write(REG_ST_TAIL, 32'(status_tail));
+  endtask
+
+  task automatic run();
+    running = 1;
+    forever begin
+      bus.wait_clocks(poll_clocks);
+      poll();
+    end
+  endtask
+
+endclass

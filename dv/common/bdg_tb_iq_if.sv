@@ -1,0 +1,14 @@
+// Testbench side of the sample input, the PPS input and the interrupt
+interface bdg_tb_iq_if (
+    input logic clk
+);
+  logic        tvalid;
+  logic        tready;
+  logic [31:0] tdata;
+  logic        pps;
+  logic        irq;
+  logic        rst_n;
+
+  // Time counter value of the clock that ended at the last edge
+  logic [63:0] time_now;
+endinterface

@@ -1,0 +1,462 @@
+// Floating-point receive chain: front end, acquisition search, tracking loops, SNR and LLRs
+// Front end at the behaviour level, in floating point with the scaling of the specification.
+// Filters are applied without delay, which is what the window opening one group delay late
+// gives at the ports.
+class bdg_fe_model;
+
+  int cic_ratio = 1;
+  real cic_norm = 1.0;
+  bit hb_enable = 1;
+  real fir[];
+  real halfband[];
+  int agc_target = 0;
+  int agc_shift = 6;
+  bit agc_hold = 1;
+  real agc_gain;
+
+  function new();
+    int c[14];
+    c = '{94, 0, -393, 0, 1123, 0, -2624, 0, 5558, 0, -12047, 0, 41067, 65536};
+    halfband = new[27];
+    for (int i = 0; i < 27; i++) halfband[i] = real'(c[(i<=13)?i : 26-i]) / 131072.0;
+  endfunction
+
+  function void set_profile(bdg_profile_cfg p);
+    cic_ratio = p.cic_ratio;
+    cic_norm = p.cic_norm() / $pow(real'(p.cic_ratio), 5.0);
+    hb_enable = p.hb_enable;
+    agc_target = p.agc_target;
+    agc_shift = p.agc_shift;
+    agc_hold = p.agc_hold;
+    fir = new[2 * FIR_HALF_TAPS - 1];
+    foreach (fir[i]) fir[i] = p.fir_tap_value(i);
+  endfunction
+
+  static function void filter(bdg_cvec x, real taps[], int step, bdg_cvec y);
+    int  half;
+    int  count;
+    real sr;
+    real si;
+    int  idx;
+    half  = taps.size() / 2;
+    count = (x.size() + step - 1) / step;
+    y.re  = new[count];
+    y.im  = new[count];
+    for (int m = 0; m < count; m++) begin
+      sr = 0.0;
+      si = 0.0;
+      foreach (taps[k]) begin
+        idx = m * step + half - k;
+        if (idx < 0 || idx >= x.size()) continue;
+        sr += taps[k] * x.re[idx];
+        si += taps[k] * x.im[idx];
+      end
+      y.re[m] = sr;
+      y.im[m] = si;
+    end
+  endfunction
+
+  // Input samples x from the window's first sample; the NCO removes freq (cycles per input
+  // sample) and rate (cycles per input sample squared). Output on the 12-bit scale.
+  function void run(bdg_cvec x, real freq, real rate, bdg_cvec y);
+    bdg_cvec mixed;
+    bdg_cvec stage;
+    bdg_cvec out;
+    real boxcar[];
+    real phase;
+    real level;
+    real gain;
+    mixed = new(x.size());
+    foreach (x.re[n]) begin
+      phase = -2.0 * bdg_dsp::pi() * (freq * real'(n) + 0.5 * rate * real'(n) * real'(n - 1));
+      mixed.re[n] = x.re[n] * $cos(phase) - x.im[n] * $sin(phase);
+      mixed.im[n] = x.re[n] * $sin(phase) + x.im[n] * $cos(phase);
+    end
+
+    // CIC as five cascaded boxcars of length R with the normalization, then decimation
+    stage = mixed;
+    if (cic_ratio > 1) begin
+      boxcar = new[cic_ratio];
+      foreach (boxcar[k]) boxcar[k] = 1.0;
+      for (int s = 0; s < 4; s++) begin
+        out = new();
+        filter(stage, boxcar, 1, out);
+        stage = out;
+      end
+      out = new();
+      filter(stage, boxcar, cic_ratio, out);
+      stage = out;
+    end
+    foreach (stage.re[n]) begin
+      stage.re[n] *= real'(cic_ratio) ** 5 * cic_norm;
+      stage.im[n] *= real'(cic_ratio) ** 5 * cic_norm;
+    end
+
+    out = new();
+    filter(stage, fir, 1, out);
+    stage = out;
+    if (hb_enable) begin
+      out = new();
+      filter(stage, halfband, 2, out);
+      stage = out;
+    end
+
+    // AGC as specified, without the rounding of the 12-bit output
+    gain = 1.0;
+    foreach (stage.re[n]) begin
+      stage.re[n] = stage.re[n] * gain / 64.0;
+      stage.im[n] = stage.im[n] * gain / 64.0;
+      if (!agc_hold) begin
+        level = bdg_dsp::abs_real(stage.re[n]) + bdg_dsp::abs_real(stage.im[n]);
+        gain += gain * (real'(agc_target) - level) / $pow(2.0, real'(12 + agc_shift));
+        if (gain < 256.0 / 65536.0) gain = 256.0 / 65536.0;
+        if (gain > 16.0) gain = 16.0;
+      end
+    end
+    agc_gain = gain;
+    y.re = stage.re;
+    y.im = stage.im;
+  endfunction
+
+endclass
+
+// Acquisition result of the model
+class bdg_acq_result;
+  bit  detect;
+  int  hyp;
+  int  bin;
+  real index;
+  real freq;
+  real phase;
+  real peak;
+  real noise_sum;
+  real cells;
+  real amplitude;
+endclass
+
+// Coherent segment sums over timing hypotheses, zero-padded FFT over segments, CFAR test
+class bdg_acq_model;
+
+  int preamble_len = 256;
+  int seg_len = 8;
+  int fft_size = 64;
+  int win_sym = 32;
+  int bin_limit = 8;
+  real alpha = 20.0;
+  int hyp_count;
+  bit preamble[];
+
+  // Grid of the last search, hypothesis-major
+  real grid[];
+
+  function void set_preamble(bit [23:0] poly, bit [23:0] seed);
+    bdg_lfsr::bits(32'(poly), 32'(seed), preamble_len, preamble);
+  endfunction
+
+  function int bin_of(int k);
+    return (k < fft_size / 2) ? k : k - fft_size;
+  endfunction
+
+  // x holds the window at 2 samples per symbol; sign_add uses only the preamble's sign,
+  // as the lanes do
+  function void search(bdg_cvec x, bdg_acq_result res);
+    int segments;
+    real sr[];
+    real si[];
+    real best;
+    int best_h;
+    int best_k;
+    real total;
+    real power;
+    real neigh;
+    int idx;
+    real left;
+    real right;
+    real delta;
+    real best_re;
+    real best_im;
+    int cells;
+
+    segments = preamble_len / seg_len;
+    hyp_count = 2 * win_sym;
+    grid = new[hyp_count * fft_size];
+    best = -1.0;
+    best_h = 0;
+    best_k = 0;
+    total = 0.0;
+    cells = 0;
+    for (int h = 0; h < hyp_count; h++) begin
+      sr = new[fft_size];
+      si = new[fft_size];
+      foreach (sr[k]) begin
+        sr[k] = 0.0;
+        si[k] = 0.0;
+      end
+      for (int s = 0; s < segments; s++)
+      for (int i = 0; i < seg_len; i++) begin
+        idx = h + 2 * (s * seg_len + i);
+        if (idx >= x.size()) continue;
+        sr[s] += preamble[s*seg_len+i] ? -x.re[idx] : x.re[idx];
+        si[s] += preamble[s*seg_len+i] ? -x.im[idx] : x.im[idx];
+      end
+      bdg_dsp::fft(sr, si);
+      for (int k = 0; k < fft_size; k++) begin
+        power = sr[k] * sr[k] + si[k] * si[k];
+        grid[h*fft_size+k] = power;
+        if (bin_of(k) > bin_limit || bin_of(k) < -bin_limit) continue;
+        total += power;
+        cells++;
+        if (power > best) begin
+          best = power;
+          best_h = h;
+          best_k = k;
+          best_re = sr[k];
+          best_im = si[k];
+        end
+      end
+    end
+
+    // Neighbourhood of the peak: itself and its timing and frequency neighbours
+    neigh = best;
+    if (best_h > 0) neigh += grid[(best_h-1)*fft_size+best_k];
+    if (best_h < hyp_count - 1) neigh += grid[(best_h+1)*fft_size+best_k];
+    neigh += grid[best_h*fft_size+(best_k+1)%fft_size];
+    neigh += grid[best_h*fft_size+(best_k+fft_size-1)%fft_size];
+
+    res.peak = best;
+    res.noise_sum = total - neigh;
+    res.cells = real'(cells);
+    res.detect = (best * real'(cells) > alpha * res.noise_sum);
+    res.hyp = best_h;
+    res.bin = bin_of(best_k);
+
+    // Parabolic interpolation, skipped on a missing side
+    res.index = real'(best_h);
+    if (best_h > 0 && best_h < hyp_count - 1) begin
+      left  = grid[(best_h-1)*fft_size+best_k];
+      right = grid[(best_h+1)*fft_size+best_k];
+      if (left - 2.0 * best + right != 0.0) begin
+        delta = 0.5 * (left - right) / (left - 2.0 * best + right);
+        res.index += delta;
+      end
+    end
+    left  = grid[best_h*fft_size+(best_k+fft_size-1)%fft_size];
+    right = grid[best_h*fft_size+(best_k+1)%fft_size];
+    delta = 0.0;
+    if (res.bin > -bin_limit && res.bin < bin_limit && left - 2.0 * best + right != 0.0)
+      delta = 0.5 * (left - right) / (left - 2.0 * best + right);
+    res.freq = (real'(res.bin) + delta) / real'(fft_size * seg_len);
+    res.phase = $atan2(best_im, best_re) / (2.0 * bdg_dsp::pi());
+    res.amplitude = $sqrt(best) / real'(preamble_len);
+  endfunction
+
+endclass
+
+// Symbol-domain tracking: Farrow interpolation with a Gardner loop, carrier loop with a
+// data-aided detector on known symbols, unique-word ambiguity, SNR and LLRs
+class bdg_track_model;
+
+  // Loop settings, per symbol
+  real tim_kp = 0.01;
+  real tim_ki = 0.0001;
+  real pll_k1 = 0.05;
+  real pll_k2 = 0.001;
+  real pll_k3 = 0.0;
+  real llr_gain = 4.0;
+  bit costas = 0;
+
+  // Outputs
+  real sym_re[];
+  real sym_im[];
+  real phase_err[];
+  real theta_hist[];
+  int slips;
+  real snr_pre_db;
+  real snr_pay_db;
+  real signal_amp;
+  real noise_var;
+
+  static function real cubic(real xm1, real x0, real x1, real x2, real mu);
+    real c0;
+    real c1;
+    real c2;
+    real c3;
+    c0 = x0;
+    c1 = -xm1 / 3.0 - x0 / 2.0 + x1 - x2 / 6.0;
+    c2 = xm1 / 2.0 - x0 + x1 / 2.0;
+    c3 = -xm1 / 6.0 + x0 / 2.0 - x1 / 2.0 + x2 / 6.0;
+    return ((c3 * mu + c2) * mu + c1) * mu + c0;
+  endfunction
+
+  function void interp(bdg_cvec x, real pos, output real re, output real im);
+    int  base;
+    real mu;
+    base = int'($floor(pos));
+    mu   = pos - real'(base);
+    if (base < 1 || base + 2 >= x.size()) begin
+      re = 0.0;
+      im = 0.0;
+      return;
+    end
+    re = cubic(x.re[base-1], x.re[base], x.re[base+1], x.re[base+2], mu);
+    im = cubic(x.im[base-1], x.im[base], x.im[base+1], x.im[base+2], mu);
+  endfunction
+
+  // known[k] holds the known symbol (or 0 where unknown); count symbols from start_pos
+  // (samples at 2 per symbol), carrier seeded with freq (cycles per symbol) and phase (cycles)
+  function void run(bdg_cvec x, real start_pos, real freq, real phase, int count, real known_re[],
+                    real known_im[], bit qpsk_from[], int uw_at[$], real uw_re[]);
+    real pos;
+    real period;
+    real tim_int;
+    real theta;
+    real f_int;
+    real r_int;
+    real yr;
+    real yi;
+    real mr;
+    real mi;
+    real pr;
+    real pi_;
+    real dr;
+    real di;
+    real err;
+    real ter;
+    real prev_r;
+    real prev_i;
+    real corr_r;
+    real corr_i;
+    int  rot;
+    int  uw_next;
+    real tr;
+    sym_re = new[count];
+    sym_im = new[count];
+    phase_err = new[count];
+    theta_hist = new[count];
+    pos = start_pos;
+    period = 2.0;
+    tim_int = 0.0;
+    theta = 2.0 * bdg_dsp::pi() * phase;
+    f_int = 2.0 * bdg_dsp::pi() * freq;
+    r_int = 0.0;
+    prev_r = 0.0;
+    prev_i = 0.0;
+    slips = 0;
+    rot = 0;
+    uw_next = 0;
+    for (int k = 0; k < count; k++) begin
+      interp(x, pos, yr, yi);
+      interp(x, pos - period / 2.0, mr, mi);
+
+      // Gardner on the derotated samples
+      dr = yr * $cos(-theta) - yi * $sin(-theta);
+      di = yr * $sin(-theta) + yi * $cos(-theta);
+      pr = mr * $cos(-theta) - mi * $sin(-theta);
+      pi_ = mr * $sin(-theta) + mi * $cos(-theta);
+      ter = (k > 0) ? (pr * (prev_r - dr) + pi_ * (prev_i - di)) : 0.0;
+      prev_r = dr;
+      prev_i = di;
+
+      // Unique word: rotate by the nearest quarter turn, counted as a slip when nonzero
+      if (uw_next < uw_at.size() && k == uw_at[uw_next] + 63) begin
+        corr_r = 0.0;
+        corr_i = 0.0;
+        for (int j = 0; j < 64; j++) begin
+          corr_r += sym_re[k-63+j] * uw_re[j];
+          corr_i += sym_im[k-63+j] * uw_re[j];
+        end
+        if (corr_r > 0 && corr_r >= bdg_dsp::abs_real(corr_i)) rot = 0;
+        else if (corr_i > 0 && corr_i > bdg_dsp::abs_real(corr_r)) rot = 1;
+        else if (corr_r < 0 && -corr_r >= bdg_dsp::abs_real(corr_i)) rot = 2;
+        else rot = 3;
+        if (rot != 0) begin
+          slips++;
+          theta += real'(rot) * bdg_dsp::pi() / 2.0;
+        end
+        uw_next++;
+      end
+
+      // Phase detector: known symbol, else decision directed
+      if (known_re[k] != 0.0 || known_im[k] != 0.0) begin
+        mr = known_re[k];
+        mi = known_im[k];
+      end else if (qpsk_from[k]) begin
+        mr = (dr >= 0.0) ? 1.0 : -1.0;
+        mi = (di >= 0.0) ? 1.0 : -1.0;
+      end else begin
+        mr = (dr >= 0.0) ? 1.0 : -1.0;
+        mi = 0.0;
+      end
+      if (costas && known_re[k] == 0.0 && known_im[k] == 0.0 && !qpsk_from[k]) err = dr * di;
+      else err = $atan2(di * mr - dr * mi, dr * mr + di * mi);
+      theta_hist[k] = theta;
+      sym_re[k] = dr;
+      sym_im[k] = di;
+      phase_err[k] = err;
+
+      // Third-order carrier loop
+      r_int += pll_k3 * err;
+      f_int += pll_k2 * err + r_int;
+      theta += pll_k1 * err + f_int;
+
+      // Second-order timing loop
+      tim_int += tim_ki * ter;
+      tr = tim_kp * ter + tim_int;
+      pos += period + tr;
+    end
+  endfunction
+
+  // Es/N0 from known symbols in [first, last)
+  function real snr_known(real known_re[], real known_im[], int first, int last);
+    real amp;
+    real err;
+    int  count;
+    amp   = 0.0;
+    count = 0;
+    for (int k = first; k < last; k++) begin
+      amp += sym_re[k] * known_re[k] + sym_im[k] * known_im[k];
+      count++;
+    end
+    amp /= real'(count);
+    err = 0.0;
+    for (int k = first; k < last; k++)
+    err += (sym_re[k] - amp * known_re[k]) ** 2 + (sym_im[k] - amp * known_im[k]) ** 2;
+    err /= real'(count);
+    signal_amp = amp;
+    noise_var  = err;
+    return 10.0 * $log10(amp * amp / (err + 1e-30));
+  endfunction
+
+  // M2M4 estimate of Es/N0 over symbols [first, last) for a constant-modulus constellation
+  function real snr_m2m4(int first, int last);
+    real m2;
+    real m4;
+    real p;
+    real s;
+    int  count;
+    m2 = 0.0;
+    m4 = 0.0;
+    count = last - first;
+    for (int k = first; k < last; k++) begin
+      p = sym_re[k] * sym_re[k] + sym_im[k] * sym_im[k];
+      m2 += p;
+      m4 += p * p;
+    end
+    m2 /= real'(count);
+    m4 /= real'(count);
+    s = 2.0 * m2 * m2 - m4;
+    if (s <= 0.0) return -30.0;
+    s = $sqrt(s);
+    return 10.0 * $log10(s / (m2 - s + 1e-30));
+  endfunction
+
+  // 6-bit LLRs, positive for bit 0, scaled by 2 A / sigma^2 per rail
+  function int llr6(real value, real scale);
+    int q;
+    q = int'(value * scale);
+    if (q > 31) q = 31;
+    if (q < -31) q = -31;
+    return q;
+  endfunction
+
+endclass
