@@ -1,1 +1,2 @@
+rtl/tim/bdg_tim_farrow.sv
 rtl/tim/bdg_tim.sv

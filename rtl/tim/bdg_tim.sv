@@ -1,20 +1,554 @@
+// Symbol timing recovery. A timing NCO walks over the input samples and fires
+// one Farrow engine at each on-time instant and a second one at each midpoint.
+// The Gardner detector, gated by the known preamble transitions, feeds a
+// second-order loop whose period for symbol k uses the error of symbol k-8.
+// Periods are computed ahead into a two-entry queue, so the input only waits
+// when an instant is due and its period is not ready yet.
 module bdg_tim
   import bdg_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    bdg_link_if.dst in_link,
-    bdg_link_if.src out_link,
+    input logic           clk,
+    input logic           rst_n,
+          bdg_link_if.dst in_link,
+          bdg_link_if.src out_link,
 
     bdg_cfg_if.unit cfg
 );
-  // Placeholder until the unit lands
-  assign in_link.ready = 1'b0;
-  assign in_link.desc_ready = 1'b0;
-  assign out_link.valid = 1'b0;
-  assign out_link.data = '0;
-  assign out_link.burst_id = '0;
-  assign out_link.desc_valid = 1'b0;
-  assign out_link.desc = '0;
+
+  localparam int LOOP_DELAY = 8;
+  localparam int FRAC_W = 32;
+  localparam int NCO_W = FRAC_W + 4;
+  localparam int PERIOD_W = FRAC_W + 3;
+  localparam int ERR_W = 18;
+  localparam int TERM_W = 36;
+  localparam int INT_W = 32;
+  localparam logic signed [INT_W-1:0] INT_LIMIT = 32'sd67108864;
+  localparam int QUEUE_DEPTH = 16;
+  localparam int QUEUE_PTR_W = 4;
+  localparam int FIFO_DEPTH = 16;
+  localparam int FIFO_PTR_W = 4;
+  localparam int FIFO_RESERVE = 8;
+  localparam int PRE_W = 14;
+
+  typedef enum logic [2:0] {
+    IDLE,
+    START_OUT,
+    RUN,
+    DRAIN,
+    END_OUT,
+    SKIP_WAIT,
+    SKIP_END
+  } state_e;
+
+  state_e state;
+  bdg_desc_t start_desc;
+  bdg_desc_t end_desc;
+  logic end_seen;
+  logic [BURST_ID_W-1:0] burst_id;
+
+  logic data_fire;
+  logic desc_fire;
+  assign data_fire = in_link.valid && in_link.ready;
+  assign desc_fire = in_link.desc_valid && in_link.desc_ready;
+
+  bdg_sample_t in_sample;
+  assign in_sample = $bits(bdg_sample_t)'(in_link.data);
+
+  // ---------------------------------------------------------------------------
+  // Timing NCO and instants
+  // ---------------------------------------------------------------------------
+
+  logic [NCO_W-1:0] remainder;
+  logic [PERIOD_W-1:0] period_queue[2];
+  logic [1:0] period_count;
+  logic period_rd;
+  logic period_wr;
+  logic [PERIOD_W-1:0] period;
+  assign period = period_queue[period_rd];
+
+  logic ontime_due;
+  logic mid_pending;
+  logic [15:0] mid_pending_mu;
+  assign ontime_due = (remainder[NCO_W-1:FRAC_W] == '0);
+
+  logic [FIFO_PTR_W:0] fifo_count;
+  logic [4:0] inflight;
+  logic room;
+  assign room = (32'(fifo_count) + 32'(inflight)) <= (FIFO_DEPTH - FIFO_RESERVE);
+
+  logic can_take;
+  assign can_take = (state == RUN) && !end_seen && room && !(ontime_due && period_count == '0);
+
+  always_comb begin
+    in_link.ready = 1'b0;
+    in_link.desc_ready = 1'b0;
+    if (rst_n) begin
+      case (state)
+        IDLE, SKIP_WAIT: in_link.desc_ready = 1'b1;
+        RUN: begin
+          in_link.ready = can_take;
+          in_link.desc_ready = !end_seen;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  logic accept;
+  assign accept = (state == RUN) && data_fire;
+
+  // Midpoint of the interval that starts at this on-time instant
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Fraction bits below the 16-bit mu are dropped
+  logic [NCO_W-1:0] mid_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic mid_now;
+  assign mid_sum = remainder + NCO_W'(period >> 1);
+  assign mid_now = (mid_sum[NCO_W-1:FRAC_W] == '0);
+
+  logic fire_ontime;
+  logic fire_mid;
+  logic [15:0] mu_ontime;
+  logic [15:0] mu_mid;
+  assign fire_ontime = accept && ontime_due;
+  assign mu_ontime   = remainder[FRAC_W-1:FRAC_W-16];
+  always_comb begin
+    fire_mid = 1'b0;
+    mu_mid   = mid_pending_mu;
+    if (accept && mid_pending) fire_mid = 1'b1;
+    else if (fire_ontime && mid_now) begin
+      fire_mid = 1'b1;
+      mu_mid   = mid_sum[FRAC_W-1:FRAC_W-16];
+    end
+  end
+
+  // Tap line: old, base, next, far are samples n-3 to n
+  bdg_sample_t taps[4];
+  logic ontime_go;
+  logic mid_go;
+  logic [15:0] ontime_mu_q;
+  logic [15:0] mid_mu_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 4; t++) taps[t] <= '0;
+      ontime_go <= 1'b0;
+      mid_go <= 1'b0;
+      ontime_mu_q <= '0;
+      mid_mu_q <= '0;
+    end else begin
+      ontime_go <= fire_ontime;
+      mid_go <= fire_mid;
+      ontime_mu_q <= mu_ontime;
+      mid_mu_q <= mu_mid;
+      if (state == IDLE) begin
+        for (int t = 0; t < 4; t++) taps[t] <= '0;
+      end else if (accept) begin
+        taps[0] <= taps[1];
+        taps[1] <= taps[2];
+        taps[2] <= taps[3];
+        taps[3] <= in_sample;
+      end
+    end
+  end
+
+  logic ontime_valid;
+  logic signed [SYMBOL_W-1:0] ontime_i;
+  logic signed [SYMBOL_W-1:0] ontime_q;
+  logic mid_valid;
+  logic signed [SYMBOL_W-1:0] mid_i;
+  logic signed [SYMBOL_W-1:0] mid_q;
+
+  // A midpoint that was pending belongs before the on-time symbol that may
+  // leave the engines with it, so the detector must take it at once
+  logic [7:0] mid_late_pipe;
+  logic mid_late;
+  always_ff @(posedge clk) begin
+    if (!rst_n) mid_late_pipe <= '0;
+    else mid_late_pipe <= {mid_late_pipe[6:0], accept && mid_pending};
+  end
+  assign mid_late = mid_late_pipe[7];
+
+  // The tap line has already shifted in sample n when the engines start
+  bdg_tim_farrow u_ontime (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ontime_go),
+      .mu       (ontime_mu_q),
+      .tap_old  (taps[0]),
+      .tap_base (taps[1]),
+      .tap_next (taps[2]),
+      .tap_far  (taps[3]),
+      .out_valid(ontime_valid),
+      .out_i    (ontime_i),
+      .out_q    (ontime_q)
+  );
+
+  bdg_tim_farrow u_mid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mid_go),
+      .mu       (mid_mu_q),
+      .tap_old  (taps[0]),
+      .tap_base (taps[1]),
+      .tap_next (taps[2]),
+      .tap_far  (taps[3]),
+      .out_valid(mid_valid),
+      .out_i    (mid_i),
+      .out_q    (mid_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Gardner detector
+  // ---------------------------------------------------------------------------
+
+  logic [PRE_W-1:0] preamble_len;
+  assign preamble_len = start_desc.prof.acq.preamble_len;
+
+  logic [PRE_W:0] det_count;
+  logic [23:0] det_lfsr;
+  logic det_prev_bit;
+  logic signed [SYMBOL_W-1:0] prev_i;
+  logic signed [SYMBOL_W-1:0] prev_q;
+  logic signed [SYMBOL_W-1:0] held_mid_i;
+  logic signed [SYMBOL_W-1:0] held_mid_q;
+
+  logic g1_valid;
+  logic g1_gate;
+  logic signed [SYMBOL_W:0] g1_diff_i;
+  logic signed [SYMBOL_W:0] g1_diff_q;
+  logic signed [SYMBOL_W-1:0] g1_mid_i;
+  logic signed [SYMBOL_W-1:0] g1_mid_q;
+  logic g2_valid;
+  logic g2_gate;
+  logic signed [2*SYMBOL_W:0] g2_prod_i;
+  logic signed [2*SYMBOL_W:0] g2_prod_q;
+  logic g3_valid;
+  logic signed [ERR_W-1:0] g3_error;
+  logic g4_valid;
+  logic signed [TERM_W-1:0] g4_ki;
+  logic signed [TERM_W-1:0] g4_kp;
+
+  logic signed [2*SYMBOL_W+1:0] gardner_sum;
+  logic signed [2*SYMBOL_W+1:0] gardner_scaled;
+  assign gardner_sum = (2 * SYMBOL_W + 2)'(g2_prod_i) + (2 * SYMBOL_W + 2)'(g2_prod_q);
+  assign gardner_scaled = gardner_sum >>> 12;
+
+  // Known transition: the preamble bit of this symbol differs from the last
+  logic in_pre;
+  assign in_pre = (det_count < (PRE_W + 1)'(preamble_len));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      det_count <= '0;
+      det_lfsr <= '0;
+      det_prev_bit <= 1'b0;
+      prev_i <= '0;
+      prev_q <= '0;
+      held_mid_i <= '0;
+      held_mid_q <= '0;
+      g1_valid <= 1'b0;
+      g1_gate <= 1'b0;
+      g1_diff_i <= '0;
+      g1_diff_q <= '0;
+      g1_mid_i <= '0;
+      g1_mid_q <= '0;
+      g2_valid <= 1'b0;
+      g2_gate <= 1'b0;
+      g2_prod_i <= '0;
+      g2_prod_q <= '0;
+      g3_valid <= 1'b0;
+      g3_error <= '0;
+      g4_valid <= 1'b0;
+      g4_ki <= '0;
+      g4_kp <= '0;
+    end else begin
+      g1_valid <= 1'b0;
+      if (state == IDLE) begin
+        det_count <= '0;
+        det_lfsr <= cfg.cfg.pre_seed;
+        det_prev_bit <= 1'b0;
+      end else if (ontime_valid) begin
+        // Symbol 0 has no predecessor and gives a zero error
+        g1_valid <= 1'b1;
+        g1_gate <= (det_count != '0) && (!in_pre || (det_lfsr[0] != det_prev_bit));
+        g1_diff_i <= (SYMBOL_W + 1)'(ontime_i) - (SYMBOL_W + 1)'(prev_i);
+        g1_diff_q <= (SYMBOL_W + 1)'(ontime_q) - (SYMBOL_W + 1)'(prev_q);
+        g1_mid_i <= (mid_valid && mid_late) ? mid_i : held_mid_i;
+        g1_mid_q <= (mid_valid && mid_late) ? mid_q : held_mid_q;
+        prev_i <= ontime_i;
+        prev_q <= ontime_q;
+        det_count <= (det_count == '1) ? det_count : det_count + (PRE_W + 1)'(1);
+        if (in_pre) begin
+          det_prev_bit <= det_lfsr[0];
+          det_lfsr <= (det_lfsr >> 1) ^ (det_lfsr[0] ? cfg.cfg.pre_poly : 24'd0);
+        end
+      end
+      // The midpoint after symbol k arrives no earlier than symbol k
+      if (mid_valid) begin
+        held_mid_i <= mid_i;
+        held_mid_q <= mid_q;
+      end
+
+      g2_valid  <= g1_valid;
+      g2_gate   <= g1_gate;
+      g2_prod_i <= g1_mid_i * g1_diff_i;
+      g2_prod_q <= g1_mid_q * g1_diff_q;
+
+      g3_valid  <= g2_valid;
+      if (!g2_gate) g3_error <= '0;
+      else if (gardner_scaled > (2 * SYMBOL_W + 2)'(131071)) g3_error <= 18'sd131071;
+      else if (gardner_scaled < -(2 * SYMBOL_W + 2)'(131071)) g3_error <= -18'sd131071;
+      else g3_error <= ERR_W'(gardner_scaled);
+
+      g4_valid <= g3_valid;
+      g4_ki <= (TERM_W'(g3_error) * TERM_W'($signed(
+          {1'b0, start_desc.prof.tim.ki.mant}
+      ))) >>> start_desc.prof.tim.ki.shift;
+      g4_kp <= (TERM_W'(g3_error) * TERM_W'($signed(
+          {1'b0, start_desc.prof.tim.kp.mant}
+      ))) >>> start_desc.prof.tim.kp.shift;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loop error queue and period computation
+  // ---------------------------------------------------------------------------
+
+  logic signed [TERM_W-1:0] queue_ki[QUEUE_DEPTH];
+  logic signed [TERM_W-1:0] queue_kp[QUEUE_DEPTH];
+  logic [QUEUE_PTR_W-1:0] queue_wr;
+  logic [QUEUE_PTR_W-1:0] queue_rd;
+  logic [QUEUE_PTR_W:0] queue_count;
+  logic queue_pop;
+
+  typedef enum logic {
+    LOOP_WAIT,
+    LOOP_INTEGRATE
+  } loop_state_e;
+
+  loop_state_e loop_state;
+  logic [3:0] periods_made;
+  logic need_error;
+  logic signed [TERM_W-1:0] term_ki;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The period is taken modulo its width, so the top bit of the term is not needed
+  logic signed [TERM_W-1:0] term_kp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [INT_W-1:0] integrator;
+  logic signed [TERM_W:0] integrator_next;
+  assign need_error = (periods_made == 4'(LOOP_DELAY));
+  assign queue_pop = (loop_state == LOOP_WAIT) && (state == RUN) && (period_count != 2'd2)
+      && need_error && (queue_count != '0);
+  assign integrator_next = (TERM_W + 1)'(integrator) - (TERM_W + 1)'(term_ki);
+
+  logic period_take;
+  assign period_take = fire_ontime;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wr <= '0;
+      queue_rd <= '0;
+      queue_count <= '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        queue_ki[i] <= '0;
+        queue_kp[i] <= '0;
+      end
+      loop_state <= LOOP_WAIT;
+      periods_made <= '0;
+      term_ki <= '0;
+      term_kp <= '0;
+      integrator <= '0;
+      period_queue[0] <= '0;
+      period_queue[1] <= '0;
+      period_count <= '0;
+      period_rd <= 1'b0;
+      period_wr <= 1'b0;
+    end else if (state == IDLE) begin
+      queue_wr <= '0;
+      queue_rd <= '0;
+      queue_count <= '0;
+      loop_state <= LOOP_WAIT;
+      periods_made <= '0;
+      integrator <= '0;
+      period_count <= '0;
+      period_rd <= 1'b0;
+      period_wr <= 1'b0;
+    end else begin
+      if (g4_valid) begin
+        queue_ki[queue_wr] <= g4_ki;
+        queue_kp[queue_wr] <= g4_kp;
+        queue_wr <= queue_wr + QUEUE_PTR_W'(1);
+      end
+      if (queue_pop) queue_rd <= queue_rd + QUEUE_PTR_W'(1);
+      queue_count <= queue_count + (QUEUE_PTR_W + 1)'(g4_valid) - (QUEUE_PTR_W + 1)'(queue_pop);
+
+      case (loop_state)
+        LOOP_WAIT: begin
+          if (state == RUN && period_count != 2'd2) begin
+            if (!need_error) begin
+              term_ki <= '0;
+              term_kp <= '0;
+              loop_state <= LOOP_INTEGRATE;
+            end else if (queue_count != '0) begin
+              term_ki <= queue_ki[queue_rd];
+              term_kp <= queue_kp[queue_rd];
+              loop_state <= LOOP_INTEGRATE;
+            end
+          end
+        end
+        LOOP_INTEGRATE: begin
+          if (integrator_next > (TERM_W + 1)'(INT_LIMIT)) integrator <= INT_LIMIT;
+          else if (integrator_next < -(TERM_W + 1)'(INT_LIMIT)) integrator <= -INT_LIMIT;
+          else integrator <= INT_W'(integrator_next);
+          period_queue[period_wr] <= (PERIOD_W'(2) << FRAC_W) + PERIOD_W'(integrator_next)
+              - PERIOD_W'(term_kp);
+          period_wr <= ~period_wr;
+          if (periods_made != 4'(LOOP_DELAY)) periods_made <= periods_made + 4'd1;
+          loop_state <= LOOP_WAIT;
+        end
+        default: loop_state <= LOOP_WAIT;
+      endcase
+
+      period_count <= period_count + 2'(loop_state == LOOP_INTEGRATE) - 2'(period_take);
+      if (period_take) period_rd <= ~period_rd;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output buffer
+  // ---------------------------------------------------------------------------
+
+  bdg_symbol_t fifo[FIFO_DEPTH];
+  logic [FIFO_PTR_W-1:0] fifo_wr;
+  logic [FIFO_PTR_W-1:0] fifo_rd;
+  logic fifo_pop;
+  bdg_symbol_t ontime_symbol;
+  assign ontime_symbol.i = ontime_i;
+  assign ontime_symbol.q = ontime_q;
+  assign fifo_pop = out_link.valid && out_link.ready;
+  assign out_link.valid = rst_n && (fifo_count != '0);
+  assign out_link.data = (out_link.DATA_W)'(fifo[fifo_rd]);
+  assign out_link.burst_id = burst_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_wr <= '0;
+      fifo_rd <= '0;
+      fifo_count <= '0;
+      inflight <= '0;
+      for (int i = 0; i < FIFO_DEPTH; i++) fifo[i] <= '0;
+    end else begin
+      if (ontime_valid) begin
+        fifo[fifo_wr] <= ontime_symbol;
+        fifo_wr <= fifo_wr + FIFO_PTR_W'(1);
+      end
+      if (fifo_pop) fifo_rd <= fifo_rd + FIFO_PTR_W'(1);
+      fifo_count <= fifo_count + (FIFO_PTR_W + 1)'(ontime_valid) - (FIFO_PTR_W + 1)'(fifo_pop);
+      inflight   <= inflight + 5'(fire_ontime) - 5'(ontime_valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= IDLE;
+      start_desc <= '0;
+      end_desc <= '0;
+      end_seen <= 1'b0;
+      burst_id <= '0;
+      remainder <= '0;
+      mid_pending <= 1'b0;
+      mid_pending_mu <= '0;
+    end else begin
+      if (desc_fire && state == RUN) begin
+        end_seen <= 1'b1;
+        end_desc <= in_link.desc;
+      end
+
+      if (accept) begin
+        mid_pending <= 1'b0;
+        if (fire_ontime) begin
+          remainder <= remainder - (NCO_W'(1) << FRAC_W) + NCO_W'(period);
+          if (!mid_now) begin
+            mid_pending <= 1'b1;
+            mid_pending_mu <= 16'(mid_sum[FRAC_W-1:FRAC_W-16]);
+          end
+        end else begin
+          remainder <= remainder - (NCO_W'(1) << FRAC_W);
+        end
+      end
+
+      case (state)
+        IDLE: begin
+          end_seen <= 1'b0;
+          mid_pending <= 1'b0;
+          if (desc_fire) begin
+            start_desc <= in_link.desc;
+            burst_id <= in_link.desc.burst_id;
+            remainder <= (NCO_W'(10) << FRAC_W) + (NCO_W'(in_link.desc.acq.index_frac) << (FRAC_W - 8));
+            state <= START_OUT;
+          end
+        end
+
+        START_OUT: begin
+          if (out_link.desc_ready) state <= start_desc.skip ? SKIP_WAIT : RUN;
+        end
+
+        RUN: begin
+          if (end_seen && !accept) state <= DRAIN;
+        end
+
+        DRAIN: begin
+          if (inflight == '0 && fifo_count == '0) begin
+            end_desc.res.tim_rate <= integrator;
+            state <= END_OUT;
+          end
+        end
+
+        END_OUT: begin
+          if (out_link.desc_ready) state <= IDLE;
+        end
+
+        SKIP_WAIT: begin
+          if (desc_fire) begin
+            end_desc <= in_link.desc;
+            end_desc.res.tim_rate <= '0;
+            state <= SKIP_END;
+          end
+        end
+
+        SKIP_END: begin
+          if (out_link.desc_ready) state <= IDLE;
+        end
+
+        default: state <= IDLE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    out_link.desc_valid = 1'b0;
+    out_link.desc = start_desc;
+    if (rst_n) begin
+      case (state)
+        START_OUT: out_link.desc_valid = 1'b1;
+        END_OUT, SKIP_END: begin
+          out_link.desc_valid = 1'b1;
+          out_link.desc = end_desc;
+        end
+        default:   ;
+      endcase
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The replay's burst id is carried by the descriptors
+  logic unused_id;
+  assign unused_id = ^in_link.burst_id;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

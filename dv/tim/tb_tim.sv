@@ -1,0 +1,394 @@
+// Symbol timing unit testbench
+module tb_tim;
+  import bdg_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam real PI = 3.14159265358979;
+  localparam real AMPLITUDE = 1000.0;
+  localparam real RAIL_SCALE = 6.0;
+  localparam real ROLLOFF = 0.35;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  task automatic drive_tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  bdg_link_if #(.DATA_W($bits(bdg_sample_t))) in_link ();
+  bdg_link_if #(.DATA_W($bits(bdg_symbol_t))) out_link ();
+  bdg_cfg_if cfg ();
+
+  bdg_tim dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_link (in_link),
+      .out_link(out_link),
+      .cfg     (cfg)
+  );
+
+  string test_name;
+  int checks = 0;
+  int errors = 0;
+  int cycle = 0;
+  bdg_cfg_t cfg_value;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endtask
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = ($urandom() + 1.0) / 4294967297.0;
+    u2 = $urandom() / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  // Raised-cosine pulse, time in symbols
+  function automatic real raised_cosine(real t);
+    real x = 2.0 * ROLLOFF * t;
+    real sinc = (t == 0.0) ? 1.0 : $sin(PI * t) / (PI * t);
+    if (x > 0.999 && x < 1.001 || x < -0.999 && x > -1.001) return (PI / 4.0) * sinc;
+    return sinc * $cos(PI * ROLLOFF * t) / (1.0 - x * x);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Burst generator
+  // ---------------------------------------------------------------------------
+
+  int preamble_len = 256;
+  int symbols = 1200;
+  real rate_error_ppm;
+  real seed_error;  // samples between the seeded and the true first instant
+  real esn0_db = 25.0;
+  int index_frac;
+  int burst_id = 0;
+  real sym_i[$];
+  real sym_q[$];
+  int in_i[$];
+  int in_q[$];
+  real period_true;
+
+  function automatic void generate_burst();
+    logic [23:0] lfsr = cfg_value.pre_seed;
+    real t0, t, v_i, v_q, sigma;
+    int samples;
+    sym_i.delete();
+    sym_q.delete();
+    in_i.delete();
+    in_q.delete();
+    for (int k = 0; k < symbols; k++) begin
+      if (k < preamble_len) begin
+        sym_i.push_back(lfsr[0] ? -1.0 : 1.0);
+        sym_q.push_back(0.0);
+        lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+      end else begin
+        sym_i.push_back((($urandom() & 1) ? -1.0 : 1.0) / $sqrt(2.0));
+        sym_q.push_back((($urandom() & 1) ? -1.0 : 1.0) / $sqrt(2.0));
+      end
+    end
+    // A faster symbol rate gives a shorter period in samples
+    period_true = 2.0 / (1.0 + rate_error_ppm * 1.0e-6);
+    t0 = 8.0 + index_frac / 256.0 + seed_error;
+    sigma = AMPLITUDE / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0)));
+    samples = $rtoi(t0 + symbols * period_true) + 4;
+    for (int n = 0; n < samples; n++) begin
+      int center = $rtoi((n - t0) / period_true);
+      v_i = 0.0;
+      v_q = 0.0;
+      for (int k = center - 10; k <= center + 10; k++) begin
+        if (k >= 0 && k < symbols) begin
+          t = (n - t0) / period_true - k;
+          v_i += sym_i[k] * raised_cosine(t);
+          v_q += sym_q[k] * raised_cosine(t);
+        end
+      end
+      in_i.push_back($rtoi(AMPLITUDE * v_i + sigma * gauss()));
+      in_q.push_back($rtoi(AMPLITUDE * v_q + sigma * gauss()));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Driver, sink and monitor
+  // ---------------------------------------------------------------------------
+
+  int valid_pct = 100;
+  int ready_pct = 100;
+  bdg_desc_t start_desc;
+
+  always begin
+    drive_tick();
+    out_link.ready = ($urandom_range(0, 99) < ready_pct);
+    out_link.desc_ready = ($urandom_range(0, 99) < ready_pct);
+  end
+
+  task automatic send_desc(bdg_desc_t d);
+    in_link.desc = d;
+    in_link.desc_valid = 1'b1;
+    #1;
+    while (!in_link.desc_ready) begin
+      drive_tick();
+      #1;
+    end
+    drive_tick();
+    in_link.desc_valid = 1'b0;
+  endtask
+
+  task automatic drive_burst(bit skip);
+    bdg_sample_t s;
+    start_desc.kind = DESC_START;
+    start_desc.burst_id = 8'(burst_id);
+    start_desc.skip = skip;
+    start_desc.acq.index_frac = 8'(index_frac);
+    send_desc(start_desc);
+    if (!skip) begin
+      for (int n = 0; n < in_i.size(); n++) begin
+        while ($urandom_range(0, 99) >= valid_pct) drive_tick();
+        s.i = 12'(in_i[n]);
+        s.q = 12'(in_q[n]);
+        in_link.data = s;
+        in_link.burst_id = 8'(burst_id);
+        in_link.valid = 1'b1;
+        #1;
+        while (!in_link.ready) begin
+          drive_tick();
+          #1;
+        end
+        drive_tick();
+        in_link.valid = 1'b0;
+      end
+    end
+    start_desc.kind = DESC_END;
+    send_desc(start_desc);
+  endtask
+
+  real out_i[$];
+  real out_q[$];
+  bdg_desc_t end_desc;
+  int ends = 0;
+  int starts = 0;
+  int in_count = 0;
+  int in_first = 0;
+  int in_last = 0;
+
+  always begin
+    @(posedge clk);
+    #2;
+    if (rst_n) begin
+      if (in_link.valid && in_link.ready) begin
+        if (in_count == 0) in_first = cycle;
+        in_last = cycle;
+        in_count++;
+      end
+      if (out_link.valid && out_link.ready) begin
+        bdg_symbol_t s;
+        s = out_link.data;
+        out_i.push_back(real'($signed(s.i)));
+        out_q.push_back(real'($signed(s.q)));
+      end
+      if (out_link.desc_valid && out_link.desc_ready) begin
+        if (out_link.desc.kind == DESC_START) starts++;
+        else begin
+          ends++;
+          end_desc = out_link.desc;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks against the transmitted symbols
+  // ---------------------------------------------------------------------------
+
+  task automatic run_and_check(string label, int settle);
+    real err, worst, sum_sq, rms, expected_rate, seen_rate;
+    int counted, expect_count, bad;
+    out_i.delete();
+    out_q.delete();
+    starts = 0;
+    ends   = 0;
+    generate_burst();
+    drive_burst(1'b0);
+    while (ends == 0) drive_tick();
+    check(starts == 1, {label, ": one START"});
+    // Instants whose taps lie inside the input: t_k + 2 <= last sample
+    expect_count = $rtoi((in_i.size() - 3 - 8.0 - index_frac / 256.0) / period_true) + 1;
+    check(out_i.size() >= expect_count - 2 && out_i.size() <= expect_count + 2, $sformatf(
+          "%s: %0d symbols out, expected about %0d", label, out_i.size(), expect_count));
+    worst = 0.0;
+    sum_sq = 0.0;
+    counted = 0;
+    bad = 0;
+    for (int k = settle; k < out_i.size() && k < symbols - 4; k++) begin
+      real d_i = out_i[k] / (RAIL_SCALE * AMPLITUDE) - sym_i[k];
+      real d_q = out_q[k] / (RAIL_SCALE * AMPLITUDE) - sym_q[k];
+      err = $sqrt(d_i * d_i + d_q * d_q);
+      if (err > worst) worst = err;
+      sum_sq += err * err;
+      counted++;
+      checks++;
+      if (err > 0.4) bad++;
+    end
+    rms = $sqrt(sum_sq / (counted > 0 ? counted : 1));
+    if ($test$plusargs("WINDOWS"))
+      for (int w = 0; w + 100 <= out_i.size() && w + 100 <= symbols; w += 100) begin
+        real acc = 0.0;
+        for (int k = w; k < w + 100; k++)
+        acc += (out_i[k] / (RAIL_SCALE * AMPLITUDE) - sym_i[k]) ** 2 + (out_q[k] / (RAIL_SCALE * AMPLITUDE) - sym_q[k]) ** 2;
+        $display("window %0d rms %.4f", w, $sqrt(acc / 100.0));
+      end
+    if ($test$plusargs("SHOW"))
+      for (int k = 0; k < 12; k++)
+        $display(
+            "k %0d out %.3f %.3f sym %.3f %.3f",
+            k,
+            out_i[k] / (RAIL_SCALE * AMPLITUDE),
+            out_q[k] / (RAIL_SCALE * AMPLITUDE),
+            sym_i[k],
+            sym_q[k]
+        );
+    if (bad != 0)
+      fail($sformatf(
+           "%s: %0d symbols with error vector beyond 0.4 (a slipped symbol gives about 1.4) (worst %.3f)",
+           label,
+           bad,
+           worst
+           ));
+    check(rms < 0.08, $sformatf("%s: RMS error vector %.4f", label, rms));
+    expected_rate = (period_true - 2.0) * (2.0 ** 32);
+    seen_rate = real'(end_desc.res.tim_rate);
+    // The integrator carries the loop's jitter, about 0.0002 samples here
+    check(
+        seen_rate > expected_rate - (2.0 ** 32) * 4.0e-4 && seen_rate < expected_rate + (2.0 ** 32) * 4.0e-4,
+        $sformatf(
+        "%s: tim_rate %0d, expected about %0d", label, end_desc.res.tim_rate, $rtoi(expected_rate)
+        ));
+    check(end_desc.res.slips == 8'd5, {label, ": END fields of other units kept"});
+    $display("%s: %0d symbols, RMS error vector %.4f, worst %.4f, tim_rate %0d (expected %0d)",
+             label, out_i.size(), rms, worst, end_desc.res.tim_rate, $rtoi(expected_rate));
+    burst_id++;
+  endtask
+
+  function automatic bdg_gain_t gain_of(real value);
+    bdg_gain_t g;
+    int shift = 0;
+    if (value > 65535.0) $fatal(1, "gain %f does not fit the gain format", value);
+    while (value * (2.0 ** (shift + 1)) < 65535.0 && shift < 62) shift++;
+    g.mant  = 16'($rtoi(value * (2.0 ** shift)));
+    g.shift = 6'(shift);
+    return g;
+  endfunction
+
+  initial begin
+    real kd;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "track";
+    cfg_value = '0;
+    cfg_value.pre_poly = 24'h00B400;
+    cfg_value.pre_seed = 24'h00ACE1;
+    cfg.cfg = cfg_value;
+    in_link.valid = 1'b0;
+    in_link.desc_valid = 1'b0;
+    in_link.data = '0;
+    in_link.desc = '0;
+    start_desc = '0;
+    start_desc.res.slips = 8'd5;
+    start_desc.prof.acq.preamble_len = 14'(preamble_len);
+    // Gardner gain per sample of timing error for these pulses, measured
+    // once from the generator, and a loop of about 0.01 of the symbol rate
+    kd = 0.9 * (RAIL_SCALE * AMPLITUDE) * (RAIL_SCALE * AMPLITUDE) / 4096.0;
+    start_desc.prof.tim.kp = gain_of(0.02 / kd * (2.0 ** 32));
+    start_desc.prof.tim.ki = gain_of(0.0001 / kd * (2.0 ** 32));
+    if ($test$plusargs("OPEN_LOOP")) begin
+      start_desc.prof.tim.kp = '0;
+      start_desc.prof.tim.ki = '0;
+    end
+    rst_n = 1'b0;
+    repeat (5) drive_tick();
+    rst_n = 1'b1;
+    drive_tick();
+
+    case (test_name)
+      "rate": begin
+        // Symbol-rate errors of both signs and a timing seed error
+        valid_pct = 80;
+        ready_pct = 70;
+        rate_error_ppm = 100.0;
+        seed_error = 0.3;
+        index_frac = 77;
+        run_and_check("rate +100 ppm", 160);
+        rate_error_ppm = -100.0;
+        seed_error = -0.3;
+        index_frac = 200;
+        run_and_check("rate -100 ppm", 160);
+        rate_error_ppm = 300.0;
+        seed_error = 0.1;
+        index_frac = 5;
+        run_and_check("rate +300 ppm", 160);
+      end
+      "reset": begin
+        rate_error_ppm = 50.0;
+        seed_error = 0.2;
+        index_frac = 128;
+        generate_burst();
+        fork
+          drive_burst(1'b0);
+          repeat (700) drive_tick();
+        join_any
+        disable fork;
+        rst_n = 1'b0;
+        in_link.valid = 1'b0;
+        in_link.desc_valid = 1'b0;
+        repeat (3) drive_tick();
+        burst_id++;
+        out_i.delete();
+        out_q.delete();
+        rst_n = 1'b1;
+        run_and_check("after reset", 160);
+      end
+      "skip": begin
+        ends   = 0;
+        starts = 0;
+        drive_burst(1'b1);
+        while (ends == 0) drive_tick();
+        check(starts == 1 && out_i.size() == 0, "skip: START and END only");
+        check(end_desc.res.tim_rate == 0, "skip: tim_rate cleared");
+        burst_id++;
+        rate_error_ppm = 0.0;
+        seed_error = 0.0;
+        index_frac = 0;
+        run_and_check("after skip", 160);
+      end
+      default: begin
+        in_count = 0;
+        rate_error_ppm = 100.0;
+        seed_error = 0.25;
+        if ($value$plusargs("PPM=%f", rate_error_ppm));
+        if ($value$plusargs("SEED_ERROR=%f", seed_error));
+        index_frac = 40;
+        run_and_check("track", 160);
+        // No gaps and no backpressure: one sample every clock
+        check(in_last - in_first <= in_count + 4, $sformatf(
+              "throughput: %0d samples over %0d clocks", in_count, in_last - in_first));
+        $display("throughput: %0d samples over %0d clocks", in_count, in_last - in_first);
+      end
+    endcase
+
+    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,21 @@
+// Checker binding for the timing unit
+bind bdg_tim bdg_tim_chk u_tim_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (in_link.valid),
+    .in_ready      (in_link.ready),
+    .in_desc_valid (in_link.desc_valid),
+    .in_desc_ready (in_link.desc_ready),
+    .out_valid     (out_link.valid),
+    .out_ready     (out_link.ready),
+    .out_data      (fifo[fifo_rd]),
+    .out_desc_valid(out_link.desc_valid),
+    .out_desc_ready(out_link.desc_ready),
+    .out_desc      (out_link.desc),
+    .fifo_count    (fifo_count),
+    .queue_count   (queue_count),
+    .period_count  (period_count),
+    .ontime_fire   (fire_ontime),
+    .ontime_due    (ontime_due),
+    .ontime_valid  (ontime_valid)
+);

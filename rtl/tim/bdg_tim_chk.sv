@@ -1,0 +1,58 @@
+// Timing unit handshake and invariant checks
+module bdg_tim_chk
+  import bdg_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              in_valid,
+    input logic              in_ready,
+    input logic              in_desc_valid,
+    input logic              in_desc_ready,
+    input logic              out_valid,
+    input logic              out_ready,
+    input bdg_symbol_t       out_data,
+    input logic              out_desc_valid,
+    input logic              out_desc_ready,
+    input bdg_desc_t         out_desc,
+    input logic        [4:0] fifo_count,
+    input logic        [4:0] queue_count,
+    input logic        [1:0] period_count,
+    input logic              ontime_fire,
+    input logic              ontime_due,
+    input logic              ontime_valid
+);
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+  a_out_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_desc_valid && !out_desc_ready |=> out_desc_valid && $stable(
+      out_desc
+  ));
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n |-> !in_ready && !in_desc_ready && !out_valid && !out_desc_valid);
+  a_end_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_desc_valid && out_desc.kind == DESC_END |-> !out_valid);
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(in_valid && in_ready && in_desc_valid && in_desc_ready));
+
+  // Buffers never overflow, and an instant never fires without its period
+  a_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ontime_valid && fifo_count == 5'd16));
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 5'd16);
+  a_period_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ontime_fire |-> period_count != 2'd0);
+  a_period_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) period_count <= 2'd2);
+  a_due_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ontime_due && period_count == 2'd0 |-> !in_ready);
+
+endmodule

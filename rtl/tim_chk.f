@@ -1,0 +1,2 @@
+rtl/tim/bdg_tim_chk.sv
+rtl/tim/bdg_tim_bind.sv
