@@ -1,0 +1,291 @@
+Symbol timing and carrier tracking
+==================================
+
+Two units sit between the replay and the demapper. The timing unit (tim)
+turns the replayed samples, two per symbol, into one on-time sample per
+symbol. The carrier unit (pll) removes the carrier frequency and phase from
+those symbols and resolves the phase ambiguity at every unique word. Both
+loops run in the symbol domain with a fixed loop delay of ``LOOP_DELAY`` = 8
+symbols, so a burst replayed at one sample per clock and one replayed slowly
+give exactly the same symbols. A loop error of symbol j is applied at the
+update of symbol j + 8, and a symbol whose error is not ready yet waits at
+the input.
+
+Fixed-point conventions
+-----------------------
+
+A loop gain (``bdg_gain_t``) has the value mant x 2^-shift, with ``mant``
+unsigned. Gains multiply a detector output ``e`` (an integer) and the product
+is taken with an arithmetic right shift, rounding toward minus infinity. All
+widths below are in bits.
+
+Symbols on both output links are ``bdg_symbol_t`` with 16-bit rails. A rail
+value is 6 times the replayed 12-bit sample value at unit interpolation and
+derotation gain, saturated to -32,768 to 32,767. The factor 6 keeps the 1/6 of
+the cubic interpolator out of the datapath.
+
+Timing unit
+-----------
+
+Input and output
+~~~~~~~~~~~~~~~~
+
+The replay's first data beat is window sample ``acq.index`` - 8, so the
+first preamble symbol lies at input sample t0 = 8 + ``acq.index_frac`` / 256
+(input samples counted from 0 in the burst). The unit emits one symbol per
+on-time instant, the first being preamble symbol 0, until the replay's END.
+Instants whose interpolator taps need samples after the last input sample
+are not emitted. START is passed on unchanged. END is passed on after the
+last symbol with ``res.tim_rate`` filled. A START with ``skip`` set is passed
+on and followed by END with ``res.tim_rate`` = 0.
+
+Interpolator
+~~~~~~~~~~~~
+
+A cubic Lagrange Farrow interpolator computes the value at t = n + mu from
+the samples x[n-1], x[n], x[n+1], x[n+2] (mu in [0, 1), 16 bits)::
+
+    6 c3 = -x[n-1] + 3 x[n] - 3 x[n+1] + x[n+2]
+    6 c2 = 3 x[n-1] - 6 x[n] + 3 x[n+1]
+    6 c1 = -2 x[n-1] - 3 x[n] + 6 x[n+1] - x[n+2]
+    y    = 6 x[n] + ((6 c3 mu + 6 c2) mu + 6 c1) mu
+
+each rail separately, with the result rounded and saturated to 16 bits. The
+partial sums keep four fraction bits, so the result is within 1 LSB of this
+formula evaluated in floating point with the same 16-bit mu. Samples before
+input sample 0 are zero.
+
+Timing NCO
+~~~~~~~~~~
+
+The instants come from a remainder ``r`` (unsigned, 4 integer and 32
+fraction bits), kept relative to sample n - 2 when sample n is accepted.
+Before sample 0, r = 10 + ``index_frac`` / 256. For each accepted sample n:
+
+* If r < 1, symbol k has its on-time instant at t = n - 2 + r (mu = the top
+  16 fraction bits of r), and r becomes r - 1 + P_k.
+* Otherwise r becomes r - 1.
+
+The midpoint between symbols k and k+1 lies at t_k + P_k / 2. With
+s = r + P_k / 2 at the on-time instant, it is evaluated at the same sample
+when s < 1 and at the next sample, with mu = s - 1, otherwise.
+
+Timing detector and loop
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With y_k the on-time output of symbol k and m_k the midpoint between symbols
+k-1 and k (both complex, 16-bit rails), the detector output for k >= 1 is
+the Gardner product (18-bit signed, positive when the instants are late)::
+
+    e_k = (Re(m_k) (Re(y_k) - Re(y_k-1)) + Im(m_k) (Im(y_k) - Im(y_k-1))) >> 12
+
+and e_0 = 0. Over the preamble (k < P, P = ``prof.acq.preamble_len``) the
+detector is data-aided: e_k is forced to 0 when the known preamble symbols
+a_k and a_k-1 are equal (no transition), because those products carry only
+pattern noise. The preamble symbols come from the preamble LFSR (``cfg``
+``pre_poly`` and ``pre_seed``) as in the burst format. Because an m-sequence
+has a transition on half of its symbols, the mean detector gain is the same
+in both phases.
+
+The symbol period P_k (samples, 3 integer and 32 fraction bits) is set at
+the on-time instant of symbol k from the integrator I (signed, units of
+2^-32 samples)::
+
+    u   = I_k-1 - ((e_k-8 x ki.mant) >> ki.shift)
+    I_k = clamp(u, -2^26, 2^26)
+    P_k = 2 + (u - ((e_k-8 x kp.mant) >> kp.shift)) x 2^-32
+
+with e_j = 0 for j < 1 and I_-1 = 0. ``res.tim_rate`` is the last I_k, the
+symbol period minus 2 samples in units of 2^-32 samples (a symbol-rate error
+of +100 ppm gives about -859,000).
+
+For raised-cosine pulses with roll-off 0.35 the mean detector gain near lock
+is about 0.6 A^2 / 2^12 per sample of timing error, where A is the symbol
+amplitude on the 16-bit rails (measured in the unit test). With
+kp x Kd = 0.02 and ki x Kd = 1e-4 per symbol the loop pulled in +-100 ppm and
++300 ppm within a 256-symbol preamble in the unit tests.
+
+Flow control
+~~~~~~~~~~~~
+
+The unit accepts one sample per clock. It holds ``in_link.ready`` low when
+the output buffer could not take the symbols in flight, when an on-time
+instant is due and its period is not yet computed (P_k waits for e_k-8), and
+between bursts until END has been sent.
+
+Carrier unit
+------------
+
+Input and output
+~~~~~~~~~~~~~~~~
+
+The unit takes one symbol at most every two clocks. Every symbol of the burst
+is passed on after derotation and ambiguity correction: the preamble, the
+header, and per codeword the unique word and the payload. Symbols after the
+burst's last payload symbol are dropped. START is passed on unchanged, and
+END after the last symbol with ``res.locked``, ``res.slips``,
+``res.pll_freq`` and ``flags.slip`` filled.
+
+After it has passed the 128th header symbol (symbol P + 127) the unit takes
+no symbol until the demapper's header result is accepted on ``bdg_hdr_if``.
+The result gives the modulation of the payload, the codewords C and the
+payload symbols S per codeword. With ``abort_burst`` set every symbol up to
+END is dropped. If END arrives before the 128th header symbol, the unit does
+not wait for a header result.
+
+Symbol j of the burst is, with H = P + 128:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbols
+     - Field
+     - Detector
+   * - 0 to P-1
+     - preamble
+     - data-aided, gains ``pre_k1..3``
+   * - P to H-1
+     - header
+     - BPSK, decision-directed or Costas, gains ``trk_k1..3``
+   * - H + c (64 + S) to H + c (64 + S) + 63
+     - unique word of codeword c
+     - held at 0, correlated
+   * - H + c (64 + S) + 64 onward, S symbols
+     - payload of codeword c
+     - BPSK or QPSK, decision-directed or Costas, ``trk_k1..3``
+
+Derotator
+~~~~~~~~~
+
+The NCO phase theta (48 bits, cycles x 2^48) is rounded to p = 10 bits, and
+the symbol is multiplied by a table of c = round(2^14 cos(2 pi p / 1024)) and
+s = round(2^14 sin(2 pi p / 1024))::
+
+    z_i = (y_i c + y_q s + 2^13) >> 14
+    z_q = (y_q c - y_i s + 2^13) >> 14
+
+saturated to 16 bits. The table is generated from this formula.
+
+Phase detector
+~~~~~~~~~~~~~~
+
+The detector output e (18-bit signed, saturated) is positive when the
+symbols appear rotated counterclockwise. With sgn(x) = +1 for x >= 0, else
+-1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - e
+     - Gain per radian
+   * - Data-aided (preamble, known a)
+     - a z_q
+     - A
+   * - Decision-directed BPSK (``dd_mode`` = 1)
+     - sgn(z_i) z_q
+     - A
+   * - Decision-directed QPSK (``dd_mode`` = 1)
+     - sgn(z_i) z_q - sgn(z_q) z_i
+     - 2 A / sqrt(2)
+   * - Costas BPSK (``dd_mode`` = 0)
+     - (z_i z_q) >> 14
+     - A^2 / 2^14
+   * - Costas QPSK (``dd_mode`` = 0)
+     - -((((z_i z_q) >> 14) ((z_i^2 - z_q^2) >> 14)) >> 14)
+     - A^4 / 2^42
+   * - Unique word
+     - 0
+     - 0
+
+A is the symbol amplitude on the 16-bit rails. The header is always BPSK.
+
+Loop filter and NCO
+~~~~~~~~~~~~~~~~~~~
+
+The loop has three accumulators: phase theta (unsigned, 48 bits, cycles x
+2^48), frequency F (signed, 48 bits, cycles per symbol x 2^48) and rate R
+(signed, 48 bits, cycles per symbol^2 x 2^48), all wrapping. A gain term is
+taken in units of 2^-48 cycles::
+
+    g(e) = (e x mant x 2^16) >> shift
+
+so ``mant`` x 2^-shift is the gain in cycles x 2^32 per unit of e. Symbol k
+is derotated with theta_k. At the start of the burst::
+
+    theta_0 = acq.phase x 2^32        (acq.phase is cycles x 2^16)
+    F_0     = acq.freq x 2^16         (acq.freq is cycles per symbol x 2^32)
+    R_0     = 0
+
+and for every k >= 1, with e' = e_k-8 (0 for k < 8) and the gain set of
+symbol k-8 (``pre`` when k-8 < P, else ``trk``)::
+
+    theta_k = theta_k-1 + F_k-1 + g1(e') + rot_k x 2^46
+    F_k     = F_k-1 + R_k-1 + g2(e')
+    R_k     = R_k-1 + g3(e')
+
+rot_k is the unique-word rotation below when symbol k-8 is the last symbol of
+a unique word, else 0. ``res.pll_freq`` is F_k >> 16 at the last symbol. The
+frequency resolution is 3.6e-15 cycles per symbol and the rate resolution
+the same per symbol^2, so a Doppler rate of 1e-7 cycles per symbol^2 over
+1e6 symbols (0.1 cycles per symbol of change) stays well inside the ranges.
+
+For a loop noise bandwidth Bn (in units of the symbol rate) and detector gain
+Kd per radian, the usual third-order design with gains G1, G2, G3 (radians
+per radian) is programmed as mant x 2^-shift = G x 2^32 / (2 pi Kd). For
+example, with wn = Bn / 0.7845 we use G1 = 2.4 wn, G2 = 2.4 wn^2 and
+G3 = wn^3. Over a short preamble at low Es/N0 the rate accumulator only
+picks up noise (at 0 dB a 1,024-symbol preamble at Bn = 0.01 left a rate
+error of about 1e-6 cycles per symbol^2, which the tracking loop at
+Bn = 0.001 could not absorb), so ``pre_k3`` is normally 0.
+
+Unique words and phase ambiguity
+--------------------------------
+
+Over each unique word the loop's detector input is 0, so the NCO runs on its
+frequency and rate, and the unit forms the correlation and the level::
+
+    C = sum over the 64 symbols of u_k z_k      (u_k = +-1, unique-word bit k)
+    E = sum over the 64 symbols of |z_i| + |z_q|
+
+The rotation q (multiples of 90 degrees) is, for a QPSK burst, 0 when
+|C_i| >= |C_q| and C_i >= 0, 2 when |C_i| >= |C_q| and C_i < 0, 1 when
+|C_q| > |C_i| and C_q > 0, and 3 otherwise. For a BPSK burst it is 0 when
+C_i >= 0, else 2. The rotation is added to the NCO (rot of 90 degrees x q,
+applied at the update of the symbol 8 after the unique word's last), and
+every later symbol is multiplied by j^-q. The symbols derotated before the
+NCO took the correction get the same quarter-turn at the output, so every
+symbol after the unique word leaves corrected. The unique word's own
+symbols leave uncorrected. A nonzero q counts one slip (``res.slips``
+saturates at 255) and sets ``flags.slip``.
+
+Lock detector
+-------------
+
+The lock test uses the same C and E, over the last 64 preamble symbols (with
+the preamble symbols as u and q = 0) and over every unique word (after its
+rotation). With proj the real part of C x j^-q, the unit is locked when::
+
+    256 x proj >= lock_threshold x E
+
+``res.locked`` is the result of the last test in the burst. With no noise
+and no phase error proj = E, so ``lock_threshold`` is the required fraction
+of 256 (for example 128 for half).
+
+Loop harness
+------------
+
+The loop harness in the testbench drives both units in series from a burst
+generator (noise, carrier frequency, phase and Doppler rate, symbol-rate
+error), answers the header result, and compares the carrier NCO phase with
+the generator's carrier at every symbol. It reports the RMS phase error
+against the linearized prediction sqrt(Bn / (Es/N0) (1 + 1 / (2 Es/N0))) for
+a Costas BPSK loop, and the cycle slips. The burst length, Es/N0, Bn,
+symbol-rate error, Doppler rate and timing gains are plusargs.
+
+Resets
+------
+
+``rst_n`` returns both units to idle between bursts, with the loops
+cleared. While it is low neither unit accepts a beat or a descriptor, and
+neither presents one. The cycle after it rises a START is accepted.

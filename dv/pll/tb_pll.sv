@@ -1,0 +1,448 @@
+// Carrier loop unit testbench
+module tb_pll;
+  import bdg_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam real PI = 3.14159265358979;
+  localparam real AMPLITUDE = 8000.0;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  task automatic drive_tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  bdg_link_if #(.DATA_W($bits(bdg_symbol_t))) in_link ();
+  bdg_link_if #(.DATA_W($bits(bdg_symbol_t))) out_link ();
+  bdg_hdr_if hdr ();
+  bdg_cfg_if cfg ();
+
+  bdg_pll dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_link (in_link),
+      .out_link(out_link),
+      .hdr     (hdr),
+      .cfg     (cfg)
+  );
+
+  string test_name;
+  int checks = 0;
+  int errors = 0;
+  int cycle = 0;
+  bdg_cfg_t cfg_value;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endtask
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = ($urandom() + 1.0) / 4294967297.0;
+    u2 = $urandom() / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int sat16(real value);
+    int r = $rtoi(value >= 0.0 ? value + 0.5 : value - 0.5);
+    if (r > 32767) r = 32767;
+    if (r < -32768) r = -32768;
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Burst description and generator
+  // ---------------------------------------------------------------------------
+
+  int  preamble_len;
+  bit  qpsk;
+  int  codewords;
+  int  pay_symbols;
+  bit  abort_burst;
+  real freq;  // cycles per symbol
+  real phase0;  // cycles
+  real doppler_rate;
+  real esn0_db;
+  int  jump_at;  // symbol index of a 90 degree jump, -1 for none
+  int  reset_at;  // clocks into the burst, -1 for none
+  int  burst_id = 0;
+  int  total;
+  real ref_i                                                     [$];
+  real ref_q                                                     [$];
+  int  in_i                                                      [$];
+  int  in_q                                                      [$];
+
+  function automatic void generate_burst();
+    logic [23:0] lfsr = cfg_value.pre_seed;
+    real sigma = AMPLITUDE / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0)));
+    real a_i, a_q, ph, extra;
+    ref_i.delete();
+    ref_q.delete();
+    in_i.delete();
+    in_q.delete();
+    total = preamble_len + HEADER_SYMBOLS + (abort_burst ? 0 : codewords * (UW_SYMBOLS + pay_symbols));
+    extra = 0.0;
+    for (int k = 0; k < total + 6; k++) begin
+      int j = k - preamble_len - HEADER_SYMBOLS;
+      int pos = (j >= 0) ? j % (UW_SYMBOLS + pay_symbols) : -1;
+      a_q = 0.0;
+      if (k < preamble_len) begin
+        a_i  = lfsr[0] ? -1.0 : 1.0;
+        lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+      end else if (j < 0 || k >= total) begin
+        a_i = ($urandom() & 1) ? -1.0 : 1.0;
+      end else if (pos < UW_SYMBOLS) begin
+        a_i = cfg_value.unique_word[pos] ? -1.0 : 1.0;
+      end else if (qpsk) begin
+        a_i = (($urandom() & 1) ? -1.0 : 1.0) / $sqrt(2.0);
+        a_q = (($urandom() & 1) ? -1.0 : 1.0) / $sqrt(2.0);
+      end else begin
+        a_i = ($urandom() & 1) ? -1.0 : 1.0;
+      end
+      if (k == jump_at) extra = 0.25;
+      ph = 2.0 * PI * (phase0 + freq * k + 0.5 * doppler_rate * k * k + extra);
+      ref_i.push_back(a_i);
+      ref_q.push_back(a_q);
+      in_i.push_back(sat16(AMPLITUDE * (a_i * $cos(ph) - a_q * $sin(ph)) + sigma * gauss()));
+      in_q.push_back(sat16(AMPLITUDE * (a_i * $sin(ph) + a_q * $cos(ph)) + sigma * gauss()));
+    end
+  endfunction
+
+  function automatic bdg_gain_t gain_of(real value);
+    bdg_gain_t g;
+    int shift = 0;
+    while (value * (2.0 ** (shift + 1)) < 65535.0 && shift < 62) shift++;
+    g.mant  = 16'($rtoi(value * (2.0 ** shift)));
+    g.shift = 6'(shift);
+    return g;
+  endfunction
+
+  // Third-order gains for a loop bandwidth bn (symbol-rate units), detector gain kd per radian
+  function automatic void loop_gains(real bn, real kd, output bdg_gain_t k1, output bdg_gain_t k2,
+                                     output bdg_gain_t k3);
+    real wn = bn / 0.7845;
+    real g1 = 2.4 * wn;
+    real g2 = 2.4 * wn * wn;
+    real g3 = wn * wn * wn;
+    real scale = (2.0 ** 32) / (2.0 * PI * kd);
+    k1 = gain_of(g1 * scale);
+    k2 = gain_of(g2 * scale);
+    k3 = gain_of(g3 * scale);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Driver, header responder and sink
+  // ---------------------------------------------------------------------------
+
+  int valid_pct = 100;
+  int ready_pct = 100;
+  int hdr_delay = 20;
+
+  always begin
+    drive_tick();
+    out_link.ready = ($urandom_range(0, 99) < ready_pct);
+    out_link.desc_ready = ($urandom_range(0, 99) < ready_pct);
+  end
+
+  always begin
+    drive_tick();
+    hdr.valid = 1'b0;
+    if (rst_n && hdr.ready) begin
+      repeat (hdr_delay) drive_tick();
+      hdr.valid = 1'b1;
+      hdr.burst_id = 8'(burst_id);
+      hdr.abort_burst = abort_burst;
+      hdr.qpsk = qpsk;
+      hdr.codewords = 4'(codewords);
+      hdr.payload_symbols = 16'(pay_symbols);
+      #1;
+      while (!hdr.ready) begin
+        drive_tick();
+        #1;
+      end
+      drive_tick();
+      hdr.valid = 1'b0;
+    end
+  end
+
+  task automatic send_desc(bdg_desc_t d);
+    in_link.desc = d;
+    in_link.desc_valid = 1'b1;
+    #1;
+    while (!in_link.desc_ready) begin
+      drive_tick();
+      #1;
+    end
+    drive_tick();
+    in_link.desc_valid = 1'b0;
+  endtask
+
+  bdg_desc_t start_desc;
+
+  task automatic drive_burst();
+    bdg_symbol_t s;
+    start_desc.kind = DESC_START;
+    start_desc.burst_id = 8'(burst_id);
+    send_desc(start_desc);
+    for (int k = 0; k < in_i.size(); k++) begin
+      while ($urandom_range(0, 99) >= valid_pct) drive_tick();
+      s.i = 16'(in_i[k]);
+      s.q = 16'(in_q[k]);
+      in_link.data = s;
+      in_link.burst_id = 8'(burst_id);
+      in_link.valid = 1'b1;
+      #1;
+      while (!in_link.ready) begin
+        drive_tick();
+        #1;
+      end
+      drive_tick();
+      in_link.valid = 1'b0;
+    end
+    start_desc.kind = DESC_END;
+    send_desc(start_desc);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+
+  real out_i[$];
+  real out_q[$];
+  bdg_desc_t end_seen_desc;
+  int starts = 0;
+  int ends = 0;
+  int in_count = 0;
+  int in_first = 0;
+  int in_last = 0;
+
+  always begin
+    @(posedge clk);
+    #2;
+    if (rst_n) begin
+      if (in_link.valid && in_link.ready) begin
+        if (in_count == 0) in_first = cycle;
+        in_last = cycle;
+        in_count++;
+      end
+      if (out_link.valid && out_link.ready) begin
+        bdg_symbol_t s;
+        s = out_link.data;
+        out_i.push_back(real'($signed(s.i)));
+        out_q.push_back(real'($signed(s.q)));
+        if (out_link.burst_id != 8'(burst_id)) fail("output burst id");
+      end
+      if (out_link.desc_valid && out_link.desc_ready) begin
+        if (out_link.desc.kind == DESC_START) starts++;
+        else begin
+          ends++;
+          end_seen_desc = out_link.desc;
+        end
+      end
+    end
+  end
+
+  // Phase error of output symbol k against the transmitted symbol, degrees
+  function automatic real phase_error(int k);
+    real re = out_i[k] * ref_i[k] + out_q[k] * ref_q[k];
+    real im = out_q[k] * ref_i[k] - out_i[k] * ref_q[k];
+    return $atan2(im, re) * 180.0 / PI;
+  endfunction
+
+  task automatic run_and_check(string label, int settle, real max_error_deg, int exp_slips,
+                               int check_from);
+    real worst = 0.0;
+    real err;
+    real sum_sq = 0.0;
+    real rms;
+    real sigma_deg;
+    real limit;
+    int  counted = 0;
+    int  bad = 0;
+    out_i.delete();
+    out_q.delete();
+    generate_burst();
+    starts = 0;
+    ends   = 0;
+    drive_burst();
+    while (ends == 0) drive_tick();
+    check(starts == 1, {label, ": one START"});
+    check(out_i.size() == total, $sformatf(
+          "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
+    // Noise alone gives an RMS phase error of about 1 / sqrt(2 Es/N0) radians
+    sigma_deg = 180.0 / PI / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0)));
+    limit = (6.0 * sigma_deg > max_error_deg) ? 6.0 * sigma_deg : max_error_deg;
+    for (int k = check_from; k < out_i.size() && k < total; k++) begin
+      if (k >= settle) begin
+        err = phase_error(k);
+        if (err < 0.0) err = -err;
+        if (err > worst) worst = err;
+        sum_sq += err * err;
+        counted++;
+        checks++;
+        if (err > limit) bad++;
+      end
+    end
+    if (bad != 0)
+      fail($sformatf("%s: %0d symbols beyond %.1f degrees (worst %.1f)", label, bad, limit, worst));
+    rms = $sqrt(sum_sq / (counted > 0 ? counted : 1));
+    check(rms < 1.25 * sigma_deg + 1.0, $sformatf(
+          "%s: RMS phase error %.2f degrees against %.2f from noise", label, rms, sigma_deg));
+    check(int'(end_seen_desc.res.slips) == exp_slips, $sformatf(
+          "%s: slips %0d expected %0d", label, end_seen_desc.res.slips, exp_slips));
+    check(end_seen_desc.flags.slip == (exp_slips != 0), {label, ": slip flag"});
+    check(end_seen_desc.res.tim_rate == 32'sd77, {label, ": END fields of other units kept"});
+    $display(
+        "%s: RMS phase error %.2f degrees (noise alone %.2f), worst %.2f degrees, slips %0d, locked %0d, freq %0d (true %0d)",
+        label, rms, sigma_deg, worst, end_seen_desc.res.slips, end_seen_desc.res.locked,
+        end_seen_desc.res.pll_freq, $rtoi(freq * (2.0 ** 32)));
+    burst_id++;
+  endtask
+
+  initial begin
+    bdg_gain_t k1, k2, k3;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "track";
+    cfg_value = '0;
+    cfg_value.pre_poly = 24'h00B400;
+    cfg_value.pre_seed = 24'h00ACE1;
+    cfg_value.unique_word = 64'h1ACF_FC1D_5A3C_96E1;
+    cfg.cfg = cfg_value;
+    in_link.valid = 1'b0;
+    in_link.desc_valid = 1'b0;
+    in_link.data = '0;
+    in_link.desc = '0;
+    hdr.valid = 1'b0;
+    start_desc = '0;
+    start_desc.res.tim_rate = 32'sd77;
+    preamble_len = 256;
+    qpsk = 1'b1;
+    codewords = 2;
+    pay_symbols = 192;
+    abort_burst = 1'b0;
+    freq = 0.0031;
+    phase0 = 0.13;
+    doppler_rate = 0.0;
+    esn0_db = 20.0;
+    jump_at = -1;
+    rst_n = 1'b0;
+    repeat (5) drive_tick();
+    rst_n = 1'b1;
+    drive_tick();
+
+    start_desc.prof.acq.preamble_len = 14'(preamble_len);
+    loop_gains(0.02, AMPLITUDE, k1, k2, k3);
+    start_desc.prof.pll.pre_k1 = k1;
+    start_desc.prof.pll.pre_k2 = k2;
+    start_desc.prof.pll.pre_k3 = k3;
+    loop_gains(0.01, AMPLITUDE * 1.4142, k1, k2, k3);
+    start_desc.prof.pll.trk_k1 = k1;
+    start_desc.prof.pll.trk_k2 = k2;
+    start_desc.prof.pll.trk_k3 = k3;
+    start_desc.prof.pll.dd_mode = 1'b1;
+    start_desc.prof.pll.lock_threshold = 8'd160;
+    // Seeds with a residual error, as acquisition leaves them
+    start_desc.acq.freq = 32'($rtoi((freq + 0.0002) * (2.0 ** 32)));
+    start_desc.acq.phase = 16'($rtoi((phase0 + 0.03) * 65536.0));
+
+    case (test_name)
+      "slip": begin
+        // A 90 degree jump in codeword 1's payload: counted at unique word 2,
+        // and every symbol of codeword 2 comes out right
+        jump_at   = preamble_len + HEADER_SYMBOLS + UW_SYMBOLS + 100;
+        valid_pct = 70;
+        ready_pct = 70;
+        run_and_check("slip", 0, 15.0, 1,
+                      preamble_len + HEADER_SYMBOLS + UW_SYMBOLS + pay_symbols + UW_SYMBOLS);
+        check(end_seen_desc.res.locked == 1'b1, "slip: locked after the correction");
+      end
+      "abort": begin
+        abort_burst = 1'b1;
+        run_and_check("abort", 64, 15.0, 0, 0);
+        abort_burst = 1'b0;
+        run_and_check("after abort", 64, 15.0, 0, 0);
+      end
+      "bpsk_costas": begin
+        qpsk = 1'b0;
+        codewords = 3;
+        pay_symbols = 300;
+        start_desc.prof.pll.dd_mode = 1'b0;
+        loop_gains(0.01, AMPLITUDE * AMPLITUDE / 16384.0, k1, k2, k3);
+        start_desc.prof.pll.trk_k1 = k1;
+        start_desc.prof.pll.trk_k2 = k2;
+        start_desc.prof.pll.trk_k3 = k3;
+        esn0_db = 12.0;
+        run_and_check("bpsk costas", 64, 25.0, 0, 0);
+      end
+      "skip": begin
+        // A burst with nothing to track passes as START and END only
+        start_desc.kind = DESC_START;
+        start_desc.burst_id = 8'(burst_id);
+        start_desc.skip = 1'b1;
+        starts = 0;
+        ends = 0;
+        out_i.delete();
+        send_desc(start_desc);
+        start_desc.kind = DESC_END;
+        send_desc(start_desc);
+        while (ends == 0) drive_tick();
+        check(starts == 1 && out_i.size() == 0, "skip: START and END only");
+        check(end_seen_desc.res.tim_rate == 32'sd77, "skip: END passed on");
+        start_desc.skip = 1'b0;
+        burst_id++;
+        run_and_check("after skip", 64, 15.0, 0, 0);
+      end
+      "reset": begin
+        // Reset in mid-burst, then a START in the first cycle after it
+        generate_burst();
+        fork
+          drive_burst();
+          repeat (300) drive_tick();
+        join_any
+        disable fork;
+        rst_n = 1'b0;
+        in_link.valid = 1'b0;
+        in_link.desc_valid = 1'b0;
+        repeat (3) drive_tick();
+        burst_id++;
+        rst_n = 1'b1;
+        run_and_check("after reset", 64, 15.0, 0, 0);
+      end
+      default: begin
+        valid_pct = 60;
+        ready_pct = 60;
+        doppler_rate = 2.0e-7;
+        esn0_db = 14.0;
+        run_and_check("track qpsk", 64, 20.0, 0, 0);
+        check(end_seen_desc.res.locked == 1'b1, "track: locked");
+        qpsk = 1'b0;
+        valid_pct = 100;
+        ready_pct = 100;
+        in_count = 0;
+        run_and_check("track bpsk", 64, 20.0, 0, 0);
+        // With no gaps and no backpressure a symbol is taken every two clocks
+        check(in_last - in_first <= 2 * (in_count - 1) + hdr_delay + 8, $sformatf(
+              "throughput: %0d symbols over %0d clocks", in_count, in_last - in_first));
+        $display("throughput: %0d symbols over %0d clocks", in_count, in_last - in_first);
+      end
+    endcase
+
+    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/pll/bdg_pll_chk.sv
+rtl/pll/bdg_pll_bind.sv
