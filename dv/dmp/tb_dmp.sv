@@ -1,0 +1,464 @@
+// Demapper unit testbench
+module tb_dmp;
+  import bdg_pkg::*;
+  import dmp_tb_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // The testbench drives 1 after the rising edge and samples handshakes 2
+  // after it, so no process races the design's flops
+  task automatic drive_tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  bdg_link_if #(.DATA_W($bits(bdg_symbol_t))) in_link ();
+  bdg_link_if #(.DATA_W(LLR_W)) out_link ();
+  bdg_hdr_if hdr ();
+  bdg_done_if done ();
+  bdg_mem_if #(
+      .ADDR_W(MODCOD_ADDR_W),
+      .DATA_W($bits(bdg_modcod_t))
+  ) modcod_rd ();
+  bdg_cfg_if cfg ();
+
+  bdg_dmp dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_link  (in_link),
+      .out_link (out_link),
+      .hdr      (hdr),
+      .done     (done),
+      .modcod_rd(modcod_rd),
+      .cfg      (cfg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Environment state
+  // ---------------------------------------------------------------------------
+
+  string test_name;
+  int checks = 0;
+  int errors = 0;
+  int valid_pct = 80;
+  int ready_pct = 80;
+  bdg_modcod_t table_mem[2][64];
+  burst_c expect_q[$];
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  // Table port: random request stall, response 1 to 3 clocks later
+  int rsp_delay = -1;
+  logic [MODCOD_ADDR_W-1:0] rsp_addr;
+  always begin
+    @(posedge clk);
+    #2;
+    if (!rst_n) begin
+      modcod_rd.req_ready = 1'b0;
+      modcod_rd.rsp_valid = 1'b0;
+      rsp_delay = -1;
+    end else begin
+      modcod_rd.rsp_valid = 1'b0;
+      if (rsp_delay == 0) begin
+        modcod_rd.rsp_valid = 1'b1;
+        modcod_rd.rsp_rdata = table_mem[rsp_addr[6]][rsp_addr[5:0]];
+      end
+      if (rsp_delay >= 0) rsp_delay--;
+      modcod_rd.req_ready = ($urandom_range(0, 99) < 70);
+      if (modcod_rd.req_valid && modcod_rd.req_ready) begin
+        rsp_addr  = modcod_rd.req_addr;
+        rsp_delay = $urandom_range(0, 2);
+      end
+    end
+  end
+
+  // Sinks
+  always begin
+    drive_tick();
+    out_link.ready = ($urandom_range(0, 99) < ready_pct);
+    out_link.desc_ready = ($urandom_range(0, 99) < ready_pct);
+    hdr.ready = ($urandom_range(0, 99) < 60);
+    done.ready = ($urandom_range(0, 99) < 60);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Driver
+  // ---------------------------------------------------------------------------
+
+  task automatic drive_burst(burst_c b);
+    bdg_desc_t d;
+    bdg_symbol_t s;
+    int count;
+    d = '0;
+    d.kind = DESC_START;
+    d.burst_id = 8'(b.burst_id);
+    d.page = b.page;
+    d.skip = b.skip;
+    d.prof.acq.preamble_len = 14'(b.preamble_len);
+    d.prof.dmp.m2m4_log2 = 4'(b.m2m4_log2);
+    d.prof.dmp.llr_scale = 8'(b.llr_scale);
+    d.res.tim_rate = 32'sd1234;
+    in_link.desc = d;
+    in_link.desc_valid = 1'b1;
+    #1;
+    while (!in_link.desc_ready) begin
+      drive_tick();
+      #1;
+    end
+    drive_tick();
+    in_link.desc_valid = 1'b0;
+    if (!b.skip) begin
+      count = (b.keep_symbols < 0) ? b.sym_i.size() : b.keep_symbols;
+      for (int k = 0; k < count; k++) begin
+        while ($urandom_range(0, 99) >= valid_pct) drive_tick();
+        s.i = 16'(b.sym_i[k]);
+        s.q = 16'(b.sym_q[k]);
+        in_link.data = s;
+        in_link.burst_id = 8'(b.burst_id);
+        in_link.valid = 1'b1;
+        #1;
+        while (!in_link.ready) begin
+          drive_tick();
+          #1;
+        end
+        drive_tick();
+        in_link.valid = 1'b0;
+      end
+    end
+    d.kind = DESC_END;
+    d.res.tim_rate = 32'sd1234;
+    in_link.desc = d;
+    in_link.desc_valid = 1'b1;
+    #1;
+    while (!in_link.desc_ready) begin
+      drive_tick();
+      #1;
+    end
+    drive_tick();
+    in_link.desc_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitor and scoreboard
+  // ---------------------------------------------------------------------------
+
+  typedef enum {
+    MON_START,
+    MON_DATA
+  } mon_state_e;
+  mon_state_e mon_state = MON_START;
+  burst_c cur;
+  int llr_index;
+  int done_count = 0;
+  int hdr_count = 0;
+
+  task automatic check_int(string what, int expected, int seen, int tolerance = 0);
+    checks++;
+    if (seen > expected + tolerance || seen < expected - tolerance) begin
+      fail($sformatf(
+           "%s burst %0d: expected %0d seen %0d",
+           what,
+           cur == null ? -1 : cur.burst_id,
+           expected,
+           seen
+           ));
+    end
+  endtask
+
+  always begin
+    @(posedge clk);
+    #2;
+    if (rst_n) begin
+      if (hdr.valid && hdr.ready) begin
+        hdr_count++;
+        if (expect_q.size() == 0) fail("header result with no burst");
+        else begin
+          cur = expect_q[0];
+          checks++;
+          if (!cur.exp_hdr_sent)
+            fail($sformatf("header result not expected, burst %0d", cur.burst_id));
+          check_int("hdr burst id", cur.burst_id, hdr.burst_id);
+          check_int("hdr abort", cur.exp_abort, hdr.abort_burst);
+          if (!cur.exp_abort) begin
+            check_int("hdr qpsk", cur.entry.qpsk, hdr.qpsk);
+            check_int("hdr codewords", cur.entry.codewords, hdr.codewords);
+            check_int("hdr payload symbols", cur.exp_payload_symbols, hdr.payload_symbols);
+          end
+        end
+      end
+      if (done.valid && done.ready) begin
+        done_count++;
+        if (expect_q.size() > 0) check_int("done burst id", expect_q[0].burst_id, done.burst_id);
+      end
+      if (out_link.valid && out_link.ready) begin
+        if (mon_state != MON_DATA) fail("LLR outside a burst");
+        else begin
+          if (llr_index >= cur.exp_llr.size()) fail($sformatf("extra LLR burst %0d", cur.burst_id));
+          else
+            check_int($sformatf("LLR %0d", llr_index), cur.exp_llr[llr_index], int'($signed(
+                      out_link.data)), 1);
+          llr_index++;
+        end
+      end
+      if (out_link.desc_valid && out_link.desc_ready) begin
+        if (expect_q.size() == 0) fail("descriptor with no burst");
+        else if (out_link.desc.kind == DESC_START) begin
+          cur = expect_q[0];
+          if (mon_state != MON_START) fail("START inside a burst");
+          check_int("START burst id", cur.burst_id, out_link.desc.burst_id);
+          if (!cur.skip) begin
+            check_int("modcod index", cur.exp_index, out_link.desc.modcod_index);
+            check_int("START skip", cur.exp_abort || cur.entry.codewords == 0, out_link.desc.skip);
+            checks++;
+            if (!cur.exp_abort && out_link.desc.modcod != cur.entry) fail("modcod entry differs");
+          end else begin
+            check_int("START skip passthrough", 1, out_link.desc.skip);
+          end
+          llr_index = 0;
+          mon_state = MON_DATA;
+        end else begin
+          cur = expect_q.pop_front();
+          if (mon_state != MON_DATA) fail("END without START");
+          check_int("LLR count", cur.skip ? 0 : cur.exp_llr.size(), llr_index);
+          check_int("END tim_rate kept", 1234, out_link.desc.res.tim_rate);
+          if (!cur.skip) begin
+            check_int("hdr margin", cur.exp_margin, out_link.desc.res.hdr_margin);
+            check_int("snr_pre", cur.exp_snr_pre, out_link.desc.res.snr_pre,
+                      2 + cur.exp_snr_pre / 100);
+            check_int("snr_pay", cur.exp_snr_pay, out_link.desc.res.snr_pay,
+                      2 + cur.exp_snr_pay / 100);
+            check_int("empty flag", cur.exp_abort, out_link.desc.flags.empty_entry);
+            check_int("truncated flag", cur.exp_truncated, out_link.desc.flags.truncated);
+            check_int("burst done count", 1, done_count);
+            check_int("header result count", cur.exp_hdr_sent, hdr_count);
+          end else begin
+            check_int("burst done count (skip)", 0, done_count);
+          end
+          done_count = 0;
+          hdr_count  = 0;
+          mon_state  = MON_START;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  int next_id = 0;
+  bdg_cfg_t cfg_value;
+
+  function automatic bdg_modcod_t random_entry(bit valid);
+    bdg_modcod_t e = '0;
+    int used;
+    e.valid = valid;
+    e.qpsk = 1'($urandom_range(0, 1));
+    e.codewords = 4'($urandom_range(1, 3));
+    e.lift_m = 5'($urandom_range(1, 2));
+    e.cols = 6'($urandom_range(2, 3));
+    e.rows = 5'd1;
+    e.info_cols = 6'd1;
+    used = $urandom_range(0, 1);
+    if (used != 0) e.punct_mask[e.cols-1] = 1'b1;
+    e.code_base = 11'($urandom_range(0, 2047));
+    e.code_len  = 12'($urandom_range(1, 4095));
+    return e;
+  endfunction
+
+  function automatic burst_c new_burst(int index, real esn0_db);
+    burst_c b = new();
+    b.burst_id = next_id % 256;
+    next_id++;
+    b.preamble_len = ($urandom_range(0, 1) != 0) ? 256 : 301;
+    b.index = index;
+    b.page = 1'($urandom_range(0, 1));
+    b.skip = 1'b0;
+    b.m2m4_log2 = $urandom_range(5, 8);
+    b.llr_scale = $urandom_range(4, 24);
+    b.esn0_db = esn0_db;
+    b.keep_symbols = -1;
+    b.header_forced = 1'b0;
+    return b;
+  endfunction
+
+  burst_c drive_q[$];
+  bit scenario_done = 1'b0;
+
+  function automatic void prepare(burst_c b);
+    b.entry = table_mem[b.page][b.index];
+    generate_burst(b, cfg_value, b.entry);
+    model_burst(b, cfg_value, b.entry);
+    // A forced or cut header can name another entry: rebuild the burst for it
+    if (b.exp_index != b.index) begin
+      b.index = b.exp_index;
+      b.entry = table_mem[b.page][b.index];
+      generate_burst(b, cfg_value, b.entry);
+      model_burst(b, cfg_value, b.entry);
+    end
+  endfunction
+
+  function automatic void run_burst(burst_c b);
+    prepare(b);
+    drive_q.push_back(b);
+  endfunction
+
+  // One driver process, so the simulator builds the driving code once
+  initial begin
+    burst_c b;
+    @(posedge rst_n);
+    #1;
+    forever begin
+      while (drive_q.size() == 0) drive_tick();
+      b = drive_q.pop_front();
+      if (b.reset_at >= 0) begin
+        fork
+          drive_burst(b);
+          repeat (b.reset_at) drive_tick();
+        join_any
+        disable fork;
+        rst_n = 1'b0;
+        in_link.valid = 1'b0;
+        in_link.desc_valid = 1'b0;
+        repeat (3) drive_tick();
+        expect_q.delete();
+        mon_state = MON_START;
+        done_count = 0;
+        hdr_count = 0;
+        // The next burst's START is presented in the first cycle after reset
+        rst_n = 1'b1;
+      end else begin
+        expect_q.push_back(b);
+        drive_burst(b);
+      end
+    end
+  end
+
+  task automatic wait_idle();
+    int guard = 0;
+    while ((drive_q.size() != 0 || expect_q.size() != 0) && guard < 2000000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (expect_q.size() != 0) fail("bursts still outstanding at the end");
+  endtask
+
+  initial begin
+    burst_c b;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    cfg_value = '0;
+    cfg_value.pre_poly = 24'h00B400;
+    cfg_value.pre_seed = 24'h00ACE1;
+    cfg_value.unique_word = 64'h1ACF_FC1D_5A3C_96E1;
+    cfg.cfg = cfg_value;
+    for (int p = 0; p < 2; p++) for (int i = 0; i < 64; i++) table_mem[p][i] = random_entry(1'b1);
+    in_link.valid = 1'b0;
+    in_link.desc_valid = 1'b0;
+    in_link.data = '0;
+    in_link.burst_id = '0;
+    in_link.desc = '0;
+    rst_n = 1'b0;
+    repeat (5) drive_tick();
+    rst_n = 1'b1;
+    drive_tick();
+
+    case (test_name)
+      "header_all": begin
+        // Every index once, at a low Es/N0
+        for (int i = 0; i < 64; i++) begin
+          b = new_burst(i, 0.0);
+          table_mem[b.page][i].codewords = 4'd1;
+          table_mem[b.page][i].lift_m = 5'd1;
+          table_mem[b.page][i].cols = 6'd2;
+          run_burst(b);
+        end
+      end
+      "tie": begin
+        // Two Walsh rows of equal weight, and an all-zero header
+        for (int t = 0; t < 12; t++) begin
+          automatic int a1 = $urandom_range(0, 31);
+          automatic int a2 = (a1 + $urandom_range(1, 31)) % 32;
+          automatic int s1 = ($urandom_range(0, 1) != 0) ? -1 : 1;
+          automatic int s2 = ($urandom_range(0, 1) != 0) ? -1 : 1;
+          b = new_burst(0, 20.0);
+          b.header_forced = 1'b1;
+          for (int k = 0; k < 128; k++) begin
+            b.header_i[k] = (t == 11) ? 0 : 1000 *
+                (s1 * (parity6(a1 & (k % 32)) ? -1 : 1) + s2 * (parity6(a2 & (k % 32)) ? -1 : 1));
+          end
+          b.index = 0;
+          run_burst(b);
+          checks++;
+          if (b.exp_index / 2 != ((t == 11) ? 0 : (a1 < a2 ? a1 : a2)))
+            fail("model tie rule disagrees with the lowest index");
+        end
+      end
+      "empty": begin
+        for (int t = 0; t < 4; t++) begin
+          b = new_burst(20 + t, 10.0);
+          table_mem[b.page][b.index].valid = 1'b0;
+          run_burst(b);
+        end
+        // A skipped burst between two normal ones
+        b = new_burst(5, 10.0);
+        b.skip = 1'b1;
+        b.entry = table_mem[b.page][b.index];
+        drive_q.push_back(b);
+        run_burst(new_burst(9, 10.0));
+      end
+      "truncated": begin
+        // END in the payload, in the header and in the preamble
+        b = new_burst(17, 12.0);
+        b.keep_symbols = b.preamble_len + 128 + 64 + 20;
+        run_burst(b);
+        b = new_burst(33, 12.0);
+        b.keep_symbols = b.preamble_len + 70;
+        run_burst(b);
+        b = new_burst(40, 12.0);
+        b.keep_symbols = 100;
+        run_burst(b);
+        b = new_burst(41, 12.0);
+        b.keep_symbols = b.preamble_len + 128;
+        run_burst(b);
+        run_burst(new_burst(2, 12.0));
+      end
+      "reset": begin
+        // Reset in mid-burst, then a START in the first cycle after it
+        b = new_burst(12, 10.0);
+        prepare(b);
+        b.reset_at = b.preamble_len + 200;
+        drive_q.push_back(b);
+        run_burst(new_burst(13, 10.0));
+        run_burst(new_burst(14, 10.0));
+      end
+      default: begin
+        // Random bursts with backpressure and gaps
+        for (int t = 0; t < 24; t++) begin
+          valid_pct = $urandom_range(30, 100);
+          ready_pct = $urandom_range(30, 100);
+          b = new_burst($urandom_range(0, 63), $urandom_range(4, 14));
+          run_burst(b);
+        end
+      end
+    endcase
+
+    wait_idle();
+    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

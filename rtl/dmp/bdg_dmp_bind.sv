@@ -1,0 +1,28 @@
+// Checker binding for the demapper
+bind bdg_dmp bdg_dmp_chk u_dmp_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .in_valid           (in_link.valid),
+    .in_ready           (in_link.ready),
+    .in_desc_valid      (in_link.desc_valid),
+    .in_desc_ready      (in_link.desc_ready),
+    .out_valid          (out_link.valid),
+    .out_ready          (out_link.ready),
+    .out_data           (c_llr),
+    .out_desc_valid     (out_link.desc_valid),
+    .out_desc_ready     (out_link.desc_ready),
+    .out_desc           (out_link.desc),
+    .hdr_valid          (hdr.valid),
+    .hdr_ready          (hdr.ready),
+    .hdr_abort          (hdr.abort_burst),
+    .hdr_payload_symbols(hdr.payload_symbols),
+    .done_valid         (done.valid),
+    .done_ready         (done.ready),
+    .done_burst_id      (done.burst_id),
+    .req_valid          (modcod_rd.req_valid),
+    .req_ready          (modcod_rd.req_ready),
+    .req_addr           (bdg_pkg::MODCOD_ADDR_W'(modcod_rd.req_addr)),
+    .llr_pipe_empty     (llr_pipe_empty),
+    .snap_pending       (u_snr.snap_pending),
+    .snap_arrive        (u_snr.s3_pay && u_snr.s3_last)
+);

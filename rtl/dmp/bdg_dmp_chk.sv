@@ -1,0 +1,79 @@
+// Demapper handshake and invariant checks
+module bdg_dmp_chk
+  import bdg_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          in_valid,
+    input logic                          in_ready,
+    input logic                          in_desc_valid,
+    input logic                          in_desc_ready,
+    input logic                          out_valid,
+    input logic                          out_ready,
+    input logic      [        LLR_W-1:0] out_data,
+    input logic                          out_desc_valid,
+    input logic                          out_desc_ready,
+    input bdg_desc_t                     out_desc,
+    input logic                          hdr_valid,
+    input logic                          hdr_ready,
+    input logic                          hdr_abort,
+    input logic      [             15:0] hdr_payload_symbols,
+    input logic                          done_valid,
+    input logic                          done_ready,
+    input logic      [   BURST_ID_W-1:0] done_burst_id,
+    input logic                          req_valid,
+    input logic                          req_ready,
+    input logic      [MODCOD_ADDR_W-1:0] req_addr,
+    input logic                          llr_pipe_empty,
+    input logic                          snap_pending,
+    input logic                          snap_arrive
+);
+
+  // Held until accepted, payload stable
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+  a_out_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_desc_valid && !out_desc_ready |=> out_desc_valid && $stable(
+      out_desc
+  ));
+  a_hdr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_valid && !hdr_ready |=> hdr_valid && $stable(
+      hdr_abort
+  ) && $stable(
+      hdr_payload_symbols
+  ));
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && !done_ready |=> done_valid && $stable(
+      done_burst_id
+  ));
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req_addr
+  ));
+
+  // Nothing offered or taken in reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n |-> !in_ready && !in_desc_ready && !out_valid && !out_desc_valid && !hdr_valid
+        && !done_valid && !req_valid);
+
+  // END never overtakes LLRs, and data never arrives with a descriptor
+  a_end_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_desc_valid && out_desc.kind == DESC_END |-> llr_pipe_empty && !out_valid);
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(in_valid && in_ready && in_desc_valid && in_desc_ready));
+
+  // One block snapshot at a time
+  a_snapshot_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(snap_arrive && snap_pending));
+
+endmodule

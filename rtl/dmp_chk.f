@@ -1,0 +1,2 @@
+rtl/dmp/bdg_dmp_chk.sv
+rtl/dmp/bdg_dmp_bind.sv
