@@ -10,4 +10,15 @@
 -f rtl/ldp.f
 -f rtl/out.f
 -f rtl/dma.f
+-f rtl/ctl_chk.f
+-f rtl/fe_chk.f
+-f rtl/cap_chk.f
+-f rtl/acq_chk.f
+-f rtl/tim_chk.f
+-f rtl/pll_chk.f
+-f rtl/dmp_chk.f
+-f rtl/llr_chk.f
+-f rtl/ldp_chk.f
+-f rtl/out_chk.f
+-f rtl/dma_chk.f
 rtl/top/bdg_top.sv
