@@ -23,14 +23,14 @@ R2. The last column names the test or run that covers each case.
      - The front end marks the first sample of each window with a
        start-of-window tag and the burst id. The ring keeps a queue of window
        boundaries, and each window starts on a new ring word.
-     - not yet built
+     - ``cap_touch``; ``ctl_sched`` (close and next start in one clock); ``top_touching_windows`` (known issue)
    * - DR-2
      - Host backpressure delays burst n until window n+1 is being written.
        Burst done for n then closes window n+1, which is truncated.
      - critical
      - Burst done carries the burst id, and the ring stops writing only the
        window with that id.
-     - not yet built
+     - ``cap_done_older``; ``top_host_stall`` (known issue)
    * - DR-3
      - With two codewords the carrier loop knows only the modulation after
        the header, cannot place the second unique word, and a slip in
@@ -38,7 +38,7 @@ R2. The last column names the test or run that covers each case.
      - critical
      - The header result carries the modulation, the codewords per burst and
        the payload symbols per codeword.
-     - not yet built
+     - ``pll_slip`` (90-degree jump in codeword 1 of two)
    * - DR-4
      - An 8 KB frame ring with 2,200 bytes free gets two 2,080-byte records.
        A fit check against the head, which moves only on B responses, lets
@@ -46,20 +46,20 @@ R2. The last column names the test or run that covers each case.
      - critical
      - A per-ring issue pointer moves when a record is accepted and is checked
        against the tail. The head follows the OKAY responses.
-     - not yet built
+     - ``dma_dr4``; tail proof in ``make formal``
    * - DR-5
      - At segment lengths of 16 or less, 32/L lanes close a segment in the
        same clock, but the corner turn took one write per clock.
      - major
      - The corner turn is four single-port banks by lane / 16.
-     - not yet built
+     - ``acq_seg_l8``, ``acq_seg_l16``, ``acq_seg_l64``; one-write-per-bank assertion in the acquisition checker
    * - DR-6
      - Software rewrites a modcod entry or a code while earlier bursts are in
        the ring or the decoder, and they decode with the wrong code.
      - critical
      - The modcod table has two pages, the page is latched at window open, and
        a per-page in-flight count tells software when a page is free.
-     - not yet built
+     - ``ctl_page``; top-level page switch in the test plan, not yet built
    * - DR-7
      - A bus error and a DMA reset leave the DMA in the middle of a 130-beat
        record, which it then takes as a new record. A receive reset can leave
@@ -69,7 +69,7 @@ R2. The last column names the test or run that covers each case.
        its beats are buffered, records are retained until their last OKAY and
        sent again after a DMA reset, and a receive reset drops a partial
        record once its issued bursts complete.
-     - not yet built
+     - ``dma_err_slverr``, ``dma_err_decerr``, ``dma_rx_reset``; ``top_dma_error`` (known issue)
    * - DR-8
      - P = 8,192 with N = 1,024 at 50 Msym/s is legal, but its acquisition is
        longer than a one-codeword burst, so back-to-back bursts build a backlog.
@@ -77,7 +77,7 @@ R2. The last column names the test or run that covers each case.
      - No hardware change. The specification gives the acquisition time and
        the profiles that sustain back-to-back bursts, and others report
        overrun.
-     - not yet built
+     - acquisition time formula and table in the specification, ``acq_time`` (known issue); top-level test outside the envelope not yet built
    * - DR-9
      - The window ignored the front-end group delay, so time tags were late
        and a burst at the end of the timing window was missed.
@@ -85,62 +85,62 @@ R2. The last column names the test or run that covers each case.
      - The window opens one group delay after the entry's start, the
        decimation phase resets at the start, and the time tag is taken from
        the start.
-     - not yet built
+     - ``ctl_sched`` (open at start plus group delay), ``fe_filters`` (latency and phase reset), time tags in ``top_main_path`` (known issue)
    * - DR-10
      - A preamble at hypothesis 0 made the replay start before the window and
        moved release backwards.
      - major
      - Release never moves backwards, and the replay starts no earlier than
        the window's first sample, with zeros for the lead-in.
-     - ``make model`` (ring_banks, release monotonic); unit test not yet built
+     - ``cap_preamble0``; ``make model`` (ring_banks, release monotonic)
    * - DR-11
      - With short layers, writes from two layers back were still in flight
        when a read reached them, and the decoder read stale posteriors.
      - critical
      - A read stalls while any write to that word is in flight, from any
        layer.
-     - ``make model`` (decoder_hazard); unit test not yet built
+     - ``ldp_dr11``; ``make model`` (decoder_hazard); hazard assertion in the decoder checker
    * - DR-12
      - The banks need a read and a write every clock, and a single-port bank
        would halve decoder throughput.
      - major
      - The banks stay 1R1W behind the wrapper and are tiled from register-file
        macros.
-     - RAM wrapper (``bdg_ram_1r1w_tiled``); synthesis report not yet run
+     - ``make synth`` macro tiling (Synthesis results, RAM tiling)
    * - DR-13
      - Near full, the writer's packed word could share a RAM word with
        unreplayed samples of the previous lap and destroy them.
      - critical
      - Fullness is judged in whole words, the writer never writes at or past
        release, and each window starts on a new word.
-     - ``make model`` (ring_banks); unit test not yet built
+     - ``cap_overrun``; ``make model`` (ring_banks)
    * - DR-14
      - A rate-1/2 code with k = 16,384 and Z of at most 1,024 needs at least
        17 base rows, over the requirements' 16.
      - major
      - The table and decoder take up to 24 rows by 48 columns.
-     - not yet built
+     - ``ldp_shipped`` (rate 1/2, k = 16,384, 20 x 36 base matrix)
    * - R2-1
      - A 16 x 48 code with Z = 1,024 is legal and gives a 4,124-byte frame
        record, larger than a 4 KB retain buffer, so the DMA waits for ever.
      - critical
      - The retain buffer holds two of the largest legal records (47
        information column blocks of 1,024 bits).
-     - not yet built
+     - ``dma_max_records`` (6,048-byte records)
    * - R2-2
      - A window closed early or cut by overrun holds fewer samples than the
        search reads, and acquisition waits for ever or reads the next burst.
      - critical
      - The ring returns zeros past a closed window's stored end, so every pass
        completes.
-     - ``make model`` (ring_banks); unit test not yet built
+     - ``cap_random`` (acquisition reads past the stored end); ``make model`` (ring_banks)
    * - R2-3
      - The data-aided loop pulls a slipped phase back during the unique word
        while the correlator measures it, and the rotation then over-corrects.
      - critical
      - The loop's phase-error input is held at zero during each unique word,
        and tracking resumes after the measured rotation is applied.
-     - not yet built
+     - ``pll_slip``
    * - R2-4
      - With the window queue full, windows keep opening by time alone and a
        burst loses its record.
@@ -148,7 +148,7 @@ R2. The last column names the test or run that covers each case.
      - Control opens an entry only after the ring accepts its descriptor,
        which reserves a queue slot. Otherwise the entry waits at the head and
        is reported missed if its start passes.
-     - not yet built
+     - ``ctl_missed`` (queue full at the open clock)
    * - R2-5
      - Samples after an overrun gap are joined to those before it, so time
        tags and unique-word positions are wrong.
@@ -156,11 +156,11 @@ R2. The last column names the test or run that covers each case.
      - After the first dropped sample the rest of the window is not stored,
        so stored samples are never joined across a gap. Later codewords of
        that burst are erased and flagged truncated.
-     - ``make model`` (ring_banks); unit test not yet built
+     - ``cap_overrun``; ``make model`` (ring_banks)
    * - M-1
      - The protocol model found a deadlock: the demapper waited for the ring
        to take burst done while the ring waited for room on the replay link.
      - critical
      - The ring accepts burst done in any state and sends END when the link
        has room.
-     - ``make model`` (ring_banks); unit test not yet built
+     - ``cap_random`` (burst done during replay backpressure); ``make model`` (ring_banks)
