@@ -1,5 +1,6 @@
 rtl/acq/bdg_acq_tables_pkg.sv
 rtl/acq/bdg_acq_div.sv
+rtl/acq/bdg_acq_frac_div.sv
 rtl/acq/bdg_acq_mul.sv
 rtl/acq/bdg_acq_isqrt.sv
 rtl/acq/bdg_acq_cordic.sv

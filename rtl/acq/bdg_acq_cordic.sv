@@ -27,8 +27,33 @@ module bdg_acq_cordic
 
   assign x_start = WORK_W'(x_in);
   assign y_start = WORK_W'(y_in);
-  assign x_shift = x >>> step[3:0];
-  assign y_shift = y >>> step[3:0];
+  // The shift is picked by a one-hot copy of the step, one copy per rail, so
+  // no step decode and no wide select fan-out sits in front of the adders
+  logic [STEPS-1:0] x_select;
+  logic [STEPS-1:0] y_select;
+
+  always_comb begin
+    x_shift = '0;
+    y_shift = '0;
+    for (int i = 0; i < STEPS; i++) begin
+      if (x_select[i]) begin
+        x_shift = x_shift | (x >>> i);
+      end
+      if (y_select[i]) begin
+        y_shift = y_shift | (y >>> i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      x_select <= STEPS'(1);
+      y_select <= STEPS'(1);
+    end else if (running) begin
+      x_select <= x_select << 1;
+      y_select <= y_select << 1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

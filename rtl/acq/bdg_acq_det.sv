@@ -37,7 +37,7 @@ module bdg_acq_det #(
 );
 
   localparam int BIN_W = MAX_LOG2;
-  localparam int LO_W = MAG_W;
+  localparam int PART_W = MAG_W / 2;
   localparam int HI_W = SUM_W - MAG_W;
 
   typedef struct packed {
@@ -78,6 +78,34 @@ module bdg_acq_det #(
     return magnitude <= (BIN_W + 1)'(limit);
   endfunction
 
+  // A rail x = h 2^9 + l (h signed, l unsigned) has x^2 = h^2 2^18 + l^2 +
+  // h l 2^10. The two squares do not overlap and are simply placed side by
+  // side, and the cross product is added with the other rail in stage 2, so
+  // no full 18 x 18 product sits in one clock.
+  localparam int HALF_RAIL_W = RAIL_W / 2;
+  localparam int SPLIT_W = RAIL_W;
+
+  function automatic logic [MAG_W-1:0] split_squares(input logic signed [RAIL_W-1:0] value);
+    logic signed [HALF_RAIL_W-1:0] high;
+    logic        [HALF_RAIL_W-1:0] low;
+    logic        [     RAIL_W-1:0] high_square;
+    logic        [     RAIL_W-1:0] low_square;
+    high = value[RAIL_W-1:HALF_RAIL_W];
+    low = value[HALF_RAIL_W-1:0];
+    high_square = high * high;
+    low_square = low * low;
+    return {high_square, low_square};
+  endfunction
+
+  function automatic logic signed [SPLIT_W-1:0] cross_product(
+      input logic signed [RAIL_W-1:0] value);
+    logic signed [HALF_RAIL_W-1:0] high;
+    logic        [HALF_RAIL_W-1:0] low;
+    high = value[RAIL_W-1:HALF_RAIL_W];
+    low  = value[HALF_RAIL_W-1:0];
+    return high * $signed({1'b0, low});
+  endfunction
+
   // Stage 1: frame position and squares
   logic        [   BIN_W-1:0] pos;
   logic                       v1;
@@ -86,6 +114,8 @@ module bdg_acq_det #(
   logic        [2*RAIL_W-1:0] data1;
   logic        [   MAG_W-1:0] square_re;
   logic        [   MAG_W-1:0] square_im;
+  logic signed [ SPLIT_W-1:0] cross_re;
+  logic signed [ SPLIT_W-1:0] cross_im;
   logic signed [  RAIL_W-1:0] in_re;
   logic signed [  RAIL_W-1:0] in_im;
 
@@ -109,8 +139,10 @@ module bdg_acq_det #(
       bin1      <= bit_reverse(pos, fft_log2);
       end1      <= (pos & size_mask) == size_mask;
       data1     <= in_data;
-      square_re <= MAG_W'(in_re * in_re);
-      square_im <= MAG_W'(in_im * in_im);
+      square_re <= split_squares(in_re);
+      square_im <= split_squares(in_im);
+      cross_re  <= cross_product(in_re);
+      cross_im  <= cross_product(in_im);
     end
   end
 
@@ -132,11 +164,12 @@ module bdg_acq_det #(
 
   always_ff @(posedge clk) begin
     if (v1) begin
-      bin2      <= bin1;
-      end2      <= end1;
+      bin2 <= bin1;
+      end2 <= end1;
       in_limit2 <= searched(bin1, fft_log2, bin_limit);
-      data2     <= data1;
-      mag2      <= square_re + square_im;
+      data2 <= data1;
+      mag2      <= square_re + square_im + (MAG_W'(cross_re) << (HALF_RAIL_W + 1))
+          + (MAG_W'(cross_im) << (HALF_RAIL_W + 1));
     end
   end
 
@@ -157,33 +190,45 @@ module bdg_acq_det #(
     end
   end
 
-  // Cell sum in two parts, the carry into the top part a clock late
-  logic [LO_W-1:0] sum_lo;
-  logic [HI_W-1:0] sum_hi;
-  logic            sum_carry;
-  logic [  LO_W:0] sum_lo_next;
+  // Cell sum in three parts, each carry entering the next part a clock late,
+  // so the sum is complete two clocks after the last cell
+  logic [PART_W-1:0] sum_lo;
+  logic [PART_W-1:0] sum_mid;
+  logic [  HI_W-1:0] sum_hi;
+  logic              carry_lo;
+  logic              carry_mid;
+  logic              add_cell;
+  logic [  PART_W:0] sum_lo_next;
+  logic [  PART_W:0] sum_mid_next;
 
-  assign sum_lo_next = (LO_W + 1)'(sum_lo) + (LO_W + 1)'(mag2);
+  assign add_cell = v2 && in_limit2;
+  assign sum_lo_next = (PART_W + 1)'(sum_lo) + (PART_W + 1)'(mag2[PART_W-1:0]);
+  assign sum_mid_next = (PART_W + 1)'(sum_mid)
+      + (PART_W + 1)'(add_cell ? mag2[MAG_W-1:PART_W] : '0) + (PART_W + 1)'(carry_lo);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       sum_lo     <= '0;
+      sum_mid    <= '0;
       sum_hi     <= '0;
-      sum_carry  <= 1'b0;
+      carry_lo   <= 1'b0;
+      carry_mid  <= 1'b0;
       cell_count <= '0;
     end else begin
-      sum_hi <= sum_hi + HI_W'(sum_carry);
-      if (v2 && in_limit2) begin
-        sum_lo     <= sum_lo_next[LO_W-1:0];
-        sum_carry  <= sum_lo_next[LO_W];
+      sum_mid   <= sum_mid_next[PART_W-1:0];
+      carry_mid <= sum_mid_next[PART_W];
+      sum_hi    <= sum_hi + HI_W'(carry_mid);
+      if (add_cell) begin
+        sum_lo     <= sum_lo_next[PART_W-1:0];
+        carry_lo   <= sum_lo_next[PART_W];
         cell_count <= cell_count + 1'b1;
       end else begin
-        sum_carry <= 1'b0;
+        carry_lo <= 1'b0;
       end
     end
   end
 
-  assign cell_sum = {sum_hi, sum_lo};
+  assign cell_sum = {sum_hi, sum_mid, sum_lo};
 
   // Magnitude buffer, three frames
   localparam int BUF_DEPTH = 3 << MAX_LOG2;

@@ -61,7 +61,8 @@ module bdg_acq_fft #(
       logic [MAX_LOG2-1:0] tw_start_pos;
 
       assign tw_lead = size - (size >> (s + 1));
-      assign tw_start_pos = MAX_LOG2'(-(tw_lead + (MAX_LOG2 + 1)'(STAGE_REGS + 1)));
+      // The twiddle counts two points ahead of its input
+      assign tw_start_pos = MAX_LOG2'(-(tw_lead + (MAX_LOG2 + 1)'(STAGE_REGS - 1)));
 
       bdg_acq_twiddle #(
           .STAGE   (s),

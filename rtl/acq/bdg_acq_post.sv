@@ -43,6 +43,9 @@ module bdg_acq_post #(
   localparam int NUM_W = MAG_W + 1;
   localparam int DEN_W = MAG_W + 3;
   localparam int QUO_W = MAG_W + 8;
+  // A fraction quotient is at most 128, because y0 is at least either
+  // neighbour, so its division only forms the low nine bits
+  localparam int FRAC_QUO_W = 9;
   localparam int E_W = MAG_W + 3;
   localparam int POS_W = HYP_W + 8;
   localparam int FBIN_W = 40;
@@ -64,39 +67,88 @@ module bdg_acq_post #(
     POST_DONE
   } post_state_e;
 
-  post_state_e             state;
+  post_state_e state;
 
-  // Neighbourhood terms
+  // Neighbourhood terms, each formed in two halves: the low half in the
+  // start clock, when the detector's peak is already final, and the high half
+  // with the low half's carry in the next clock
+  localparam int LOW_W = 20;
+  localparam int INNER_W = DEN_W - 1;
+
+  logic        [  LOW_W:0] num_t_low;
+  logic        [  LOW_W:0] num_f_low;
+  logic        [LOW_W+1:0] den_t_low;
+  logic        [LOW_W+1:0] den_f_low;
+  logic        [LOW_W+2:0] hood_low;
   logic signed [NUM_W-1:0] num_t;
   logic signed [NUM_W-1:0] num_f;
-  logic        [DEN_W-1:0] part_t;
-  logic        [DEN_W-1:0] part_f;
   logic        [DEN_W-1:0] den_t;
   logic        [DEN_W-1:0] den_f;
-  logic        [  E_W-1:0] e_a;
-  logic        [  E_W-1:0] e_b;
   logic        [  E_W-1:0] hood;
   logic        [     32:0] low_diff;
   logic        [SUM_W-1:0] residual;
   logic        [MAG_W-1:0] abs_t;
   logic        [MAG_W-1:0] abs_f;
 
+  // y+ - y-
+  function automatic logic [LOW_W:0] diff_low(input logic [LOW_W-1:0] plus,
+                                              input logic [LOW_W-1:0] minus);
+    return {1'b0, plus} - {1'b0, minus};
+  endfunction
+
+  function automatic logic [NUM_W-1:0] diff_high(input logic [MAG_W-LOW_W-1:0] plus,
+                                                 input logic [MAG_W-LOW_W-1:0] minus,
+                                                 input logic [LOW_W:0] low);
+    logic [NUM_W-LOW_W-1:0] high;
+    high = (NUM_W - LOW_W)'(plus) - (NUM_W - LOW_W)'(minus) - (NUM_W - LOW_W)'(low[LOW_W]);
+    return {high, low[LOW_W-1:0]};
+  endfunction
+
+  // 2 (2 y0 - y- - y+)
+  function automatic logic [LOW_W+1:0] curve_low(
+      input logic [LOW_W-2:0] centre, input logic [LOW_W-1:0] minus, input logic [LOW_W-1:0] plus);
+    return (LOW_W + 2)'({centre, 1'b0}) - (LOW_W + 2)'(minus) - (LOW_W + 2)'(plus);
+  endfunction
+
+  function automatic logic [DEN_W-1:0] curve_high(
+      input logic [MAG_W-LOW_W:0] centre, input logic [MAG_W-LOW_W-1:0] minus,
+      input logic [MAG_W-LOW_W-1:0] plus, input logic [LOW_W+1:0] low);
+    logic [INNER_W-LOW_W-1:0] high;
+    high = (INNER_W - LOW_W)'(centre) - (INNER_W - LOW_W)'(minus) - (INNER_W - LOW_W)'(plus)
+        + {{(INNER_W - LOW_W - 2) {low[LOW_W+1]}}, low[LOW_W+1:LOW_W]};
+    return {high, low[LOW_W-1:0], 1'b0};
+  endfunction
+
   always_ff @(posedge clk) begin
+    if (start) begin
+      num_t_low <= diff_low(time_next[LOW_W-1:0], time_prev[LOW_W-1:0]);
+      num_f_low <= diff_low(freq_next[LOW_W-1:0], freq_prev[LOW_W-1:0]);
+      den_t_low <= curve_low(peak_mag[LOW_W-2:0], time_prev[LOW_W-1:0], time_next[LOW_W-1:0]);
+      den_f_low <= curve_low(peak_mag[LOW_W-2:0], freq_prev[LOW_W-1:0], freq_next[LOW_W-1:0]);
+      hood_low <= (LOW_W + 3)'(peak_mag[LOW_W-1:0]) + (LOW_W + 3)'(time_prev[LOW_W-1:0])
+          + (LOW_W + 3)'(time_next[LOW_W-1:0]) + (LOW_W + 3)'(freq_prev[LOW_W-1:0])
+          + (LOW_W + 3)'(freq_next[LOW_W-1:0]);
+    end
     case (state)
       POST_PREP1: begin
-        num_t  <= NUM_W'(time_next) - NUM_W'(time_prev);
-        num_f  <= NUM_W'(freq_next) - NUM_W'(freq_prev);
-        part_t <= DEN_W'({peak_mag, 1'b0}) - DEN_W'(time_prev);
-        part_f <= DEN_W'({peak_mag, 1'b0}) - DEN_W'(freq_prev);
-        e_a    <= E_W'(peak_mag) + E_W'(time_prev);
-        e_b    <= E_W'(time_next) + E_W'(freq_prev);
+        num_t <= diff_high(time_next[MAG_W-1:LOW_W], time_prev[MAG_W-1:LOW_W], num_t_low);
+        num_f <= diff_high(freq_next[MAG_W-1:LOW_W], freq_prev[MAG_W-1:LOW_W], num_f_low);
+        den_t <= curve_high(
+            peak_mag[MAG_W-1:LOW_W-1], time_prev[MAG_W-1:LOW_W], time_next[MAG_W-1:LOW_W], den_t_low
+        );
+        den_f <= curve_high(
+            peak_mag[MAG_W-1:LOW_W-1], freq_prev[MAG_W-1:LOW_W], freq_next[MAG_W-1:LOW_W], den_f_low
+        );
+        hood <= {
+          (E_W - LOW_W)'(peak_mag >> LOW_W) + (E_W - LOW_W)'(time_prev >> LOW_W)
+              + (E_W - LOW_W)'(time_next >> LOW_W) + (E_W - LOW_W)'(freq_prev >> LOW_W)
+              + (E_W - LOW_W)'(freq_next >> LOW_W) + (E_W - LOW_W)'(hood_low[LOW_W+2:LOW_W]),
+          hood_low[LOW_W-1:0]
+        };
       end
       POST_PREP2: begin
-        den_t <= DEN_W'((part_t - DEN_W'(time_next)) << 1);
-        den_f <= DEN_W'((part_f - DEN_W'(freq_next)) << 1);
         abs_t <= MAG_W'(num_t < 0 ? -num_t : num_t);
         abs_f <= MAG_W'(num_f < 0 ? -num_f : num_f);
-        hood  <= e_a + e_b + E_W'(freq_next);
       end
       POST_LAUNCH: begin
         low_diff <= {1'b0, cell_sum[31:0]} - {1'b0, hood[31:0]};
@@ -113,12 +165,9 @@ module bdg_acq_post #(
   // Units
   logic                     launch;
   logic                     div_t_done;
-  // The fractions never exceed 256, so only the low quotient bits are read
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                     div_f_done;
-  logic [        QUO_W-1:0] quo_t;
-  logic [        QUO_W-1:0] quo_f;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [   FRAC_QUO_W-1:0] quo_t;
+  logic [   FRAC_QUO_W-1:0] quo_f;
   logic                     root_done;
   logic [      MAG_W/2-1:0] root;
   logic                     angle_done;
@@ -141,9 +190,10 @@ module bdg_acq_post #(
 
   assign launch = state == POST_LAUNCH;
 
-  bdg_acq_div #(
+  bdg_acq_frac_div #(
       .N_W(QUO_W),
-      .D_W(DEN_W)
+      .D_W(DEN_W),
+      .Q_W(FRAC_QUO_W)
   ) u_div_time (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -154,9 +204,10 @@ module bdg_acq_post #(
       .quotient(quo_t)
   );
 
-  bdg_acq_div #(
+  bdg_acq_frac_div #(
       .N_W(QUO_W),
-      .D_W(DEN_W)
+      .D_W(DEN_W),
+      .Q_W(FRAC_QUO_W)
   ) u_div_freq (
       .clk     (clk),
       .rst_n   (rst_n),

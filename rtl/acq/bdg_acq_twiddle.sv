@@ -70,27 +70,36 @@ module bdg_acq_twiddle
   end
   assign table_index = active ? TABLE_LOG2'(exponent << index_shift) : '0;
 
-  // Pipeline: index, coefficient, products, sums, rounding
-  logic        [TABLE_LOG2-1:0] index_q;
-  logic        [  2*RAIL_W-1:0] data_1;
-  logic signed [    COEF_W-1:0] coef_re;
-  logic signed [    COEF_W-1:0] coef_im;
-  logic signed [    PROD_W-1:0] prod_rr;
-  logic signed [    PROD_W-1:0] prod_ii;
-  logic signed [    PROD_W-1:0] prod_ri;
-  logic signed [    PROD_W-1:0] prod_ir;
-  logic signed [      PROD_W:0] sum_re;
-  logic signed [      PROD_W:0] sum_im;
-  logic signed [      PROD_W:0] shifted_re;
-  logic signed [      PROD_W:0] shifted_im;
+  // Pipeline: index, coefficient, then from the input point nibble
+  // products, half products, products, sums and rounding. The position runs
+  // two points ahead, so the coefficient is ready when its point arrives and
+  // the 18 x 16 product is spread over three clocks. Each product has its own
+  // copy of the coefficient to keep the fan-out of the coefficient low.
+  localparam int PRODUCTS = 4;
+  localparam int NIBBLE_W = 4;
+  localparam int NIBBLES = COEF_W / NIBBLE_W;
+  localparam int NIBBLE_PROD_W = RAIL_W + NIBBLE_W;
+  localparam int HALF_PROD_W = RAIL_W + 2 * NIBBLE_W;
 
-  logic        [           7:0] table_offset;
-  logic        [           8:0] near;
-  logic        [           8:0] far;
-  logic        [    COEF_W-1:0] cos_near;
-  logic        [    COEF_W-1:0] cos_far;
-  logic        [    COEF_W-1:0] cosine;
-  logic        [    COEF_W-1:0] minus_sine;
+  // Products: a.i wr, a.q wi, a.i wi, a.q wr
+  logic        [   TABLE_LOG2-1:0] index_q;
+  logic signed [       COEF_W-1:0] coef         [PRODUCTS];
+  logic signed [       RAIL_W-1:0] operand      [PRODUCTS];
+  logic signed [NIBBLE_PROD_W-1:0] nibble_prod  [PRODUCTS] [NIBBLES];
+  logic signed [  HALF_PROD_W-1:0] half_prod    [PRODUCTS] [      2];
+  logic signed [       PROD_W-1:0] prod         [PRODUCTS];
+  logic signed [         PROD_W:0] sum_re;
+  logic signed [         PROD_W:0] sum_im;
+  logic signed [         PROD_W:0] shifted_re;
+  logic signed [         PROD_W:0] shifted_im;
+
+  logic        [              7:0] table_offset;
+  logic        [              8:0] near;
+  logic        [              8:0] far;
+  logic        [       COEF_W-1:0] cos_near;
+  logic        [       COEF_W-1:0] cos_far;
+  logic        [       COEF_W-1:0] cosine;
+  logic        [       COEF_W-1:0] minus_sine;
 
   assign table_offset = index_q[7:0];
   assign near = {1'b0, table_offset};
@@ -124,29 +133,48 @@ module bdg_acq_twiddle
     return value[RAIL_W-1:0];
   endfunction
 
-  logic signed [  RAIL_W-1:0] a_re;
-  logic signed [  RAIL_W-1:0] a_im;
-  logic        [2*RAIL_W-1:0] data_0;
-
-  assign a_re = $signed(data_1[RAIL_W-1:0]);
-  assign a_im = $signed(data_1[2*RAIL_W-1:RAIL_W]);
+  assign operand[0] = $signed(din[RAIL_W-1:0]);
+  assign operand[1] = $signed(din[2*RAIL_W-1:RAIL_W]);
+  assign operand[2] = $signed(din[RAIL_W-1:0]);
+  assign operand[3] = $signed(din[2*RAIL_W-1:RAIL_W]);
   assign shifted_re = sum_re >>> FRAC_BITS;
   assign shifted_im = sum_im >>> FRAC_BITS;
 
   always_ff @(posedge clk) begin
     if (en) begin
       index_q <= table_index;
-      data_0  <= din;
-      coef_re <= $signed(cosine);
-      coef_im <= $signed(minus_sine);
-      data_1  <= data_0;
-      prod_rr <= a_re * coef_re;
-      prod_ii <= a_im * coef_im;
-      prod_ri <= a_re * coef_im;
-      prod_ir <= a_im * coef_re;
-      sum_re  <= (PROD_W + 1)'(prod_rr) - (PROD_W + 1)'(prod_ii) + ROUND;
-      sum_im  <= (PROD_W + 1)'(prod_ri) + (PROD_W + 1)'(prod_ir) + ROUND;
-      dout    <= {saturate(shifted_im), saturate(shifted_re)};
+      coef[0] <= $signed(cosine);
+      coef[1] <= $signed(minus_sine);
+      coef[2] <= $signed(minus_sine);
+      coef[3] <= $signed(cosine);
+    end
+  end
+
+  // The top nibble of the coefficient is signed, the others are not
+  for (genvar p = 0; p < PRODUCTS; p++) begin : g_product
+    always_ff @(posedge clk) begin
+      if (en) begin
+        for (int n = 0; n < NIBBLES; n++) begin
+          if (n == NIBBLES - 1) begin
+            nibble_prod[p][n] <= operand[p] * $signed(coef[p][n*NIBBLE_W+:NIBBLE_W]);
+          end else begin
+            nibble_prod[p][n] <= operand[p] * $signed({1'b0, coef[p][n*NIBBLE_W+:NIBBLE_W]});
+          end
+        end
+        for (int h = 0; h < 2; h++) begin
+          half_prod[p][h] <= HALF_PROD_W'(nibble_prod[p][2*h])
+              + (HALF_PROD_W'(nibble_prod[p][2*h+1]) <<< NIBBLE_W);
+        end
+        prod[p] <= PROD_W'(half_prod[p][0]) + (PROD_W'(half_prod[p][1]) <<< (2 * NIBBLE_W));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      sum_re <= (PROD_W + 1)'(prod[0]) - (PROD_W + 1)'(prod[1]) + ROUND;
+      sum_im <= (PROD_W + 1)'(prod[2]) + (PROD_W + 1)'(prod[3]) + ROUND;
+      dout   <= {saturate(shifted_im), saturate(shifted_re)};
     end
   end
 
