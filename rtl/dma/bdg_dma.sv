@@ -69,6 +69,9 @@ module bdg_dma
   logic [BUF_ADDR_W-1:0] buf_wr;
   logic [BUF_ADDR_W-1:0] buf_free;
   logic [BUF_COUNT_W-1:0] used;
+  logic [BUF_COUNT_W-1:0] used_freed;
+  logic [BUF_COUNT_W-1:0] used_kept;
+  logic [BUF_COUNT_W-1:0] used_grown;
   logic [BUF_COUNT_W-1:0] stored;
   logic [BUF_COUNT_W-1:0] stored_next;
   logic [BUF_COUNT_W-1:0] avail;
@@ -233,6 +236,13 @@ module bdg_dma
     end
   end
 
+  // Both outcomes of the intake are summed ahead of the late record handshake,
+  // which then only picks one
+  assign used_freed = BUF_COUNT_W'(release_valid ? release_beats : '0)
+      + BUF_COUNT_W'(drop_now ? part_beats : '0);
+  assign used_kept = used - used_freed;
+  assign used_grown = used + BUF_COUNT_W'(rec.beats) - used_freed;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       meta_wr <= '0;
@@ -272,9 +282,7 @@ module bdg_dma
       end
 
       // Beats reserved by records
-      used <= used + (first_take ? rec.beats : '0)
-          - (release_valid ? release_beats : '0)
-          - (drop_now ? part_beats : '0);
+      used <= first_take ? used_grown : used_kept;
 
       // Beats written and not yet given to a burst
       if (rewind_now) begin

@@ -84,6 +84,9 @@ module bdg_dma_issue
 
   // Fit pipeline
   logic [WIDE_W-1:0] to_tail;
+  logic tail_ahead;
+  logic [OFFSET_W-1:0] ring_size;
+  logic [OFFSET_W-1:0] ring_size_slot;
   logic [WIDE_W-1:0] end_raw;
   logic [RING_BEATS_W-1:0] to_ring_end;
   logic [ADDR_W-1:0] start_addr;
@@ -131,12 +134,15 @@ module bdg_dma_issue
     to_ring_end <= size_q[ring][OFFSET_W-1:BEAT_SHIFT] - issue[ring][OFFSET_W-1:BEAT_SHIFT];
     start_addr <= base_q[ring] + ADDR_W'(issue[ring]);
     start_offset <= issue[ring];
-    if (!to_tail[OFFSET_W] && to_tail != '0) begin
+    tail_ahead <= tail_q[ring] > issue[ring];
+    ring_size <= size_q[ring];
+    ring_size_slot <= size_slot_q[ring];
+    if (tail_ahead) begin
       free_space <= to_tail - {1'b0, SLOT_BYTES};
     end else begin
-      free_space <= to_tail + {1'b0, size_slot_q[ring]};
+      free_space <= to_tail + {1'b0, ring_size_slot};
     end
-    end_wrapped <= end_raw - {1'b0, size_q[ring]};
+    end_wrapped <= end_raw - {1'b0, ring_size};
   end
 
   assign fits = !free_space[OFFSET_W] && (free_space >= {1'b0, bytes});
