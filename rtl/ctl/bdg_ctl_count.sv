@@ -49,13 +49,29 @@ module bdg_ctl_count
       cnt_overrun <= '0;
       cnt_status <= '0;
     end else begin
-      cnt_opened <= cnt_opened + COUNT_W'(take_opened);
-      cnt_missed <= cnt_missed + COUNT_W'(take_missed);
-      cnt_detected <= cnt_detected + COUNT_W'(rx_live && evt.detected);
-      cnt_frames <= cnt_frames + COUNT_W'(rx_live && evt.frame);
-      cnt_crc_fail <= cnt_crc_fail + COUNT_W'(rx_live && evt.frame_crc_fail);
-      cnt_parity_fail <= cnt_parity_fail + COUNT_W'(rx_live && evt.frame_parity_fail);
-      cnt_status <= cnt_status + COUNT_W'(status_event);
+      // The events only enable the counts, so a late event never enters a
+      // carry chain
+      if (take_opened) begin
+        cnt_opened <= cnt_opened + COUNT_W'(1);
+      end
+      if (take_missed) begin
+        cnt_missed <= cnt_missed + COUNT_W'(1);
+      end
+      if (rx_live && evt.detected) begin
+        cnt_detected <= cnt_detected + COUNT_W'(1);
+      end
+      if (rx_live && evt.frame) begin
+        cnt_frames <= cnt_frames + COUNT_W'(1);
+      end
+      if (rx_live && evt.frame_crc_fail) begin
+        cnt_crc_fail <= cnt_crc_fail + COUNT_W'(1);
+      end
+      if (rx_live && evt.frame_parity_fail) begin
+        cnt_parity_fail <= cnt_parity_fail + COUNT_W'(1);
+      end
+      if (status_event) begin
+        cnt_status <= cnt_status + COUNT_W'(1);
+      end
       if (overrun_event) begin
         cnt_overrun <= cnt_overrun + COUNT_W'(evt.overrun_samples);
       end

@@ -40,8 +40,9 @@ module bdg_ctl_seq
 );
 
   localparam int PREP_STEPS = 4;
-  localparam int OFFSET_W = 34;
-  localparam int HALF_W = TIME_W / 2;
+  localparam int CHUNK_W = 16;
+  localparam int CHUNKS = TIME_W / CHUNK_W;
+  localparam logic [TIME_W-1:0] LEAD = TIME_W'(-CMP_LEAD);
 
   typedef enum logic [1:0] {
     HEAD_IDLE,
@@ -50,56 +51,56 @@ module bdg_ctl_seq
     HEAD_OFFER
   } head_state_e;
 
-  head_state_e                          head_state;
-  logic             [              1:0] prep_step;
-  logic                                 head_armed;
-  logic                                 decided;
-  logic                                 started;
+  head_state_e                                       head_state;
+  logic             [              1:0]              prep_step;
+  logic                                              head_armed;
+  logic                                              decided;
+  logic                                              started;
 
   // Head copy
-  bdg_sched_entry_t                     head;
-  logic             [      ENTRY_W-1:0] head_slot;
-  logic             [GROUP_DELAY_W-1:0] head_delay;
-  logic                                 head_ok;
+  bdg_sched_entry_t                                  head;
+  logic             [      ENTRY_W-1:0]              head_slot;
+  logic             [GROUP_DELAY_W-1:0]              head_delay;
+  logic                                              head_ok;
 
   // Event times, each less the compare lead
-  logic signed      [     OFFSET_W-1:0] open_offset;
-  logic signed      [     OFFSET_W-1:0] close_offset;
-  logic             [         HALF_W:0] start_lo;
-  logic             [         HALF_W:0] open_lo;
-  logic             [         HALF_W:0] close_lo;
-  logic             [       HALF_W-1:0] start_hi;
-  logic             [       HALF_W-1:0] open_hi;
-  logic             [       HALF_W-1:0] close_hi;
-  logic             [       TIME_W-1:0] start_target;
-  logic             [       TIME_W-1:0] open_target;
-  logic             [       TIME_W-1:0] close_target;
+  logic             [       CHUNKS-1:0][CHUNK_W-1:0] start_parts;
+  logic             [       CHUNKS-1:0][CHUNK_W-1:0] open_parts;
+  logic             [       CHUNKS-1:0][CHUNK_W-1:0] close_parts;
+  logic             [       CHUNKS-2:0][        1:0] start_carry;
+  logic             [       CHUNKS-2:0][        1:0] open_carry;
+  logic             [       CHUNKS-2:0][        1:0] close_carry;
+  logic             [       TIME_W-1:0]              delay_wide;
+  logic             [       TIME_W-1:0]              length_wide;
+  logic             [       TIME_W-1:0]              start_target;
+  logic             [       TIME_W-1:0]              open_target;
+  logic             [       TIME_W-1:0]              close_target;
 
   // Window slot
-  logic                                 win_open;
-  logic             [       TIME_W-1:0] win_close_target;
+  logic                                              win_open;
+  logic             [       TIME_W-1:0]              win_close_target;
 
   // Descriptor register
-  logic                                 desc_valid;
-  logic                                 desc_window;
-  bdg_desc_t                            desc;
-  logic             [   BURST_ID_W-1:0] next_id;
+  logic                                              desc_valid;
+  logic                                              desc_window;
+  bdg_desc_t                                         desc;
+  logic             [   BURST_ID_W-1:0]              next_id;
 
-  logic                                 start_reached;
-  logic                                 open_reached;
-  logic                                 close_reached;
-  logic                                 pending;
-  logic                                 load_head;
-  logic                                 first_check;
-  logic                                 fire_start;
-  logic                                 fire_open;
-  logic                                 fire_close;
-  logic                                 fire_cut;
-  logic                                 skip_now;
-  logic                                 skip_missed;
-  logic                                 late;
-  logic                                 offer_valid;
-  bdg_sched_entry_t                     slot_entry;
+  logic                                              start_reached;
+  logic                                              open_reached;
+  logic                                              close_reached;
+  logic                                              pending;
+  logic                                              load_head;
+  logic                                              first_check;
+  logic                                              fire_start;
+  logic                                              fire_open;
+  logic                                              fire_close;
+  logic                                              fire_cut;
+  logic                                              skip_now;
+  logic                                              skip_missed;
+  logic                                              late;
+  logic                                              offer_valid;
+  bdg_sched_entry_t                                  slot_entry;
 
   assign pending = sched_prod != sched_cons;
   assign slot_entry = entries[sched_cons[ENTRY_W-1:0]];
@@ -169,37 +170,62 @@ module bdg_ctl_seq
     end
   end
 
-  // Event times: start - 2, start + delay - 2, start + delay + length - 2
-  always_ff @(posedge clk) begin
-    if (head_state == HEAD_PREP) begin
-      case (prep_step)
-        2'd0: begin
-          open_offset <= OFFSET_W'(head_delay) - OFFSET_W'(CMP_LEAD);
-          start_lo <= {1'b0, head.start[HALF_W-1:0]} - (HALF_W + 1)'(CMP_LEAD);
-        end
-        2'd1: begin
-          close_offset <= open_offset + OFFSET_W'(head.length);
-          open_lo <= {1'b0, head.start[HALF_W-1:0]} + {1'b0, open_offset[HALF_W-1:0]};
-          start_hi <= head.start[TIME_W-1:HALF_W] - HALF_W'(start_lo[HALF_W]);
-        end
-        2'd2: begin
-          close_lo <= {1'b0, head.start[HALF_W-1:0]} + {1'b0, close_offset[HALF_W-1:0]};
-          open_hi <= head.start[TIME_W-1:HALF_W]
-              + {{(HALF_W - 2) {open_offset[OFFSET_W-1]}}, open_offset[OFFSET_W-1:HALF_W]}
-              + HALF_W'(open_lo[HALF_W]);
-        end
-        default: begin
-          close_hi <= head.start[TIME_W-1:HALF_W]
-              + {{(HALF_W - 2) {close_offset[OFFSET_W-1]}}, close_offset[OFFSET_W-1:HALF_W]}
-              + HALF_W'(close_lo[HALF_W]);
-        end
-      endcase
+  // Event times: start - 2, start + delay - 2, start + delay + length - 2,
+  // summed 16 bits per clock with the carry of each chunk registered into the
+  // next. The registers load every clock from the head copy, so the four
+  // chunks are settled when the four prep steps end, and they then hold
+  // because the head copy only changes on the next load.
+  assign delay_wide  = TIME_W'(head_delay);
+  assign length_wide = TIME_W'(head.length);
+
+  for (genvar c = 0; c < CHUNKS; c++) begin : g_chunk
+    localparam int LOW = c * CHUNK_W;
+    logic [        1:0] start_in;
+    logic [        1:0] open_in;
+    logic [        1:0] close_in;
+    // The top chunk's carry falls off the end of the time
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [CHUNK_W+1:0] start_sum;
+    logic [CHUNK_W+1:0] open_sum;
+    logic [CHUNK_W+1:0] close_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (c == 0) begin : g_first
+      assign start_in = '0;
+      assign open_in  = '0;
+      assign close_in = '0;
+    end else begin : g_next
+      assign start_in = start_carry[c-1];
+      assign open_in  = open_carry[c-1];
+      assign close_in = close_carry[c-1];
+    end
+
+    assign start_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(start_in);
+    assign open_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(open_in);
+    assign close_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(length_wide[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(close_in);
+
+    always_ff @(posedge clk) begin
+      start_parts[c] <= start_sum[CHUNK_W-1:0];
+      open_parts[c]  <= open_sum[CHUNK_W-1:0];
+      close_parts[c] <= close_sum[CHUNK_W-1:0];
+    end
+
+    if (c < CHUNKS - 1) begin : g_carry
+      always_ff @(posedge clk) begin
+        start_carry[c] <= start_sum[CHUNK_W+1:CHUNK_W];
+        open_carry[c]  <= open_sum[CHUNK_W+1:CHUNK_W];
+        close_carry[c] <= close_sum[CHUNK_W+1:CHUNK_W];
+      end
     end
   end
 
-  assign start_target = {start_hi, start_lo[HALF_W-1:0]};
-  assign open_target  = {open_hi, open_lo[HALF_W-1:0]};
-  assign close_target = {close_hi, close_lo[HALF_W-1:0]};
+  assign start_target = TIME_W'(start_parts);
+  assign open_target  = TIME_W'(open_parts);
+  assign close_target = TIME_W'(close_parts);
 
   // Comparators
   bdg_ctl_cmp u_start_cmp (
