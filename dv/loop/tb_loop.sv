@@ -92,8 +92,9 @@ module tb_loop;
   int  symbol_index = 0;
   int  trace_every = 0;
   initial if (!$value$plusargs("TRACE=%d", trace_every)) trace_every = 0;
+  // The derotator takes the phase one clock after the symbol is accepted
   always @(posedge clk) begin
-    if (rst_n && u_pll.accept) begin
+    if (rst_n && u_pll.taken_valid) begin
       real nco;
       real err;
       nco = real'(u_pll.theta[47:16]) / (2.0 ** 32);

@@ -22,6 +22,8 @@ module bdg_dmp
   localparam int PAY_W = 16;
   localparam int PRODUCT_W = SYMBOL_W + MANT_W + 1;
   localparam int SHIFT_MAX = 40;
+  localparam int GAIN_HALF = MANT_W / 2;
+  localparam int PARTIAL_W = SYMBOL_W + GAIN_HALF + 1;
   localparam logic signed [LLR_W-1:0] LLR_MAX = 6'sd31;
   localparam logic signed [LLR_W-1:0] LLR_MIN = -6'sd31;
 
@@ -532,50 +534,67 @@ module bdg_dmp
   );
 
   // ---------------------------------------------------------------------------
-  // LLR pipeline: multiply, round and shift, saturate
+  // LLR pipeline: partial products, round, shift and saturate
   // ---------------------------------------------------------------------------
 
   logic a_valid;
   logic signed [SYMBOL_W-1:0] a_value;
   logic b_valid;
-  logic signed [PRODUCT_W-1:0] b_product;
+  logic signed [PARTIAL_W-1:0] b_high;
+  logic signed [PARTIAL_W-1:0] b_low;
   logic [5:0] b_shift;
   logic b_saturate;
+  logic b_negative;
   logic b_zero;
+  logic r_valid;
+  logic signed [PRODUCT_W+1:0] r_rounded;
+  logic [5:0] r_shift;
+  logic r_saturate;
+  logic r_negative;
+  logic r_zero;
   logic c_valid;
   logic signed [LLR_W-1:0] c_llr;
 
   logic a_ready;
   logic b_ready;
+  logic r_ready;
   logic c_ready;
   assign c_ready = !c_valid || out_link.ready;
-  assign b_ready = !b_valid || c_ready;
+  assign r_ready = !r_valid || c_ready;
+  assign b_ready = !b_valid || r_ready;
   assign a_ready = !a_valid || b_ready;
   assign pipe_ready = a_ready;
-  assign llr_pipe_empty = !a_valid && !b_valid && !c_valid;
+  assign llr_pipe_empty = !a_valid && !b_valid && !r_valid && !c_valid;
 
   bdg_float_t gain;
   assign gain = entry.qpsk ? gain_qpsk : gain_bpsk;
 
-  logic signed [PRODUCT_W-1:0] a_product;
   logic signed [EXP_W:0] neg_exp;
-  assign a_product = PRODUCT_W'(a_value) * $signed({1'b0, gain.mant});
-  assign neg_exp   = -(EXP_W + 1)'(gain.exp);
+  assign neg_exp = -(EXP_W + 1)'(gain.exp);
 
   logic signed [PRODUCT_W+1:0] b_rounded;
-  logic signed [PRODUCT_W+1:0] b_shifted;
-  assign b_rounded = (PRODUCT_W + 2)'(b_product) + ((PRODUCT_W + 2)'(1) <<< (b_shift - 6'd1));
-  assign b_shifted = b_rounded >>> b_shift;
+  logic signed [PRODUCT_W+1:0] r_shifted;
+  assign b_rounded = ((PRODUCT_W + 2)'(b_high) <<< GAIN_HALF) + (PRODUCT_W + 2)'(b_low)
+      + ((PRODUCT_W + 2)'(1) <<< (b_shift - 6'd1));
+  assign r_shifted = r_rounded >>> r_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
       a_value <= '0;
       b_valid <= 1'b0;
-      b_product <= '0;
+      b_high <= '0;
+      b_low <= '0;
       b_shift <= 6'd1;
       b_saturate <= 1'b0;
+      b_negative <= 1'b0;
       b_zero <= 1'b0;
+      r_valid <= 1'b0;
+      r_rounded <= '0;
+      r_shift <= 6'd1;
+      r_saturate <= 1'b0;
+      r_negative <= 1'b0;
+      r_zero <= 1'b0;
       c_valid <= 1'b0;
       c_llr <= '0;
     end else begin
@@ -586,7 +605,9 @@ module bdg_dmp
 
       if (b_ready) begin
         b_valid <= a_valid;
-        b_product <= a_product;
+        b_high <= a_value * $signed({1'b0, gain.mant[MANT_W-1:GAIN_HALF]});
+        b_low <= a_value * $signed({1'b0, gain.mant[GAIN_HALF-1:0]});
+        b_negative <= a_value[SYMBOL_W-1];
         b_zero <= (gain.mant == '0) || (a_value == '0);
         b_saturate <= (neg_exp <= 0);
         if (neg_exp <= 0) b_shift <= 6'd1;
@@ -594,13 +615,22 @@ module bdg_dmp
         else b_shift <= 6'(neg_exp);
       end
 
+      if (r_ready) begin
+        r_valid <= b_valid;
+        r_rounded <= b_rounded;
+        r_shift <= b_shift;
+        r_saturate <= b_saturate;
+        r_negative <= b_negative;
+        r_zero <= b_zero;
+      end
+
       if (c_ready) begin
-        c_valid <= b_valid;
-        if (b_zero) c_llr <= '0;
-        else if (b_saturate) c_llr <= b_product[PRODUCT_W-1] ? LLR_MIN : LLR_MAX;
-        else if (b_shifted > (PRODUCT_W + 2)'(LLR_MAX)) c_llr <= LLR_MAX;
-        else if (b_shifted < (PRODUCT_W + 2)'(LLR_MIN)) c_llr <= LLR_MIN;
-        else c_llr <= LLR_W'(b_shifted);
+        c_valid <= r_valid;
+        if (r_zero) c_llr <= '0;
+        else if (r_saturate) c_llr <= r_negative ? LLR_MIN : LLR_MAX;
+        else if (r_shifted > (PRODUCT_W + 2)'(LLR_MAX)) c_llr <= LLR_MAX;
+        else if (r_shifted < (PRODUCT_W + 2)'(LLR_MIN)) c_llr <= LLR_MIN;
+        else c_llr <= LLR_W'(r_shifted);
       end
     end
   end

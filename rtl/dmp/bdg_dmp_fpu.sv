@@ -1,7 +1,8 @@
 // Sequential float unit for the SNR estimates and the LLR gain. It runs one
 // operation at a time on nonnegative floats with 18-bit mantissas. Square
 // root and reciprocal take one result bit per clock, everything else ends in
-// a shared normalizer. A subtraction that would go negative returns zero and
+// a shared normalizer. Products and differences take two clocks: partial
+// products or the aligned operand first, then their sum or difference. A subtraction that would go negative returns zero and
 // the reciprocal of zero returns the largest value, so the callers need no
 // special cases.
 module bdg_dmp_fpu
@@ -31,6 +32,7 @@ module bdg_dmp_fpu
   typedef enum logic [2:0] {
     IDLE,
     RAW,
+    ALIGN,
     ITERATE,
     NORMALIZE,
     FINISH
@@ -55,19 +57,25 @@ module bdg_dmp_fpu
   logic [18:0] recip_rem;
 
   // Raw operand forms
-  logic [2*MANT_W-1:0] product;
+  localparam int HALF_W = MANT_W / 2;
+  localparam int SUB_W = MANT_W + 24;
+  logic [MANT_W+HALF_W-1:0] product_high;
+  logic [MANT_W+HALF_W-1:0] product_low;
+  logic [SUB_W-1:0] aligned_b;
+  logic sub_invalid;
   logic signed [EBASE_W-1:0] exp_diff;
-  logic [MANT_W+23:0] sub_a;
-  logic [MANT_W+23:0] sub_b;
+  logic [SUB_W-1:0] sub_a;
+  logic [SUB_W-1:0] sub_b;
+  logic [SUB_W:0] difference;
   logic signed [EBASE_W-1:0] a_exp_wide;
   logic signed [EBASE_W-1:0] b_exp_wide;
 
   assign a_exp_wide = EBASE_W'(a_q.exp);
   assign b_exp_wide = EBASE_W'(b_q.exp);
-  assign product = a_q.mant * b_q.mant;
   assign exp_diff = a_exp_wide - b_exp_wide;
   assign sub_a = {a_q.mant, 24'd0};
   assign sub_b = (exp_diff > 14'sd40) ? '0 : ({b_q.mant, 24'd0} >> 6'(exp_diff));
+  assign difference = (SUB_W + 1)'(sub_a) - (SUB_W + 1)'(aligned_b);
 
   // Restoring square root step
   logic [25:0] sqrt_trial;
@@ -124,6 +132,10 @@ module bdg_dmp_fpu
       xoff_q <= '0;
       raw <= '0;
       ebase <= '0;
+      product_high <= '0;
+      product_low <= '0;
+      aligned_b <= '0;
+      sub_invalid <= 1'b0;
       step <= '0;
       radicand <= '0;
       root <= '0;
@@ -152,13 +164,16 @@ module bdg_dmp_fpu
               ebase <= '0;
             end
             FOP_MUL: begin
-              raw   <= RAW_W'(product);
+              product_high <= a_q.mant * b_q.mant[MANT_W-1:HALF_W];
+              product_low <= a_q.mant * b_q.mant[HALF_W-1:0];
               ebase <= a_exp_wide + b_exp_wide;
+              state <= ALIGN;
             end
             FOP_SUB: begin
-              if (a_q.mant == '0 || exp_diff < 0 || sub_a <= sub_b) raw <= '0;
-              else raw <= RAW_W'(sub_a - sub_b);
+              aligned_b <= sub_b;
+              sub_invalid <= (a_q.mant == '0) || (exp_diff < 0);
               ebase <= a_exp_wide - 14'sd24;
+              state <= ALIGN;
             end
             FOP_SQRT: begin
               // Even exponent so the root's exponent is exact
@@ -188,6 +203,18 @@ module bdg_dmp_fpu
             end
             default: state <= FINISH;
           endcase
+        end
+
+        // A difference that is zero or negative gives zero
+        ALIGN: begin
+          state <= NORMALIZE;
+          if (op_q == FOP_MUL) begin
+            raw <= RAW_W'((2 * MANT_W)'(product_high) << HALF_W) + RAW_W'(product_low);
+          end else if (sub_invalid || difference[SUB_W]) begin
+            raw <= '0;
+          end else begin
+            raw <= RAW_W'(difference[SUB_W-1:0]);
+          end
         end
 
         ITERATE: begin

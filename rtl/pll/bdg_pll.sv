@@ -3,7 +3,9 @@
 // any replay rate. Each unique word is correlated against its pattern, and the
 // nearest quarter turn is added to the NCO and to every later symbol. While a
 // unique word passes the detector input is held at zero, because a pull-in
-// during the word would bias the correlation that measures the slip.
+// during the word would bias the correlation that measures the slip. The NCO
+// adds its low halves in the clock after a symbol is taken and its high halves
+// in the next, so a symbol is derotated one clock after it is taken.
 module bdg_pll
   import bdg_pkg::*;
 (
@@ -27,6 +29,8 @@ module bdg_pll
   localparam int FIFO_PTR_W = 3;
   localparam int PRE_W = 14;
   localparam int PAY_W = 16;
+  localparam int HALF_W = ACC_W / 2;
+  localparam int DEROT_LATENCY = 5;
 
   typedef enum logic [1:0] {
     KIND_PRE,
@@ -92,7 +96,8 @@ module bdg_pll
 
   typedef enum logic [1:0] {
     UPD_READY,
-    UPD_APPLY
+    UPD_LOW,
+    UPD_HIGH
   } upd_state_e;
 
   upd_state_e upd_state;
@@ -101,15 +106,24 @@ module bdg_pll
   logic signed [ACC_W-1:0] rate;
   logic [1:0] nco_quarters;
   logic [3:0] accepted;
-  logic [ACC_W-1:0] theta_sum;
-  logic signed [ACC_W-1:0] freq_sum;
 
-  // Loop error queue: gain terms of each symbol, in order
+  // Carries and high term halves between the two NCO clocks
+  logic [1:0] carry_theta;
+  logic [1:0] carry_freq;
+  logic carry_rate;
+  logic [HALF_W-1:0] high_term1;
+  logic [HALF_W-1:0] high_term2;
+  logic [HALF_W-1:0] high_term3;
+
+  // Loop error queue: unshifted gain products of each symbol, in order
   typedef struct packed {
-    logic signed [ACC_W-1:0] term1;
-    logic signed [ACC_W-1:0] term2;
-    logic signed [ACC_W-1:0] term3;
-    logic [1:0]              rot;
+    logic signed [GAIN_PRODUCT_W-1:0] product1;
+    logic signed [GAIN_PRODUCT_W-1:0] product2;
+    logic signed [GAIN_PRODUCT_W-1:0] product3;
+    logic [5:0]                       shift1;
+    logic [5:0]                       shift2;
+    logic [5:0]                       shift3;
+    logic [1:0]                       rot;
   } loop_err_t;
 
   loop_err_t queue[QUEUE_DEPTH];
@@ -119,7 +133,16 @@ module bdg_pll
   logic queue_push;
   logic queue_pop;
   loop_err_t queue_in;
-  loop_err_t next_error;
+  loop_err_t load_error;
+
+  // Head of the queue as NCO terms, the unique-word rotation folded into term1
+  logic head_valid;
+  logic head_free;
+  logic head_load;
+  logic [ACC_W-1:0] head_term1;
+  logic [ACC_W-1:0] head_term2;
+  logic [ACC_W-1:0] head_term3;
+  logic [1:0] head_rot;
 
   // ---------------------------------------------------------------------------
   // Acceptance
@@ -145,7 +168,7 @@ module bdg_pll
       case (state)
         IDLE: in_link.desc_ready = 1'b1;
         RUN, TRACK: begin
-          in_link.ready = !end_seen && room && (upd_state == UPD_READY);
+          in_link.ready = !end_seen && room && (upd_state == UPD_READY || upd_state == UPD_HIGH);
           in_link.desc_ready = !end_seen;
         end
         WAIT_HDR: in_link.desc_ready = !end_seen;
@@ -205,16 +228,29 @@ module bdg_pll
   logic z_valid;
   logic signed [SYMBOL_W-1:0] z_i;
   logic signed [SYMBOL_W-1:0] z_q;
-  side_t side_pipe[3];
+  side_t side_pipe[DEROT_LATENCY];
   side_t z_side;
-  assign z_side = side_pipe[2];
+  assign z_side = side_pipe[DEROT_LATENCY-1];
+
+  // The high half of the phase is final one clock after the symbol is taken
+  logic taken_valid;
+  bdg_symbol_t taken_symbol;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_valid  <= 1'b0;
+      taken_symbol <= '0;
+    end else begin
+      taken_valid  <= accept;
+      taken_symbol <= in_symbol;
+    end
+  end
 
   bdg_pll_derot u_derot (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (accept),
+      .in_valid (taken_valid),
       .phase    (phase_index),
-      .in_symbol(in_symbol),
+      .in_symbol(taken_symbol),
       .out_valid(z_valid),
       .out_i    (z_i),
       .out_q    (z_q)
@@ -234,6 +270,9 @@ module bdg_pll
   logic [1:0] measured;
   logic [7:0] slips;
   logic lock_pending;
+  logic lock_sum;
+  logic [LEVEL_W/2+7:0] lock_high;
+  logic [LEVEL_W/2+7:0] lock_low;
   logic signed [CORR_W-1:0] lock_proj;
   logic [LEVEL_W+7:0] lock_limit;
   logic signed [CORR_W-1:0] lock_value;
@@ -270,35 +309,75 @@ module bdg_pll
   // Phase detector and gain terms
   // ---------------------------------------------------------------------------
 
+  localparam int PARTIAL_W = SYMBOL_W + 9;
+  localparam int DIFF_W = 2 * SYMBOL_W + 1;
+  localparam int GAIN_PARTIAL_W = ERR_W + 9;
+
+  // Signed high and unsigned low bytes of a multiplier
+  function automatic logic signed [8:0] low_byte(logic [7:0] value);
+    return $signed({1'b0, value});
+  endfunction
+
   logic d4_valid;
   side_t d4_side;
-  logic signed [2*SYMBOL_W-1:0] d4_iq;
-  logic signed [2*SYMBOL_W:0] d4_diff;
+  logic signed [PARTIAL_W-1:0] d4_ii_high;
+  logic signed [PARTIAL_W-1:0] d4_ii_low;
+  logic signed [PARTIAL_W-1:0] d4_qq_high;
+  logic signed [PARTIAL_W-1:0] d4_qq_low;
+  logic signed [PARTIAL_W-1:0] d4_iq_high;
+  logic signed [PARTIAL_W-1:0] d4_iq_low;
   logic signed [ERR_W-1:0] d4_da;
   logic signed [ERR_W-1:0] d4_dd_bpsk;
   logic signed [ERR_W-1:0] d4_dd_qpsk;
 
   logic d5_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The side record is carried whole to keep the stages alike
   side_t d5_side;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] d5_rot;
+  logic signed [2*SYMBOL_W-1:0] d5_iq;
+  logic signed [DIFF_W-1:0] d5_diff;
   logic signed [ERR_W-1:0] d5_da;
   logic signed [ERR_W-1:0] d5_dd_bpsk;
   logic signed [ERR_W-1:0] d5_dd_qpsk;
-  logic signed [ERR_W:0] d5_costas_bpsk;
-  logic signed [2*ERR_W+1:0] d5_costas_qpsk;
 
   logic d6_valid;
-  logic d6_pre_gain;
+  side_t d6_side;
   logic [1:0] d6_rot;
-  logic signed [ERR_W-1:0] d6_error;
+  logic signed [ERR_W-1:0] d6_da;
+  logic signed [ERR_W-1:0] d6_dd_bpsk;
+  logic signed [ERR_W-1:0] d6_dd_qpsk;
+  logic signed [ERR_W:0] d6_costas_bpsk;
+  logic signed [ERR_W+11:0] d6_qpsk_high;
+  logic signed [ERR_W+11:0] d6_qpsk_low;
 
   logic d7_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The side record is carried whole to keep the stages alike
+  side_t d7_side;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] d7_rot;
-  logic signed [GAIN_PRODUCT_W-1:0] d7_product[3];
-  logic [5:0] d7_shift[3];
+  logic signed [ERR_W-1:0] d7_da;
+  logic signed [ERR_W-1:0] d7_dd_bpsk;
+  logic signed [ERR_W-1:0] d7_dd_qpsk;
+  logic signed [ERR_W:0] d7_costas_bpsk;
+  logic signed [2*ERR_W+1:0] d7_costas_qpsk;
+
+  logic d8_valid;
+  logic d8_pre_gain;
+  logic [1:0] d8_rot;
+  logic signed [ERR_W-1:0] d8_error;
+
+  logic d9_valid;
+  logic [1:0] d9_rot;
+  logic signed [GAIN_PARTIAL_W-1:0] d9_high[3];
+  logic signed [GAIN_PARTIAL_W-1:0] d9_low[3];
+  logic [5:0] d9_shift[3];
+
+  logic d10_valid;
+  loop_err_t d10_error;
+
+  logic detector_busy;
+  assign detector_busy = d4_valid || d5_valid || d6_valid || d7_valid || d8_valid || d9_valid
+      || d10_valid;
 
   function automatic logic signed [ERR_W-1:0] sat_error(logic signed [2*ERR_W+1:0] value);
     if (value > (2 * ERR_W + 2)'(131071)) return 18'sd131071;
@@ -306,29 +385,24 @@ module bdg_pll
     return ERR_W'(value);
   endfunction
 
-  logic signed [2*SYMBOL_W-1:0] square_i;
-  logic signed [2*SYMBOL_W-1:0] square_q;
-  assign square_i = z_i * z_i;
-  assign square_q = z_q * z_q;
-
   logic signed [SYMBOL_W+1:0] p1;
   logic signed [SYMBOL_W+2:0] p2;
-  assign p1 = (SYMBOL_W + 2)'(d4_iq >>> 14);
-  assign p2 = (SYMBOL_W + 3)'(d4_diff >>> 14);
+  assign p1 = (SYMBOL_W + 2)'(d5_iq >>> 14);
+  assign p2 = (SYMBOL_W + 3)'(d5_diff >>> 14);
 
   logic signed [2*ERR_W+1:0] error_select;
   always_comb begin
     error_select = '0;
-    case (d5_side.kind)
-      KIND_PRE: error_select = (2 * ERR_W + 2)'(d5_da);
+    case (d7_side.kind)
+      KIND_PRE: error_select = (2 * ERR_W + 2)'(d7_da);
       KIND_UW:  error_select = '0;
       default: begin
-        if (d5_side.qpsk) begin
-          if (dd_mode) error_select = (2 * ERR_W + 2)'(d5_dd_qpsk);
-          else error_select = -(d5_costas_qpsk >>> 14);
+        if (d7_side.qpsk) begin
+          if (dd_mode) error_select = (2 * ERR_W + 2)'(d7_dd_qpsk);
+          else error_select = -(d7_costas_qpsk >>> 14);
         end else begin
-          if (dd_mode) error_select = (2 * ERR_W + 2)'(d5_dd_bpsk);
-          else error_select = (2 * ERR_W + 2)'(d5_costas_bpsk);
+          if (dd_mode) error_select = (2 * ERR_W + 2)'(d7_dd_bpsk);
+          else error_select = (2 * ERR_W + 2)'(d7_costas_bpsk);
         end
       end
     endcase
@@ -336,7 +410,7 @@ module bdg_pll
 
   bdg_gain_t gain_set[3];
   always_comb begin
-    if (d6_pre_gain) begin
+    if (d8_pre_gain) begin
       gain_set[0] = start_desc.prof.pll.pre_k1;
       gain_set[1] = start_desc.prof.pll.pre_k2;
       gain_set[2] = start_desc.prof.pll.pre_k3;
@@ -347,57 +421,74 @@ module bdg_pll
     end
   end
 
-  logic signed [GAIN_PRODUCT_W+15:0] term_wide[3];
-  always_comb begin
-    for (int g = 0; g < 3; g++) begin
-      term_wide[g] = ((GAIN_PRODUCT_W + 16)'(d7_product[g]) <<< 16) >>> d7_shift[g];
-    end
-    queue_in.term1 = ACC_W'(term_wide[0]);
-    queue_in.term2 = ACC_W'(term_wide[1]);
-    queue_in.term3 = ACC_W'(term_wide[2]);
-    queue_in.rot   = d7_rot;
-  end
-  assign queue_push = d7_valid;
+  assign queue_in   = d10_error;
+  assign queue_push = d10_valid && !(head_free && queue_count == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      side_pipe[0] <= '0;
-      side_pipe[1] <= '0;
-      side_pipe[2] <= '0;
+      for (int p = 0; p < DEROT_LATENCY; p++) side_pipe[p] <= '0;
       d4_valid <= 1'b0;
       d4_side <= '0;
-      d4_iq <= '0;
-      d4_diff <= '0;
+      d4_ii_high <= '0;
+      d4_ii_low <= '0;
+      d4_qq_high <= '0;
+      d4_qq_low <= '0;
+      d4_iq_high <= '0;
+      d4_iq_low <= '0;
       d4_da <= '0;
       d4_dd_bpsk <= '0;
       d4_dd_qpsk <= '0;
       d5_valid <= 1'b0;
       d5_side <= '0;
       d5_rot <= '0;
+      d5_iq <= '0;
+      d5_diff <= '0;
       d5_da <= '0;
       d5_dd_bpsk <= '0;
       d5_dd_qpsk <= '0;
-      d5_costas_bpsk <= '0;
-      d5_costas_qpsk <= '0;
       d6_valid <= 1'b0;
-      d6_pre_gain <= 1'b0;
+      d6_side <= '0;
       d6_rot <= '0;
-      d6_error <= '0;
+      d6_da <= '0;
+      d6_dd_bpsk <= '0;
+      d6_dd_qpsk <= '0;
+      d6_costas_bpsk <= '0;
+      d6_qpsk_high <= '0;
+      d6_qpsk_low <= '0;
       d7_valid <= 1'b0;
+      d7_side <= '0;
       d7_rot <= '0;
+      d7_da <= '0;
+      d7_dd_bpsk <= '0;
+      d7_dd_qpsk <= '0;
+      d7_costas_bpsk <= '0;
+      d7_costas_qpsk <= '0;
+      d8_valid <= 1'b0;
+      d8_pre_gain <= 1'b0;
+      d8_rot <= '0;
+      d8_error <= '0;
+      d9_valid <= 1'b0;
+      d9_rot <= '0;
       for (int g = 0; g < 3; g++) begin
-        d7_product[g] <= '0;
-        d7_shift[g]   <= '0;
+        d9_high[g]  <= '0;
+        d9_low[g]   <= '0;
+        d9_shift[g] <= '0;
       end
+      d10_valid <= 1'b0;
+      d10_error <= '0;
     end else begin
       side_pipe[0] <= side_in;
-      side_pipe[1] <= side_pipe[0];
-      side_pipe[2] <= side_pipe[1];
+      for (int p = 1; p < DEROT_LATENCY; p++) side_pipe[p] <= side_pipe[p-1];
 
+      // Partial products of the squares and the cross product
       d4_valid <= z_valid;
       d4_side <= z_side;
-      d4_iq <= z_i * z_q;
-      d4_diff <= (2 * SYMBOL_W + 1)'(square_i) - (2 * SYMBOL_W + 1)'(square_q);
+      d4_ii_high <= z_i * $signed(z_i[SYMBOL_W-1:8]);
+      d4_ii_low <= z_i * low_byte(z_i[7:0]);
+      d4_qq_high <= z_q * $signed(z_q[SYMBOL_W-1:8]);
+      d4_qq_low <= z_q * low_byte(z_q[7:0]);
+      d4_iq_high <= z_i * $signed(z_q[SYMBOL_W-1:8]);
+      d4_iq_low <= z_i * low_byte(z_q[7:0]);
       d4_da <= ERR_W'(z_q_signed);
       d4_dd_bpsk <= z_i[SYMBOL_W-1] ? -ERR_W'(z_q) : ERR_W'(z_q);
       d4_dd_qpsk <= (z_i[SYMBOL_W-1] ? -ERR_W'(z_q) : ERR_W'(z_q))
@@ -407,23 +498,56 @@ module bdg_pll
       d5_valid <= d4_valid;
       d5_side <= d4_side;
       d5_rot <= (d4_side.corr_last && d4_side.corr_uw) ? rot_now : 2'd0;
+      d5_iq <= ((2 * SYMBOL_W)'(d4_iq_high) <<< 8) + (2 * SYMBOL_W)'(d4_iq_low);
+      d5_diff <= (DIFF_W'(d4_ii_high) <<< 8) + DIFF_W'(d4_ii_low) - (DIFF_W'(d4_qq_high) <<< 8)
+          - DIFF_W'(d4_qq_low);
       d5_da <= d4_da;
       d5_dd_bpsk <= d4_dd_bpsk;
       d5_dd_qpsk <= d4_dd_qpsk;
-      d5_costas_bpsk <= (ERR_W + 1)'(d4_iq >>> 14);
-      d5_costas_qpsk <= p1 * p2;
 
+      // Costas terms, the QPSK product in halves
       d6_valid <= d5_valid;
-      d6_pre_gain <= d5_side.pre_gain;
+      d6_side <= d5_side;
       d6_rot <= d5_rot;
-      d6_error <= sat_error(error_select);
+      d6_da <= d5_da;
+      d6_dd_bpsk <= d5_dd_bpsk;
+      d6_dd_qpsk <= d5_dd_qpsk;
+      d6_costas_bpsk <= (ERR_W + 1)'(d5_iq >>> 14);
+      d6_qpsk_high <= p1 * $signed(p2[SYMBOL_W+2:8]);
+      d6_qpsk_low <= p1 * low_byte(p2[7:0]);
 
       d7_valid <= d6_valid;
+      d7_side <= d6_side;
       d7_rot <= d6_rot;
+      d7_da <= d6_da;
+      d7_dd_bpsk <= d6_dd_bpsk;
+      d7_dd_qpsk <= d6_dd_qpsk;
+      d7_costas_bpsk <= d6_costas_bpsk;
+      d7_costas_qpsk <= ((2 * ERR_W + 2)'(d6_qpsk_high) <<< 8) + (2 * ERR_W + 2)'(d6_qpsk_low);
+
+      // Detector output
+      d8_valid <= d7_valid;
+      d8_pre_gain <= d7_side.pre_gain;
+      d8_rot <= d7_rot;
+      d8_error <= sat_error(error_select);
+
+      // Gain products in halves of the mantissa
+      d9_valid <= d8_valid;
+      d9_rot <= d8_rot;
       for (int g = 0; g < 3; g++) begin
-        d7_product[g] <= d6_error * $signed({1'b0, gain_set[g].mant});
-        d7_shift[g]   <= gain_set[g].shift;
+        d9_high[g]  <= d8_error * low_byte(gain_set[g].mant[15:8]);
+        d9_low[g]   <= d8_error * low_byte(gain_set[g].mant[7:0]);
+        d9_shift[g] <= gain_set[g].shift;
       end
+
+      d10_valid <= d9_valid;
+      d10_error.product1 <= (GAIN_PRODUCT_W'(d9_high[0]) <<< 8) + GAIN_PRODUCT_W'(d9_low[0]);
+      d10_error.product2 <= (GAIN_PRODUCT_W'(d9_high[1]) <<< 8) + GAIN_PRODUCT_W'(d9_low[1]);
+      d10_error.product3 <= (GAIN_PRODUCT_W'(d9_high[2]) <<< 8) + GAIN_PRODUCT_W'(d9_low[2]);
+      d10_error.shift1 <= d9_shift[0];
+      d10_error.shift2 <= d9_shift[1];
+      d10_error.shift3 <= d9_shift[2];
+      d10_error.rot <= d9_rot;
     end
   end
 
@@ -494,9 +618,23 @@ module bdg_pll
   // ---------------------------------------------------------------------------
 
   logic need_error;
+  logic low_step;
   assign need_error = (accepted == 4'(LOOP_DELAY));
-  assign queue_pop  = (upd_state == UPD_APPLY) && need_error && (queue_count != '0);
-  assign next_error = queue_pop ? queue[queue_rd] : '0;
+  assign low_step   = (upd_state == UPD_LOW) && (!need_error || head_valid);
+  assign head_free  = !head_valid || (low_step && need_error);
+  assign queue_pop  = head_free && (queue_count != '0);
+  assign head_load  = head_free && ((queue_count != '0) || d10_valid);
+  assign load_error = (queue_count != '0) ? queue[queue_rd] : d10_error;
+
+  function automatic logic [ACC_W-1:0] gain_term(logic signed [GAIN_PRODUCT_W-1:0] product,
+                                                 logic [5:0] shift);
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The accumulators wrap, so the bits above them are dropped
+    logic signed [GAIN_PRODUCT_W+15:0] wide;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wide = ((GAIN_PRODUCT_W + 16)'(product) <<< 16) >>> shift;
+    return ACC_W'(wide);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -504,10 +642,16 @@ module bdg_pll
       queue_rd <= '0;
       queue_count <= '0;
       for (int i = 0; i < QUEUE_DEPTH; i++) queue[i] <= '0;
+      head_valid <= 1'b0;
+      head_term1 <= '0;
+      head_term2 <= '0;
+      head_term3 <= '0;
+      head_rot   <= '0;
     end else if (state == IDLE) begin
       queue_wr <= '0;
       queue_rd <= '0;
       queue_count <= '0;
+      head_valid <= 1'b0;
     end else begin
       if (queue_push) begin
         queue[queue_wr] <= queue_in;
@@ -517,19 +661,37 @@ module bdg_pll
         queue_rd <= queue_rd + QUEUE_PTR_W'(1);
       end
       queue_count <= queue_count + (QUEUE_PTR_W + 1)'(queue_push) - (QUEUE_PTR_W + 1)'(queue_pop);
+
+      if (head_free) head_valid <= head_load;
+      if (head_load) begin
+        head_term1 <= gain_term(
+            load_error.product1, load_error.shift1
+        ) + (ACC_W'(load_error.rot) << (ACC_W - 2));
+        head_term2 <= gain_term(load_error.product2, load_error.shift2);
+        head_term3 <= gain_term(load_error.product3, load_error.shift3);
+        head_rot <= load_error.rot;
+      end
     end
   end
 
-  // Both sums only depend on state that holds still until the update
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      theta_sum <= '0;
-      freq_sum  <= '0;
-    end else begin
-      theta_sum <= theta + ACC_W'(freq);
-      freq_sum  <= freq + rate;
-    end
-  end
+  // Terms of this update, zero for the first symbols of a burst
+  logic [ACC_W-1:0] term1;
+  logic [ACC_W-1:0] term2;
+  logic [ACC_W-1:0] term3;
+  logic [1:0] term_rot;
+  assign term1 = need_error ? head_term1 : '0;
+  assign term2 = need_error ? head_term2 : '0;
+  assign term3 = need_error ? head_term3 : '0;
+  assign term_rot = need_error ? head_rot : 2'd0;
+
+  logic [HALF_W+1:0] low_theta;
+  logic [HALF_W+1:0] low_freq;
+  logic [  HALF_W:0] low_rate;
+  assign low_theta = (HALF_W + 2)'(theta[HALF_W-1:0]) + (HALF_W + 2)'(freq[HALF_W-1:0])
+      + (HALF_W + 2)'(term1[HALF_W-1:0]);
+  assign low_freq = (HALF_W + 2)'(freq[HALF_W-1:0]) + (HALF_W + 2)'(rate[HALF_W-1:0])
+      + (HALF_W + 2)'(term2[HALF_W-1:0]);
+  assign low_rate = (HALF_W + 1)'(rate[HALF_W-1:0]) + (HALF_W + 1)'(term3[HALF_W-1:0]);
 
   // ---------------------------------------------------------------------------
   // Control
@@ -554,6 +716,12 @@ module bdg_pll
       theta <= '0;
       freq <= '0;
       rate <= '0;
+      carry_theta <= '0;
+      carry_freq <= '0;
+      carry_rate <= 1'b0;
+      high_term1 <= '0;
+      high_term2 <= '0;
+      high_term3 <= '0;
       nco_quarters <= '0;
       accepted <= '0;
       corr_i <= '0;
@@ -565,6 +733,9 @@ module bdg_pll
       measured <= '0;
       slips <= '0;
       lock_pending <= 1'b0;
+      lock_sum <= 1'b0;
+      lock_high <= '0;
+      lock_low <= '0;
       lock_limit <= '0;
       lock_value <= '0;
       locked <= 1'b0;
@@ -574,16 +745,30 @@ module bdg_pll
         end_desc <= in_link.desc;
       end
 
-      // NCO update between symbols
+      // NCO update between symbols, low halves first
       case (upd_state)
-        UPD_APPLY: begin
-          if (!need_error || queue_count != '0) begin
-            theta <= theta_sum + ACC_W'(next_error.term1) + (ACC_W'(next_error.rot) << (ACC_W - 2));
-            freq <= freq_sum + next_error.term2;
-            rate <= rate + next_error.term3;
-            nco_quarters <= nco_quarters + next_error.rot;
-            upd_state <= UPD_READY;
+        UPD_LOW: begin
+          if (low_step) begin
+            theta[HALF_W-1:0] <= low_theta[HALF_W-1:0];
+            freq[HALF_W-1:0] <= low_freq[HALF_W-1:0];
+            rate[HALF_W-1:0] <= low_rate[HALF_W-1:0];
+            carry_theta <= low_theta[HALF_W+1:HALF_W];
+            carry_freq <= low_freq[HALF_W+1:HALF_W];
+            carry_rate <= low_rate[HALF_W];
+            high_term1 <= term1[ACC_W-1:HALF_W];
+            high_term2 <= term2[ACC_W-1:HALF_W];
+            high_term3 <= term3[ACC_W-1:HALF_W];
+            nco_quarters <= nco_quarters + term_rot;
+            upd_state <= UPD_HIGH;
           end
+        end
+        UPD_HIGH: begin
+          theta[ACC_W-1:HALF_W] <= theta[ACC_W-1:HALF_W] + freq[ACC_W-1:HALF_W] + high_term1
+              + HALF_W'(carry_theta);
+          freq[ACC_W-1:HALF_W] <= freq[ACC_W-1:HALF_W] + rate[ACC_W-1:HALF_W] + high_term2
+              + HALF_W'(carry_freq);
+          rate[ACC_W-1:HALF_W] <= rate[ACC_W-1:HALF_W] + high_term3 + HALF_W'(carry_rate);
+          upd_state <= UPD_READY;
         end
         default: ;
       endcase
@@ -608,14 +793,20 @@ module bdg_pll
           measured <= measured + rot_now;
           if (rot_now != 2'd0 && slips != 8'hFF) slips <= slips + 8'd1;
         end
-        lock_pending <= 1'b1;
-        lock_limit   <= 32'(start_desc.prof.pll.lock_threshold) * level;
-        lock_value   <= lock_proj;
+        lock_high  <= start_desc.prof.pll.lock_threshold * level[LEVEL_W-1:LEVEL_W/2];
+        lock_low   <= start_desc.prof.pll.lock_threshold * level[LEVEL_W/2-1:0];
+        lock_value <= lock_proj;
       end
-      if (lock_pending) begin
-        lock_pending <= 1'b0;
-        locked <= (32'(lock_value) <<< 8) >= 32'(lock_limit);
+
+      // Lock test: threshold products, their sum, the comparison
+      lock_sum <= lock_pending;
+      if (lock_pending)
+        lock_limit <= ((LEVEL_W + 8)'(lock_high) << (LEVEL_W / 2)) + (LEVEL_W + 8)'(lock_low);
+      if (lock_sum) begin
+        // A negative projection never passes, the comparison below is unsigned
+        locked <= !lock_value[CORR_W-1] && ((32'(lock_value) <<< 8) >= 32'(lock_limit));
       end
+      lock_pending <= decide;
 
       case (state)
         IDLE: begin
@@ -649,7 +840,7 @@ module bdg_pll
 
         RUN, TRACK: begin
           if (accept) begin
-            upd_state <= UPD_APPLY;
+            upd_state <= UPD_LOW;
             if (accepted != 4'(LOOP_DELAY)) accepted <= accepted + 4'd1;
             if (state == RUN) begin
               if (pre_count != preamble_len) begin
@@ -695,7 +886,8 @@ module bdg_pll
         end
 
         DRAIN: begin
-          if (inflight == '0 && fifo_count == '0 && !z_valid && !decide && !lock_pending) begin
+          if (inflight == '0 && fifo_count == '0 && !z_valid && !decide && !lock_pending && !lock_sum
+              && !taken_valid && !detector_busy && upd_state == UPD_READY) begin
             end_desc.res.locked <= locked;
             end_desc.res.slips <= slips;
             end_desc.res.pll_freq <= 32'(freq >>> 16);

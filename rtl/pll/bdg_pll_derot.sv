@@ -1,6 +1,7 @@
-// Carrier derotator: quarter-wave table lookup, four products, then rounding
-// and saturation, one stage each. The pipeline never stalls, so the caller
-// only accepts a symbol when the output has room.
+// Carrier derotator: quarter-wave table lookup, four products built from
+// byte-wide partial products over two stages, then rounding and saturation.
+// The pipeline never stalls, so the caller only accepts a symbol when the
+// output has room.
 module bdg_pll_derot
   import bdg_pkg::*;
 (
@@ -18,6 +19,7 @@ module bdg_pll_derot
   localparam int PRODUCT_W = SYMBOL_W + TRIG_W;
   localparam int SUM_W = PRODUCT_W + 1;
   localparam int FRACTION = 14;
+  localparam int PARTIAL_W = SYMBOL_W + 9;
 
   // Table lookup
   logic [ 1:0] quadrant;
@@ -66,16 +68,36 @@ module bdg_pll_derot
   logic signed [SYMBOL_W-1:0] s1_i;
   logic signed [SYMBOL_W-1:0] s1_q;
 
+  // Table values split into a signed high byte and an unsigned low byte
+  function automatic logic signed [8:0] low_byte(logic [7:0] value);
+    return $signed({1'b0, value});
+  endfunction
+
+  function automatic logic signed [PRODUCT_W-1:0] join_bytes(logic signed [PARTIAL_W-1:0] high,
+                                                             logic signed [PARTIAL_W-1:0] low);
+    return (PRODUCT_W'(high) <<< 8) + PRODUCT_W'(low);
+  endfunction
+
   logic s2_valid;
-  logic signed [PRODUCT_W-1:0] s2_ic;
-  logic signed [PRODUCT_W-1:0] s2_qs;
-  logic signed [PRODUCT_W-1:0] s2_qc;
-  logic signed [PRODUCT_W-1:0] s2_is;
+  logic signed [PARTIAL_W-1:0] s2_ic_high;
+  logic signed [PARTIAL_W-1:0] s2_ic_low;
+  logic signed [PARTIAL_W-1:0] s2_qs_high;
+  logic signed [PARTIAL_W-1:0] s2_qs_low;
+  logic signed [PARTIAL_W-1:0] s2_qc_high;
+  logic signed [PARTIAL_W-1:0] s2_qc_low;
+  logic signed [PARTIAL_W-1:0] s2_is_high;
+  logic signed [PARTIAL_W-1:0] s2_is_low;
+
+  logic s3_valid;
+  logic signed [PRODUCT_W-1:0] s3_ic;
+  logic signed [PRODUCT_W-1:0] s3_qs;
+  logic signed [PRODUCT_W-1:0] s3_qc;
+  logic signed [PRODUCT_W-1:0] s3_is;
 
   logic signed [SUM_W-1:0] sum_i;
   logic signed [SUM_W-1:0] sum_q;
-  assign sum_i = (SUM_W'(s2_ic) + SUM_W'(s2_qs) + (SUM_W'(1) <<< (FRACTION - 1))) >>> FRACTION;
-  assign sum_q = (SUM_W'(s2_qc) - SUM_W'(s2_is) + (SUM_W'(1) <<< (FRACTION - 1))) >>> FRACTION;
+  assign sum_i = (SUM_W'(s3_ic) + SUM_W'(s3_qs) + (SUM_W'(1) <<< (FRACTION - 1))) >>> FRACTION;
+  assign sum_q = (SUM_W'(s3_qc) - SUM_W'(s3_is) + (SUM_W'(1) <<< (FRACTION - 1))) >>> FRACTION;
 
   function automatic logic signed [SYMBOL_W-1:0] saturate(logic signed [SUM_W-1:0] value);
     if (value > SUM_W'(32767)) return 16'sd32767;
@@ -91,10 +113,19 @@ module bdg_pll_derot
       s1_i <= '0;
       s1_q <= '0;
       s2_valid <= 1'b0;
-      s2_ic <= '0;
-      s2_qs <= '0;
-      s2_qc <= '0;
-      s2_is <= '0;
+      s2_ic_high <= '0;
+      s2_ic_low <= '0;
+      s2_qs_high <= '0;
+      s2_qs_low <= '0;
+      s2_qc_high <= '0;
+      s2_qc_low <= '0;
+      s2_is_high <= '0;
+      s2_is_low <= '0;
+      s3_valid <= 1'b0;
+      s3_ic <= '0;
+      s3_qs <= '0;
+      s3_qc <= '0;
+      s3_is <= '0;
       out_valid <= 1'b0;
       out_i <= '0;
       out_q <= '0;
@@ -105,13 +136,25 @@ module bdg_pll_derot
       s1_i <= in_symbol.i;
       s1_q <= in_symbol.q;
 
+      // Partial products
       s2_valid <= s1_valid;
-      s2_ic <= s1_i * s1_cos;
-      s2_qs <= s1_q * s1_sin;
-      s2_qc <= s1_q * s1_cos;
-      s2_is <= s1_i * s1_sin;
+      s2_ic_high <= s1_i * $signed(s1_cos[TRIG_W-1:8]);
+      s2_ic_low <= s1_i * low_byte(s1_cos[7:0]);
+      s2_qs_high <= s1_q * $signed(s1_sin[TRIG_W-1:8]);
+      s2_qs_low <= s1_q * low_byte(s1_sin[7:0]);
+      s2_qc_high <= s1_q * $signed(s1_cos[TRIG_W-1:8]);
+      s2_qc_low <= s1_q * low_byte(s1_cos[7:0]);
+      s2_is_high <= s1_i * $signed(s1_sin[TRIG_W-1:8]);
+      s2_is_low <= s1_i * low_byte(s1_sin[7:0]);
 
-      out_valid <= s2_valid;
+      // Products
+      s3_valid <= s2_valid;
+      s3_ic <= join_bytes(s2_ic_high, s2_ic_low);
+      s3_qs <= join_bytes(s2_qs_high, s2_qs_low);
+      s3_qc <= join_bytes(s2_qc_high, s2_qc_low);
+      s3_is <= join_bytes(s2_is_high, s2_is_low);
+
+      out_valid <= s3_valid;
       out_i <= saturate(sum_i);
       out_q <= saturate(sum_q);
     end

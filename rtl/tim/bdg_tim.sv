@@ -3,7 +3,9 @@
 // The Gardner detector, gated by the known preamble transitions, feeds a
 // second-order loop whose period for symbol k uses the error of symbol k-8.
 // Periods are computed ahead into a two-entry queue, so the input only waits
-// when an instant is due and its period is not ready yet.
+// when an instant is due and its period is not ready yet. The path from an
+// on-time instant to the period that uses its error is 15 clocks, which at one
+// sample per clock is just inside the 8-symbol loop delay.
 module bdg_tim
   import bdg_pkg::*;
 (
@@ -29,6 +31,9 @@ module bdg_tim
   localparam int FIFO_PTR_W = 4;
   localparam int FIFO_RESERVE = 8;
   localparam int PRE_W = 14;
+  localparam int ENGINE_LATENCY = 7;
+  localparam int SHORT_W = 31;
+  localparam logic signed [SHORT_W-1:0] KI_LIMIT = 31'sd268435456;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -122,25 +127,13 @@ module bdg_tim
     end
   end
 
-  // Tap line: old, base, next, far are samples n-3 to n
+  // Tap line: samples n-4 to n-1 before sample n is shifted in
   bdg_sample_t taps[4];
-  logic ontime_go;
-  logic mid_go;
-  logic [15:0] ontime_mu_q;
-  logic [15:0] mid_mu_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < 4; t++) taps[t] <= '0;
-      ontime_go <= 1'b0;
-      mid_go <= 1'b0;
-      ontime_mu_q <= '0;
-      mid_mu_q <= '0;
     end else begin
-      ontime_go <= fire_ontime;
-      mid_go <= fire_mid;
-      ontime_mu_q <= mu_ontime;
-      mid_mu_q <= mu_mid;
       if (state == IDLE) begin
         for (int t = 0; t < 4; t++) taps[t] <= '0;
       end else if (accept) begin
@@ -161,24 +154,24 @@ module bdg_tim
 
   // A midpoint that was pending belongs before the on-time symbol that may
   // leave the engines with it, so the detector must take it at once
-  logic [7:0] mid_late_pipe;
+  logic [ENGINE_LATENCY-1:0] mid_late_pipe;
   logic mid_late;
   always_ff @(posedge clk) begin
     if (!rst_n) mid_late_pipe <= '0;
-    else mid_late_pipe <= {mid_late_pipe[6:0], accept && mid_pending};
+    else mid_late_pipe <= {mid_late_pipe[ENGINE_LATENCY-2:0], accept && mid_pending};
   end
-  assign mid_late = mid_late_pipe[7];
+  assign mid_late = mid_late_pipe[ENGINE_LATENCY-1];
 
-  // The tap line has already shifted in sample n when the engines start
+  // The engines start on the accepted sample n, which is not in the tap line yet
   bdg_tim_farrow u_ontime (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ontime_go),
-      .mu       (ontime_mu_q),
-      .tap_old  (taps[0]),
-      .tap_base (taps[1]),
-      .tap_next (taps[2]),
-      .tap_far  (taps[3]),
+      .in_valid (fire_ontime),
+      .mu       (mu_ontime),
+      .tap_old  (taps[1]),
+      .tap_base (taps[2]),
+      .tap_next (taps[3]),
+      .tap_far  (in_sample),
       .out_valid(ontime_valid),
       .out_i    (ontime_i),
       .out_q    (ontime_q)
@@ -187,12 +180,12 @@ module bdg_tim
   bdg_tim_farrow u_mid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (mid_go),
-      .mu       (mid_mu_q),
-      .tap_old  (taps[0]),
-      .tap_base (taps[1]),
-      .tap_next (taps[2]),
-      .tap_far  (taps[3]),
+      .in_valid (fire_mid),
+      .mu       (mu_mid),
+      .tap_old  (taps[1]),
+      .tap_base (taps[2]),
+      .tap_next (taps[3]),
+      .tap_far  (in_sample),
       .out_valid(mid_valid),
       .out_i    (mid_i),
       .out_q    (mid_q)
@@ -221,18 +214,39 @@ module bdg_tim
   logic signed [SYMBOL_W-1:0] g1_mid_q;
   logic g2_valid;
   logic g2_gate;
-  logic signed [2*SYMBOL_W:0] g2_prod_i;
-  logic signed [2*SYMBOL_W:0] g2_prod_q;
+  logic signed [SYMBOL_W+8:0] g2_high_i;
+  logic signed [SYMBOL_W+8:0] g2_high_q;
+  logic signed [SYMBOL_W+8:0] g2_low_i;
+  logic signed [SYMBOL_W+8:0] g2_low_q;
   logic g3_valid;
-  logic signed [ERR_W-1:0] g3_error;
+  logic g3_gate;
+  logic signed [2*SYMBOL_W:0] g3_prod_i;
+  logic signed [2*SYMBOL_W:0] g3_prod_q;
   logic g4_valid;
-  logic signed [TERM_W-1:0] g4_ki;
-  logic signed [TERM_W-1:0] g4_kp;
+  logic signed [ERR_W-1:0] g4_error;
+  logic g5_valid;
+  logic signed [ERR_W+8:0] g5_ki_high;
+  logic signed [ERR_W+8:0] g5_ki_low;
+  logic signed [ERR_W+8:0] g5_kp_high;
+  logic signed [ERR_W+8:0] g5_kp_low;
+  logic g6_valid;
+  logic signed [TERM_W-1:0] g6_ki;
+  logic signed [TERM_W-1:0] g6_kp;
+
+  // Multiplier halves: a signed high byte and an unsigned low byte
+  function automatic logic signed [8:0] byte_low(logic [7:0] value);
+    return $signed({1'b0, value});
+  endfunction
 
   logic signed [2*SYMBOL_W+1:0] gardner_sum;
   logic signed [2*SYMBOL_W+1:0] gardner_scaled;
-  assign gardner_sum = (2 * SYMBOL_W + 2)'(g2_prod_i) + (2 * SYMBOL_W + 2)'(g2_prod_q);
+  assign gardner_sum = (2 * SYMBOL_W + 2)'(g3_prod_i) + (2 * SYMBOL_W + 2)'(g3_prod_q);
   assign gardner_scaled = gardner_sum >>> 12;
+
+  bdg_gain_t ki_gain;
+  bdg_gain_t kp_gain;
+  assign ki_gain = start_desc.prof.tim.ki;
+  assign kp_gain = start_desc.prof.tim.kp;
 
   // Known transition: the preamble bit of this symbol differs from the last
   logic in_pre;
@@ -255,13 +269,24 @@ module bdg_tim
       g1_mid_q <= '0;
       g2_valid <= 1'b0;
       g2_gate <= 1'b0;
-      g2_prod_i <= '0;
-      g2_prod_q <= '0;
+      g2_high_i <= '0;
+      g2_high_q <= '0;
+      g2_low_i <= '0;
+      g2_low_q <= '0;
       g3_valid <= 1'b0;
-      g3_error <= '0;
+      g3_gate <= 1'b0;
+      g3_prod_i <= '0;
+      g3_prod_q <= '0;
       g4_valid <= 1'b0;
-      g4_ki <= '0;
-      g4_kp <= '0;
+      g4_error <= '0;
+      g5_valid <= 1'b0;
+      g5_ki_high <= '0;
+      g5_ki_low <= '0;
+      g5_kp_high <= '0;
+      g5_kp_low <= '0;
+      g6_valid <= 1'b0;
+      g6_ki <= '0;
+      g6_kp <= '0;
     end else begin
       g1_valid <= 1'b0;
       if (state == IDLE) begin
@@ -290,24 +315,36 @@ module bdg_tim
         held_mid_q <= mid_q;
       end
 
+      // Gardner products in halves
       g2_valid  <= g1_valid;
       g2_gate   <= g1_gate;
-      g2_prod_i <= g1_mid_i * g1_diff_i;
-      g2_prod_q <= g1_mid_q * g1_diff_q;
+      g2_high_i <= g1_mid_i * $signed(g1_diff_i[SYMBOL_W:8]);
+      g2_high_q <= g1_mid_q * $signed(g1_diff_q[SYMBOL_W:8]);
+      g2_low_i  <= g1_mid_i * byte_low(g1_diff_i[7:0]);
+      g2_low_q  <= g1_mid_q * byte_low(g1_diff_q[7:0]);
 
       g3_valid  <= g2_valid;
-      if (!g2_gate) g3_error <= '0;
-      else if (gardner_scaled > (2 * SYMBOL_W + 2)'(131071)) g3_error <= 18'sd131071;
-      else if (gardner_scaled < -(2 * SYMBOL_W + 2)'(131071)) g3_error <= -18'sd131071;
-      else g3_error <= ERR_W'(gardner_scaled);
+      g3_gate   <= g2_gate;
+      g3_prod_i <= ((2 * SYMBOL_W + 1)'(g2_high_i) <<< 8) + (2 * SYMBOL_W + 1)'(g2_low_i);
+      g3_prod_q <= ((2 * SYMBOL_W + 1)'(g2_high_q) <<< 8) + (2 * SYMBOL_W + 1)'(g2_low_q);
 
-      g4_valid <= g3_valid;
-      g4_ki <= (TERM_W'(g3_error) * TERM_W'($signed(
-          {1'b0, start_desc.prof.tim.ki.mant}
-      ))) >>> start_desc.prof.tim.ki.shift;
-      g4_kp <= (TERM_W'(g3_error) * TERM_W'($signed(
-          {1'b0, start_desc.prof.tim.kp.mant}
-      ))) >>> start_desc.prof.tim.kp.shift;
+      // Scale and saturate
+      g4_valid  <= g3_valid;
+      if (!g3_gate) g4_error <= '0;
+      else if (gardner_scaled > (2 * SYMBOL_W + 2)'(131071)) g4_error <= 18'sd131071;
+      else if (gardner_scaled < -(2 * SYMBOL_W + 2)'(131071)) g4_error <= -18'sd131071;
+      else g4_error <= ERR_W'(gardner_scaled);
+
+      // Gain products in halves of the mantissa
+      g5_valid <= g4_valid;
+      g5_ki_high <= g4_error * byte_low(ki_gain.mant[15:8]);
+      g5_ki_low <= g4_error * byte_low(ki_gain.mant[7:0]);
+      g5_kp_high <= g4_error * byte_low(kp_gain.mant[15:8]);
+      g5_kp_low <= g4_error * byte_low(kp_gain.mant[7:0]);
+
+      g6_valid <= g5_valid;
+      g6_ki <= (TERM_W'(g5_ki_high) <<< 8) + TERM_W'(g5_ki_low);
+      g6_kp <= (TERM_W'(g5_kp_high) <<< 8) + TERM_W'(g5_kp_low);
     end
   end
 
@@ -315,32 +352,59 @@ module bdg_tim
   // Loop error queue and period computation
   // ---------------------------------------------------------------------------
 
+  // Unshifted gain products wait in the queue, and the head register holds the
+  // shifted terms of the oldest error
   logic signed [TERM_W-1:0] queue_ki[QUEUE_DEPTH];
   logic signed [TERM_W-1:0] queue_kp[QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] queue_wr;
   logic [QUEUE_PTR_W-1:0] queue_rd;
   logic [QUEUE_PTR_W:0] queue_count;
+  logic queue_push;
   logic queue_pop;
 
-  typedef enum logic {
-    LOOP_WAIT,
-    LOOP_INTEGRATE
-  } loop_state_e;
+  logic head_valid;
+  logic [PERIOD_W-1:0] head_ki;
+  logic [PERIOD_W-1:0] head_kp;
+  logic signed [SHORT_W-1:0] head_ki_short;
+  logic head_load;
+  logic head_free;
+  logic signed [TERM_W-1:0] load_ki;
+  logic signed [TERM_W-1:0] load_kp;
+  logic signed [TERM_W-1:0] shifted_ki;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The period is taken modulo its width, so the top bit of the kp term is not needed
+  logic signed [TERM_W-1:0] shifted_kp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  loop_state_e loop_state;
   logic [3:0] periods_made;
   logic need_error;
-  logic signed [TERM_W-1:0] term_ki;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The period is taken modulo its width, so the top bit of the term is not needed
-  logic signed [TERM_W-1:0] term_kp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic integrate;
+  logic [PERIOD_W-1:0] period_next;
   logic signed [INT_W-1:0] integrator;
-  logic signed [TERM_W:0] integrator_next;
+  logic signed [SHORT_W-1:0] integrator_next;
   assign need_error = (periods_made == 4'(LOOP_DELAY));
-  assign queue_pop = (loop_state == LOOP_WAIT) && (state == RUN) && (period_count != 2'd2)
-      && need_error && (queue_count != '0);
-  assign integrator_next = (TERM_W + 1)'(integrator) - (TERM_W + 1)'(term_ki);
+  assign integrate = (state == RUN) && (period_count != 2'd2) && (!need_error || head_valid);
+  assign head_free = !head_valid || (integrate && need_error);
+
+  assign queue_pop = head_free && (queue_count != '0);
+  assign head_load = head_free && ((queue_count != '0) || g6_valid);
+  assign queue_push = g6_valid && !(head_free && queue_count == '0);
+  assign load_ki = (queue_count != '0) ? queue_ki[queue_rd] : g6_ki;
+  assign load_kp = (queue_count != '0) ? queue_kp[queue_rd] : g6_kp;
+  assign shifted_ki = load_ki >>> ki_gain.shift;
+  assign shifted_kp = load_kp >>> kp_gain.shift;
+
+  // A ki term beyond 2^28 clamps the integrator whatever its value, so the
+  // clamp path can use a short copy of the term
+  logic signed [SHORT_W-1:0] short_ki;
+  always_comb begin
+    if (shifted_ki > TERM_W'(KI_LIMIT)) short_ki = KI_LIMIT;
+    else if (shifted_ki < -TERM_W'(KI_LIMIT)) short_ki = -KI_LIMIT;
+    else short_ki = SHORT_W'(shifted_ki);
+  end
+
+  assign integrator_next = SHORT_W'(integrator) - head_ki_short;
+  assign period_next = (PERIOD_W'(2) << FRAC_W) + PERIOD_W'(integrator) - head_ki - head_kp;
 
   logic period_take;
   assign period_take = fire_ontime;
@@ -354,10 +418,11 @@ module bdg_tim
         queue_ki[i] <= '0;
         queue_kp[i] <= '0;
       end
-      loop_state <= LOOP_WAIT;
+      head_valid <= 1'b0;
+      head_ki <= '0;
+      head_kp <= '0;
+      head_ki_short <= '0;
       periods_made <= '0;
-      term_ki <= '0;
-      term_kp <= '0;
       integrator <= '0;
       period_queue[0] <= '0;
       period_queue[1] <= '0;
@@ -368,49 +433,43 @@ module bdg_tim
       queue_wr <= '0;
       queue_rd <= '0;
       queue_count <= '0;
-      loop_state <= LOOP_WAIT;
+      head_valid <= 1'b0;
       periods_made <= '0;
       integrator <= '0;
       period_count <= '0;
       period_rd <= 1'b0;
       period_wr <= 1'b0;
     end else begin
-      if (g4_valid) begin
-        queue_ki[queue_wr] <= g4_ki;
-        queue_kp[queue_wr] <= g4_kp;
+      if (queue_push) begin
+        queue_ki[queue_wr] <= g6_ki;
+        queue_kp[queue_wr] <= g6_kp;
         queue_wr <= queue_wr + QUEUE_PTR_W'(1);
       end
       if (queue_pop) queue_rd <= queue_rd + QUEUE_PTR_W'(1);
-      queue_count <= queue_count + (QUEUE_PTR_W + 1)'(g4_valid) - (QUEUE_PTR_W + 1)'(queue_pop);
+      queue_count <= queue_count + (QUEUE_PTR_W + 1)'(queue_push) - (QUEUE_PTR_W + 1)'(queue_pop);
 
-      case (loop_state)
-        LOOP_WAIT: begin
-          if (state == RUN && period_count != 2'd2) begin
-            if (!need_error) begin
-              term_ki <= '0;
-              term_kp <= '0;
-              loop_state <= LOOP_INTEGRATE;
-            end else if (queue_count != '0) begin
-              term_ki <= queue_ki[queue_rd];
-              term_kp <= queue_kp[queue_rd];
-              loop_state <= LOOP_INTEGRATE;
-            end
-          end
-        end
-        LOOP_INTEGRATE: begin
-          if (integrator_next > (TERM_W + 1)'(INT_LIMIT)) integrator <= INT_LIMIT;
-          else if (integrator_next < -(TERM_W + 1)'(INT_LIMIT)) integrator <= -INT_LIMIT;
+      if (head_free) head_valid <= head_load;
+      if (head_load) begin
+        head_ki <= PERIOD_W'(shifted_ki);
+        head_kp <= PERIOD_W'(shifted_kp);
+        head_ki_short <= short_ki;
+      end
+
+      // The first periods of a burst have no error yet
+      if (integrate) begin
+        if (!need_error) begin
+          period_queue[period_wr] <= PERIOD_W'(integrator) + (PERIOD_W'(2) << FRAC_W);
+        end else begin
+          if (integrator_next > SHORT_W'(INT_LIMIT)) integrator <= INT_LIMIT;
+          else if (integrator_next < -SHORT_W'(INT_LIMIT)) integrator <= -INT_LIMIT;
           else integrator <= INT_W'(integrator_next);
-          period_queue[period_wr] <= (PERIOD_W'(2) << FRAC_W) + PERIOD_W'(integrator_next)
-              - PERIOD_W'(term_kp);
-          period_wr <= ~period_wr;
-          if (periods_made != 4'(LOOP_DELAY)) periods_made <= periods_made + 4'd1;
-          loop_state <= LOOP_WAIT;
+          period_queue[period_wr] <= period_next;
         end
-        default: loop_state <= LOOP_WAIT;
-      endcase
+        period_wr <= ~period_wr;
+        if (!need_error) periods_made <= periods_made + 4'd1;
+      end
 
-      period_count <= period_count + 2'(loop_state == LOOP_INTEGRATE) - 2'(period_take);
+      period_count <= period_count + 2'(integrate) - 2'(period_take);
       if (period_take) period_rd <= ~period_rd;
     end
   end
