@@ -127,6 +127,7 @@ class dma_slave;
   int aw_ready_percent;
   int w_ready_percent;
   int latency_max;
+  bit w_ready_any;
   int error_burst;
   bit [1:0] error_resp;
   bit [39:0] error_addr;
@@ -140,6 +141,12 @@ class dma_slave;
   bit [1:0] b_resp[$];
   longint cycle;
   bit [1:0] resp_now;
+
+  // Overlaps reached between the channels, and bursts cut short in each ring
+  int aw_inside_w;
+  int aw_with_w;
+  int b_inside_w;
+  int split_bursts[2];
 
   function new(virtual bdg_tb_axi_if vif, dma_env env, bdg_rng rng);
     this.vif = vif;
@@ -171,7 +178,12 @@ class dma_slave;
     int unsigned unread;
     int unsigned position;
     cycle++;
+    if (aw_fire && w_beat != 0) aw_inside_w++;
+    if (aw_fire && w_fire) aw_with_w++;
+    if (b_fire && w_beat != 0) b_inside_w++;
     if (aw_fire) begin
+      ring = env.ring_of(vif.awaddr);
+      if (ring >= 0 && !(vif.awlen == 8'd9 || vif.awlen == 8'd3)) split_bursts[ring]++;
       env.check(
           vif.awburst == 2'd1 && vif.awsize == 3'd4 && vif.awid == 0 && vif.awcache == 4'b0010
                 && vif.awprot == 3'b010 && vif.awqos == 0 && vif.awlock == 0,
@@ -230,7 +242,7 @@ class dma_slave;
       void'(b_resp.pop_front());
     end
     vif.awready <= (rng.range(0, 99) < aw_ready_percent);
-    vif.wready <= (aw_addr.size() != 0) && (rng.range(0, 99) < w_ready_percent);
+    vif.wready <= (w_ready_any || aw_addr.size() != 0) && (rng.range(0, 99) < w_ready_percent);
     vif.bid <= '0;
     if (b_due.size() != 0 && b_due[0] <= cycle) begin
       vif.bvalid <= 1'b1;
@@ -631,6 +643,39 @@ module bdg_dma_tb;
         slave.error_burst = -1;
         dma_reset();
         wait_drained();
+      end
+      "dma_interleave": begin
+        // Two 160-byte frame records and one 64-byte status record at a time, as the
+        // output unit sends them, under three AW and W ready mixes. The bases put 4 KB
+        // boundaries inside records of both rings, and the frame ring end moves through
+        // the records lap by lap.
+        int aw_percent[3] = '{70, 30, 95};
+        int w_percent [3] = '{80, 95, 30};
+        configure(32'h2000, 32'h1000, 40'h01_0000_0F40, 40'h02_0000_0FD0);
+        slave.latency_max = 12;
+        slave.w_ready_any = 1'b1;
+        for (int mix = 0; mix < 3; mix++) begin
+          slave.aw_ready_percent = aw_percent[mix];
+          slave.w_ready_percent  = w_percent[mix];
+          for (int group = 0; group < 60; group++) begin
+            source.add(RING_FRAME, 10);
+            source.add(RING_FRAME, 10);
+            source.add(RING_STATUS, 4);
+          end
+          wait_drained();
+        end
+        $display("AW inside W %0d, AW with W %0d, B inside W %0d, split bursts %0d and %0d",
+                 slave.aw_inside_w, slave.aw_with_w, slave.b_inside_w, slave.split_bursts[0],
+                 slave.split_bursts[1]);
+        env.check(slave.aw_inside_w > 0 && slave.aw_with_w > 0 && slave.b_inside_w > 0, $sformatf(
+                  "overlaps reached: AW inside W %0d, AW with W %0d, B inside W %0d",
+                  slave.aw_inside_w,
+                  slave.aw_with_w,
+                  slave.b_inside_w
+                  ));
+        env.check(
+            slave.split_bursts[0] > 0 && slave.split_bursts[1] > 0, $sformatf(
+            "split bursts: frame %0d, status %0d", slave.split_bursts[0], slave.split_bursts[1]));
       end
       "dma_rx_reset": begin
         configure(32'h4000, 32'h1000, 40'h01_0000_0000, 40'h02_0000_0000);
