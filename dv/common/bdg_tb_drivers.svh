@@ -159,6 +159,7 @@ class bdg_axi_mem;
   longint unsigned b_due[$];
 
   longint unsigned burst_addr[$];
+  int burst_at[longint unsigned];
   int bursts;
   int beats;
   int protocol_errors;
@@ -191,6 +192,12 @@ class bdg_axi_mem;
     return value;
   endfunction
 
+  // Number of the last burst written at an address, -1 if none: records leave in order, so
+  // the burst that starts a record tells where the record stands across both rings
+  function int burst_number_at(longint unsigned addr);
+    return burst_at.exists(addr) ? burst_at[addr] : -1;
+  endfunction
+
   function void clear(longint unsigned addr, int bytes, byte unsigned fill);
     for (int b = 0; b < bytes; b++) mem[addr+b] = fill;
   endfunction
@@ -198,6 +205,7 @@ class bdg_axi_mem;
   task automatic run();
     aw_t aw;
     aw_t wr;
+    aw_t done;
     int beat;
     bit in_burst;
     bit [1:0] resp;
@@ -215,6 +223,7 @@ class bdg_axi_mem;
         aw.id = vif.awid;
         aw.number = bursts;
         burst_addr.push_back(aw.addr);
+        burst_at[aw.addr] = bursts;
         bursts++;
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
@@ -273,12 +282,13 @@ class bdg_axi_mem;
         // held until accepted
       end
       if ((!vif.bvalid || vif.bready) && b_queue.size() > 0 && b_due[0] <= cycle) begin
-        wr = b_queue.pop_front();
+        // A response must not disturb the W burst still being received
+        done = b_queue.pop_front();
         void'(b_due.pop_front());
         resp = AXI_RESP_OKAY;
-        foreach (error_bursts[i]) if (error_bursts[i] == wr.number) resp = err_resp;
+        foreach (error_bursts[i]) if (error_bursts[i] == done.number) resp = err_resp;
         vif.bvalid <= 1'b1;
-        vif.bid <= AXI_ID_W'(wr.id);
+        vif.bid <= AXI_ID_W'(done.id);
         vif.bresp <= resp;
       end
 
@@ -314,6 +324,11 @@ class bdg_iq_driver;
   int samples_sent;
   int samples_refused;
   int saturated;
+
+  // Input valid gaps: from sample gap_at on, nothing is sent for gap_clocks clocks, and the
+  // samples behind it then come one per clock until they are back on the grid
+  longint gap_at[$];
+  int gap_clocks[$];
 
   function new(virtual bdg_tb_iq_if vif, bdg_air_cfg air, bdg_burst_gen gen, longint unsigned seed);
     this.vif = vif;
@@ -400,7 +415,7 @@ class bdg_iq_driver;
 
   // Clock in which sample n is taken: its grid instant rounded up, delayed by a jitter that is
   // a pure function of n and short enough to keep the order
-  function longint unsigned accept_clock(longint n);
+  function longint unsigned grid_clock(longint n);
     longint unsigned base;
     longint unsigned mix;
     int jitter;
@@ -411,6 +426,24 @@ class bdg_iq_driver;
     if (jitter <= 0) return base;
     mix = (64'(n) + noise_seed) * 64'h9E37_79B9_7F4A_7C15;
     return base + (mix >> 40) % longint'(jitter + 1);
+  endfunction
+
+  // Gaps must lie far enough apart that each one is caught up before the next
+  function longint unsigned accept_clock(longint n);
+    longint unsigned clock;
+    longint unsigned late;
+    clock = grid_clock(n);
+    foreach (gap_at[g])
+    if (n >= gap_at[g]) begin
+      late = grid_clock(gap_at[g]) + longint'(gap_clocks[g]) + longint'(n - gap_at[g]);
+      if (late > clock) clock = late;
+    end
+    return clock;
+  endfunction
+
+  function void add_gap(longint at, int clocks);
+    gap_at.push_back(at);
+    gap_clocks.push_back(clocks);
   endfunction
 
   task automatic run();
