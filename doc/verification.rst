@@ -107,10 +107,19 @@ Testbench components
    * - Register helpers (``bdg_regs``, ``bdg_profile_cfg``)
      - Program a profile from the symbol rate, input rate, R, halfband, P, L,
        N, W, bin limit, CFAR ratio, loop bandwidths and front-end gains, using
-       the specification's formulas for the sample period, group delay,
+       the specification's formulas for the sample period, group delay
+       (``round(D T) + L`` with the front-end latency L of 57 clocks),
        frequency scale, FIR taps and loop gains. Also schedule entries,
        modcod entries (words 1 to 3 before word 0), the code table and the
-       rings.
+       rings. Loop gains use the detector gains of the tracking section with
+       the symbol amplitude on the 16-bit rails (6 times the 12-bit sample):
+       ``0.6 A^2 / 2^12`` per sample for timing, ``A`` per radian for the
+       preamble and ``sqrt(2) A`` for QPSK tracking. The preamble sees about
+       unity AGC gain and the payload the settled gain, which the model's
+       front end supplies. ``pre_k3`` is written as 0, because over a
+       256-symbol preamble the rate accumulator only collects noise, and the
+       rate error it leaves walks the carrier off over a 2,000-symbol
+       payload (seen as a loop that ended at 0.02 cycles per symbol).
    * - Host (``bdg_host``)
      - Polls the head registers, parses records between tail and head
        (frame ring first), hands them to the scoreboard and advances the
@@ -124,14 +133,46 @@ Scoreboard checks
 Every status record is matched to the next expected burst, so counts and
 order are exact in both rings. The status record must carry the burst id,
 entry, profile, page, window time and flags the scenario implies, and its
-frame count must equal the frame records seen for that burst. Frame and
-status sequence numbers must count up by one from zero.
+frame count, CRC ok count and parity ok count must equal what the frame
+records seen for that burst carry. Frame and status sequence numbers must
+count up by one from zero. On every status record the overrun flag must be
+set exactly when the dropped-sample count is nonzero, and a frame record with
+``overrun`` set needs its burst's status record to have it too.
 
 For each frame record the scoreboard checks the header fields, payload and
 record lengths, ``truncated`` and ``overrun`` clear, iterations within 1 to
 the cap, the parity flag against the model's decode, ``CRC ok`` against the
 two CRC fields, the computed CRC against the generator, and every byte of the
-information block against the generator's payload and CRC.
+information block against the generator's payload and CRC. Two checks hold
+whether or not the frame decoded, and show a record that was written only in
+part: the received CRC field must equal the last four bytes of the block, and
+the padding after the block must be zero. The frame ring is filled with
+``0xA5`` before the test, so bytes the DMA never wrote cannot pass for
+zeros.
+
+Records of both rings leave through one port in order. The host model tags
+each record with the number of the AXI burst that wrote its first beat, so
+the order of records across the two rings can be checked, not only the order
+within each ring.
+
+Receive reset
+~~~~~~~~~~~~~
+
+A receive reset drops the bursts still in the chain, but frame records that
+were handed whole to the DMA before it are still written. The scoreboard is
+told which bursts the reset dropped and then accepts, for each of them, frame
+records that
+
+* are whole and correct as above (against the model's decode of that burst),
+* come in codeword order from codeword 0,
+* carry frame sequence numbers that continue the count from before the reset,
+* were written by an AXI burst earlier than every record of a burst taken
+  after the reset.
+
+A status record of a dropped burst, a frame record of a dropped burst
+written after a record of a later burst, or a record that is not whole is an
+error. Sequence numbers of the bursts taken after the reset restart at
+zero.
 
 For a detected burst the status record is checked against the generator and
 the model with these tolerances:
@@ -143,10 +184,9 @@ the model with these tolerances:
      - Expected
      - Tolerance
    * - arrival time
-     - window time plus the true preamble position in window samples times
-       the sample period
-     - 0.25 symbol, plus 40 clocks while the front-end latency L is not
-       given by the specification (``+fe_latency=N`` sets it)
+     - window time plus the model's interpolated preamble index (on the same
+       input samples) times the sample period
+     - 1 clock plus 0.1 sample
    * - ``acq.freq``
      - residual carrier after the front-end NCO at the arrival time
      - 0.5 bin
@@ -163,6 +203,24 @@ the model with these tolerances:
      - index sent in the header
      - exact
 
+The 1 clock of the arrival time tolerance comes from the specification,
+because the block truncates the arrival time to whole clocks. The window
+opens ``round(D T) + L`` clocks after the start, and the model takes the
+window's first sample from the same register value and the DDC model's
+accept clocks, so the group delay adds nothing. What is left is the
+difference between the block's fixed-point front end and AGC and the
+model's floating-point ones in the interpolated index, for which we allow
+0.1 sample (0.85 clock at 8.5 clocks per sample). Over about 90 status
+records in the top-level tests of ``make test`` the block's arrival was 0.03
+to 0.95 clock below the model's, which is the truncation. The index itself
+is checked against the true preamble start in the model check below.
+``+fe_latency=N`` overrides L for debugging.
+
+The carrier frequency and the timing rate at the end of the burst are printed
+next to the channel's values with each status record. They are not checked,
+because the specification gives no tolerance for them, but they show which
+loop lost the burst when a decode fails.
+
 Before any expectation is used the model must recover the burst itself:
 detection, index within half a sample of the truth, the header index, the
 preamble SNR within 1.5 dB and every codeword decoded. A test fails if the
@@ -172,6 +230,10 @@ Tests
 -----
 
 Each test is one line of ``dv/top/tests.list`` and has a cycle watchdog.
+The seed of a line is also passed as ``+seed``, which seeds the burst
+generator, host memory and register master, so every test has its own
+bursts. The generator's ``randomize()`` gives different values under the two
+simulators, so the bursts also differ between them.
 
 .. list-table::
    :header-rows: 1
@@ -218,10 +280,10 @@ Each test is one line of ``dv/top/tests.list`` and has a cycle watchdog.
      - Receive reset after the first burst has left the air and is in the
        chain, and a second entry starting about 40 clocks after the reset
        ends
-     - No record for the dropped burst, the second burst with burst id 0 and
-       both sequence numbers restarted, CNT_DROPPED, IRQ_RX_RESET_DONE, at
-       most 32 input samples refused
-
+     - The receive reset rule above for the dropped burst (whole frame
+       records in order ahead of the second burst, no status record), the
+       second burst with burst id 0 and both sequence numbers restarted,
+       CNT_DROPPED, IRQ_RX_RESET_DONE, at most 32 input samples refused
    * - ``top_dma_error``
      - The two bursts of ``top_main_path`` with SLVERR on the second AXI burst
        (the first burst's second frame record), then a DMA reset
@@ -229,6 +291,36 @@ Each test is one line of ``dv/top/tests.list`` and has a cycle watchdog.
        in DMA_ERR, IRQ DMA_ERROR, only the record before the error visible
        while halted, IRQ DMA_RESET_DONE, then every record exactly once and
        in order
+   * - ``top_ring_wrap``
+     - Three bursts with 256-symbol guards on a build with an 8,192-sample
+       capture ring (``tb_top_ring8k.f``). Each window stores about 5,150
+       samples, so the second window runs across the ring end
+     - Every frame and status record. The test fails if its own plan puts no
+       window across the ring end. The full 131,072-sample ring would need
+       about 25 such bursts and over a million clocks, past the run time we
+       allow a test
+   * - ``top_page_switch``
+     - Index 5 names a QPSK two-codeword entry on page 0 and a BPSK
+       one-codeword entry on page 1. Two bursts on page 0, CTRL.page switched
+       to 1 while the second is in the chain, a third burst sent with the
+       page 1 entry, then page 0 index 5 cleared once PAGE0_INFLIGHT is 0
+     - Page bit and decode of every burst, PAGE0_INFLIGHT nonzero after the
+       switch and draining to 0, PAGE1_INFLIGHT 0 at the end
+   * - ``top_cap_min_guard``
+     - Three bursts in windows that touch, the decoder capped at one
+       iteration (DEC_CTRL = 0x0C01)
+     - Every record, iterations exactly 1, parity flags against the model's
+       decode at the same cap, which must fail at least one codeword,
+       IRQ WIN_CUT
+   * - ``top_gaps_overrun``
+     - Ten bursts on the 8,192-sample ring build. The first two have three
+       input valid gaps of 40 to 400 clocks in their payload, after which
+       the DDC model catches up at one sample per clock. Host memory accepts
+       nothing until the last window has passed, so the chain backs up into
+       the ring
+     - Full checks on the first two bursts. On the others the ids, order,
+       sequence numbers and the overrun consistency. At least one overrun,
+       CNT_OVERRUN equal to the sum of the dropped counts, IRQ OVERRUN
 
 Cover points
 ------------
@@ -279,9 +371,16 @@ unit testbenches and the loop harness.
 Limitations
 -----------
 
-* The front end's pipeline latency L is not yet given by the specification,
-  so the group delay register is written without it and the arrival-time
-  tolerance carries 40 clocks of margin.
+* The arrival-time tolerance allows 0.1 sample for the difference between
+  the block's fixed-point front end and the model's floating-point one. This
+  is an allowance of the model, not a figure of the specification.
+* The ring wrap and the overrun run on a reduced ring, so the default ring
+  size is covered only by tests that never wrap it.
+* The bursts of ``top_gaps_overrun`` that follow the first two are not
+  predicted, because which of them overrun depends on the chain's buffering.
+* The specification's third-order example uses ``G2 = 2.4 wn^2``. The
+  register helper uses the usual ``1.1 wn^2``, with which the loop has the
+  stated noise bandwidth.
 * The acquisition theory check uses ideal pulses at whole-sample timing
   offsets, so it does not cover the loss from fractional timing offsets.
 * The model's LLR gain uses the preamble estimate for every block, while the

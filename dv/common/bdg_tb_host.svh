@@ -20,6 +20,8 @@ class bdg_frame_rec;
   bit [31:0] crc_computed;
   longint unsigned arrival_time;
   byte unsigned block[];
+  byte unsigned padding[];
+  int write_order = -1;
 endclass
 
 class bdg_status_rec;
@@ -53,6 +55,7 @@ class bdg_status_rec;
   int snr_pay;
   int pll_freq;
   int tim_rate;
+  int write_order = -1;
 endclass
 
 // What the scoreboard expects of one burst
@@ -80,6 +83,7 @@ class bdg_expect;
   real model_index;
   bit model_detect;
   real truth_index;
+  real truth_arrival;
   real expected_arrival;
   real model_snr_db;
   bit [5:0] model_header;
@@ -117,8 +121,23 @@ class bdg_scoreboard;
   int frames_seen;
   int status_seen;
 
+  // Receive reset: bursts it dropped, whose whole frame records may still come, in codeword
+  // order and ahead of every record of a later burst, but never their status record
+  bdg_expect dropped[$];
+  int dropped_next_cw[$];
+  int dropped_sequence;
+  int dropped_frames_seen;
+  int last_dropped_order = -1;
+  int first_later_order = -1;
+  bit after_reset;
+
+  // Overrun totals over all status records
+  int overrun_records;
+  longint unsigned dropped_samples;
+
   // Tolerances, stated in the test plan
-  real arrival_tol_symbols = 0.5;
+  real arrival_tol_clocks = 1.0;
+  real arrival_tol_samples = 0.1;
   real freq_tol_bins = 0.5;
   real snr_tol_db = 2.0;
 
@@ -134,11 +153,84 @@ class bdg_scoreboard;
     expected.push_back(e);
   endfunction
 
+  // The receive reset restarts both sequences and drops the bursts still in the chain
+  function void receive_reset(bdg_expect lost[$]);
+    bdg_frame_rec keep[$];
+    dropped_sequence = frame_sequence;
+    frame_sequence = 0;
+    status_sequence = 0;
+    after_reset = 1;
+    foreach (lost[i]) begin
+      dropped.push_back(lost[i]);
+      dropped_next_cw.push_back(0);
+    end
+    foreach (pending_frames[i])
+    if (dropped_index(pending_frames[i].burst_id, pending_frames[i].entry) >= 0)
+      dropped_frame(pending_frames[i], 1);
+    else keep.push_back(pending_frames[i]);
+    pending_frames = keep;
+  endfunction
+
+  function int dropped_index(int burst_id, int entry);
+    foreach (dropped[i]) if (dropped[i].burst_id == burst_id && dropped[i].entry == entry) return i;
+    return -1;
+  endfunction
+
+  // Order of a record of a burst taken after the reset against the dropped burst's records
+  function void later_record(int order, string what);
+    if (!after_reset || order < 0) return;
+    if (first_later_order < 0 || order < first_later_order) first_later_order = order;
+    check(order > last_dropped_order, $sformatf(
+          "%s written as AXI burst %0d, before a frame record of a dropped burst (AXI burst %0d)",
+          what,
+          order,
+          last_dropped_order
+          ));
+  endfunction
+
+  // Frames the host saw before the reset had their sequence number checked already
+  function void dropped_frame(bdg_frame_rec f, bit sequence_checked);
+    int d;
+    string who;
+    d   = dropped_index(f.burst_id, f.entry);
+    who = $sformatf("dropped burst %0d (entry %0d) frame %0d", f.burst_id, f.entry, f.cw_index);
+    dropped_frames_seen++;
+    if (!sequence_checked) begin
+      check(f.seq_number == dropped_sequence, $sformatf(
+            "%s: seq_number %0d, expected %0d from before the reset",
+            who,
+            f.seq_number,
+            dropped_sequence
+            ));
+      dropped_sequence++;
+    end
+    check(f.cw_index == dropped_next_cw[d], $sformatf(
+          "%s: codeword %0d, expected %0d in codeword order", who, f.cw_index, dropped_next_cw[d]));
+    dropped_next_cw[d]++;
+    if (f.write_order >= 0) begin
+      check(first_later_order < 0 || f.write_order < first_later_order, $sformatf(
+            "%s: written as AXI burst %0d, after a record of a later burst (AXI burst %0d)",
+            who,
+            f.write_order,
+            first_later_order
+            ));
+      if (f.write_order > last_dropped_order) last_dropped_order = f.write_order;
+    end
+    if (dropped[d].burst != null && f.cw_index < dropped[d].burst.code.codewords)
+      compare_frame(dropped[d], f, f.cw_index);
+  endfunction
+
   function void frame(bdg_frame_rec f);
+    if (after_reset && dropped_index(f.burst_id, f.entry) >= 0) begin
+      frames_seen++;
+      dropped_frame(f, 0);
+      return;
+    end
     check(f.seq_number == frame_sequence, $sformatf(
           "frame seq_number %0d, expected %0d", f.seq_number, frame_sequence));
     frame_sequence++;
     frames_seen++;
+    later_record(f.write_order, $sformatf("frame record of burst %0d", f.burst_id));
     pending_frames.push_back(f);
   endfunction
 
@@ -183,6 +275,23 @@ class bdg_scoreboard;
           "%s: truncated %0d overrun %0d, expected 0", who, f.truncated, f.overrun));
     check(f.iterations >= 1 && f.iterations <= e.iter_cap, $sformatf(
           "%s: %0d iterations outside 1..%0d", who, f.iterations, e.iter_cap));
+    check(
+        f.block.size() == k / 8 && f.crc_received == {f.block[k/8-1], f.block[k/8-2],
+                                                      f.block[k/8-3], f.block[k/8-4]},
+        $sformatf(
+        "%s: received CRC field %08h, block ends in %02h%02h%02h%02h",
+        who,
+        f.crc_received,
+        f.block[k/8-1],
+        f.block[k/8-2],
+        f.block[k/8-3],
+        f.block[k/8-4]
+        ));
+    foreach (f.padding[n])
+    if (f.padding[n] != 0) begin
+      check(0, $sformatf("%s: padding byte %0d is %02h, expected 0", who, n, f.padding[n]));
+      break;
+    end
     crc = bdg_crc32::of_bits(truth.block, k - 32);
     check(f.crc_computed == crc || !f.parity_ok, $sformatf(
           "%s: computed CRC %08h, expected %08h", who, f.crc_computed, crc));
@@ -214,6 +323,8 @@ class bdg_scoreboard;
     bdg_expect e;
     bdg_frame_rec f;
     int nframes;
+    int ncrc;
+    int nparity;
     real arrival;
     real tol;
     real residual;
@@ -232,6 +343,18 @@ class bdg_scoreboard;
           "status seq_number %0d, expected %0d", s.seq_number, status_sequence));
     status_sequence++;
     status_seen++;
+    if (after_reset && dropped_index(
+            s.burst_id, s.entry
+        ) >= 0 && (expected.size() == 0 || expected[0].burst_id != s.burst_id ||
+                   expected[0].entry != s.entry)) begin
+      check(0, $sformatf(
+            "status record of burst %0d (entry %0d), which the receive reset dropped",
+            s.burst_id,
+            s.entry
+            ));
+      return;
+    end
+    later_record(s.write_order, $sformatf("status record of burst %0d", s.burst_id));
     if (expected.size() == 0) begin
       check(0, $sformatf("status record of burst %0d with none expected", s.burst_id));
       return;
@@ -297,13 +420,36 @@ class bdg_scoreboard;
             ));
     end
 
+    // Overrun flag and count agree on every record
+    check(s.flags.overrun == (s.dropped != 0), $sformatf(
+          "%s: overrun flag %0d with %0d dropped samples", who, s.flags.overrun, s.dropped));
+    overrun_records += s.flags.overrun;
+    dropped_samples += s.dropped;
+
     // Frames of this burst came first, in codeword order
     nframes = 0;
-    while (pending_frames.size() > 0 && pending_frames[0].burst_id == e.burst_id) begin
+    ncrc = 0;
+    nparity = 0;
+    while (pending_frames.size() > 0 && pending_frames[0].burst_id == e.burst_id &&
+           pending_frames[0].entry == e.entry) begin
       f = pending_frames.pop_front();
       if (e.burst != null && nframes < e.burst.code.codewords) compare_frame(e, f, nframes);
+      check(f.cw_index == nframes, $sformatf(
+            "%s: frame record %0d has codeword index %0d", who, nframes, f.cw_index));
+      check(!f.overrun || s.flags.overrun, $sformatf(
+            "%s: frame %0d has overrun set, the status record has not", who, nframes));
+      ncrc += f.crc_ok;
+      nparity += f.parity_ok;
       nframes++;
     end
+    check(s.frames_crc_ok == ncrc && s.frames_parity_ok == nparity, $sformatf(
+          "%s: %0d CRC ok and %0d parity ok, the frame records have %0d and %0d",
+          who,
+          s.frames_crc_ok,
+          s.frames_parity_ok,
+          ncrc,
+          nparity
+          ));
     if (!e.any_outcome)
       check(nframes == ((e.expect_frames && e.burst != null) ? e.burst.code.codewords : 0),
             $sformatf(
@@ -330,14 +476,26 @@ class bdg_scoreboard;
       check(s.modcod_index == e.burst.modcod_index, $sformatf(
             "%s: modcod index %0d, expected %0d", who, s.modcod_index, e.burst.modcod_index));
       arrival = real'(s.win_time) + real'(s.arrival_offset);
-      tol = arrival_tol_symbols * e.burst.symbol_period;
+      tol = arrival_tol_clocks + arrival_tol_samples * e.prof.sample_period_clocks();
+      $display("status: burst %0d arrival %.1f, model %.2f, true preamble start %.2f", e.burst_id,
+               arrival, e.expected_arrival, e.truth_arrival);
+
+      // Loop end states against the channel, for localizing a failed decode
+      $display(
+          "status: burst %0d pll_freq %.3e cyc/sym (channel at the last symbol %.3e), tim_rate %.3e samples (channel %.3e)",
+          e.burst_id, real'(s.pll_freq) / 4294967296.0, e.burst.residual_cycles_per_symbol(
+          e.truth_arrival + real'(e.burst.total_symbols()) * e.burst.symbol_period,
+          e.prof.clock_hz / e.prof.symbol_rate), real'(s.tim_rate) / 4294967296.0,
+          e.burst.symbol_period / e.prof.sample_period_clocks() - 2.0);
       check(bdg_dsp::abs_real(arrival - e.expected_arrival) <= tol, $sformatf(
-            "%s: arrival %.1f clk, expected %.1f within %.1f (generator %.1f)",
+            "%s: arrival %.1f clk (index %0d.%03d), expected %.2f within %.2f (true preamble start %.2f)",
             who,
             arrival,
+            s.index,
+            s.index_frac * 1000 / 256,
             e.expected_arrival,
             tol,
-            e.burst.arrival_time
+            e.truth_arrival
             ));
       residual = e.burst.residual_cycles_per_symbol(arrival, e.prof.clock_hz / e.prof.symbol_rate);
       freq = real'(s.freq) / 4294967296.0;
@@ -366,13 +524,6 @@ class bdg_scoreboard;
             ));
       check(s.locked && s.slips == 0 && !s.flags.slip, $sformatf(
             "%s: locked %0d slips %0d, expected locked without slips", who, s.locked, s.slips));
-      check(s.frames_crc_ok == nframes && s.frames_parity_ok == nframes, $sformatf(
-            "%s: %0d CRC ok and %0d parity ok of %0d frames",
-            who,
-            s.frames_crc_ok,
-            s.frames_parity_ok,
-            nframes
-            ));
     end
   endfunction
 
@@ -443,6 +594,11 @@ class bdg_host;
     foreach (f.block[n])
     f.block[n] = memory.mem.exists(frame_base + longint'((at + 32 + n) % frame_size)) ?
         memory.mem[frame_base+longint'((at+32+n)%frame_size)] : 8'h00;
+    f.padding = new[(f.record_bytes > 32 + k_bytes) ? f.record_bytes - 32 - k_bytes : 0];
+    foreach (f.padding[n])
+    f.padding[n] = memory.mem.exists(frame_base + longint'((at + 32 + k_bytes + n) % frame_size)) ?
+        memory.mem[frame_base+longint'((at+32+k_bytes+n)%frame_size)] : 8'h00;
+    f.write_order = memory.burst_number_at(frame_base + longint'(at));
     return f;
   endfunction
 
@@ -490,6 +646,7 @@ class bdg_host;
     s.snr_pay = w[13][31:16];
     s.pll_freq = w[14];
     s.tim_rate = w[15];
+    s.write_order = memory.burst_number_at(status_base + longint'(at));
     return s;
   endfunction
 

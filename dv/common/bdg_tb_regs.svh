@@ -19,8 +19,8 @@ class bdg_profile_cfg;
   int agc_shift = 6;
   bit agc_hold = 0;
 
-  // Pipeline latency of the front end in clocks, added to the group delay register
-  int fe_latency = 0;
+  // Front-end pipeline latency L in clocks, added to the group delay register
+  int fe_latency = 57;
 
   // Noise per rail at the input and nominal Es/N0, for levels and loop gains
   real input_noise_rms = 2000.0;
@@ -82,19 +82,27 @@ class bdg_profile_cfg;
     return amp_in * cic_norm() * fir_dc_gain / 64.0;
   endfunction
 
-  // Detector gains per radian (carrier) and per sample (timing) on the 16-bit symbol rails
+  // Detector gains per radian (carrier) and per sample (timing). A symbol rail is 6 times the
+  // 12-bit sample. The AGC starts at unity and settles over about a thousand symbols, so the
+  // preamble sees roughly unity gain and the payload the settled gain agc_payload_gain.
+  real agc_payload_gain = 1.0;
+
+  function real rail_amp(real agc_gain);
+    return 6.0 * agc_gain * output_symbol_amp(nominal_esn0_db);
+  endfunction
+
   function real pll_kd_pre();
-    return 8.0 * output_symbol_amp(nominal_esn0_db);
+    return rail_amp(1.0);
   endfunction
 
   function real pll_kd_trk(bit qpsk);
-    return qpsk ? $sqrt(2.0) * pll_kd_pre() : pll_kd_pre();
+    return qpsk ? $sqrt(2.0) * rail_amp(agc_payload_gain) : rail_amp(agc_payload_gain);
   endfunction
 
   function real tim_kd();
     real a;
-    a = 8.0 * output_symbol_amp(nominal_esn0_db);
-    return 2.0 * 0.6 * a * a / 65536.0;
+    a = rail_amp(1.0);
+    return 0.6 * a * a / 4096.0;
   endfunction
 
   function int fft_size();
@@ -223,7 +231,9 @@ class bdg_regs;
     bdg_profile_cfg::third_order(p.pll_pre_bn, g1, g2, g3);
     bus.write(base + PROF_PLL_PRE_K1, bdg_profile_cfg::gain_word(g1 * scale));
     bus.write(base + PROF_PLL_PRE_K2, bdg_profile_cfg::gain_word(g2 * scale));
-    bus.write(base + PROF_PLL_PRE_K3, bdg_profile_cfg::gain_word(g3 * scale));
+    // Over a short preamble the rate accumulator would only integrate noise, and the rate error
+    // it leaves walks the carrier off over the payload, so the preamble's third gain stays 0
+    bus.write(base + PROF_PLL_PRE_K3, 32'h0);
     scale = 4294967296.0 / (2.0 * bdg_dsp::pi() * p.pll_kd_trk(p.payload_qpsk));
     bdg_profile_cfg::third_order(p.pll_trk_bn, g1, g2, g3);
     bus.write(base + PROF_PLL_TRK_K1, bdg_profile_cfg::gain_word(g1 * scale));

@@ -26,7 +26,6 @@ class bdg_top_env;
 
   int burst_count;
   int slot_count;
-  bit fe_latency_known = 0;
 
   function new(virtual bdg_tb_axil_if axil_vif, virtual bdg_tb_axi_if #(.ADDR_W(40)) axi_vif,
                virtual bdg_tb_iq_if iq_vif, int seed);
@@ -89,6 +88,9 @@ class bdg_top_env;
     host.status_size = status_size;
     regs.write_air(air);
     regs.write_rings(frame_base, frame_size, status_base, status_size);
+
+    // A frame ring byte never written reads A5, so a record cut short shows in its block
+    memory.clear(frame_base, frame_size, 8'hA5);
   endtask
 
   task automatic enable(bit page = 0);
@@ -172,10 +174,7 @@ class bdg_top_env;
     prof.alpha_ratio = 16.0;
     prof.input_noise_rms = 2000.0;
     prof.nominal_esn0_db = 6.0;
-    if ($value$plusargs("fe_latency=%d", value)) begin
-      prof.fe_latency  = value;
-      fe_latency_known = 1;
-    end
+    if ($value$plusargs("fe_latency=%d", value)) prof.fe_latency = value;
     if ($value$plusargs("cic_gain=%d", value)) prof.cic_gain = value;
     if ($value$plusargs("fir_gain=%d", value)) prof.fir_dc_gain = real'(value);
     prof.agc_target = int'(1.6 * prof.output_noise_rms());
@@ -310,8 +309,9 @@ class bdg_top_env;
     y = new();
     fe.run(x, b.predicted_freq * air.clocks_per_sample,
            b.predicted_rate * air.clocks_per_sample * air.clocks_per_sample, y);
+    prof.agc_payload_gain = prof.agc_hold ? 1.0 : fe.agc_gain;
     skip = int'(nw - n0) / 2;
-    win  = new(y.size() - skip);
+    win = new(y.size() - skip);
     foreach (win.re[m]) begin
       win.re[m] = y.re[m+skip];
       win.im[m] = y.im[m+skip];
@@ -333,8 +333,9 @@ class bdg_top_env;
     e.model_index = res.index;
     e.model_detect = res.detect;
     e.truth_index = truth_index;
-    e.expected_arrival = real'(b.win_start) + truth_index * prof.sample_period_clocks();
-    $display("model: burst %0d detect %0d index %.2f (truth %.2f) bin %0d freq %.3e (truth %.3e)",
+    e.truth_arrival = real'(b.win_start) + truth_index * prof.sample_period_clocks();
+    e.expected_arrival = real'(b.win_start) + res.index * prof.sample_period_clocks();
+    $display("model: burst %0d detect %0d index %.4f (truth %.4f) bin %0d freq %.3e (truth %.3e)",
              b.burst_id, res.detect, res.index, truth_index, res.bin, res.freq,
              b.residual_cycles_per_symbol(b.arrival_time, air.clocks_per_symbol()));
 
@@ -446,6 +447,10 @@ class bdg_top_env;
       "top_host_stall": test_host_stall();
       "top_rx_reset": test_rx_reset();
       "top_dma_error": test_main_path(2, 0, 1);
+      "top_ring_wrap": test_ring_wrap();
+      "top_page_switch": test_page_switch();
+      "top_cap_min_guard": test_cap_min_guard();
+      "top_gaps_overrun": test_gaps_overrun();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -600,8 +605,6 @@ class bdg_top_env;
     model_only = $test$plusargs("model_only");
     codes.push_back(shipped_code(0, 1, 2));
     gen.add_code(codes[0], 5);
-    if (!fe_latency_known) sb.arrival_tol_symbols = 0.25 + 40.0 / air.clocks_per_symbol();
-    else sb.arrival_tol_symbols = 0.25;
 
     iq.start(1000.0);
     iq.jitter_max = 2;
@@ -694,7 +697,7 @@ class bdg_top_env;
   endtask
 
   // The model must recover what the generator sent before its predictions are used
-  function void check_model(bdg_expect e);
+  function void check_model(bdg_expect e, bit need_decode = 1);
     sb.check(e.model_detect, $sformatf("model: burst %0d not detected", e.burst_id));
     sb.check(bdg_dsp::abs_real(e.model_index - e.truth_index) <= 0.5, $sformatf(
              "model: burst %0d index %.2f, truth %.2f", e.burst_id, e.model_index, e.truth_index));
@@ -707,15 +710,15 @@ class bdg_top_env;
              e.model_snr_db,
              e.burst.esn0_db
              ));
-    foreach (e.model_parity_ok[c])
-    sb.check(e.model_parity_ok[c], $sformatf(
-             "model: burst %0d codeword %0d not decoded", e.burst_id, c));
+    if (need_decode)
+      foreach (e.model_parity_ok[c])
+      sb.check(e.model_parity_ok[c], $sformatf(
+               "model: burst %0d codeword %0d not decoded", e.burst_id, c));
   endfunction
 
   // Shared set-up of the directed tests: reference profile, code at index 5 of page 0
   task automatic directed_setup();
     reference_profile();
-    if (!fe_latency_known) sb.arrival_tol_symbols = 0.25 + 40.0 / air.clocks_per_symbol();
     codes.push_back(shipped_code(0, 1, 2));
     gen.add_code(codes[0], 5);
     iq.start(1000.0);
@@ -872,6 +875,7 @@ class bdg_top_env;
     bdg_burst b[$];
     bdg_expect e;
     bdg_expect dropped;
+    bdg_expect lost[$];
     longint unsigned s;
     longint unsigned n;
     longint unsigned reset_at;
@@ -883,6 +887,8 @@ class bdg_top_env;
     n = window_clocks(b[0]);
     plan(b[0], s, n, 0, dropped);
     iq.add_burst(b[0]);
+    predict(dropped);
+    check_model(dropped);
 
     // The reset comes once the first burst is off the air and in the chain; the second entry
     // starts about 40 clocks after the reset ends, and burst ids restart at 0
@@ -899,16 +905,216 @@ class bdg_top_env;
     while (iq_vif.time_now + 20 < reset_at) bus.wait_clocks(10);
     refused = iq.samples_refused;
     bus.write(REG_CTRL, 32'h0000_0103);
+    lost.push_back(dropped);
+    sb.receive_reset(lost);
     sb.add(e);
-    sb.frame_sequence  = 0;
-    sb.status_sequence = 0;
     wait_records(1, b[1].win_start + n + 400_000 - iq_vif.time_now);
     sb.check(iq.samples_refused - refused <= 2 * RX_RESET_CYCLES, $sformatf(
              "%0d input samples refused around the receive reset", iq.samples_refused - refused));
     iq.samples_refused = refused;
+    $display("receive reset: %0d frame records of the dropped burst reached the host",
+             sb.dropped_frames_seen);
     expect_reg(REG_CNT_DROPPED, 32'hFFFF_FFFF, 32'd1, "CNT_DROPPED");
     bus.read(REG_IRQ_STATUS, data);
     sb.check(data[IRQ_RX_RESET_DONE], "IRQ_STATUS.RX_RESET_DONE not set after the receive reset");
+  endtask
+
+  // Bursts whose windows are stored across the end of the capture ring. The ring size comes
+  // from +ring_samples, and the test runs on a reduced ring, because filling the full ring
+  // takes about 40 bursts.
+  task automatic test_ring_wrap();
+    bdg_burst b[$];
+    bdg_expect e;
+    longint unsigned s;
+    longint unsigned n;
+    int ring;
+    int bursts;
+    real stored;
+    real position;
+    bit straddles;
+    directed_setup();
+    if (!$value$plusargs("ring_samples=%d", ring)) ring = 131072;
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 3;
+    s = 40_000;
+    position = 0.0;
+    straddles = 0;
+    for (int i = 0; i < bursts; i++) begin
+      b.push_back(new_burst(600, 1));
+      n = window_clocks(b[i]);
+      plan(b[i], s, n, 0, e);
+      iq.add_burst(b[i]);
+      predict(e);
+      sb.add(e);
+      check_model(e);
+
+      // A window is stored up to its burst's last symbol and starts on a new RAM word
+      stored = e.model_index + 2.0 * real'(b[i].total_symbols());
+      $display("ring: burst %0d stored at about %0.0f to %0.0f of %0d samples", i, position,
+               position + stored, ring);
+      for (int lap = 1; lap <= 4; lap++)
+      if (position + 200.0 < real'(lap * ring) && position + stored - 200.0 > real'(lap * ring))
+        straddles = 1;
+      position += 4.0 * $ceil(stored / 4.0);
+      s += n + 64'(int'(256.0 * air.clocks_per_symbol()));
+    end
+    sb.check(straddles, $sformatf("no window is planned across the end of a %0d-sample ring", ring
+             ));
+    directed_program(b);
+    commit_schedule();
+    enable();
+    wait_records(bursts, s + 400_000 - iq_vif.time_now);
+  endtask
+
+  // Page switch with page 0 bursts still in the chain. The header index 5 names a QPSK
+  // two-codeword entry on page 0 and a BPSK one-codeword entry on page 1, so a burst decoded
+  // with the wrong page cannot pass.
+  task automatic test_page_switch();
+    bdg_burst b[$];
+    bdg_expect e;
+    bdg_tb_code other;
+    bdg_modcod_t blank;
+    longint unsigned s;
+    longint unsigned n;
+    longint unsigned deadline;
+    bit [31:0] data;
+    directed_setup();
+    other = shipped_code(0, 0, 1);
+    gen.add_code(other, 5);
+    s = 40_000;
+    for (int i = 0; i < 3; i++) begin
+      b.push_back(new_burst(600, 1));
+      b[i].code_pick = (i == 2);
+      gen.build(b[i]);
+      n = window_clocks(b[i]);
+      plan(b[i], s, n, 0, e);
+      e.page = (i == 2);
+      iq.add_burst(b[i]);
+      predict(e);
+      sb.add(e);
+      check_model(e);
+      s += n + 64'(int'(256.0 * air.clocks_per_symbol()));
+    end
+    directed_program(b);
+    regs.write_modcod(1, 5, other.entry());
+    commit_schedule();
+    enable(0);
+
+    // Switch once the second window is open, well before the third is
+    while (iq_vif.time_now < b[1].win_start + 64'(prof.group_delay()) + 200) bus.wait_clocks(50);
+    enable(1);
+    sb.check(
+        iq_vif.time_now + 100 < b[2].win_start + 64'(prof.group_delay()), $sformatf(
+        "page switch at %0d, too close to the third window at %0d", iq_vif.time_now, b[2].win_start
+        ));
+    bus.read(REG_PAGE0_INFLIGHT, data);
+    sb.check(data[15:0] != 0, "PAGE0_INFLIGHT is 0 with the second burst in the chain");
+
+    // Page 0 is free once its count drains, and rewriting it then touches no burst
+    deadline = b[2].win_start + n + 400_000;
+    do begin
+      bus.wait_clocks(500);
+      host.poll();
+      bus.read(REG_PAGE0_INFLIGHT, data);
+    end while (data[15:0] != 0 && iq_vif.time_now < deadline);
+    sb.check(data[15:0] == 0, $sformatf("PAGE0_INFLIGHT still %0d", data[15:0]));
+    blank = '0;
+    regs.write_modcod(0, 5, blank);
+    wait_records(3, deadline - iq_vif.time_now);
+    expect_reg(REG_PAGE1_INFLIGHT, 32'hFFFF, 32'd0, "PAGE1_INFLIGHT");
+  endtask
+
+  // Windows that touch, so bursts are as close as the schedule allows, with the decoder capped
+  // at one iteration so frames end on the cap with parity failed
+  task automatic test_cap_min_guard();
+    bdg_burst b[$];
+    bdg_expect e;
+    longint unsigned s;
+    longint unsigned n;
+    int failing;
+    bit [31:0] data;
+    directed_setup();
+    s = 40_000;
+    failing = 0;
+    for (int i = 0; i < 3; i++) begin
+      b.push_back(new_burst(600, 1));
+      n = window_clocks(b[i]);
+      plan(b[i], s, n, 0, e);
+      e.iter_cap = 1;
+      if (i < 2) e.win_cut_any = 1;
+      iq.add_burst(b[i]);
+      predict(e);
+      sb.add(e);
+      check_model(e, 0);
+      foreach (e.model_parity_ok[c]) failing += !e.model_parity_ok[c];
+      s += n;
+    end
+    sb.check(failing > 0,
+             "model: every codeword passes parity in one iteration, the cap is never hit");
+    directed_program(b);
+    bus.write(REG_DEC_CTRL, 32'h0000_0C01);
+    commit_schedule();
+    enable();
+    wait_records(3, s + 400_000 - iq_vif.time_now);
+    bus.read(REG_IRQ_STATUS, data);
+    sb.check(data[IRQ_WIN_CUT], "IRQ_STATUS.WIN_CUT not set by windows that touch");
+  endtask
+
+  // Input valid gaps in the payload of the first bursts, then host memory that accepts nothing
+  // until the chain backs up into the capture ring and a window overruns. Which later bursts
+  // overrun depends on the chain's buffering, so their records are checked for consistency
+  // only, and the totals against the counters.
+  task automatic test_gaps_overrun();
+    bdg_burst b[$];
+    bdg_expect e;
+    longint unsigned s;
+    longint unsigned n;
+    longint at;
+    int bursts;
+    int gap;
+    bit [31:0] data;
+    directed_setup();
+    iq.jitter_max = 2;
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 10;
+    s = 40_000;
+    for (int i = 0; i < bursts; i++) begin
+      b.push_back(new_burst(600, 1));
+      n = window_clocks(b[i]);
+      plan(b[i], s, n, 0, e);
+      iq.add_burst(b[i]);
+      if (i < 2) begin
+        for (int g = 0; g < 3; g++) begin
+          at = iq.first_sample_at(b[i].arrival_time + real'(prof.preamble_len + HEADER_SYMBOLS +
+                                                            100 + 300 * g) * air.clocks_per_symbol()
+              );
+          gap = rng.range(40, 400);
+          iq.add_gap(at, gap);
+          $display("input gap of %0d clocks before sample %0d", gap, at);
+        end
+        predict(e);
+        check_model(e);
+      end else begin
+        e.any_outcome = 1;
+        e.burst = null;
+      end
+      sb.add(e);
+      s += n + 64'(int'(256.0 * air.clocks_per_symbol()));
+    end
+    directed_program(b);
+    memory.enabled = 0;
+    commit_schedule();
+    enable();
+    while (iq_vif.time_now < s) bus.wait_clocks(1000);
+    memory.enabled = 1;
+    wait_records(bursts, 600_000);
+    sb.check(sb.overrun_records > 0, "no status record reports an overrun");
+    bus.read(REG_CNT_OVERRUN, data);
+    sb.check(longint'(data) == sb.dropped_samples, $sformatf(
+             "CNT_OVERRUN %0d, the status records dropped %0d samples", data, sb.dropped_samples));
+    bus.read(REG_IRQ_STATUS, data);
+    sb.check(data[IRQ_OVERRUN] == (sb.overrun_records > 0),
+             "IRQ_STATUS.OVERRUN does not follow the overrun");
+    $display("overrun: %0d records with overrun, %0d samples dropped", sb.overrun_records,
+             sb.dropped_samples);
   endtask
 
 endclass

@@ -1,4 +1,8 @@
 // Top-level testbench: the block with its DDC, register, host memory and PPS models
+`ifndef BDG_TB_RING_SAMPLES
+`define BDG_TB_RING_SAMPLES 131072
+`endif
+
 module bdg_top_tb;
   import bdg_pkg::*;
   import bdg_tb_pkg::*;
@@ -28,7 +32,8 @@ module bdg_top_tb;
   end
 
   bdg_top #(
-      .AXI_ADDR_WIDTH(AddrWidth)
+      .AXI_ADDR_WIDTH(AddrWidth),
+      .RING_SAMPLES  (`BDG_TB_RING_SAMPLES)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
