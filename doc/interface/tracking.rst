@@ -233,7 +233,7 @@ the same per symbol^2, so a Doppler rate of 1e-7 cycles per symbol^2 over
 For a loop noise bandwidth Bn (in units of the symbol rate) and detector gain
 Kd per radian, the usual third-order design with gains G1, G2, G3 (radians
 per radian) is programmed as mant x 2^-shift = G x 2^32 / (2 pi Kd). For
-example, with wn = Bn / 0.7845 we use G1 = 2.4 wn, G2 = 2.4 wn^2 and
+example, with wn = Bn / 0.7845 we use G1 = 2.4 wn, G2 = 1.1 wn^2 and
 G3 = wn^3. Over a short preamble at low Es/N0 the rate accumulator only
 picks up noise (at 0 dB a 1,024-symbol preamble at Bn = 0.01 left a rate
 error of about 1e-6 cycles per symbol^2, which the tracking loop at

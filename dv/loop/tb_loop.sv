@@ -183,14 +183,14 @@ module tb_loop;
     wn = 0.01 / 0.7845;
     scale = (2.0 ** 32) / (2.0 * PI * a_rail);
     desc.prof.pll.pre_k1 = gain_of(2.4 * wn * scale);
-    desc.prof.pll.pre_k2 = gain_of(2.4 * wn * wn * scale);
+    desc.prof.pll.pre_k2 = gain_of(1.1 * wn * wn * scale);
     // The rate accumulator is left to the tracking gains: over a short
     // preamble at low Es/N0 it only picks up noise
     desc.prof.pll.pre_k3 = '0;
     wn = bn / 0.7845;
     scale = (2.0 ** 32) / (2.0 * PI * a_rail * a_rail / 16384.0);
     desc.prof.pll.trk_k1 = gain_of(2.4 * wn * scale);
-    desc.prof.pll.trk_k2 = gain_of(2.4 * wn * wn * scale);
+    desc.prof.pll.trk_k2 = gain_of(1.1 * wn * wn * scale);
     desc.prof.pll.trk_k3 = gain_of(wn * wn * wn * scale);
     if ($test$plusargs("TIM_OPEN")) begin
       desc.prof.tim.kp = '0;
