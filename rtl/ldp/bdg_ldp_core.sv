@@ -126,7 +126,7 @@ module bdg_ldp_core
   bdg_ldp_res_t  [      LANES-1:0]                 res_rdata;
 
   // Hazard check and issue
-  assign head_blocked = pending[edge_head.addr];
+  assign head_blocked = pending[$clog2(BANK_DEPTH)'(edge_head.addr)];
   assign issue = edge_valid && !head_blocked && (q_credit != '0) &&
       (!edge_head.first || (res_credit != '0));
   assign edge_pop = issue;

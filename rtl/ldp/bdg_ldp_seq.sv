@@ -16,7 +16,10 @@ module bdg_ldp_seq
     // Codeword set-up
     input  logic                   scan_start,
     input  logic [     LIFT_W-1:0] lift_m,
+    // High bits go unused when reduced sizes give a shorter code table
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [CODE_ADDR_W-1:0] code_base,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [ CODE_LEN_W-1:0] code_len,
     output logic                   scan_done,
 

@@ -16,7 +16,10 @@ module bdg_llr_banks
     output logic [  BANK_ID_W-1:0] fill_bank,
     input  logic                   fill_start,
     input  logic                   fill_wr_en,
+    // High bits go unused when reduced sizes give a bank fewer words
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [BANK_ADDR_W-1:0] fill_wr_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [BANK_DATA_W-1:0] fill_wr_data,
     input  logic                   fill_done,
     input  logic                   cw_taken,
