@@ -317,13 +317,14 @@ The constant terms break down as follows.
      - 1 per pass
    * - Stream
      - 2P + 64 per pass
-   * - Drain of the last segments into the corner turn
+   * - Drain of the last segments into the corner turn, with the FFT
+       started in its last clock
      - 20 per pass
-   * - FFT feed: a start clock, 64 N points, N + 28 zeros to flush the
-       pipeline and a closing clock
-     - 65 N + 30 per pass
+   * - FFT feed: 64 N points, N + 28 zeros to flush the pipeline and a
+       closing clock
+     - 65 N + 29 per pass
    * - FFT and detector pipelines emptying
-     - 8 per pass
+     - 9 per pass
    * - The detector's last candidate
      - 3, once
    * - Final arithmetic (CFAR test, divisions, products, CORDIC, square root)

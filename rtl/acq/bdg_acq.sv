@@ -37,7 +37,6 @@ module bdg_acq
     ACQ_STREAM,
     ACQ_DRAIN_GO,
     ACQ_DRAIN,
-    ACQ_FFT_START,
     ACQ_FFT,
     ACQ_FFT_FLUSH,
     ACQ_FINISH,
@@ -137,7 +136,9 @@ module bdg_acq
 
   assign sample_take = ring.rd_valid && ring.rd_ready;
   assign last_take   = sample_take && (received == region - 1'b1);
-  assign fft_start   = state == ACQ_FFT_START;
+  // The FFT starts in the last drain clock, which saves the clock that the
+  // detector's extra magnitude stage costs at the end of every pass.
+  assign fft_start   = state == ACQ_DRAIN && !lanes_busy;
   assign feed_total  = COUNT_W'(fft_size) * COUNT_W'(LANES) + fft_latency - COUNT_W'(1);
   assign feed_more   = feed_count != feed_total;
   assign feed_read   = (state == ACQ_FFT) && (feed_lane < 7'(LANES)) && (feed_segment < seg_count);
@@ -183,10 +184,9 @@ module bdg_acq
         ACQ_DRAIN_GO: state <= ACQ_DRAIN;
         ACQ_DRAIN: begin
           if (!lanes_busy) begin
-            state <= ACQ_FFT_START;
+            state <= ACQ_FFT;
           end
         end
-        ACQ_FFT_START: state <= ACQ_FFT;
         ACQ_FFT: begin
           if (!feed_more) begin
             state <= ACQ_FFT_FLUSH;

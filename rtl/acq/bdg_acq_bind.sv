@@ -22,6 +22,7 @@ bind bdg_acq bdg_acq_chk u_chk (
     .bank_we     (bank_we),
     .feed_read   (feed_read),
     .feed_bank   (feed_lane[5:4]),
-    .frame_end   (u_det.v2 && u_det.end2),
-    .reads_idle  (u_det.read_state == 3'd0)
+    .frame_end   (u_det.v3 && u_det.end3),
+    .reads_idle  (u_det.read_state == 3'd0),
+    .det_busy    (det_busy)
 );

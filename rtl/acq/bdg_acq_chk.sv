@@ -25,7 +25,8 @@ module bdg_acq_chk
     input logic                                 feed_read,
     input logic        [             1:0]       feed_bank,
     input logic                                 frame_end,
-    input logic                                 reads_idle
+    input logic                                 reads_idle,
+    input logic                                 det_busy
 );
 
   // Valid held with stable payload until accepted
@@ -93,5 +94,16 @@ module bdg_acq_chk
   // Detector neighbour reads finish inside one frame
   a_reads_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) frame_end |-> reads_idle);
+
+  // The detector goes idle a fixed time after its last frame, whatever the
+  // peak's neighbours, because the pass length depends on it.
+  a_det_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      det_busy
+  ) && $past(
+      rst_n
+  ) |-> $past(
+      frame_end, 5
+  ));
 
 endmodule

@@ -75,13 +75,13 @@ module bdg_acq_det #(
     end else begin
       magnitude = size - (BIN_W + 1)'(bin);
     end
-    return magnitude <= (BIN_W + 1)'(limit);
+    return 32'(magnitude) <= 32'(limit);
   endfunction
 
   // A rail x = h 2^9 + l (h signed, l unsigned) has x^2 = h^2 2^18 + l^2 +
   // h l 2^10. The two squares do not overlap and are simply placed side by
-  // side, and the cross product is added with the other rail in stage 2, so
-  // no full 18 x 18 product sits in one clock.
+  // side. Stage 2 adds the rails' squares and their cross products apart and
+  // stage 3 joins them, so every clock holds one two-word sum at most.
   localparam int HALF_RAIL_W = RAIL_W / 2;
   localparam int SPLIT_W = RAIL_W;
 
@@ -146,13 +146,13 @@ module bdg_acq_det #(
     end
   end
 
-  // Stage 2: magnitude and searched flag
-  logic                v2;
-  logic [   BIN_W-1:0] bin2;
-  logic                end2;
-  logic                in_limit2;
-  logic [2*RAIL_W-1:0] data2;
-  logic [   MAG_W-1:0] mag2;
+  // Stage 2: the squares and the cross products summed over both rails
+  logic                       v2;
+  logic        [   BIN_W-1:0] bin2;
+  logic                       end2;
+  logic        [2*RAIL_W-1:0] data2;
+  logic        [   MAG_W-1:0] square_sum;
+  logic signed [   SPLIT_W:0] cross_sum;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -164,12 +164,37 @@ module bdg_acq_det #(
 
   always_ff @(posedge clk) begin
     if (v1) begin
-      bin2 <= bin1;
-      end2 <= end1;
-      in_limit2 <= searched(bin1, fft_log2, bin_limit);
-      data2 <= data1;
-      mag2      <= square_re + square_im + (MAG_W'(cross_re) << (HALF_RAIL_W + 1))
-          + (MAG_W'(cross_im) << (HALF_RAIL_W + 1));
+      bin2       <= bin1;
+      end2       <= end1;
+      data2      <= data1;
+      square_sum <= square_re + square_im;
+      cross_sum  <= (SPLIT_W + 1)'(cross_re) + (SPLIT_W + 1)'(cross_im);
+    end
+  end
+
+  // Stage 3: magnitude and searched flag
+  logic                v3;
+  logic [   BIN_W-1:0] bin3;
+  logic                end3;
+  logic                in_limit3;
+  logic [2*RAIL_W-1:0] data3;
+  logic [   MAG_W-1:0] mag3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      v3 <= 1'b0;
+    end else begin
+      v3 <= v2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (v2) begin
+      bin3      <= bin2;
+      end3      <= end2;
+      in_limit3 <= searched(bin2, fft_log2, bin_limit);
+      data3     <= data2;
+      mag3      <= square_sum + (MAG_W'(cross_sum) << (HALF_RAIL_W + 1));
     end
   end
 
@@ -183,7 +208,7 @@ module bdg_acq_det #(
       hyp         <= '0;
       buffer      <= 2'd0;
       buffer_prev <= 2'd2;
-    end else if (v2 && end2) begin
+    end else if (v3 && end3) begin
       hyp         <= hyp + 1'b1;
       buffer      <= (buffer == 2'd2) ? 2'd0 : buffer + 2'd1;
       buffer_prev <= buffer;
@@ -201,10 +226,10 @@ module bdg_acq_det #(
   logic [  PART_W:0] sum_lo_next;
   logic [  PART_W:0] sum_mid_next;
 
-  assign add_cell = v2 && in_limit2;
-  assign sum_lo_next = (PART_W + 1)'(sum_lo) + (PART_W + 1)'(mag2[PART_W-1:0]);
+  assign add_cell = v3 && in_limit3;
+  assign sum_lo_next = (PART_W + 1)'(sum_lo) + (PART_W + 1)'(mag3[PART_W-1:0]);
   assign sum_mid_next = (PART_W + 1)'(sum_mid)
-      + (PART_W + 1)'(add_cell ? mag2[MAG_W-1:PART_W] : '0) + (PART_W + 1)'(carry_lo);
+      + (PART_W + 1)'(add_cell ? mag3[MAG_W-1:PART_W] : '0) + (PART_W + 1)'(carry_lo);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -246,9 +271,9 @@ module bdg_acq_det #(
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_data),
-      .wr_en  (v2),
-      .wr_addr(BUF_ADDR_W'({buffer, bin2})),
-      .wr_data(mag2)
+      .wr_en  (v3),
+      .wr_addr(BUF_ADDR_W'({buffer, bin3})),
+      .wr_data(mag3)
   );
 
   // Frame maximum
@@ -257,20 +282,20 @@ module bdg_acq_det #(
   logic  take_cell;
   cell_t here;
 
-  assign take_cell = v2 && in_limit2 && (!frame_max_valid || mag2 > frame_max.mag);
+  assign take_cell = v3 && in_limit3 && (!frame_max_valid || mag3 > frame_max.mag);
   always_comb begin
     here     = '0;
-    here.mag = mag2;
+    here.mag = mag3;
     here.hyp = hyp;
-    here.bin = bin2;
-    here.re  = $signed(data2[RAIL_W-1:0]);
-    here.im  = $signed(data2[2*RAIL_W-1:RAIL_W]);
+    here.bin = bin3;
+    here.re  = $signed(data3[RAIL_W-1:0]);
+    here.im  = $signed(data3[2*RAIL_W-1:RAIL_W]);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       frame_max_valid <= 1'b0;
-    end else if (v2 && end2) begin
+    end else if (v3 && end3) begin
       frame_max_valid <= 1'b0;
     end else if (take_cell) begin
       frame_max_valid <= 1'b1;
@@ -306,18 +331,19 @@ module bdg_acq_det #(
   logic        [BIN_W-1:0] upper_bin;
   logic        [      1:0] read_slot;
   logic                    read_pending;
+  logic                    read_tail;
 
   assign new_cell  = take_cell ? here : frame_max;
   assign lower_bin = (wait_cell.bin - 1'b1) & size_mask;
   assign upper_bin = (wait_cell.bin + 1'b1) & size_mask;
   assign lower_ok  = searched(lower_bin, fft_log2, bin_limit);
   assign upper_ok  = searched(upper_bin, fft_log2, bin_limit);
-  assign capture   = wait_valid && v2 && (bin2 == wait_cell.bin) && (hyp == wait_cell.hyp + 1'b1);
+  assign capture   = wait_valid && v3 && (bin3 == wait_cell.bin) && (hyp == wait_cell.hyp + 1'b1);
 
   always_comb begin
     wait_final = wait_cell;
     if (capture) begin
-      wait_final.time_next = mag2;
+      wait_final.time_next = mag3;
     end
   end
 
@@ -357,7 +383,7 @@ module bdg_acq_det #(
   end_state_e end_state;
 
   assign final_merge = (end_state == END_WAIT) && (read_state == READ_IDLE) && !read_pending;
-  assign merge = (v2 && end2 && wait_valid) || (final_merge && wait_valid);
+  assign merge = (v3 && end3 && wait_valid) || (final_merge && wait_valid);
   assign merge_cell = wait_final;
 
   always_ff @(posedge clk) begin
@@ -365,9 +391,11 @@ module bdg_acq_det #(
       read_state   <= READ_IDLE;
       wait_valid   <= 1'b0;
       read_pending <= 1'b0;
+      read_tail    <= 1'b0;
       read_slot    <= '0;
     end else begin
       read_pending <= 1'b0;
+      read_tail    <= read_state == READ_UPPER;
       case (read_state)
         READ_TIME: begin
           read_state   <= READ_LOWER;
@@ -386,7 +414,7 @@ module bdg_acq_det #(
         end
         default: ;
       endcase
-      if (v2 && end2) begin
+      if (v3 && end3) begin
         wait_valid <= 1'b1;
         read_state <= READ_TIME;
       end else if (final_merge) begin
@@ -396,13 +424,13 @@ module bdg_acq_det #(
   end
 
   always_ff @(posedge clk) begin
-    if (v2 && end2) begin
+    if (v3 && end3) begin
       wait_cell        <= new_cell;
       wait_buffer      <= buffer;
       wait_buffer_prev <= buffer_prev;
     end else begin
       if (capture) begin
-        wait_cell.time_next <= mag2;
+        wait_cell.time_next <= mag3;
       end
       if (read_pending) begin
         case (read_slot)
@@ -442,7 +470,9 @@ module bdg_acq_det #(
   end
 
   assign done = end_state == END_DONE;
-  assign busy = v1 || v2 || (read_state != READ_IDLE) || read_pending;
+  // Busy covers the last read slot even when that read is skipped, so the
+  // pass length does not depend on where the frame's peak lies.
+  assign busy = v1 || v2 || v3 || (read_state != READ_IDLE) || read_tail;
 
   assign peak_mag = peak.mag;
   assign peak_hyp = peak.hyp;

@@ -23,7 +23,6 @@ module bdg_acq_twiddle
   localparam int COEF_W = 16;
   localparam int PROD_W = RAIL_W + COEF_W;
   localparam int FRAC_BITS = 14;
-  localparam logic signed [PROD_W:0] ROUND = (PROD_W + 1)'(1 << (FRAC_BITS - 1));
   localparam logic signed [PROD_W:0] RAIL_MAX = (PROD_W + 1)'((1 << (RAIL_W - 1)) - 1);
   localparam logic signed [PROD_W:0] RAIL_MIN = -(PROD_W + 1)'(1 << (RAIL_W - 1));
 
@@ -70,24 +69,40 @@ module bdg_acq_twiddle
   end
   assign table_index = active ? TABLE_LOG2'(exponent << index_shift) : '0;
 
-  // Pipeline: index, coefficient, then from the input point nibble
+  // Pipeline: index, coefficient digits, then from the input point nibble
   // products, half products, products, sums and rounding. The position runs
-  // two points ahead, so the coefficient is ready when its point arrives and
-  // the 18 x 16 product is spread over three clocks. Each product has its own
-  // copy of the coefficient to keep the fan-out of the coefficient low.
+  // two points ahead, so the digits are ready when their point arrives and
+  // the 18 x 16 product is spread over three clocks. The coefficient is held
+  // as eight radix-4 digits (-2 to 2), each a choice of 0, x or 2x and an
+  // inversion, so no clock holds more than one short add.
   localparam int PRODUCTS = 4;
-  localparam int NIBBLE_W = 4;
-  localparam int NIBBLES = COEF_W / NIBBLE_W;
-  localparam int NIBBLE_PROD_W = RAIL_W + NIBBLE_W;
-  localparam int HALF_PROD_W = RAIL_W + 2 * NIBBLE_W;
+  localparam int DIGITS = COEF_W / 2;
+  localparam int NIBBLES = DIGITS / 2;
+  localparam int ROW_W = RAIL_W + 1;
+  localparam int NIBBLE_PROD_W = RAIL_W + 4;
+  localparam int HALF_PROD_W = RAIL_W + 8;
+  localparam int ROUND_ZEROS_W = PROD_W - FRAC_BITS - 1;
 
-  // Products: a.i wr, a.q wi, a.i wi, a.q wr
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } digit_t;
+
+  typedef digit_t [DIGITS-1:0] digits_t;
+
+  // Products: a.i wr, a.q (-wi), a.i wi, a.q wr
   logic        [   TABLE_LOG2-1:0] index_q;
-  logic signed [       COEF_W-1:0] coef         [PRODUCTS];
+  digits_t                         digits       [PRODUCTS];
   logic signed [       RAIL_W-1:0] operand      [PRODUCTS];
   logic signed [NIBBLE_PROD_W-1:0] nibble_prod  [PRODUCTS] [NIBBLES];
   logic signed [  HALF_PROD_W-1:0] half_prod    [PRODUCTS] [      2];
   logic signed [       PROD_W-1:0] prod         [PRODUCTS];
+  logic        [      NIBBLES-1:0] carry_nibble [PRODUCTS];
+  logic        [              1:0] carry_half   [PRODUCTS];
+  logic        [     PRODUCTS-1:0] carry_prod;
+  logic signed [         PROD_W:0] round_re;
+  logic signed [         PROD_W:0] round_im;
   logic signed [         PROD_W:0] sum_re;
   logic signed [         PROD_W:0] sum_im;
   logic signed [         PROD_W:0] shifted_re;
@@ -96,33 +111,50 @@ module bdg_acq_twiddle
   logic        [              7:0] table_offset;
   logic        [              8:0] near;
   logic        [              8:0] far;
-  logic        [       COEF_W-1:0] cos_near;
-  logic        [       COEF_W-1:0] cos_far;
-  logic        [       COEF_W-1:0] cosine;
-  logic        [       COEF_W-1:0] minus_sine;
+  digits_t                         near_digits;
+  digits_t                         far_digits;
+  logic        [     PRODUCTS-1:0] use_far;
+  logic        [     PRODUCTS-1:0] negate;
 
-  assign table_offset = index_q[7:0];
-  assign near = {1'b0, table_offset};
-  assign far = 9'd256 - near;
-  assign cos_near = quarter_cos(near);
-  assign cos_far = quarter_cos(far);
-  // The coefficient is (cos, -sin), and every table entry is at most 2^14
-  always_comb begin
-    case (index_q[9:8])
-      2'd1: begin
-        cosine     = -cos_far;
-        minus_sine = -cos_near;
-      end
-      2'd2: begin
-        cosine     = -cos_near;
-        minus_sine = cos_far;
-      end
-      default: begin
-        cosine     = cos_near;
-        minus_sine = -cos_far;
-      end
-    endcase
-  end
+  // Radix-4 digits of a table entry, the lowest first
+  function automatic digits_t recode(input logic [COEF_W-1:0] value);
+    digits_t            result;
+    logic    [COEF_W:0] bits;
+    bits = {value, 1'b0};
+    for (int k = 0; k < DIGITS; k++) begin
+      result[k].one = bits[2*k+1] ^ bits[2*k];
+      result[k].two = (bits[2*k+2] && !bits[2*k+1] && !bits[2*k])
+          || (!bits[2*k+2] && bits[2*k+1] && bits[2*k]);
+      result[k].neg = bits[2*k+2];
+    end
+    return result;
+  endfunction
+
+  // Negation only turns the sign of every digit
+  function automatic digits_t choose(input digits_t near_value, input digits_t far_value,
+                                     input logic far_side, input logic minus);
+    digits_t result;
+    result = far_side ? far_value : near_value;
+    for (int k = 0; k < DIGITS; k++) begin
+      result[k].neg = result[k].neg ^ minus;
+    end
+    return result;
+  endfunction
+
+  // One row d x, inverted for a negative digit. The missing +1 of that
+  // inversion is added in a free low bit of a later sum.
+  function automatic logic signed [ROW_W-1:0] row(input logic signed [RAIL_W-1:0] value,
+                                                  input digit_t digit);
+    logic signed [ROW_W-1:0] magnitude;
+    if (digit.one) begin
+      magnitude = ROW_W'(value);
+    end else if (digit.two) begin
+      magnitude = ROW_W'(value) <<< 1;
+    end else begin
+      magnitude = '0;
+    end
+    return digit.neg ? ~magnitude : magnitude;
+  endfunction
 
   function automatic logic [RAIL_W-1:0] saturate(input logic signed [PROD_W:0] value);
     if (value > RAIL_MAX) begin
@@ -133,47 +165,97 @@ module bdg_acq_twiddle
     return value[RAIL_W-1:0];
   endfunction
 
+  // Coefficient digits
+  // The coefficient is (cos, -sin), and every table entry is at most 2^14.
+  // Quadrant 1 has (-c[256 - r], -c[r]) and quadrant 2 (-c[r], c[256 - r]).
+  assign table_offset = index_q[7:0];
+  assign near = {1'b0, table_offset};
+  assign far = 9'd256 - near;
+  assign near_digits = recode(quarter_cos(near));
+  assign far_digits = recode(quarter_cos(far));
+
+  always_comb begin
+    case (index_q[9:8])
+      2'd1: begin
+        use_far = 4'b1001;
+        negate  = 4'b1101;
+      end
+      2'd2: begin
+        use_far = 4'b0110;
+        negate  = 4'b1011;
+      end
+      default: begin
+        use_far = 4'b0110;
+        negate  = 4'b0100;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      index_q <= table_index;
+      for (int p = 0; p < PRODUCTS; p++) begin
+        digits[p] <= choose(near_digits, far_digits, use_far[p], negate[p]);
+      end
+    end
+  end
+
+  // Products
   assign operand[0] = $signed(din[RAIL_W-1:0]);
   assign operand[1] = $signed(din[2*RAIL_W-1:RAIL_W]);
   assign operand[2] = $signed(din[RAIL_W-1:0]);
   assign operand[3] = $signed(din[2*RAIL_W-1:RAIL_W]);
+
+  // The +1 of a negative digit k sits at bit 2k of the product. Each sum
+  // below takes the one that falls into the free low bits of its shifted
+  // word and hands the other on, and the last (digit 7, bit 14) is added
+  // with the rounding constant.
+  for (genvar p = 0; p < PRODUCTS; p++) begin : g_product
+    always_ff @(posedge clk) begin
+      if (en) begin
+        for (int n = 0; n < NIBBLES; n++) begin
+          nibble_prod[p][n] <= NIBBLE_PROD_W'(row(
+              operand[p], digits[p][2*n]
+          )) + ((NIBBLE_PROD_W'(row(
+              operand[p], digits[p][2*n+1]
+          )) <<< 2) | NIBBLE_PROD_W'(digits[p][2*n].neg));
+          carry_nibble[p][n] <= digits[p][2*n+1].neg;
+        end
+        for (int h = 0; h < 2; h++) begin
+          half_prod[p][h] <= HALF_PROD_W'(nibble_prod[p][2*h])
+              + ((HALF_PROD_W'(nibble_prod[p][2*h+1]) <<< 4)
+              | (HALF_PROD_W'(carry_nibble[p][2*h]) << 2));
+          carry_half[p][h] <= carry_nibble[p][2*h+1];
+        end
+        prod[p] <= PROD_W'(half_prod[p][0]) + ((PROD_W'(half_prod[p][1]) <<< 8)
+            | (PROD_W'(carry_half[p][0]) << 6));
+        carry_prod[p] <= carry_half[p][1];
+      end
+    end
+  end
+
+  // Sums and rounding
+  assign round_re = {
+    ROUND_ZEROS_W'(0),
+    carry_prod[0] && carry_prod[1],
+    carry_prod[0] ^ carry_prod[1],
+    1'b1,
+    (FRAC_BITS - 1)'(0)
+  };
+  assign round_im = {
+    ROUND_ZEROS_W'(0),
+    carry_prod[2] && carry_prod[3],
+    carry_prod[2] ^ carry_prod[3],
+    1'b1,
+    (FRAC_BITS - 1)'(0)
+  };
   assign shifted_re = sum_re >>> FRAC_BITS;
   assign shifted_im = sum_im >>> FRAC_BITS;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      index_q <= table_index;
-      coef[0] <= $signed(cosine);
-      coef[1] <= $signed(minus_sine);
-      coef[2] <= $signed(minus_sine);
-      coef[3] <= $signed(cosine);
-    end
-  end
-
-  // The top nibble of the coefficient is signed, the others are not
-  for (genvar p = 0; p < PRODUCTS; p++) begin : g_product
-    always_ff @(posedge clk) begin
-      if (en) begin
-        for (int n = 0; n < NIBBLES; n++) begin
-          if (n == NIBBLES - 1) begin
-            nibble_prod[p][n] <= operand[p] * $signed(coef[p][n*NIBBLE_W+:NIBBLE_W]);
-          end else begin
-            nibble_prod[p][n] <= operand[p] * $signed({1'b0, coef[p][n*NIBBLE_W+:NIBBLE_W]});
-          end
-        end
-        for (int h = 0; h < 2; h++) begin
-          half_prod[p][h] <= HALF_PROD_W'(nibble_prod[p][2*h])
-              + (HALF_PROD_W'(nibble_prod[p][2*h+1]) <<< NIBBLE_W);
-        end
-        prod[p] <= PROD_W'(half_prod[p][0]) + (PROD_W'(half_prod[p][1]) <<< (2 * NIBBLE_W));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      sum_re <= (PROD_W + 1)'(prod[0]) - (PROD_W + 1)'(prod[1]) + ROUND;
-      sum_im <= (PROD_W + 1)'(prod[2]) + (PROD_W + 1)'(prod[3]) + ROUND;
+      sum_re <= (PROD_W + 1)'(prod[0]) + (PROD_W + 1)'(prod[1]) + round_re;
+      sum_im <= (PROD_W + 1)'(prod[2]) + (PROD_W + 1)'(prod[3]) + round_im;
       dout   <= {saturate(shifted_im), saturate(shifted_re)};
     end
   end
