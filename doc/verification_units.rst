@@ -67,6 +67,104 @@ check of the result. Both classes are shared with the top-level testbench.
    * - ldp_fer_smoke
      - The frame error harness on ten frames. The full measurement runs with
        ``+test=fer +code=N +frames=F +esn0=X``.
+   * - ldp_fer_target
+     - The frame error harness on 800 frames of r12_k1024 at Es/N0 -0.9 dB,
+       where the 6-bit decoder reaches FER 1e-2, at cap 25 and
+       normalization 12.
+
+Frame error rate
+----------------
+
+The requirements ask that the frame error rate of 1,024-bit rate-1/2 blocks at
+25 iterations comes within 0.25 dB of the floating-point model at FER 1e-2.
+We take the floating-point model to be the decoder's own algorithm without
+quantization: the same layered schedule, normalization 0.75, stopping rule
+and cap of 25, run in single precision on unquantized channel LLRs
+(4 Es/N0 times the received value), with no saturation, magnitude cap or
+truncation. The gap then measures what the 6-bit LLRs and the integer
+arithmetic cost, which is what the requirement is about. Belief propagation
+would add the min-sum loss itself and was not run.
+
+``dv/theory/ldpc_fer.py`` decodes r12_k1024 with BPSK over AWGN both ways on
+the same random codewords and noise. The 6-bit LLRs are those of the
+demapper's BPSK formula with ideal estimates (A = 1, N0 = 1 / (Es/N0)) and
+``llr_scale`` = 40, which is 8.1 steps per unit amplitude at the operating
+point, close to the 8 steps of the decoder harness. Its fixed-point decoder is
+written from the specification in NumPy, and on every run 100 frames at four
+Eb/N0 values are also decoded by the SystemVerilog model
+(``bdg_ldpc_model``), which must agree on the iteration count, the parity
+flag and every posterior. Each point runs until both decoders have a given
+number of frame errors, Eb/N0 at FER 1e-2 is interpolated linearly in log FER
+between the two points around it, and the script fails if the gap is over
+0.25 dB.
+
+The run with ``--full`` (100 frame errors per decoder and point, at most
+40,000 frames) gave these curves. It took 238 s, so ``make test`` runs the
+script with its default of 40 frame errors and at most 12,000 frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - Es/N0 (dB)
+     - Frames
+     - FER, 6-bit
+     - FER, floating point
+     - Mean iterations, 6-bit
+     - Mean iterations, floating point
+   * - 1.50
+     - -1.51
+     - 2,000
+     - 8.80e-2
+     - 7.10e-2
+     - 17.3
+     - 15.2
+   * - 1.75
+     - -1.26
+     - 5,000
+     - 3.38e-2
+     - 2.32e-2
+     - 13.5
+     - 11.8
+   * - 2.00
+     - -1.01
+     - 12,000
+     - 1.60e-2
+     - 8.42e-3
+     - 10.9
+     - 9.6
+   * - 2.25
+     - -0.76
+     - 28,000
+     - 5.61e-3
+     - 3.68e-3
+     - 8.9
+     - 8.0
+
+FER 1e-2 is reached at Eb/N0 2.11 dB by the 6-bit decoder and at 1.96 dB by
+the floating-point one, a gap of 0.16 dB against the required 0.25 dB. The
+default run in ``make test`` (test ``theory_ldpc_fer``) gave 2.11 dB,
+1.96 dB and a gap of 0.15 dB in 84 s on one core.
+
+The hardware stands behind the 6-bit curve because ``ldp_fer_target`` runs
+the RTL on 800 frames at the operating point and compares every codeword
+with ``bdg_ldpc_model`` (posteriors, iteration count and parity flag), and the
+script compares its own decoder with the same model. Run as in ``make test``,
+``ldp_fer_target`` found no mismatch in either simulator (18 s under the
+simulator, 50 s under Verilator), with 8 frame errors in 800 under the
+simulator and 11 under Verilator (the two draw different frames). Both are
+consistent with FER 1e-2. The frame count is held to 800 because the
+harness's watchdog ends a run at 3,000,000 clocks and a frame takes about
+2,700 clocks at this point (about ten iterations of 256 clocks).
+
+The LLR scale matters. With ``llr_scale`` = 16 (one step per nat) most
+messages are one or two steps, and the normalization truncates a message of
+one step to zero, so the 6-bit decoder almost never converges near 2 dB.
+A reduced run (``--llr-scale 16 --errors 20 --max-frames 3000 --step 0.5``)
+put its FER 1e-2 point at 3.14 dB against 2.05 dB for floating point, a gap
+of 1.1 dB, and the script failed as it should. The requirement is met at
+``llr_scale`` = 40 and missed at 16, so software should not leave the scale at
+16 for these codes. No other scale has been measured.
 
 Acquisition (dv/acq)
 --------------------
@@ -144,13 +242,84 @@ checked this way.
      - Random settings including clamped ones, ring gaps, result
        backpressure and short stored windows.
    * - acq_detect_smoke
-     - The detection harness on four trials. The requirement's measurement
-       runs with ``+test=detect_measure +trials=200 +esn0=-10``. It checks
-       the detection, frequency-error and false-alarm targets only when
-       there are at least 200 trials.
+     - The detection harness on four trials, judged on the model's result.
+   * - acq_detect_target, acq_false_alarm_target
+     - The requirement's acquisition target, 200 trials each, judged on the
+       unit's own results (see below).
 
-Not yet run
------------
+Acquisition target
+------------------
 
-The 200-trial detection and false-alarm measurement and the frame-error-rate
-comparison at 0.25 dB have harnesses but have not been run.
+The requirement asks for at least 95% detection with a 1,024-symbol preamble
+at Es/N0 -10 dB and offsets uniform over the search range, an RMS frequency
+error under a quarter bin, and at most 1% false alarms on noise-only windows,
+over 200 trials each. acq_detect_target and acq_false_alarm_target measure it
+with these settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - P, L, N
+     - 1,024, 16, 128
+     - Nseg = 64, so the FFT pads by two and a carrier between bins loses at
+       most about 0.9 dB. This is the specification's own example profile,
+       which is sustained at 50 Msym/s.
+   * - W
+     - 64 symbols
+     - Two passes, 128 hypotheses, the timing window of the throughput case.
+   * - B
+     - 63
+     - Every bin but -64, that is plus or minus 63 / 2,048 cycles per
+       symbol. At the edge the segment sums lose 3.8 dB.
+   * - alpha
+     - 4,251
+     - See below.
+   * - Input level
+     - 256 LSB per symbol, noise 572 LSB per rail
+     - Es/N0 = A^2 / (2 sigma^2) = -10 dB on the symbol instants, which are
+       the samples the correlator uses. Clipping at 2,047 is 3.6 sigma.
+
+The threshold was set once, before any run, from the detector's definition.
+alpha / 256 is the threshold on the ratio of the peak to the mean cell, and
+on noise alone a cell is exponential, so a window of C cells passes it with
+probability at most C exp(-alpha / 256). We set this to a design rate of
+0.1% with C = 128 x 127 = 16,256, which gives alpha = round(256 ln(C / 0.001))
+= 4,251 (a ratio of 16.6). The testbench computes it from the settings and
+the same formula.
+
+Each trial draws the preamble start uniformly over [0, 127] samples, the
+carrier uniformly over [-63, 63] bins and the phase uniformly. A trial counts
+as detected when ``detect`` is set and ``index`` + ``index_frac`` / 256 is
+within one sample (one hypothesis step) of the true start. The frequency
+error is ``freq`` against the true offset in bins, over the detected trials.
+The noise-only windows have the same noise level, and every ``detect`` on one
+is a false alarm. Every result is also compared bit for bit with the model.
+The tests fail when a target is missed. The two simulators draw different
+trials.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make test``)
+     - Target
+     - Simulator
+     - Verilator
+   * - Detection, acq_detect_target
+     - at least 95%
+     - 200 of 200
+     - 200 of 200
+   * - RMS frequency error, acq_detect_target
+     - under 0.25 bin
+     - 0.114 bin
+     - 0.112 bin
+   * - False alarms, acq_false_alarm_target
+     - at most 1%
+     - 1 of 200
+     - 1 of 200
+   * - Run time of each test
+     -
+     - 39 s and 40 s
+     - 43 s and 41 s, after a shared build of about 90 s
