@@ -198,6 +198,8 @@ def main():
 
     jobs = []
     for test in tests:
+        if test.kind == "command" and args.coverage:
+            continue
         for simulator in simulators if test.kind == "sim" else ["command"]:
             jobs.append((test, simulator))
 
