@@ -321,5 +321,5 @@ trials.
      - 1 of 200
    * - Run time of each test
      -
-     - 39 s and 40 s
-     - 43 s and 41 s, after a shared build of about 90 s
+     - 25 to 40 s
+     - 41 to 57 s, after a shared build of about 90 s

@@ -144,6 +144,7 @@ class bdg_acq_scoreboard;
   bdg_rng rng;
 
   bdg_pkg::bdg_desc_t expected[$];
+  bdg_pkg::bdg_desc_t seen[$];
   int res_ready_percent;
   int results;
   int errors;
@@ -268,6 +269,7 @@ class bdg_acq_scoreboard;
       if (vif.res_valid && vif.res_ready) begin
         if (expected.size() == 0) fail("result with no job outstanding");
         else compare(vif.res_desc, expected.pop_front());
+        seen.push_back(vif.res_desc);
         result_cycle.push_back(last_time);
         result_wait.push_back(ring_wait);
         results++;

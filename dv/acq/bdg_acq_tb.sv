@@ -329,6 +329,64 @@ module bdg_acq_tb;
                   ));
   endfunction
 
+  // Requirement's acquisition case: P = 1,024, L = 16, N = 128, W = 64 and B = 63 at -10 dB
+  localparam int TargetPreamble = 1024;
+  localparam int TargetSegment = 16;
+  localparam int TargetFftLog2 = 7;
+  localparam int TargetWindow = 64;
+  localparam int TargetBinLimit = 63;
+  localparam real TargetEsn0 = -10.0;
+  localparam real TargetAmplitude = 256.0;
+  localparam real DesignFalseAlarm = 0.001;
+
+  // Threshold for the design false-alarm rate if every searched cell were an independent
+  // exponential cell: C exp(-alpha / 256) = DesignFalseAlarm
+  function automatic int target_alpha();
+    real cells;
+    cells = real'(2 * TargetWindow) * real'(2 * TargetBinLimit + 1);
+    return int'($floor(256.0 * $ln(cells / DesignFalseAlarm) + 0.5));
+  endfunction
+
+  // Trials of the target case, each judged on the unit's own result
+  task automatic run_target(bit present, int trial_count, output int detected, output int located,
+                            output real freq_error_square);
+    bdg_desc_t result;
+    real start;
+    real freq_bins;
+    real position;
+    real error_bins;
+    int alpha;
+
+    alpha = target_alpha();
+    gen.amplitude = TargetAmplitude;
+    ring_model.writer_pace = 0;
+    watchdog_limit = tb.cycle + longint'(trial_count) * 25_000 + 100_000;
+    detected = 0;
+    located = 0;
+    freq_error_square = 0.0;
+    for (int trial = 0; trial < trial_count; trial++) begin
+      start = present ? rng.uniform_range(0.0, real'(2 * TargetWindow - 1)) : 0.0;
+      freq_bins = present ? rng.uniform_range(-real'(TargetBinLimit), real'(TargetBinLimit)) : 0.0;
+      run_job(TargetPreamble, TargetSegment, TargetFftLog2, TargetWindow, TargetBinLimit, alpha,
+              present, start, freq_bins, TargetEsn0, 0, 0, 1, 0);
+      result = scoreboard.seen[$];
+      if (!result.acq.detect) continue;
+      detected++;
+      if (!present) continue;
+
+      position = real'(result.acq.index) + real'(result.acq.index_frac) / 256.0;
+      if (position > start + 1.0 || position < start - 1.0) begin
+        $display("trial %0d: detected at %0.2f samples for a start at %0.2f", trial, position,
+                 start);
+        continue;
+      end
+      located++;
+      error_bins = real'(result.acq.freq) / 4294967296.0 *
+          real'(TargetSegment << TargetFftLog2) - freq_bins;
+      freq_error_square += error_bins * error_bins;
+    end
+  endtask
+
   string test_name;
   int trials;
   real esn0_db;
@@ -554,6 +612,42 @@ module bdg_acq_tb;
             sanity_fail("rms frequency error not under a quarter bin");
           if (false_alarms * 100 > trials) sanity_fail("false alarms above 1%");
         end else $display("fewer than 200 trials: the targets are not evaluated");
+      end
+
+      // Requirement's detection and frequency-error target, judged on the unit's results
+      "detect_target": begin
+        int  detected;
+        int  located;
+        real freq_error_square;
+        real rms;
+        if (!$value$plusargs("trials=%d", trials)) trials = 200;
+        run_target(1, trials, detected, located, freq_error_square);
+        rms = (located > 0) ? $sqrt(freq_error_square / located) : 0.0;
+        $display(
+            "detect target: %0d of %0d detected within one sample (%0.1f%%), %0d with detect set, rms frequency error %0.3f bin, alpha %0d/256",
+            located, trials, 100.0 * located / trials, detected, rms, target_alpha());
+        sanity_checks += 3;
+        if (trials < 200) sanity_fail($sformatf("%0d trials, the target needs 200", trials));
+        if (located * 100 < 95 * trials)
+          sanity_fail($sformatf("detection %0d of %0d, below 95%%", located, trials));
+        if (located == 0 || rms >= 0.25)
+          sanity_fail($sformatf("rms frequency error %0.3f bin, not under 0.25", rms));
+      end
+
+      // Requirement's false-alarm target on noise-only windows at the same noise level
+      "false_alarm_target": begin
+        int  detected;
+        int  located;
+        real freq_error_square;
+        if (!$value$plusargs("trials=%d", trials)) trials = 200;
+        run_target(0, trials, detected, located, freq_error_square);
+        $display(
+            "false-alarm target: %0d of %0d noise-only windows detected (%0.1f%%), alpha %0d/256",
+            detected, trials, 100.0 * detected / trials, target_alpha());
+        sanity_checks += 2;
+        if (trials < 200) sanity_fail($sformatf("%0d trials, the target needs 200", trials));
+        if (detected * 100 > trials)
+          sanity_fail($sformatf("false alarms %0d of %0d, above 1%%", detected, trials));
       end
 
       default: $fatal(1, "unknown test %s", test_name);
