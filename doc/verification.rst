@@ -321,6 +321,90 @@ simulators, so the bursts also differ between them.
      - Full checks on the first two bursts. On the others the ids, order,
        sequence numbers and the overrun consistency. At least one overrun,
        CNT_OVERRUN equal to the sum of the dropped counts, IRQ OVERRUN
+   * - ``top_throughput``
+     - Eight back-to-back bursts at the top rate (see Sustained throughput
+       below): QPSK at 50 Msym/s from 200 Msps, R = 1 with the halfband,
+       P = 1,024, L = 16, N = 128, W = 64, two codewords of ``r45_k16384``
+       per burst, decoder cap 25, Es/N0 7 dB, each window starting 256
+       symbols after the previous burst's last symbol. Input valid jitter of
+       up to 1 clock and two valid gaps of 16 to 128 clocks in each payload,
+       host memory ready 90% of clocks with B latency of 1 to 8 clocks
+     - Every frame and status record, CRC and parity ok on every frame,
+       CNT_OVERRUN, CNT_MISSED, CNT_CRC_FAIL and CNT_PARITY_FAIL 0, the
+       opened, detected, frame and status counters, IRQ OVERRUN, MISSED and
+       WIN_CUT clear, no input sample refused, and every status record
+       written within the drain margin of its burst's last symbol
+
+Sustained throughput
+--------------------
+
+``top_throughput`` measures the requirements' throughput target. The bursts
+have 21,760 symbols each (1,024 preamble, 128 header, and two codewords of
+64 unique-word and 10,240 payload symbols), so with the timing window and the
+guard a burst takes about 187,000 clocks of air and the eight take about 1.5
+million. The schedule is laid out before the run. Each window is as long as
+the timing window, the burst and 24 symbols of tail, and the next window
+starts 256 symbols after the burst's last symbol, which leaves at least 160
+symbols between one window's close and the next one's start, so no window is
+cut. The testbench checks this for every burst while planning.
+
+A monitor on the DMA's write channel takes the clock of the last data beat of
+every status record. We call the time from the end of a burst's last symbol
+at the input port (its arrival plus 21,760 symbol periods) to that clock the
+burst's lag, and the lag of the last burst the time from the last sample to
+the last record. The test allows a drain margin of
+32,697 clocks (about 77 us) for every burst, not only the last:
+
+* 28,625 clocks for the last codeword decoded at the cap of 25 iterations, at
+  the 1,145 clocks per iteration of ``r45_k16384`` (Shipped codes, section
+  Decoder time), because that codeword cannot start before the last symbol;
+* 72 clocks for the decoder's table scan (code_len + 4);
+* 4,000 clocks for the front-end group delay (119 clocks), the replay, the
+  output unit, and the DMA of the 2,080-byte frame record and the 64-byte
+  status record.
+
+A chain that cannot keep up shows as a lag that grows from burst to burst
+until the capture ring overruns, so the check on every burst and the
+overrun checks catch it before the last burst. The bursts differ between
+the two simulators, because their ``randomize()`` does.
+
+.. list-table:: Measured by ``make test`` (``top_throughput``, seed 13)
+   :header-rows: 1
+
+   * - Figure
+     - Simulator
+     - Verilator
+   * - Status records, frame records
+     - 8, 16
+     - 8, 16
+   * - Frames with CRC and parity ok
+     - 16
+     - 16
+   * - Dropped samples (CNT_OVERRUN), missed or cut windows
+     - 0, 0
+     - 0, 0
+   * - Input valid over the air time
+     - 47.1%
+     - 47.1%
+   * - Decoder iterations, min / mean / max
+     - 4 / 4.38 / 5
+     - 4 / 4.62 / 5
+   * - Last sample to last record
+     - 5,357 clocks (12.6 us)
+     - 5,349 clocks (12.6 us)
+   * - Largest lag of a burst
+     - 6,498 clocks
+     - 6,499 clocks
+   * - Run, first window start to last record
+     - 1,503,259 clocks for 1,497,902 of air
+     - 1,503,323 clocks for 1,497,974 of air
+   * - Run time of the test, over three runs on a loaded machine
+     - 22 to 36 s
+     - 31 to 49 s
+
+The lag is about 770 clocks plus 1,145 clocks per iteration of the burst's
+last codeword (5,350 clocks after 4 iterations, 6,495 after 5), so the chain
+adds no backlog from one burst to the next.
 
 Cover points
 ------------
@@ -371,6 +455,13 @@ unit testbenches and the loop harness.
 Limitations
 -----------
 
+* ``top_throughput`` runs at 7 dB, where the model decodes every codeword,
+  so the decoder stops after 4 or 5 iterations. The case of every codeword
+  running to the cap of 25 at the top rate is not simulated at the top level.
+  It rests on the decoder's measured time per iteration and on the drain
+  margin above. Its symbol-rate error is held to 5 ppm, because the model
+  runs no timing loop and 50 ppm would drift it 1.1 symbols over a
+  21,760-symbol burst, after which it no longer decodes.
 * The arrival-time tolerance allows 0.1 sample for the difference between
   the block's fixed-point front end and the model's floating-point one. This
   is an allowance of the model, not a figure of the specification.

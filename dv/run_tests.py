@@ -102,7 +102,13 @@ COVERAGE = False
 def verilator_build(test, build, timeout):
     """Build once per file list, top and source contents; tests that share them reuse the model."""
     digest = hashlib.sha1(f"{test.filelist}:{test.top}:{COVERAGE}".encode())
-    for path in [test.filelist] + list_sources(test.filelist):
+    # Included files are not named by the lists, so every source under rtl/ and dv/ counts
+    sources = set([test.filelist] + list_sources(test.filelist))
+    for folder in ("rtl", "dv"):
+        for base, _, names in os.walk(os.path.join(ROOT, folder)):
+            sources.update(os.path.relpath(os.path.join(base, name), ROOT)
+                           for name in names if name.endswith((".sv", ".svh", ".v", ".vh", ".f")))
+    for path in sorted(sources):
         with open(os.path.join(ROOT, path), "rb") as handle:
             digest.update(path.encode() + handle.read())
     key = digest.hexdigest()[:12]

@@ -451,6 +451,7 @@ class bdg_top_env;
       "top_page_switch": test_page_switch();
       "top_cap_min_guard": test_cap_min_guard();
       "top_gaps_overrun": test_gaps_overrun();
+      "top_throughput": test_throughput();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1116,5 +1117,7 @@ class bdg_top_env;
     $display("overrun: %0d records with overrun, %0d samples dropped", sb.overrun_records,
              sb.dropped_samples);
   endtask
+
+`include "bdg_top_throughput.svh"
 
 endclass
