@@ -73,13 +73,15 @@ if {$env(SYN_TOP) eq "bdg_top"} {
 set_design_rules -same_polarity
 
 # Build the buffer trees here rather than leaving them to placement, so that
-# the path reports below see buffered nets
-set_layout_estimate -figures {hand_over 0 pin_trees 4}
+# the path reports below see buffered nets. Aim at 90% of the period: at the
+# full period every path was trimmed until the estimate just met, so the
+# worst paths moved by some 100 ps with unrelated edits.
+set_layout_estimate -figures {hand_over 0 pin_trees 4 aim 0.9}
 set_thread_count $env(SYN_THREADS)
 
 read_sdc $env(SYN_SDC)
 
-synthesize -effort medium
+synthesize -effort medium -goal balanced
 
 write_netlist $out/$env(SYN_TOP).v
 write_netlist -flat $out/$env(SYN_TOP)_flat.v

@@ -9,11 +9,11 @@ ELAB_CMD = gatesyn lint --rules chip --no-latches
 # Synthesis at the slow corner with RAM macros (tools/synth.tcl).
 # $(call synth_run,TOP,FILE LISTS,PARAMETERS,OUTPUT FOLDER)
 SYNTH_CMD = gatesyn
-SYNTH_SCRIPT := $(ROOT)/tools/synth.tcl
+SYNTH_TCL := $(ROOT)/tools/synth.tcl
 synth_run = mkdir -p $(4) && cd $(ROOT) && \
   TMPDIR=/tmp SYN_TOP=$(1) SYN_LISTS="$(2)" SYN_PARAMS="$(3)" \
   SYN_SDC=syn/bdg_top.sdc SYN_OUT=$(4) SYN_THREADS=$(JOBS) \
-  $(SYNTH_CMD) $(SYNTH_SCRIPT) > $(4)/synth.log 2>&1 \
+  $(SYNTH_CMD) $(SYNTH_TCL) > $(4)/synth.log 2>&1 \
   || { tail -30 $(4)/synth.log; exit 1; }; \
   grep -E 'FLOW-04[0-2]|ERROR' $(4)/synth.log; \
   sed -n '2,6p' $(4)/results.rpt
