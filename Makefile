@@ -25,6 +25,15 @@ SYN_LIBS = $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
   $(foreach macro,fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64,$(SYN_LIB_DIR)/$(macro).lib)
 PNR_UNIT ?= dma
 PNR_TARGET ?= finish
+PNR_WORK = $(SYN_BUILD)/pnr_$(PNR_UNIT)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/bdg_$(PNR_UNIT)/base
+PNR_BC_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
+
+# Routed timing of one corner with OpenSTA. $(call layout_timing,CORNER,LIBRARIES)
+layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spef \
+  SDC=$(PNR_RESULTS)/6_final.sdc TOP=bdg_$(PNR_UNIT) CORNER=$(1) REPORT_DIR=$(PNR_WORK) \
+  LIB_FILES="$(2)" sta -no_init -exit syn/layout_timing.tcl > $(PNR_WORK)/layout_timing_$(1).log 2>&1 \
+  || { tail -20 $(PNR_WORK)/layout_timing_$(1).log; exit 1; }
 
 .PHONY: all lint lint-verilator lint-slang test elab model formal coverage mutants clean synth pnr
 
@@ -49,6 +58,9 @@ elab:
 model:
 	$(MAKE) -C model
 
+formal:
+	$(MAKE) -C formal -j $(JOBS)
+
 coverage:
 	$(PYTHON) dv/run_tests.py --sim verilator --coverage --build $(BUILD)/coverage --jobs $(JOBS)
 	verilator_coverage --write-info $(BUILD)/coverage/rtl.info $$(find $(BUILD)/coverage/verilator -name coverage.dat)
@@ -67,6 +79,10 @@ synth:
 pnr:
 	$(call synth_run,bdg_$(PNR_UNIT),rtl/common.f rtl/$(PNR_UNIT).f rtl/ram_macros.f,,$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist)
 	$(call pnr_run,$(SYN_BUILD)/pnr_$(PNR_UNIT),$(PNR_UNIT),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist/bdg_$(PNR_UNIT).v,$(PNR_TARGET))
+	$(call layout_timing,WC,$(SYN_LIBS))
+	$(call layout_timing,BC,$(PNR_BC_LIBS))
+	$(PYTHON) scripts/check_layout.py --work $(PNR_WORK) --design bdg_$(PNR_UNIT) \
+	  $(PNR_WORK)/layout_timing_WC.log $(PNR_WORK)/layout_timing_BC.log
 
 clean:
 	rm -rf $(BUILD)

@@ -6,76 +6,276 @@ cells) against one 425 MHz clock (2,353 ps). RAM arrays over 4,096 bits map
 onto the PDK's fake SRAM and register-file macros through the RAM wrappers,
 and smaller arrays stay flops. The constraints are in ``syn/bdg_top.sdc`` and
 the settings of the flow in ``syn/``; ``tools/README.rst`` names the tool that
-runs each step.
+runs each step and lists the synthesis settings that were tried.
 
 Every figure below was measured on the tree as it stood when this page was
-written. The timing loop (``bdg_tim``) was still a placeholder that drives
-constants and the carrier loop (``bdg_pll``) built to 138 cells, so synthesis
-removed most of the demapper logic that only their outputs feed, and the full
-design will be larger than shown.
+written, with the acquisition and DMA units in the middle of edits, so the
+figures of those two units will move.
 
-Size
-----
+Synthesis settings
+------------------
 
-Measured by ``make synth``.
+Synthesis trades any time that its own estimate of the layout leaves over for
+area. Built for the full period, every late path therefore ended a few
+picoseconds inside the clock by that estimate, while the path report showed
+misses of up to 154 ps (``bdg_tim``) that moved from run to run with
+unrelated edits.
+We now build for 90% of the period. The SDC is unchanged, and every report
+below still times against the full 2,353 ps clock, so the spare time shows
+as slack. Synthesis has no option that picks an adder architecture. Adders
+and products get their carry networks from the time left on their paths, so
+the aim is also how faster adders are asked for.
+Register copies for fan-out, keeping equal registers and high effort were
+measured too and left out, because none of them added slack that the 90% aim
+did not already give, and the copies cost up to 18% of area.
+
+The four units that missed in the path report, before and after the change,
+each measured by ``make synth SYNTH_UNIT=<unit>``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Area before (um²)
+     - Area after (um²)
+     - Path report before
+     - Path report after
+     - OpenSTA before
+     - OpenSTA after
+   * - bdg_tim
+     - 4,051
+     - 4,066
+     - -154 ps
+     - +72 ps
+     - +227 ps
+     - +378 ps
+   * - bdg_pll
+     - 3,987
+     - 3,997
+     - -141 ps
+     - +112 ps
+     - +290 ps
+     - +439 ps
+   * - bdg_dmp
+     - 3,581
+     - 3,597
+     - -112 ps
+     - +149 ps
+     - +204 ps
+     - +365 ps
+   * - bdg_acq
+     - 126,245
+     - 126,492
+     - -13 ps
+     - +74 ps
+     - +354 ps
+     - +418 ps
+
+The timing reports
+------------------
+
+Each synthesis run gives three setup figures at the slow corner for the same
+netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - Wires and clock
+   * - Path report (``results.rpt``, ``paths.rpt``, ``endpoints.rpt``)
+     - wire load from fan-out, ideal clock, before any repair
+   * - Synthesis estimate (the ``FLOW-040`` line of ``synth.log``)
+     - estimated placement, clock tree and port buffers, worst path only
+   * - OpenSTA cross-check (``sta_wns.rpt``, ``sta_endpoints.rpt``)
+     - no wire load, ideal clock
+
+To learn which of them foretells the layout, we laid out macro-free units
+and compared the worst setup slack after routing (slow corner WC, by the
+flow's final report) with the three figures of the same netlist. The first
+two rows used the earlier settings (full period) and the third high effort
+beside the 90% aim. Their netlists came from ``make synth SYNTH_UNIT=<unit>``
+and went through the same flow as ``make pnr``. The other rows are ``make
+pnr PNR_UNIT=<unit>`` with the current settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Path report
+     - Estimate
+     - OpenSTA
+     - After layout
+   * - bdg_tim, full period
+     - -154 ps
+     - +29 ps
+     - +227 ps
+     - +260 ps
+   * - bdg_pll, full period
+     - -141 ps
+     - +15 ps
+     - +290 ps
+     - +395 ps
+   * - bdg_tim, high effort
+     - +35 ps
+     - +236 ps
+     - +397 ps
+     - +364 ps
+   * - bdg_tim
+     - +72 ps
+     - +244 ps
+     - +378 ps
+     - +371 ps
+   * - bdg_pll
+     - +112 ps
+     - +246 ps
+     - +439 ps
+     - +523 ps
+   * - bdg_dmp
+     - +149 ps
+     - +244 ps
+     - +365 ps
+     - +348 ps
+   * - bdg_out
+     - +382 ps
+     - +275 ps
+     - +541 ps
+     - +545 ps
+
+The OpenSTA cross-check foretells the layout: its worst slack lay between
+32 ps above and 105 ps below the routed figure in all seven layouts. In
+three of the four current ones its worst register group was also the worst
+after layout; in ``bdg_dmp`` the header decoder led before layout and the SNR
+estimator after it. The path report was
+163 to 414 ps too pessimistic and the estimate 104 to 380 ps, because the
+layout sizes and buffers the late paths that both of them count as built.
+Endpoint by endpoint, on ``bdg_tim`` and ``bdg_pll``, every routed slack
+was at least 74 ps above the path report, while OpenSTA was up to 172 ps
+optimistic on single endpoints, all of them with more than 570 ps to spare.
+We therefore judge timing by the OpenSTA cross-check and treat a path with
+less than about 150 ps there as at risk. The path report is still the place
+to read the structure of a path (cells, fan-out, chains), and it is a bound
+that no layout has fallen below.
+
+Synthesis does not time hold. The layout repairs hold at the fast corner
+(BC) with buffers, 3,222 to 6,593 of them per unit above, which adds 14 to
+21% to the cell count.
+
+Size and setup timing
+---------------------
+
+Each unit alone by ``make synth SYNTH_UNIT=<unit>`` and the whole design by
+``make synth``. Slacks are the worst setup slack at the slow corner.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
+     - Registers
      - Area (um²)
-     - Macros
+     - Path report
+     - Estimate
+     - OpenSTA
    * - bdg_ctl
-     - 90,318
-     - 12,489
-     -
+     - 86,601
+     - 20,443
+     - 12,316
+     - +210 ps
+     - +259 ps
+     - +432 ps
    * - bdg_fe
-     - 59,179
-     - 8,971
-     -
+     - 79,294
+     - 15,714
+     - 12,004
+     - +162 ps
+     - +309 ps
+     - +571 ps
    * - bdg_cap
-     - 8,195
-     - 162,186
-     - 48
+     - 27,509
+     - 7,060
+     - 165,082
+     - -152 ps
+     - +235 ps
+     - +272 ps
    * - bdg_acq
-     - 59,700
-     - 124,500
-     - 63
+     - 70,371
+     - 15,562
+     - 126,492
+     - +74 ps
+     - +258 ps
+     - +418 ps
+   * - bdg_tim
+     - 27,664
+     - 5,591
+     - 4,066
+     - +72 ps
+     - +244 ps
+     - +378 ps
    * - bdg_pll
-     - 138
-     - 21
-     -
+     - 26,015
+     - 5,959
+     - 3,997
+     - +112 ps
+     - +246 ps
+     - +439 ps
    * - bdg_dmp
-     - 6,086
-     - 824
-     -
+     - 25,209
+     - 4,363
+     - 3,597
+     - +149 ps
+     - +244 ps
+     - +365 ps
    * - bdg_llr
-     - 16,525
-     - 51,866
-     - 180
+     - 24,340
+     - 5,148
+     - 53,164
+     - +507 ps
+     - +363 ps
+     - +766 ps
    * - bdg_ldp
-     - 107,062
-     - 123,564
-     - 83
+     - 108,818
+     - 28,729
+     - 123,777
+     - +155 ps
+     - +237 ps
+     - +634 ps
    * - bdg_out
-     - 22,036
-     - 3,092
-     -
+     - 22,046
+     - 4,069
+     - 3,140
+     - +382 ps
+     - +275 ps
+     - +541 ps
    * - bdg_dma
-     - 9,168
-     - 4,646
-     - 12
+     - 9,442
+     - 2,479
+     - 4,697
+     - +238 ps
+     - +243 ps
+     - +439 ps
    * - bdg_top
-     - 378,504 (83,483 registers)
-     - 492,164
-     - 386
+     - 495,685
+     - 110,648
+     - 510,389
+     - +61 ps
+     - +304 ps
+     - +471 ps
 
 Of the top's area, 436,724 um² is macros: 80 ``fakeram7_2048x39``
 (268,309 um²), 34 ``fakeram7_256x256`` (93,564 um²) and 272
 ``fakeregfile_128x64`` (74,851 um²). The control unit holds its modulation
 and code table in flops (15 lanes of 128 by 8 bits, each under the flop
 limit).
+
+No unit misses the clock in the OpenSTA cross-check, and none in the path
+report of the whole design. Alone, ``bdg_cap`` misses by 152 ps in the path
+report on 48 endpoints, all bits of ``u_writer.dropped`` reached from the
+input ``win.eow``. The path enters at 30% of the period (the port budget),
+selects the entry and increments a 32-bit count through a chain of some 30
+gates. OpenSTA gives it +272 ps, and in the whole design, where ``win.eow`` comes from a register,
+the path is not among the 500 worst endpoints of the path report. It is a
+risk for the unit's own layout rather than a miss. Registering ``win.eow`` or the entry select before the count
+would remove it.
 
 RAM tiling
 ----------
@@ -130,130 +330,117 @@ use ``fakeregfile_128x64``. Measured by ``make synth``.
 
 The three LLR banks are built from register-file macros, 60 tiles each.
 
-Setup timing at the slow corner
--------------------------------
+Layout
+------
 
-The three figures below time one netlist in three ways, all measured by
-``make synth``. None of them is a sign-off figure, which needs the routed
-layout.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Timing
-     - Wires
-     - Worst setup slack
-   * - Synthesis estimate after layout (last lines of ``synth.log``)
-     - estimated placement, clock tree and port buffers
-     - +62 ps
-   * - Synthesis path report (``results.rpt``, ``endpoints.rpt``)
-     - from fan-out, ideal clock, before repair
-     - -214 ps (261 endpoints, total -17,089 ps)
-   * - OpenSTA on the flat netlist (``sta_wns.rpt``)
-     - none, ideal clock
-     - +241 ps
-
-We act on the path report, the only one of the three that both counts wire
-load and lists every endpoint that misses. It is pessimistic: the one unit
-laid out so far (``bdg_out``) had +133 ps in this report when built alone
-(``make synth SYNTH_UNIT=out``) and +471 ps after layout and repair. A path that misses here is still at risk, and the ones
-that hold more than the house budget of one 16 by 16 product or two short
-sums in a stage are to be pipelined in the RTL, never fixed by a looser clock.
+Each unit below was taken to GDS by ``make pnr PNR_UNIT=<unit>``, which now
+fails unless every signal net is routed, the router leaves no violation, and
+setup and hold slack are not negative at the slow (WC) and fast (BC)
+corners, both by the flow's final report and by OpenSTA on the routed
+netlist with its parasitics. Each run took about five minutes, two at a
+time on eight cores.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Register groups that miss
-     - Endpoints
-     - Worst
-   * - bdg_fe
-     - ``u_agc.product_i``, ``product_q``, ``step_product``;
-       ``u_mixer.product_ic``, ``product_is``, ``product_qc``, ``product_qs``,
-       ``sin_correction``, ``cos_correction``; ``u_fir.product``,
-       ``level_1`` to ``level_4``; ``u_halfband.product``, ``level_2``;
-       ``u_cic.comb``
-     - 194
-     - -214 ps
-   * - bdg_acq
-     - twiddle products ``prod_rr``, ``prod_ii``, ``prod_ri``, ``prod_ir``;
-       ``u_post.den_t``, ``num_t``, ``part_t``, ``hood``, ``e_a``,
-       ``u_div_time.remainder``; ``u_det.square_re``, ``square_im``,
-       ``sum_lo``
-     - 58
-     - -186 ps
-   * - bdg_dma
-     - ``used``, ``u_issue.free_space``
-     - 5
-     - -93 ps
-   * - bdg_ctl
-     - ``u_seq.open_hi``, ``close_hi``
-     - 4
-     - -90 ps
+     - Cells after layout
+     - Cell area (um²)
+     - Router violations
+     - Setup slack (WC)
+     - Hold slack (BC)
+     - Result
+   * - bdg_tim
+     - 38,789
+     - 4,938
+     - 0
+     - +371 ps
+     - +22 ps
+     - passed
+   * - bdg_pll
+     - 34,970
+     - 4,718
+     - 0
+     - +523 ps
+     - +26 ps
+     - passed
+   * - bdg_dmp
+     - 33,989
+     - 4,281
+     - 0
+     - +348 ps
+     - +24 ps
+     - passed
+   * - bdg_out
+     - 28,218
+     - 3,572
+     - 0
+     - +545 ps
+     - +20 ps
+     - passed
 
-The 20 worst endpoints are 17 in ``bdg_fe`` (AGC, mixer, FIR and halfband
-products and FIR sums, -214 to -141 ps) and 3 in ``bdg_acq`` (twiddle
-products of FFT stage 7, -186 to -153 ps). They are listed in full in
-``build/syn/bdg_top/paths.rpt``.
+Layout of the DMA unit
+----------------------
 
-Layout
-------
-
-``make pnr PNR_UNIT=out`` takes the frame and record unit through the whole
-flow to a GDS in about two minutes on two cores.
+``make pnr PNR_UNIT=dma`` fails. The router leaves 1,628 violations, most
+of them on M4 (1,299) and M5 (201) and nearly all within 1.5 um of the pin
+edges of the twelve ``fakeregfile_128x64`` macros, and extraction then
+refuses the layout, so no timing is reported. Each macro has its 210 signal
+pins on M4 along one 33.6 um edge at a pitch of 144 nm, and its M4 supply
+straps begin 24 nm past the end of those pins. The flow gives every tied pin
+a tie cell of its own, so the 64 write-mask pins of each macro get 64 cells
+against the same edge (788 tie cells in all).
 
 .. list-table::
    :header-rows: 1
 
-   * - bdg_out (``make pnr PNR_UNIT=out``)
-     - Result
-   * - Cells after layout (without fill and taps)
-     - 27,099
-   * - Die
-     - 8,510 um² at 40% core utilization
-   * - Router violations
-     - 0 (after 6 rounds), no antenna violation
-   * - Worst setup slack, slow corner (WC)
-     - +470.9 ps
-   * - Worst hold slack, fast corner (BC)
-     - +20.9 ps
+   * - Layout settings (``make pnr PNR_UNIT=dma`` with)
+     - Router violations
+   * - ``syn/config.mk`` as it stands
+     - 1,628
+   * - one shared tie net per constant (``SKIP_REPAIR_TIE_FANOUT=1``)
+     - 532
+   * - the same, with ``MACRO_PLACE_HALO="5 5"`` and ``PLACE_DENSITY=0.45``
+     - 892
+   * - shared tie net, and the macros placed by a file
+       (``MACRO_PLACEMENT_TCL``) as the placer had them, with the two
+       failing macros moved 24 nm to the right
+     - 6
+   * - the same, with the third macro also moved 24 nm
+     - 399
 
-``make pnr PNR_UNIT=dma`` ran synthesis and the whole flow to a GDS, but the
-router left 1,451 violations on M4 and M5 next to the pins of the twelve
-``fakeregfile_128x64`` macros, so the final timing report stopped at
-extraction. Runs with a lower utilization (25%) and a wider macro halo
-(8 um), set on the command line, did not clear them (1,507 and 1,216 left).
-The register-file pins sit on M4 at a pitch of 144 nm, and each of the 64
-write-mask pins of every macro is tied to its own tie cell. We suspect the
-crowding at these pin edges, but the cause is not confirmed.
-
-The layout check of the release (all nets routed, no router violation, no
-negative setup or hold slack at the slow and fast corners) therefore passes
-for ``bdg_out``, by the flow's own route and timing reports, and fails for
-``bdg_dma``. The other units have not been laid out.
+Keeping the synthesis tie net removes two thirds of the violations. The
+rest sit at the pin edges of two macros (three with the wider halo), 220 to
+300 at each, while the other macros route clean, and which macros fail
+changes with the placement. A wider halo and a lower density moved them but
+did not clear them. Moving
+only the two failing macros by 24 nm, a fraction of a routing pitch, left 6
+violations, all at a third macro. Moving that one as well brought 399 back,
+at the pin edge of a macro that had not moved. Pin access at these edges is
+therefore marginal, and whether a given edge routes clean follows small
+changes anywhere in the placement, so a hand placement that passes once
+would not be a fix. Neither setting is in ``config.mk``, because the layout
+still fails with them. Placing the macros with every pin edge facing open
+core rather than another macro is the next thing to try.
 
 Gate-level reset check
 ----------------------
 
-The flat top netlist of ``make synth`` was simulated from unknown register
-state with the ASAP7 cell models (no timing) and behavioural models of the
-three macros whose contents start unknown. Reset was held for 32 clocks with
-every input idle, then we checked for 200 clocks that ``s_axis_iq_tready``,
-the AXI4-Lite ready and valid outputs, ``m_axi_awvalid``, ``m_axi_wvalid``,
-``m_axi_bready`` and ``irq`` were known. All 2,000 checks passed. Before the
-first clock edge at least one of them was unknown, so the check starts from
-X. The data outputs ``m_axi_awaddr``, ``m_axi_awlen`` and ``m_axi_wlast``
-stay unknown while no write is issued. This testbench is not in ``dv/`` yet,
-and the run covers the current tree only, with ``bdg_tim`` a placeholder.
+An earlier top netlist of ``make synth`` (with ``bdg_tim`` still a
+placeholder) was simulated from unknown register state with the ASAP7 cell
+models and behavioural models of the macros. Every control output
+(``s_axis_iq_tready``, the AXI4-Lite ready and valid outputs,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``irq``) was known
+for 200 clocks after 32 clocks of reset. That testbench is not in ``dv/``,
+and the check has not been run on the current netlist.
 
 Not run
 -------
 
-* Layout of a unit with macros that closes, and layout of ``bdg_ctl``,
-  ``bdg_fe``, ``bdg_cap``, ``bdg_acq``, ``bdg_pll``, ``bdg_dmp``,
-  ``bdg_llr`` and ``bdg_ldp``.
+* Layout of ``bdg_ctl`` and ``bdg_fe`` (each near 80,000 cells alone) and of
+  the units with macros (``bdg_cap``, ``bdg_acq``, ``bdg_llr``,
+  ``bdg_ldp``), and a passing layout of ``bdg_dma``.
 * Layout of the top at reduced sizes.
 * Equivalence of a routed netlist to its RTL.
-* A top-level test on the synthesized netlist (it needs the whole chain).
-* Synthesis of ``bdg_tim``, which is a placeholder, and of a complete
-  ``bdg_pll``.
+* A top-level test on the synthesized netlist, and the gate-level reset check
+  on the current netlist.

@@ -1,0 +1,22 @@
+# Setup and hold of a routed unit at one corner, from its netlist and parasitics.
+# Environment: NETLIST, SPEF, SDC, TOP, CORNER, REPORT_DIR and LIB_FILES (that corner and macros).
+
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
+read_verilog $::env(NETLIST)
+link_design $::env(TOP)
+read_sdc $::env(SDC)
+read_spef $::env(SPEF)
+set_propagated_clock [all_clocks]
+
+set report_dir $::env(REPORT_DIR)
+set corner $::env(CORNER)
+report_checks -path_delay max -group_path_count 10 -format full_clock_expanded -digits 1 \
+  > $report_dir/layout_setup_$corner.rpt
+report_checks -path_delay min -group_path_count 10 -format full_clock_expanded -digits 1 \
+  > $report_dir/layout_hold_$corner.rpt
+
+# One line each for scripts/check_layout.py
+puts "corner $corner setup [format %.1f [worst_slack -max]]"
+puts "corner $corner hold [format %.1f [worst_slack -min]]"
