@@ -469,9 +469,6 @@ Limitations
   size is covered only by tests that never wrap it.
 * The bursts of ``top_gaps_overrun`` that follow the first two are not
   predicted, because which of them overrun depends on the chain's buffering.
-* The specification's third-order example uses ``G2 = 2.4 wn^2``. The
-  register helper uses the usual ``1.1 wn^2``, with which the loop has the
-  stated noise bandwidth.
 * The acquisition theory check uses ideal pulses at whole-sample timing
   offsets, so it does not cover the loss from fractional timing offsets.
 * The model's LLR gain uses the preamble estimate for every block, while the
