@@ -369,6 +369,17 @@ module tb_pll;
                       preamble_len + HEADER_SYMBOLS + UW_SYMBOLS + pay_symbols + UW_SYMBOLS);
         check(end_seen_desc.res.locked == 1'b1, "slip: locked after the correction");
       end
+      "lock": begin
+        // The same burst against a threshold above the best possible ratio
+        // (proj never exceeds E, and noise on z_q keeps E above proj) and
+        // against one well below it
+        start_desc.prof.pll.lock_threshold = 8'd255;
+        run_and_check("threshold 255", 64, 15.0, 0, 0);
+        check(end_seen_desc.res.locked == 1'b0, "lock: not locked at threshold 255");
+        start_desc.prof.pll.lock_threshold = 8'd100;
+        run_and_check("threshold 100", 64, 15.0, 0, 0);
+        check(end_seen_desc.res.locked == 1'b1, "lock: locked at threshold 100");
+      end
       "abort": begin
         abort_burst = 1'b1;
         run_and_check("abort", 64, 15.0, 0, 0);

@@ -292,6 +292,207 @@ module tb_tim;
     return g;
   endfunction
 
+
+  // ---------------------------------------------------------------------------
+  // Loop model from the specification, run on the driven samples
+  // ---------------------------------------------------------------------------
+
+  localparam longint ONE = 64'sd1 << 32;
+  localparam longint INT_LIMIT = 64'sd1 << 26;
+
+  real model_i[$];
+  real model_q[$];
+  bit model_exact[$];
+  longint model_rate;
+  longint model_rate_tol;
+  longint model_error[$];
+
+  function automatic real input_rail(int n, bit q_rail);
+    if (n < 0 || n >= in_i.size()) return 0.0;
+    return q_rail ? real'(in_q[n]) : real'(in_i[n]);
+  endfunction
+
+  // Six times the cubic Lagrange value at base + mu, unrounded
+  function automatic real interpolate(int base, int mu16, bit q_rail);
+    real xm = input_rail(base - 1, q_rail);
+    real x0 = input_rail(base, q_rail);
+    real x1 = input_rail(base + 1, q_rail);
+    real x2 = input_rail(base + 2, q_rail);
+    real mu = mu16 / 65536.0;
+    real c3 = -xm + 3.0 * x0 - 3.0 * x1 + x2;
+    real c2 = 3.0 * xm - 6.0 * x0 + 3.0 * x1;
+    real c1 = -2.0 * xm - 3.0 * x0 + 6.0 * x1 - x2;
+    return 6.0 * x0 + ((c3 * mu + c2) * mu + c1) * mu;
+  endfunction
+
+  function automatic longint rail_round(real value);
+    longint r = longint'($floor(value + 0.5));
+    if (r > 32767) return 32767;
+    if (r < -32768) return -32768;
+    return r;
+  endfunction
+
+  function automatic longint gain_term(longint e, bdg_gain_t g);
+    return (e * longint'(g.mant)) >>> g.shift;
+  endfunction
+
+  function automatic void run_model();
+    longint r = (64'sd10 << 32) + (longint'(index_frac) << 24);
+    longint integ = 0;
+    longint u, period, s;
+    logic [23:0] lfsr = cfg_value.pre_seed;
+    bit bit_now, bit_prev;
+    longint y_i[$], y_q[$], m_i[$], m_q[$];
+    bit y_exact[$], m_exact[$];
+    int k = 0;
+    int np = start_desc.prof.acq.preamble_len;
+    model_i.delete();
+    model_q.delete();
+    model_exact.delete();
+    model_error.delete();
+    model_rate_tol = 0;
+    // Midpoint before symbol 0 is never used
+    m_i.push_back(0);
+    m_q.push_back(0);
+    m_exact.push_back(1'b1);
+    for (int n = 0; n < in_i.size(); n++) begin
+      if (r < ONE) begin
+        int mu16 = int'((r >> 16) & 64'hffff);
+        real v_i = interpolate(n - 2, mu16, 1'b0);
+        real v_q = interpolate(n - 2, mu16, 1'b1);
+        longint e = 0;
+        longint e_late;
+        model_i.push_back(v_i);
+        model_q.push_back(v_q);
+        model_exact.push_back(mu16 == 0);
+        y_i.push_back(rail_round(v_i));
+        y_q.push_back(rail_round(v_q));
+        y_exact.push_back(mu16 == 0);
+
+        // Gardner error, gated over the preamble
+        bit_now = lfsr[0];
+        if (k < np) lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+        if (k >= 1 && (k >= np || bit_now != bit_prev)) begin
+          longint d_i = y_i[k] - y_i[k-1];
+          longint d_q = y_q[k] - y_q[k-1];
+          e = (m_i[k] * d_i + m_q[k] * d_q) >>> 12;
+          if (e > 131071) e = 131071;
+          if (e < -131071) e = -131071;
+          if (!(y_exact[k] && y_exact[k-1] && m_exact[k])) begin
+            // Each value may be 1 LSB off the formula
+            longint bound = (magnitude(
+                d_i
+            ) + 2 * magnitude(
+                m_i[k]
+            ) + 2 + magnitude(
+                d_q
+            ) + 2 * magnitude(
+                m_q[k]
+            ) + 2) / 4096 + 1;
+            model_rate_tol += ((bound * longint'(start_desc.prof.tim.ki.mant)) >>> start_desc.prof.tim.ki.shift) + 1;
+          end
+        end
+        bit_prev = bit_now;
+        model_error.push_back(e);
+
+        // Period of symbol k from the error of symbol k-8
+        e_late = (k >= 8) ? model_error[k-8] : 0;
+        u = integ - gain_term(e_late, start_desc.prof.tim.ki);
+        integ = (u > INT_LIMIT) ? INT_LIMIT : (u < -INT_LIMIT) ? -INT_LIMIT : u;
+        period = (64'sd2 << 32) + u - gain_term(e_late, start_desc.prof.tim.kp);
+
+        // Midpoint to the next symbol
+        s = r + (period >>> 1);
+        if (s < ONE) begin
+          int mu_mid = int'((s >> 16) & 64'hffff);
+          m_i.push_back(rail_round(interpolate(n - 2, mu_mid, 1'b0)));
+          m_q.push_back(rail_round(interpolate(n - 2, mu_mid, 1'b1)));
+          m_exact.push_back(mu_mid == 0);
+        end else begin
+          int mu_mid = int'(((s - ONE) >> 16) & 64'hffff);
+          m_i.push_back(rail_round(interpolate(n - 1, mu_mid, 1'b0)));
+          m_q.push_back(rail_round(interpolate(n - 1, mu_mid, 1'b1)));
+          m_exact.push_back(mu_mid == 0);
+        end
+        r = r - ONE + period;
+        k++;
+      end else begin
+        r = r - ONE;
+      end
+    end
+    model_rate = integ;
+  endfunction
+
+  function automatic longint magnitude(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Output symbols within 1 LSB of the model (exact at mu = 0) and tim_rate
+  // within the spread that those LSBs allow
+  task automatic run_against_model(string label);
+    int bad = 0;
+    out_i.delete();
+    out_q.delete();
+    starts = 0;
+    ends   = 0;
+    drive_burst(1'b0);
+    while (ends == 0) drive_tick();
+    run_model();
+    check(starts == 1, {label, ": one START"});
+    check(out_i.size() == model_i.size(), $sformatf(
+          "%s: %0d symbols out, expected %0d", label, out_i.size(), model_i.size()));
+    for (int k = 0; k < out_i.size() && k < model_i.size(); k++) begin
+      real limit = model_exact[k] ? 0.0 : 1.0;
+      real d_i = out_i[k] - model_i[k];
+      real d_q = out_q[k] - model_q[k];
+      checks++;
+      if (d_i > limit || d_i < -limit || d_q > limit || d_q < -limit) begin
+        if (bad < 5)
+          fail($sformatf(
+               "%s: symbol %0d is (%0.0f, %0.0f), expected (%0.2f, %0.2f)",
+               label,
+               k,
+               out_i[k],
+               out_q[k],
+               model_i[k],
+               model_q[k]
+               ));
+        bad++;
+      end
+    end
+    if (bad > 5) fail($sformatf("%s: %0d symbols off the model in all", label, bad));
+    check(
+        longint'(end_desc.res.tim_rate) >= model_rate - model_rate_tol &&
+        longint'(end_desc.res.tim_rate) <= model_rate + model_rate_tol,
+        $sformatf(
+        "%s: tim_rate %0d, expected %0d within %0d",
+        label,
+        end_desc.res.tim_rate,
+        model_rate,
+        model_rate_tol
+        ));
+    $display("%s: %0d symbols, tim_rate %0d, model %0d within %0d", label, out_i.size(),
+             end_desc.res.tim_rate, model_rate, model_rate_tol);
+    burst_id++;
+  endtask
+
+  // Samples zero but for the listed ones
+  task automatic clear_input(int length);
+    in_i.delete();
+    in_q.delete();
+    for (int n = 0; n < length; n++) begin
+      in_i.push_back(0);
+      in_q.push_back(0);
+    end
+  endtask
+
+  // Preamble bit of symbol k
+  function automatic bit preamble_bit(int k);
+    logic [23:0] lfsr = cfg_value.pre_seed;
+    for (int j = 0; j < k; j++) lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+    return lfsr[0];
+  endfunction
+
   initial begin
     real kd;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "track";
@@ -370,6 +571,67 @@ module tb_tim;
         seed_error = 0.0;
         index_frac = 0;
         run_and_check("after skip", 160);
+      end
+      "boundary": begin
+        int np = 256;
+        int j0;
+        int n;
+        index_frac = 0;
+
+        // Preamble end where the preamble has no transition into symbol P
+        while (preamble_bit(np) != preamble_bit(np - 1)) np++;
+        start_desc.prof.acq.preamble_len = 14'(np);
+        start_desc.prof.tim.kp = '{mant: 16'd1000, shift: 6'd0};
+        start_desc.prof.tim.ki = '{mant: 16'd3000, shift: 6'd4};
+        clear_input(2 * np + 80);
+        do begin
+          for (int t = 2 * np; t <= 2 * np + 12; t++) begin
+            in_i[t] = $urandom_range(0, 2000) - 1000;
+            in_q[t] = $urandom_range(0, 2000) - 1000;
+          end
+          run_model();
+        end while (gain_term(
+            model_error[np], start_desc.prof.tim.ki
+        ) == 0);
+        run_against_model("preamble end");
+
+        // The last loop error of a burst is still in the detector pipeline
+        // when END leaves, so a burst that follows at once starts one error
+        // late. The gap keeps this check on the loop itself, and
+        // +BACK_TO_BACK runs it without.
+        if (!$test$plusargs("BACK_TO_BACK")) repeat (20) drive_tick();
+
+        // A short period puts the next midpoint on the same sample as symbol
+        // j0 + 8, whose detector must still take the midpoint before it
+        j0 = np + 20;
+        start_desc.prof.tim.kp = '{mant: 16'd65535, shift: 6'd0};
+        start_desc.prof.tim.ki = '{mant: 16'd100, shift: 6'd0};
+        clear_input(2 * j0 + 80);
+        in_i[7+2*j0] = 1500;
+        in_i[8+2*j0] = 1500;
+        n = 8 + 2 * (j0 + 8);
+        in_q[n-1] = 1500;
+        in_q[n] = 1500;
+        in_i[n+1] = -700;
+        in_q[n+2] = 900;
+        run_against_model("short period");
+      end
+      "queue": begin
+        // Output backpressure holds several loop errors at once
+        valid_pct = 100;
+        ready_pct = 25;
+        rate_error_ppm = 300.0;
+        seed_error = 0.4;
+        index_frac = 99;
+        generate_burst();
+        run_against_model("queue +300 ppm");
+        repeat (20) drive_tick();
+        rate_error_ppm = -200.0;
+        seed_error = -0.35;
+        index_frac = 3;
+        ready_pct = 40;
+        generate_burst();
+        run_against_model("queue -200 ppm");
       end
       default: begin
         in_count = 0;
