@@ -113,6 +113,10 @@ the output buffer could not take the symbols in flight, when an on-time
 instant is due and its period is not yet computed (P_k waits for e_k-8), and
 between bursts until END has been sent.
 
+A START can be accepted as soon as the previous END has been sent. Every
+burst starts from the seeded NCO and loop state above, and no detector
+output or loop state of the previous burst reaches it.
+
 Carrier unit
 ------------
 

@@ -345,6 +345,17 @@ module bdg_tim
       g6_valid <= g5_valid;
       g6_ki <= (TERM_W'(g5_ki_high) <<< 8) + TERM_W'(g5_ki_low);
       g6_kp <= (TERM_W'(g5_kp_high) <<< 8) + TERM_W'(g5_kp_low);
+
+      // END can leave while the last errors of a burst are still in these
+      // stages. They are dropped between bursts, because a burst that follows
+      // at once would take them as its own and run one symbol late.
+      if (state == IDLE) begin
+        g2_valid <= 1'b0;
+        g3_valid <= 1'b0;
+        g4_valid <= 1'b0;
+        g5_valid <= 1'b0;
+        g6_valid <= 1'b0;
+      end
     end
   end
 
@@ -382,6 +393,9 @@ module bdg_tim
   logic [PERIOD_W-1:0] period_next;
   logic signed [INT_W-1:0] integrator;
   logic signed [SHORT_W-1:0] integrator_next;
+  logic signed [INT_W-1:0] integrator_clamped;
+  logic signed [INT_W-1:0] rate_queue[2];
+  logic signed [INT_W-1:0] rate_taken;
   assign need_error = (periods_made == 4'(LOOP_DELAY));
   assign integrate = (state == RUN) && (period_count != 2'd2) && (!need_error || head_valid);
   assign head_free = !head_valid || (integrate && need_error);
@@ -404,6 +418,11 @@ module bdg_tim
   end
 
   assign integrator_next = SHORT_W'(integrator) - head_ki_short;
+  always_comb begin
+    if (integrator_next > SHORT_W'(INT_LIMIT)) integrator_clamped = INT_LIMIT;
+    else if (integrator_next < -SHORT_W'(INT_LIMIT)) integrator_clamped = -INT_LIMIT;
+    else integrator_clamped = INT_W'(integrator_next);
+  end
   assign period_next = (PERIOD_W'(2) << FRAC_W) + PERIOD_W'(integrator) - head_ki - head_kp;
 
   logic period_take;
@@ -426,6 +445,9 @@ module bdg_tim
       integrator <= '0;
       period_queue[0] <= '0;
       period_queue[1] <= '0;
+      rate_queue[0] <= '0;
+      rate_queue[1] <= '0;
+      rate_taken <= '0;
       period_count <= '0;
       period_rd <= 1'b0;
       period_wr <= 1'b0;
@@ -436,6 +458,7 @@ module bdg_tim
       head_valid <= 1'b0;
       periods_made <= '0;
       integrator <= '0;
+      rate_taken <= '0;
       period_count <= '0;
       period_rd <= 1'b0;
       period_wr <= 1'b0;
@@ -459,18 +482,25 @@ module bdg_tim
       if (integrate) begin
         if (!need_error) begin
           period_queue[period_wr] <= PERIOD_W'(integrator) + (PERIOD_W'(2) << FRAC_W);
+          rate_queue[period_wr]   <= integrator;
         end else begin
-          if (integrator_next > SHORT_W'(INT_LIMIT)) integrator <= INT_LIMIT;
-          else if (integrator_next < -SHORT_W'(INT_LIMIT)) integrator <= -INT_LIMIT;
-          else integrator <= INT_W'(integrator_next);
+          integrator <= integrator_clamped;
           period_queue[period_wr] <= period_next;
+          rate_queue[period_wr] <= integrator_clamped;
         end
         period_wr <= ~period_wr;
         if (!need_error) periods_made <= periods_made + 4'd1;
       end
 
+      // Periods are made up to two symbols ahead, and the last of them may
+      // belong to instants past the end of the input. The integrator is
+      // therefore kept with each period, and the rate reported at END is the
+      // one of the last period an instant took.
       period_count <= period_count + 2'(integrate) - 2'(period_take);
-      if (period_take) period_rd <= ~period_rd;
+      if (period_take) begin
+        period_rd  <= ~period_rd;
+        rate_taken <= rate_queue[period_rd];
+      end
     end
   end
 
@@ -563,7 +593,7 @@ module bdg_tim
 
         DRAIN: begin
           if (inflight == '0 && fifo_count == '0) begin
-            end_desc.res.tim_rate <= integrator;
+            end_desc.res.tim_rate <= rate_taken;
             state <= END_OUT;
           end
         end

@@ -17,5 +17,11 @@ bind bdg_tim bdg_tim_chk u_tim_chk (
     .period_count  (period_count),
     .ontime_fire   (fire_ontime),
     .ontime_due    (ontime_due),
-    .ontime_valid  (ontime_valid)
+    .ontime_valid  (ontime_valid),
+    .burst_idle    (state == IDLE),
+    .burst_start   (state == START_OUT),
+    .error_valid   (g6_valid),
+    .head_valid    (head_valid),
+    .periods_made  (periods_made),
+    .integrator    (integrator)
 );

@@ -2,24 +2,30 @@
 module bdg_tim_chk
   import bdg_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              in_valid,
-    input logic              in_ready,
-    input logic              in_desc_valid,
-    input logic              in_desc_ready,
-    input logic              out_valid,
-    input logic              out_ready,
-    input bdg_symbol_t       out_data,
-    input logic              out_desc_valid,
-    input logic              out_desc_ready,
-    input bdg_desc_t         out_desc,
-    input logic        [4:0] fifo_count,
-    input logic        [4:0] queue_count,
-    input logic        [1:0] period_count,
-    input logic              ontime_fire,
-    input logic              ontime_due,
-    input logic              ontime_valid
+    input logic               clk,
+    input logic               rst_n,
+    input logic               in_valid,
+    input logic               in_ready,
+    input logic               in_desc_valid,
+    input logic               in_desc_ready,
+    input logic               out_valid,
+    input logic               out_ready,
+    input bdg_symbol_t        out_data,
+    input logic               out_desc_valid,
+    input logic               out_desc_ready,
+    input bdg_desc_t          out_desc,
+    input logic        [ 4:0] fifo_count,
+    input logic        [ 4:0] queue_count,
+    input logic        [ 1:0] period_count,
+    input logic               ontime_fire,
+    input logic               ontime_due,
+    input logic               ontime_valid,
+    input logic               burst_idle,
+    input logic               burst_start,
+    input logic               error_valid,
+    input logic               head_valid,
+    input logic        [ 3:0] periods_made,
+    input logic signed [31:0] integrator
 );
 
   a_out_hold :
@@ -54,5 +60,25 @@ module bdg_tim_chk
   a_due_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
     ontime_due && period_count == 2'd0 |-> !in_ready);
+
+  // Loop state at START
+  a_seeded_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_start |-> queue_count == '0 && !head_valid && !error_valid && period_count == '0 &&
+      periods_made == '0 && integrator == '0);
+
+  // Symbols of this burst still in the detector. A loop error with none
+  // pending was made from a symbol of an earlier burst.
+  logic [3:0] detector_pending;
+  always_ff @(posedge clk) begin
+    if (!rst_n || burst_idle) detector_pending <= '0;
+    else detector_pending <= detector_pending + 4'(ontime_valid) - 4'(error_valid);
+  end
+
+  a_error_of_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    error_valid && !burst_idle |-> detector_pending != '0);
+  a_detector_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) detector_pending <= 4'd6);
 
 endmodule
