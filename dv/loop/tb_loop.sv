@@ -36,6 +36,8 @@ module tb_loop;
       .cfg     (cfg)
   );
 
+  localparam int LOOP_DELAY = 8;
+
   burst_gen gen;
   int errors = 0;
   int checks = 0;
@@ -83,8 +85,37 @@ module tb_loop;
     end
   end
 
+  // Carrier loop input against the generator's symbols and carrier
+  real input_in_phase = 0.0;
+  real input_in_phase_sq = 0.0;
+  real input_quadrature_sq = 0.0;
+  real input_quadrature_lag = 0.0;
+  real last_quadrature = 0.0;
+  int  input_count = 0;
+  int  input_index = 0;
+  always @(posedge clk) begin
+    if (rst_n && tim_to_pll.valid && tim_to_pll.ready) begin
+      bdg_symbol_t y;
+      real ph, re, im;
+      y = tim_to_pll.data;
+      if (input_index >= settle && input_index < gen.total_symbols) begin
+        ph = -2.0 * PI * gen.carrier(real'(input_index));
+        re = (real'(y.i) * $cos(ph) - real'(y.q) * $sin(ph)) * gen.sym_i[input_index];
+        im = (real'(y.i) * $sin(ph) + real'(y.q) * $cos(ph)) * gen.sym_i[input_index];
+        input_in_phase += re;
+        input_in_phase_sq += re * re;
+        input_quadrature_sq += im * im;
+        if (input_count > 0) input_quadrature_lag += im * last_quadrature;
+        last_quadrature = im;
+        input_count++;
+      end
+      input_index++;
+    end
+  end
+
   // NCO phase error at every derotated symbol, in cycles modulo the ambiguity
   real sum_sq = 0.0;
+  real sum_error = 0.0;
   int  measured = 0;
   int  slips_seen = 0;
   real last_error = 0.0;
@@ -102,6 +133,7 @@ module tb_loop;
       err = err - ambiguity * $floor(err / ambiguity + 0.5);
       if (symbol_index >= settle) begin
         sum_sq += err * err;
+        sum_error += err;
         measured++;
         // A jump of more than a third of the ambiguity between symbols is a slip
         if ((err - last_error) > ambiguity / 3.0 || (last_error - err) > ambiguity / 3.0)
@@ -130,10 +162,43 @@ module tb_loop;
     return g;
   endfunction
 
+  function automatic real gain_value(bdg_gain_t g);
+    return real'(g.mant) * (2.0 ** -real'(g.shift));
+  endfunction
+
+  // Noise bandwidth of the carrier loop in tracking, per symbol
+  // The loop equations of the carrier unit are run on an impulse at the
+  // detector, with the loop delay, the loaded gains and a Costas BPSK detector
+  // of gain amp^2 / 2^14 per radian. Bn is half the sum of the squared response.
+  function automatic real noise_bandwidth(bdg_gain_t k1, bdg_gain_t k2, bdg_gain_t k3, real amp);
+    real kd_cycle, g1, g2, g3, theta, freq, rate, delayed, sum;
+    real error[LOOP_DELAY];
+    kd_cycle = 2.0 * PI * amp * amp / 16384.0;
+    g1 = gain_value(k1) * kd_cycle / (2.0 ** 32);
+    g2 = gain_value(k2) * kd_cycle / (2.0 ** 32);
+    g3 = gain_value(k3) * kd_cycle / (2.0 ** 32);
+    foreach (error[j]) error[j] = 0.0;
+    theta = 0.0;
+    freq  = 0.0;
+    rate  = 0.0;
+    sum   = 0.0;
+    for (int k = 0; k < 60000; k++) begin
+      if (k > 0) begin
+        delayed = error[k%LOOP_DELAY];
+        theta = theta + freq + g1 * delayed;
+        freq = freq + rate + g2 * delayed;
+        rate = rate + g3 * delayed;
+      end
+      error[k%LOOP_DELAY] = (k == 0 ? 1.0 : 0.0) - theta;
+      sum += theta * theta;
+    end
+    return sum / 2.0;
+  endfunction
+
   initial begin
     int n_samples, s_i, s_q;
     real kd, wn, scale, a_rail, predicted, rms_deg, pred_deg, esn0;
-    real tim_kp, tim_ki;
+    real tim_kp, tim_ki, bn_loaded, bn_seen, amp_seen, noise_seen, esn0_seen, mean_deg;
     bdg_sample_t sample;
 
     if (!$value$plusargs("SYMBOLS=%d", symbols)) symbols = 20000;
@@ -187,11 +252,19 @@ module tb_loop;
     // The rate accumulator is left to the tracking gains: over a short
     // preamble at low Es/N0 it only picks up noise
     desc.prof.pll.pre_k3 = '0;
+
+    // The loop delay widens the loop by about 2% at Bn 0.001, so wn is
+    // corrected until the loaded gains give the requested bandwidth.
     wn = bn / 0.7845;
     scale = (2.0 ** 32) / (2.0 * PI * a_rail * a_rail / 16384.0);
-    desc.prof.pll.trk_k1 = gain_of(2.4 * wn * scale);
-    desc.prof.pll.trk_k2 = gain_of(1.1 * wn * wn * scale);
-    desc.prof.pll.trk_k3 = gain_of(wn * wn * wn * scale);
+    for (int pass = 0; pass < 4; pass++) begin
+      desc.prof.pll.trk_k1 = gain_of(2.4 * wn * scale);
+      desc.prof.pll.trk_k2 = gain_of(1.1 * wn * wn * scale);
+      desc.prof.pll.trk_k3 = gain_of(wn * wn * wn * scale);
+      bn_loaded =
+          noise_bandwidth(desc.prof.pll.trk_k1, desc.prof.pll.trk_k2, desc.prof.pll.trk_k3, a_rail);
+      wn = wn * bn / bn_loaded;
+    end
     if ($test$plusargs("TIM_OPEN")) begin
       desc.prof.tim.kp = '0;
       desc.prof.tim.ki = '0;
@@ -244,21 +317,52 @@ module tb_loop;
     replay.desc_valid = 1'b0;
     while (ends == 0) drive_tick();
 
-    // Linearized prediction with the Costas squaring loss
+    // Channel and loop input
+    // Es/N0 at the loop input counts the timing unit's losses (interpolation,
+    // timing jitter) as noise, and the detector gain uses the amplitude seen there.
+    amp_seen = input_in_phase / (input_count > 0 ? input_count : 1);
+    noise_seen = (input_in_phase_sq + input_quadrature_sq) / (input_count > 0 ? input_count : 1)
+        - amp_seen * amp_seen;
+    esn0_seen = 10.0 * $log10(amp_seen * amp_seen / noise_seen);
+    bn_seen =
+        noise_bandwidth(desc.prof.pll.trk_k1, desc.prof.pll.trk_k2, desc.prof.pll.trk_k3, amp_seen);
+    $display(
+        "loop: channel Es/N0 %.2f dB at the matched filter, noise correlation %.4f one symbol apart, %0d of %0d rail values clipped",
+        gen.channel_esn0_db(), gen.noise_symbol_correlation(), gen.clipped, 2 * gen.noise_count);
+    $display(
+        "loop: carrier loop input over %0d symbols: amplitude %.1f (%.4f of nominal), Es/N0 %.2f dB, quadrature noise correlation %.4f one symbol apart",
+        input_count, amp_seen, amp_seen / a_rail, esn0_seen,
+        input_quadrature_lag / input_quadrature_sq);
+    $display("loop: tracking Bn %.6f with the nominal amplitude, %.6f with the amplitude seen",
+             bn_loaded, bn_seen);
+
+    // Linearized prediction with the Costas squaring loss at the loop's own bandwidth
     esn0 = 10.0 ** (esn0_db / 10.0);
-    predicted = $sqrt(bn / esn0 * (1.0 + 1.0 / (2.0 * esn0))) / (2.0 * PI);
+    predicted = $sqrt(bn_seen / esn0 * (1.0 + 1.0 / (2.0 * esn0))) / (2.0 * PI);
     rms_deg = $sqrt(sum_sq / (measured > 0 ? measured : 1)) * 360.0;
+    mean_deg = sum_error / (measured > 0 ? measured : 1) * 360.0;
     pred_deg = predicted * 360.0;
     $display("loop: %0d symbols measured, Es/N0 %.1f dB, Bn %.4f, rate %.0f ppm, Doppler rate %g",
              measured, esn0_db, bn, rate_ppm, doppler_rate);
-    $display("loop: RMS phase error %.3f degrees, linearized prediction %.3f degrees, ratio %.3f",
-             rms_deg, pred_deg, rms_deg / pred_deg);
+    $display(
+        "loop: RMS phase error %.3f degrees (mean %.3f), linearized prediction %.3f degrees, ratio %.3f",
+        rms_deg, mean_deg, pred_deg, rms_deg / pred_deg);
     $display("loop: slips seen %0d, unique-word slips %0d, locked %0d, tim_rate %0d", slips_seen,
              desc.res.slips, desc.res.locked, desc.res.tim_rate);
     checks++;
     if (measured < symbols / 2) begin
       errors++;
       $error("too few symbols measured: %0d", measured);
+    end
+    checks++;
+    if (gen.channel_esn0_db() > esn0_db + 0.1 || gen.channel_esn0_db() < esn0_db - 0.1) begin
+      errors++;
+      $error("channel Es/N0 %.2f dB is not the requested %.2f dB", gen.channel_esn0_db(), esn0_db);
+    end
+    checks++;
+    if (gen.clipped * 10000 > 2 * gen.noise_count) begin
+      errors++;
+      $error("%0d of %0d rail values clipped", gen.clipped, 2 * gen.noise_count);
     end
     checks++;
     if (slips_seen != 0 || desc.res.slips != 0) begin
