@@ -89,18 +89,8 @@ MAX_OUTSTANDING
   assign b_fire = bvalid && bready && !queue_empty;
   assign b_error = bresp[1];
 
-  // Ready only once out of reset
-  logic ready_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign bready = rst_n && ready_q;
+  // Responses are taken from the first clock out of reset
+  assign bready = rst_n;
 
   assign release_valid = b_fire && !b_error && !error_seen && front.record_last;
   assign release_beats = front.record_beats;
