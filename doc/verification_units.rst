@@ -180,8 +180,9 @@ backpressure. Results are taken with random backpressure, and
 ``evt.detected`` is checked in every clock.
 
 The windows are synthetic: a raised-cosine preamble at a chosen start,
-carrier offset and phase, random symbols after it, and white noise at a given
-Es/N0 on the symbol instants, clipped to 12 bits.
+carrier offset and phase, random symbols after it, and white noise of a given
+variance, clipped to 12 bits. The target tests instead build every window as
+the front end would deliver it, described below.
 
 The model (``bdg_acq_model``) computes the segment sums, the specified
 radix-2^2 transform, the detector, the interpolation, the CORDIC phase and
@@ -278,9 +279,9 @@ with these settings.
      - 4,251
      - See below.
    * - Input level
-     - 256 LSB per symbol, noise 572 LSB per rail
-     - Es/N0 = A^2 / (2 sigma^2) = -10 dB on the symbol instants, which are
-       the samples the correlator uses. Clipping at 2,047 is 3.6 sigma.
+     - 256 LSB at the symbol instants, noise 572.5 LSB per rail
+     - Es/N0 = -10 dB at the front end's input, passed through its filters
+       as described below. Clipping at 2,047 is 3.6 sigma.
 
 The threshold was set once, before any run, from the detector's definition.
 alpha / 256 is the threshold on the ratio of the peak to the mean cell, and
@@ -295,8 +296,9 @@ carrier uniformly over [-63, 63] bins and the phase uniformly. A trial counts
 as detected when ``detect`` is set and ``index`` + ``index_frac`` / 256 is
 within one sample (one hypothesis step) of the true start. The frequency
 error is ``freq`` against the true offset in bins, over the detected trials.
-The noise-only windows have the same noise level, and every ``detect`` on one
-is a false alarm. Every result is also compared bit for bit with the model.
+The noise-only windows are built in the same way with the preamble left out,
+so their noise passes the same filters, and every ``detect`` on one is a
+false alarm. Every result is also compared bit for bit with the model.
 The tests fail when a target is missed. The two simulators draw different
 trials.
 
@@ -313,13 +315,217 @@ trials.
      - 200 of 200
    * - RMS frequency error, acq_detect_target
      - under 0.25 bin
-     - 0.114 bin
-     - 0.112 bin
+     - 0.107 bin
+     - 0.104 bin
    * - False alarms, acq_false_alarm_target
      - at most 1%
-     - 1 of 200
+     - 0 of 200
      - 1 of 200
    * - Run time of each test
      -
-     - 25 to 40 s
-     - 41 to 57 s, after a shared build of about 90 s
+     - 8 to 22 s
+     - 25 to 46 s, after a shared build of about 110 s
+
+Es/N0 at the acquisition input
+------------------------------
+
+Es/N0 is the symbol energy over N0 at the block's input, ahead of the front
+end's matched filter. The target tests generate exactly that and pass it
+through the front end's filters as the specification gives them (Front end,
+sections Compensation FIR and Halfband), with R = 1 and the halfband on.
+
+At the input, unit BPSK symbols are shaped with root-raised-cosine pulses g
+(roll-off 0.35, eight symbols each side) at 4 samples per symbol, the FIR's
+rate, and complex white noise of variance sigma_in^2 per rail is added. The
+carrier offset and phase are applied here too, as the channel would. On
+sampled signals the symbol energy is the sum of g_k^2 over the pulse's
+samples (3.9999) and N0 is the noise energy of one sample, 2 sigma_in^2, so::
+
+    Es/N0 = (sum of g_k^2) / (2 sigma_in^2)
+
+The FIR holds the matched filter, root-raised-cosine taps at 4 samples per
+symbol rounded to the register's 2^-16 step at unity DC gain. With R = 1
+there is no CIC droop to compensate. The specified 27-tap halfband follows
+and keeps every second sample. Together they form one response r of 59 taps
+at the input rate, and a symbol comes out as r * g, whose centre value we
+call p. The output is scaled so that a symbol instant holds A = 256 LSB, then
+rounded and clipped to 12 bits, as the AGC delivers it at a fixed gain. The
+noise per rail at the output is then sigma = sigma_in (A / p) sqrt(sum of
+r_k^2), which gives::
+
+    A^2 / (2 sigma^2) = Es/N0 x p^2 / ((sum of r_k^2) (sum of g_k^2))
+
+The last factor is at most 1, with equality for an exact matched filter. For
+these filters it is -0.001 dB, so the customary Es/N0 is, to that accuracy,
+the signal-to-noise ratio at a symbol instant of the acquisition input. At
+-10 dB that puts the noise at 572.5 LSB per rail.
+
+.. list-table:: Acquisition input at Es/N0 = -10 dB, printed by the target tests and
+   computed again by ``theory_acq_detection`` (``make test``)
+   :header-rows: 1
+
+   * - Property
+     - Value
+   * - Symbol instants
+     - +-A = +-256 LSB times the carrier, ISI at most 0.020 A (5.1 LSB)
+   * - Pulse from symbol to output
+     - raised cosine, roll-off 0.35, so a half-symbol sample holds 0.619 of
+       each neighbouring symbol
+   * - Noise per rail
+     - 572.5 LSB, A / sqrt(2 Es/N0)
+   * - Noise correlation of the two samples of a symbol
+     - 0.619, the raised cosine at half a symbol
+   * - Noise correlation one symbol apart
+     - 0.0001
+   * - Carrier at the bin limit (63 bins, 0.031 cycles per symbol)
+     - the symbol instants lose 0.027 dB, and the half-symbol samples are
+       distorted more
+
+One hypothesis of the correlator adds only the samples h + 2n, one symbol
+apart. Their noise is uncorrelated, because after the matched filter its
+autocorrelation is the raised cosine, which is zero at whole symbols. Each
+hypothesis therefore sees P independent noise samples of variance sigma^2
+and a coherent sum of P A, exactly as white noise of the same variance would
+give. This is the model of the theory check (``theory_acq_detection``), which
+puts unit symbols on symbol-spaced samples with sigma^2 = 1 / (2 Es/N0). What
+white noise gets wrong is the correlation of neighbouring hypotheses (0.619
+instead of 0), which leaves fewer independent cells and changes the timing
+interpolation, and it leaves out the small truncation and carrier losses.
+Note that the same white noise, read as channel noise ahead of a matched
+filter, would stand for an Es/N0 2.6 dB higher (a factor of
+2 (1 - 0.35 / 4)). That reading does not apply here, because the acquisition
+unit sees the front end's output.
+
+Both target tests check their own stimulus before the trials. A noiseless
+window without a carrier offset must be within 8 LSB of the ideal
+raised-cosine window (the ISI bound plus rounding). Over eight noise-only
+windows the noise per rail must be within 5% of the computed value, the
+correlation at half a symbol within 0.05 of the computed 0.619, and the
+correlation at one symbol within 0.05 of zero. The theory check computes the
+same mapping from the specified taps on its own and requires a factor within
+0.05 dB of 0 dB, a one-symbol correlation under 0.01, ISI under 0.03 A and a
+loss under 0.1 dB at the bin limit.
+
+Carrier loop harness (dv/loop)
+------------------------------
+
+The harness puts the timing unit and the carrier unit in series, drives them
+from a burst generator and plays the demapper's header result. It compares
+the carrier NCO phase ``theta`` with the generator's carrier at every symbol
+the derotator takes, folded to the BPSK ambiguity of half a turn, and
+measures the RMS phase error after a settling time and the cycle slips. A
+slip is a jump of more than a third of the ambiguity from one symbol to the
+next, or a nonzero ``res.slips``.
+
+The generator builds the burst as the front end delivers it: raised-cosine
+pulses (the root-raised-cosine transmit pulse and matched filter, roll-off
+0.35) at two samples per symbol, a symbol-rate error of 50 ppm, a carrier of
+0.0021 cycles per symbol plus the Doppler rate, and noise. The noise is white
+Gaussian noise passed through the root-raised-cosine matched filter (33 taps
+at two samples per symbol, scaled to unit energy), so at a symbol instant its
+variance per rail is N0 / 2 when the symbol amplitude A is sqrt(Es), and
+noise one symbol apart is uncorrelated. The symbol amplitude is 500 LSB,
+which leaves the 12-bit samples unclipped at 0 dB (noise 354 LSB per rail).
+
+Note that white noise added to the samples, with Es/N0 set on the symbol
+instants, is not a fair stimulus. The timing unit's cubic interpolator
+averages such noise between samples, so the carrier loop sees Es/N0 about
+1.1 dB above the nominal value (measured at its input), and read as channel
+noise ahead of a matched filter it stands for 2.6 dB more. With that noise
+and an amplitude of 1,000 LSB, which clips 3.3% of the rail values, the loop
+gave 0.74 to 0.94 of the prediction, against 0.98 to 1.10 with the noise
+above.
+
+The tracking gains follow the usual third-order design. The loop delay of 8
+symbols widens that loop from Bn = 0.001 to 0.001023, so the harness runs the
+carrier unit's loop equations on an impulse (loaded gains, loop delay,
+Costas BPSK gain A^2 / 2^14) and corrects wn until the noise bandwidth is
+the requested one at the nominal amplitude of 3,000 on the rails. The timing
+unit delivers a slightly smaller amplitude (interpolation loss and timing
+jitter), so the prediction sqrt(Bn / (Es/N0) (1 + 1 / (2 Es/N0))) uses the
+bandwidth recomputed with the amplitude measured at the carrier unit's input.
+
+The harness prints and checks these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Check
+   * - Channel Es/N0, from the generated noise on every sample
+     - within 0.1 dB of ``+ESN0``
+   * - Clipped rail values
+     - at most 1 in 10,000
+   * - Amplitude, Es/N0 and noise correlation at the carrier unit's input,
+       from its input symbols against the known symbols and carrier
+     - reported
+   * - Tracking Bn with the nominal and with the measured amplitude
+     - reported
+   * - Symbols measured after ``+SETTLE``
+     - at least half of ``+SYMBOLS``
+   * - Cycle slips, seen and counted
+     - none
+   * - RMS phase error against the prediction
+     - within ``+LIMIT``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - loop_short
+     - 20,000 payload symbols at 0 dB, within 30% of the prediction.
+   * - loop_jitter_target
+     - The requirement's jitter target: 200,000 payload symbols in four
+       codewords, BPSK with the Costas detector, 0 dB, Bn = 0.001, 6,000
+       symbols of settling, within 20% of the prediction.
+   * - loop_ramp_target
+     - A Doppler ramp of 1e-7 cycles per symbol squared over 15 codewords of
+       65,535 payload symbols (985,137 symbols in all), no slip, within 50%
+       of the prediction.
+
+The two simulators draw different noise from the same seed, because their
+random number streams differ. The results do not depend on the initial
+register state: a rerun with another initial-state seed gave the same
+figures under each simulator. Seed 11 is the listed one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make test``)
+     - Target
+     - Simulator
+     - Verilator
+   * - RMS phase error over the prediction, loop_jitter_target (seed 11),
+       and the same plusargs with seeds 12 and 13
+     - 0.8 to 1.2
+     - 1.023, 0.991, 0.984
+     - 1.095, 1.041, 1.018
+   * - Es/N0 at the carrier unit's input, same runs
+     - reported
+     - 0.02, -0.01, -0.04 dB
+     - -0.02, -0.01, -0.05 dB
+   * - Slips over 979,137 measured symbols, loop_ramp_target
+     - none
+     - none (ratio 1.087)
+     - none (ratio 1.087)
+   * - Wall time, loop_jitter_target and loop_ramp_target, on a shared
+       machine
+     -
+     - 2.7 s and 8.0 s
+     - 2.8 s and 13.7 s
+
+No burst holds 1e6 symbols. The carrier unit's header result allows at most
+15 codewords (4-bit ``codewords``) of 65,535 payload symbols (16-bit
+``payload_symbols``), which with a preamble of at most 8,192 symbols gives
+992,305 symbols. A modcod entry gives at most 49,152 BPSK payload symbols (a
+full bank of 768 words), so 746,560 symbols, and 500,800 with the longest
+shipped code (r12_k16384, BPSK). loop_ramp_target uses 65,535 payload
+symbols, which the carrier unit accepts but no modcod entry produces.
+
+The theory check ``theory_pll_jitter`` runs the model's loop in the second
+and third order and a floating-point copy of the carrier unit's loop
+equations with the loop delay, each against the prediction at the noise
+bandwidth computed from its own gains. It gave ratios of 1.032, 1.014 and
+1.051, and over 1e6 symbols of the ramp a largest excursion of 0.239 rad
+(model) and 0.262 rad (loop equations) against the 1.571 rad of a slip.

@@ -347,6 +347,82 @@ module bdg_acq_tb;
     return int'($floor(256.0 * $ln(cells / DesignFalseAlarm) + 0.5));
   endfunction
 
+  // Shaped stimulus against its own mapping. Noiseless and without a carrier offset, it must
+  // match the ideal raised-cosine window within the truncated matched filter's ISI (5.5 LSB at
+  // worst) plus rounding. We leave the offset out because at the bin limit it really does move
+  // the half-symbol samples by some 30 LSB, though the symbol instants lose only 0.03 dB. Noise
+  // alone must show the computed variance and half-symbol correlation, and symbol-spaced
+  // samples must be uncorrelated, because the correlator adds exactly those.
+  task automatic check_shaped_stimulus();
+    int length;
+    int shaped_i[];
+    int shaped_q[];
+    int worst;
+    real power;
+    real half_lag;
+    real symbol_lag;
+    real sigma;
+    int count;
+
+    length = 64 * (TargetWindow >> 5) + 2 * TargetPreamble + 64;
+    gen.preamble_len = TargetPreamble;
+    gen.poly = pre_poly;
+    gen.seed = pre_seed;
+    gen.present = 1;
+    gen.noise_sigma = 0.0;
+    gen.start = 40.25;
+    gen.freq = 0.0;
+    gen.phase = 0.7;
+    gen.make(length);
+    shaped_i   = gen.window_i;
+    shaped_q   = gen.window_q;
+    gen.shaped = 0;
+    gen.make(length);
+    gen.shaped = 1;
+    worst = 0;
+    for (int s = 41; s < 40 + 2 * (TargetPreamble - 16); s++) begin
+      if (shaped_i[s] - gen.window_i[s] > worst) worst = shaped_i[s] - gen.window_i[s];
+      if (gen.window_i[s] - shaped_i[s] > worst) worst = gen.window_i[s] - shaped_i[s];
+      if (shaped_q[s] - gen.window_q[s] > worst) worst = shaped_q[s] - gen.window_q[s];
+      if (gen.window_q[s] - shaped_q[s] > worst) worst = gen.window_q[s] - shaped_q[s];
+    end
+
+    gen.present = 0;
+    gen.set_esn0(TargetEsn0);
+    power = 0.0;
+    half_lag = 0.0;
+    symbol_lag = 0.0;
+    count = 0;
+    repeat (8) begin
+      gen.make(length);
+      for (int s = 0; s + 2 < length; s++) begin
+        power += gen.window_i[s] * gen.window_i[s] + gen.window_q[s] * gen.window_q[s];
+        half_lag += gen.window_i[s] * gen.window_i[s+1] + gen.window_q[s] * gen.window_q[s+1];
+        symbol_lag += gen.window_i[s] * gen.window_i[s+2] + gen.window_q[s] * gen.window_q[s+2];
+        count += 2;
+      end
+    end
+    sigma = $sqrt(power / count);
+    $display(
+        "front-end stimulus: noiseless window within %0d LSB of the ideal one, noise %0.1f LSB per rail, correlation %0.3f at half a symbol and %0.3f at one symbol",
+        worst, sigma, half_lag / power, symbol_lag / power);
+    sanity_checks += 4;
+    if (worst > 8)
+      sanity_fail($sformatf("shaped noiseless window %0d LSB away from the ideal one", worst));
+    if (sigma > 1.05 * gen.shaped_sigma() || sigma < 0.95 * gen.shaped_sigma())
+      sanity_fail($sformatf(
+                  "shaped noise %0.1f LSB per rail, %0.1f computed", sigma, gen.shaped_sigma()));
+    if (half_lag / power > gen.shaped_correlation() + 0.05 ||
+        half_lag / power < gen.shaped_correlation() - 0.05)
+      sanity_fail($sformatf(
+                  "shaped noise correlation %0.3f at half a symbol, %0.3f computed",
+                  half_lag / power,
+                  gen.shaped_correlation()
+                  ));
+    if (symbol_lag / power > 0.05 || symbol_lag / power < -0.05)
+      sanity_fail($sformatf("shaped noise correlation %0.3f at one symbol", symbol_lag / power));
+  endtask
+
   // Trials of the target case, each judged on the unit's own result
   task automatic run_target(bit present, int trial_count, output int detected, output int located,
                             output real freq_error_square);
@@ -359,6 +435,13 @@ module bdg_acq_tb;
 
     alpha = target_alpha();
     gen.amplitude = TargetAmplitude;
+    gen.shaped = 1;
+    gen.set_esn0(TargetEsn0);
+    $display(
+        "front-end input: Es/N0 %0.2f dB, symbol instant %0.1f LSB, noise %0.1f LSB per rail, half-symbol correlation %0.3f, matched-filter loss %0.3f dB",
+        TargetEsn0, TargetAmplitude, gen.shaped_sigma(), gen.shaped_correlation(),
+        -gen.shaped_loss_db());
+    check_shaped_stimulus();
     ring_model.writer_pace = 0;
     watchdog_limit = tb.cycle + longint'(trial_count) * 25_000 + 100_000;
     detected = 0;

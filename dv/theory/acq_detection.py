@@ -6,6 +6,10 @@ symbols with AWGN at one sample per hypothesis step and ideal pulses, and writes
 noise sum and the cell count of every trial. Here we compare them with the statistics of the
 cells: noise cells are exponential with mean 2 P sigma^2, and the cells at the true timing are
 noncentral chi-square with two degrees of freedom and the noncentrality of the coherent sum.
+
+Es/N0 is symbol energy over N0 at the front end's input. Unit symbols with sigma^2 = 1 / (2 Es/N0)
+per rail on independent symbol-spaced samples are what the matched filter delivers at that
+Es/N0, and the first checks show it for the front end's own filters.
 """
 
 import math
@@ -17,6 +21,9 @@ from scipy import stats
 import model_build
 
 P, L, N, W, BINS = 1024, 16, 128, 32, 48
+TARGET_BINS = 63
+ROLLOFF = 0.35
+HALFBAND = (94, -393, 1123, -2624, 5558, -12047, 41067)
 
 
 def load(path):
@@ -26,6 +33,54 @@ def load(path):
             if not line.startswith("#"):
                 rows.append([float(word) for word in line.split()])
     return np.array(rows)
+
+
+def rrc(t, beta=ROLLOFF):
+    """Root-raised-cosine pulse, t in symbols, unit energy."""
+    t = np.atleast_1d(np.asarray(t, dtype=float))
+    out = np.empty_like(t)
+    for index, x in enumerate(t):
+        if abs(x) < 1e-9:
+            out[index] = 1.0 - beta + 4.0 * beta / math.pi
+        elif abs(abs(x) - 1.0 / (4.0 * beta)) < 1e-9:
+            angle = math.pi / (4.0 * beta)
+            out[index] = beta / math.sqrt(2.0) * ((1.0 + 2.0 / math.pi) * math.sin(angle) +
+                                                  (1.0 - 2.0 / math.pi) * math.cos(angle))
+        else:
+            out[index] = ((math.sin(math.pi * x * (1.0 - beta)) +
+                           4.0 * beta * x * math.cos(math.pi * x * (1.0 + beta))) /
+                          (math.pi * x * (1.0 - (4.0 * beta * x) ** 2)))
+    return out
+
+
+def front_end_mapping():
+    """Matched FIR (33 taps at 4 samples per symbol, 2^-16 steps) and the halfband against
+    a root-raised-cosine input: SNR at a symbol instant over Es/N0, the output noise
+    correlation at half a symbol and at one symbol, the summed ISI magnitude at the symbol
+    instants, and the loss of the symbol instant with a carrier at the bin limit."""
+    fir = rrc((np.arange(33) - 16) / 4.0)
+    fir = np.round(fir / fir.sum() * 65536.0) / 65536.0
+    halfband = np.zeros(27)
+    for index, tap in enumerate(HALFBAND):
+        halfband[2 * index] = halfband[26 - 2 * index] = tap / 131072.0
+    halfband[13] = 0.5
+    response = np.convolve(halfband, fir)
+    pulse = rrc(np.arange(-32, 33) / 4.0)
+    energy = float(np.sum(pulse ** 2))
+    peak = float(np.convolve(response, pulse)[29 + 32])
+    noise = float(np.sum(response ** 2))
+    gain = peak ** 2 / noise / energy
+    half = float(np.sum(response[:-2] * response[2:]) / noise)
+    whole = float(np.sum(response[:-4] * response[4:]) / noise)
+    combined = np.convolve(response, pulse) / peak
+    instants = np.delete(combined[(29 + 32) % 4::4], (29 + 32) // 4)
+    isi = float(np.sum(np.abs(instants)))
+
+    # Carrier ahead of the filters, seen at the symbol instant with the carrier removed
+    offset = TARGET_BINS / (N * L)
+    rotated = np.convolve(response, pulse * np.exp(2j * math.pi * offset * np.arange(-32, 33) / 4.0))
+    carrier = abs(rotated[29 + 32]) / peak
+    return 10.0 * math.log10(gain), half, whole, isi, 20.0 * math.log10(carrier)
 
 
 def noncentrality(freq, sigma2):
@@ -53,6 +108,14 @@ class Result:
 
 def main():
     result = Result()
+    gain_db, half, whole, isi, carrier_db = front_end_mapping()
+    result.check(abs(gain_db) < 0.05,
+                 f"front end: symbol-instant SNR is Es/N0 {gain_db:+.3f} dB (within 0.05 dB)")
+    result.check(abs(whole) < 0.01,
+                 f"front end: noise correlation {whole:.4f} at one symbol (under 0.01), {half:.3f} at half")
+    result.check(isi < 0.03, f"front end: summed ISI {isi:.4f} of a symbol (under 0.03)")
+    result.check(carrier_db > -0.1,
+                 f"front end: symbol instant {carrier_db:+.3f} dB at {TARGET_BINS} bins (within 0.1 dB)")
     try:
         low = load(model_build.run("acq", "acq_low.txt", "+seed=21", "+trials=400", "+esn0=-18.5"))
         target = load(model_build.run("acq", "acq_target.txt", "+seed=22", "+trials=200", "+esn0=-10"))
