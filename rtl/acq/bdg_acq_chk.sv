@@ -1,4 +1,4 @@
-// Assertions for acquisition: ring handshakes, reset quiet, corner-turn bank rule
+// Acquisition checker
 module bdg_acq_chk
   import bdg_pkg::*;
 (

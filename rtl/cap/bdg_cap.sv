@@ -166,7 +166,7 @@ module bdg_cap
   logic [WORD_W-1:0] release_word;
   logic writer_stop;
   logic writer_ram_write;
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_W-1:0] writer_ram_word;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -177,15 +177,15 @@ module bdg_cap
   logic [QUEUE_DEPTH-1:0] cut_flag;
   logic [QUEUE_DEPTH-1:0] overrun_flag;
   logic [QUEUE_DEPTH-1:0][31:0] dropped;
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_W-1:0] write_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic window_active;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SLOT_W-1:0] window_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -290,17 +290,17 @@ module bdg_cap
 
   logic acq_cmd_ready;
   logic acq_ram_request;
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_W-1:0] acq_ram_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic acq_ram_grant;
   logic [RAM_W-1:0] ram_rdata;
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [INDEX_W-1:0] acq_out_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic acq_idle;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -371,24 +371,24 @@ module bdg_cap
         view_ok && (!result.acq.detect || result_negative || result_stored || replay_final);
   end
 
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic replay_cmd_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic replay_cmd;
   logic replay_stop;
   logic replay_ram_request;
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_W-1:0] replay_ram_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic replay_ram_grant;
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [INDEX_W-1:0] replay_index;
   /* verilator lint_on UNUSEDSIGNAL */
   logic replay_idle;
-  // Read only by the bound checker (lap bits, indices and idle flags)
+  // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic replay_out_last;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,4 +1,4 @@
-// Capture ring assertions: handshakes, queue bounds and the ring invariants
+// Capture ring checker
 module bdg_cap_chk
   import bdg_pkg::*;
 #(

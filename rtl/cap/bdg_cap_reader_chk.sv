@@ -1,4 +1,4 @@
-// Capture ring reader assertions: FIFO bounds and output handshake
+// Capture ring reader checker
 module bdg_cap_reader_chk #(
     parameter int FIFO_DEPTH = 4
 ) (

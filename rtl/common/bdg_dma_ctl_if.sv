@@ -5,21 +5,21 @@ interface bdg_dma_ctl_if #(
   import bdg_pkg::*;
 
   // From control
-  logic                    enable;
-  logic [1:0][ADDR_W-1:0]  base;
-  logic [1:0][RING_OFFSET_W-1:0] size;
-  logic [1:0][RING_OFFSET_W-1:0] tail;
-  logic                    reset_req;
+  logic                                      enable;
+  logic      [       1:0][       ADDR_W-1:0] base;
+  logic      [       1:0][RING_OFFSET_W-1:0] size;
+  logic      [       1:0][RING_OFFSET_W-1:0] tail;
+  logic                                      reset_req;
 
   // From the DMA
-  logic [1:0][RING_OFFSET_W-1:0] head;
-  logic                    reset_done;
-  logic                    halted;
-  logic                    err_valid;
-  bdg_ring_e               err_ring;
-  logic [1:0]              err_resp;
-  logic [ADDR_W-1:0]       err_addr;
-  logic [1:0]              rec_written;
+  logic      [       1:0][RING_OFFSET_W-1:0] head;
+  logic                                      reset_done;
+  logic                                      halted;
+  logic                                      err_valid;
+  bdg_ring_e                                 err_ring;
+  logic      [       1:0]                    err_resp;
+  logic      [ADDR_W-1:0]                    err_addr;
+  logic      [       1:0]                    rec_written;
 
   modport ctl(
       output enable, base, size, tail, reset_req,

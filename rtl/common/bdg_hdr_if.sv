@@ -8,7 +8,7 @@ interface bdg_hdr_if;
   logic                  abort_burst;
   logic                  qpsk;
   logic [CW_INDEX_W-1:0] codewords;
-  logic [15:0]           payload_symbols;
+  logic [          15:0] payload_symbols;
 
   modport dmp(output valid, burst_id, abort_burst, qpsk, codewords, payload_symbols, input ready);
   modport pll(input valid, burst_id, abort_burst, qpsk, codewords, payload_symbols, output ready);

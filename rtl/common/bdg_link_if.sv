@@ -5,15 +5,15 @@ interface bdg_link_if #(
   import bdg_pkg::*;
 
   // Data
-  logic                  valid;
-  logic                  ready;
-  logic [DATA_W-1:0]     data;
-  logic [BURST_ID_W-1:0] burst_id;
+  logic                       valid;
+  logic                       ready;
+  logic      [    DATA_W-1:0] data;
+  logic      [BURST_ID_W-1:0] burst_id;
 
   // Descriptors
-  logic                  desc_valid;
-  logic                  desc_ready;
-  bdg_desc_t             desc;
+  logic                       desc_valid;
+  logic                       desc_ready;
+  bdg_desc_t                  desc;
 
   modport src(output valid, data, burst_id, desc_valid, desc, input ready, desc_ready);
   modport dst(input valid, data, burst_id, desc_valid, desc, output ready, desc_ready);

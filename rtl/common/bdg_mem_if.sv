@@ -11,6 +11,12 @@ interface bdg_mem_if #(
   logic              rsp_valid;
   logic [DATA_W-1:0] rsp_rdata;
 
-  modport master(output req_valid, req_write, req_addr, req_wdata, input req_ready, rsp_valid, rsp_rdata);
-  modport slave(input req_valid, req_write, req_addr, req_wdata, output req_ready, rsp_valid, rsp_rdata);
+  modport master(
+      output req_valid, req_write, req_addr, req_wdata,
+      input req_ready, rsp_valid, rsp_rdata
+  );
+  modport slave(
+      input req_valid, req_write, req_addr, req_wdata,
+      output req_ready, rsp_valid, rsp_rdata
+  );
 endinterface

@@ -98,13 +98,13 @@ package bdg_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [11:0] cic_ratio;
-    logic [5:0]  cic_shift;
-    logic [15:0] cic_gain;
-    logic        hb_enable;
-    logic [11:0] agc_target;
-    logic [3:0]  agc_shift;
-    logic        agc_hold;
+    logic [11:0]                              cic_ratio;
+    logic [5:0]                               cic_shift;
+    logic [15:0]                              cic_gain;
+    logic                                     hb_enable;
+    logic [11:0]                              agc_target;
+    logic [3:0]                               agc_shift;
+    logic                                     agc_hold;
     logic [FIR_HALF_TAPS-1:0][FIR_COEF_W-1:0] fir_taps;
   } bdg_fe_prof_t;
 
@@ -124,13 +124,13 @@ package bdg_pkg;
   } bdg_tim_prof_t;
 
   typedef struct packed {
-    bdg_gain_t pre_k1;
-    bdg_gain_t pre_k2;
-    bdg_gain_t pre_k3;
-    bdg_gain_t trk_k1;
-    bdg_gain_t trk_k2;
-    bdg_gain_t trk_k3;
-    logic      dd_mode;
+    bdg_gain_t  pre_k1;
+    bdg_gain_t  pre_k2;
+    bdg_gain_t  pre_k3;
+    bdg_gain_t  trk_k1;
+    bdg_gain_t  trk_k2;
+    bdg_gain_t  trk_k3;
+    logic       dd_mode;
     logic [7:0] lock_threshold;
   } bdg_pll_prof_t;
 
@@ -153,16 +153,16 @@ package bdg_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                     valid;
-    logic                     qpsk;
-    logic [CW_INDEX_W-1:0]    codewords;
-    logic [LIFT_W-1:0]        lift_m;
-    logic [COLS_W-1:0]        cols;
-    logic [ROWS_W-1:0]        rows;
-    logic [COLS_W-1:0]        info_cols;
-    logic [MAX_COLS_FMT-1:0]  punct_mask;
-    logic [CODE_ADDR_W-1:0]   code_base;
-    logic [CODE_LEN_W-1:0]    code_len;
+    logic                    valid;
+    logic                    qpsk;
+    logic [CW_INDEX_W-1:0]   codewords;
+    logic [LIFT_W-1:0]       lift_m;
+    logic [COLS_W-1:0]       cols;
+    logic [ROWS_W-1:0]       rows;
+    logic [COLS_W-1:0]       info_cols;
+    logic [MAX_COLS_FMT-1:0] punct_mask;
+    logic [CODE_ADDR_W-1:0]  code_base;
+    logic [CODE_LEN_W-1:0]   code_len;
   } bdg_modcod_t;
 
   // Code table word: one circulant
@@ -194,44 +194,44 @@ package bdg_pkg;
   } bdg_flags_t;
 
   typedef struct packed {
-    logic                     detect;
-    logic [RING_INDEX_W-1:0]  index;
-    logic [7:0]               index_frac;
-    logic signed [31:0]       freq;
-    logic [15:0]              phase;
-    logic [15:0]              amplitude;
-    logic [31:0]              peak;
-    logic [31:0]              noise;
-    logic [9:0]               peak_bin;
-    logic [10:0]              peak_hyp;
-    logic [TIME_W-1:0]        arrival_time;
+    logic                    detect;
+    logic [RING_INDEX_W-1:0] index;
+    logic [7:0]              index_frac;
+    logic signed [31:0]      freq;
+    logic [15:0]             phase;
+    logic [15:0]             amplitude;
+    logic [31:0]             peak;
+    logic [31:0]             noise;
+    logic [9:0]              peak_bin;
+    logic [10:0]             peak_hyp;
+    logic [TIME_W-1:0]       arrival_time;
   } bdg_acq_res_t;
 
   typedef struct packed {
-    logic [31:0]             overrun_count;
-    logic signed [31:0]      tim_rate;
-    logic                    locked;
-    logic [7:0]              slips;
-    logic signed [31:0]      pll_freq;
-    logic [15:0]             snr_pre;
-    logic [15:0]             snr_pay;
-    logic [15:0]             hdr_margin;
+    logic [31:0]        overrun_count;
+    logic signed [31:0] tim_rate;
+    logic               locked;
+    logic [7:0]         slips;
+    logic signed [31:0] pll_freq;
+    logic [15:0]        snr_pre;
+    logic [15:0]        snr_pay;
+    logic [15:0]        hdr_margin;
   } bdg_res_t;
 
   typedef struct packed {
-    bdg_desc_kind_e              kind;
-    logic [BURST_ID_W-1:0]       burst_id;
-    logic [ENTRY_W-1:0]          entry;
-    logic [PROFILE_W-1:0]        profile;
-    logic                        page;
-    logic [TIME_W-1:0]           win_time;
-    logic                        skip;
-    bdg_flags_t                  flags;
-    bdg_rx_prof_t                prof;
-    bdg_acq_res_t                acq;
-    logic [MODCOD_IDX_W-1:0]     modcod_index;
-    bdg_modcod_t                 modcod;
-    bdg_res_t                    res;
+    bdg_desc_kind_e          kind;
+    logic [BURST_ID_W-1:0]   burst_id;
+    logic [ENTRY_W-1:0]      entry;
+    logic [PROFILE_W-1:0]    profile;
+    logic                    page;
+    logic [TIME_W-1:0]       win_time;
+    logic                    skip;
+    bdg_flags_t              flags;
+    bdg_rx_prof_t            prof;
+    bdg_acq_res_t            acq;
+    logic [MODCOD_IDX_W-1:0] modcod_index;
+    bdg_modcod_t             modcod;
+    bdg_res_t                res;
   } bdg_desc_t;
 
   // ---------------------------------------------------------------------------
@@ -245,11 +245,11 @@ package bdg_pkg;
   } bdg_tok_kind_e;
 
   typedef struct packed {
-    logic [BANK_ID_W-1:0]   bank;
-    logic [CW_INDEX_W-1:0]  cw_index;
-    logic                   truncated;
-    logic [5:0]             iterations;
-    logic                   parity_ok;
+    logic [BANK_ID_W-1:0]  bank;
+    logic [CW_INDEX_W-1:0] cw_index;
+    logic                  truncated;
+    logic [5:0]            iterations;
+    logic                  parity_ok;
   } bdg_cw_t;
 
   typedef enum logic [2:0] {

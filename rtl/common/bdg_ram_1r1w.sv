@@ -1,6 +1,4 @@
-// Two-port RAM wrapper, one read and one write port, one-cycle read latency.
-// Arrays up to 4,096 bits stay flops; larger ones are tiled from the PDK's
-// register-file macros when BDG_RAM_MACROS is defined for synthesis.
+// Two-port RAM wrapper
 module bdg_ram_1r1w #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32
@@ -8,13 +6,14 @@ module bdg_ram_1r1w #(
     input  logic                     clk,
     input  logic                     rd_en,
     input  logic [$clog2(DEPTH)-1:0] rd_addr,
-    output logic [WIDTH-1:0]         rd_data,
+    output logic [        WIDTH-1:0] rd_data,
     input  logic                     wr_en,
     input  logic [$clog2(DEPTH)-1:0] wr_addr,
-    input  logic [WIDTH-1:0]         wr_data
+    input  logic [        WIDTH-1:0] wr_data
 );
 
 `ifdef BDG_RAM_MACROS
+  // Larger arrays are tiled from the PDK's register-file macros
   localparam int FLOP_LIMIT = 4096;
 
   if (DEPTH * WIDTH > FLOP_LIMIT) begin : g_macro

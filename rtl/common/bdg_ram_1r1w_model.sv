@@ -7,10 +7,10 @@ module bdg_ram_1r1w_model #(
     input  logic                     clk,
     input  logic                     rd_en,
     input  logic [$clog2(DEPTH)-1:0] rd_addr,
-    output logic [WIDTH-1:0]         rd_data,
+    output logic [        WIDTH-1:0] rd_data,
     input  logic                     wr_en,
     input  logic [$clog2(DEPTH)-1:0] wr_addr,
-    input  logic [WIDTH-1:0]         wr_data
+    input  logic [        WIDTH-1:0] wr_data
 );
 
   logic [WIDTH-1:0] mem[DEPTH];

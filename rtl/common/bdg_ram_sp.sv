@@ -1,6 +1,4 @@
-// Single-port RAM wrapper, no write mask, one-cycle read latency. Arrays up to
-// 4,096 bits stay flops; larger ones are tiled from the PDK's single-port
-// macros when BDG_RAM_MACROS is defined for synthesis.
+// Single-port RAM wrapper
 module bdg_ram_sp #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32
@@ -9,11 +7,12 @@ module bdg_ram_sp #(
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
-    input  logic [WIDTH-1:0]         wdata,
-    output logic [WIDTH-1:0]         rdata
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
 );
 
 `ifdef BDG_RAM_MACROS
+  // Larger arrays are tiled from the PDK's single-port macros
   localparam int FLOP_LIMIT = 4096;
 
   if (DEPTH * WIDTH > FLOP_LIMIT) begin : g_macro

@@ -9,8 +9,8 @@ module bdg_ram_sp_tiled #(
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
-    input  logic [WIDTH-1:0]         wdata,
-    output logic [WIDTH-1:0]         rdata
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
 );
 
   localparam bit WIDE = WIDTH >= 128;

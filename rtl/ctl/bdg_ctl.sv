@@ -1,7 +1,8 @@
-// Control unit: the AXI4-Lite register port, the time counter with PPS
-// alignment, the schedule sequencer that drives the front end and the capture
-// ring, the modcod table, the code table bridge, counters and the interrupt.
-// It also makes the receive reset for the chain.
+// Control unit. Software reaches the registers, the schedule, the profiles
+// and the modcod and code tables through the AXI4-Lite port. The sequencer
+// compares the time counter with each schedule entry and drives the front
+// end and the capture ring, and the unit also counts the chain's events,
+// raises the interrupt and makes the receive reset for the chain.
 module bdg_ctl
   import bdg_pkg::*;
   import bdg_ctl_pkg::*;
@@ -372,7 +373,7 @@ module bdg_ctl
       .irq      (irq)
   );
 
-  // Protection bits carry nothing here
+  // Protection bits and the commit strobe are not used
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot, wr_commit};
 

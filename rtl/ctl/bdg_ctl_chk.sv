@@ -1,4 +1,4 @@
-// Assertions on the control unit's ports and schedule indices
+// Control unit checker
 module bdg_ctl_chk
   import bdg_pkg::*;
   import bdg_ctl_pkg::*;

@@ -1,10 +1,10 @@
 // Sequential float unit for the SNR estimates and the LLR gain. It runs one
 // operation at a time on nonnegative floats with 18-bit mantissas. Square
-// root and reciprocal take one result bit per clock, everything else ends in
-// a shared normalizer. Products and differences take two clocks: partial
-// products or the aligned operand first, then their sum or difference. A subtraction that would go negative returns zero and
-// the reciprocal of zero returns the largest value, so the callers need no
-// special cases.
+// root and reciprocal take one result bit per clock, and every other result
+// goes through a shared normalizer. Products and differences take two clocks,
+// the partial products or the aligned operand first and then their sum or
+// difference. A negative difference returns zero and the reciprocal of zero
+// returns the largest value, so the callers need no special cases.
 module bdg_dmp_fpu
   import bdg_dmp_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Front-end assertions: input never stalled, window tag rules, pipeline flags
+// Front-end checker
 module bdg_fe_chk (
     input logic clk,
     input logic rst_n,

@@ -1,5 +1,4 @@
-// Decoder checker: token and release handshakes, the bank hazard rule seen at
-// the port, single ownership of the bank and the internal FIFO credits
+// Decoder checker
 module bdg_ldp_chk
   import bdg_pkg::*;
 (

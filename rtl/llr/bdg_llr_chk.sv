@@ -1,5 +1,4 @@
-// LLR bank checker: one state and one owner per bank, owners touch only the
-// bank they own, releases name the owned bank, and the token handshake
+// LLR bank checker
 module bdg_llr_chk
   import bdg_pkg::*;
 (

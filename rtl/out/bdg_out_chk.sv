@@ -1,4 +1,4 @@
-// Assertions on the output unit's links and record FIFO
+// Output unit checker
 module bdg_out_chk
   import bdg_pkg::*;
 (
