@@ -305,7 +305,15 @@ module tb_tim;
   bit model_exact[$];
   longint model_rate;
   longint model_rate_tol;
+  longint model_rate_worst;
   longint model_error[$];
+
+  // Detector error of each symbol, linearized in the instants of its
+  // samples, and the bound on the error the design's rounding may add
+  real slope_now[$];
+  real slope_prev[$];
+  real slope_period[$];
+  real error_bound[$];
 
   function automatic real input_rail(int n, bit q_rail);
     if (n < 0 || n >= in_i.size()) return 0.0;
@@ -325,6 +333,19 @@ module tb_tim;
     return 6.0 * x0 + ((c3 * mu + c2) * mu + c1) * mu;
   endfunction
 
+  // Slope of the same value per sample
+  function automatic real interpolate_slope(int base, int mu16, bit q_rail);
+    real xm = input_rail(base - 1, q_rail);
+    real x0 = input_rail(base, q_rail);
+    real x1 = input_rail(base + 1, q_rail);
+    real x2 = input_rail(base + 2, q_rail);
+    real mu = mu16 / 65536.0;
+    real c3 = -xm + 3.0 * x0 - 3.0 * x1 + x2;
+    real c2 = 3.0 * xm - 6.0 * x0 + 3.0 * x1;
+    real c1 = -2.0 * xm - 3.0 * x0 + 6.0 * x1 - x2;
+    return (3.0 * c3 * mu + 2.0 * c2) * mu + c1;
+  endfunction
+
   function automatic longint rail_round(real value);
     longint r = longint'($floor(value + 0.5));
     if (r > 32767) return 32767;
@@ -342,7 +363,9 @@ module tb_tim;
     longint u, period, s;
     logic [23:0] lfsr = cfg_value.pre_seed;
     bit bit_now, bit_prev;
+    bit diverged = 1'b0;
     longint y_i[$], y_q[$], m_i[$], m_q[$];
+    real y_slope_i[$], y_slope_q[$], m_slope_i[$], m_slope_q[$];
     bit y_exact[$], m_exact[$];
     int k = 0;
     int np = start_desc.prof.acq.preamble_len;
@@ -350,10 +373,15 @@ module tb_tim;
     model_q.delete();
     model_exact.delete();
     model_error.delete();
-    model_rate_tol = 0;
+    slope_now.delete();
+    slope_prev.delete();
+    slope_period.delete();
+    error_bound.delete();
     // Midpoint before symbol 0 is never used
     m_i.push_back(0);
     m_q.push_back(0);
+    m_slope_i.push_back(0.0);
+    m_slope_q.push_back(0.0);
     m_exact.push_back(1'b1);
     for (int n = 0; n < in_i.size(); n++) begin
       if (r < ONE) begin
@@ -362,11 +390,14 @@ module tb_tim;
         real v_q = interpolate(n - 2, mu16, 1'b1);
         longint e = 0;
         longint e_late;
+        real now = 0.0, prev = 0.0, half_period = 0.0, bound = 0.0;
         model_i.push_back(v_i);
         model_q.push_back(v_q);
         model_exact.push_back(mu16 == 0);
         y_i.push_back(rail_round(v_i));
         y_q.push_back(rail_round(v_q));
+        y_slope_i.push_back(interpolate_slope(n - 2, mu16, 1'b0));
+        y_slope_q.push_back(interpolate_slope(n - 2, mu16, 1'b1));
         y_exact.push_back(mu16 == 0);
 
         // Gardner error, gated over the preamble
@@ -378,22 +409,30 @@ module tb_tim;
           e = (m_i[k] * d_i + m_q[k] * d_q) >>> 12;
           if (e > 131071) e = 131071;
           if (e < -131071) e = -131071;
-          if (!(y_exact[k] && y_exact[k-1] && m_exact[k])) begin
-            // Each value may be 1 LSB off the formula
-            longint bound = (magnitude(
-                d_i
-            ) + 2 * magnitude(
-                m_i[k]
-            ) + 2 + magnitude(
-                d_q
-            ) + 2 * magnitude(
-                m_q[k]
-            ) + 2) / 4096 + 1;
-            model_rate_tol += ((bound * longint'(start_desc.prof.tim.ki.mant)) >>> start_desc.prof.tim.ki.shift) + 1;
-          end
+
+          // Error per 2^-32 samples of shift in each instant
+          now = (m_i[k] * y_slope_i[k] + m_q[k] * y_slope_q[k]) / 4096.0 / real'(ONE);
+          half_period = (m_slope_i[k] * d_i + m_slope_q[k] * d_q) / 4096.0 / real'(ONE);
+          prev = half_period - (m_i[k] * y_slope_i[k-1] + m_q[k] * y_slope_q[k-1]) / 4096.0 / real'(ONE);
+          half_period = half_period / 2.0;
+
+          // The design and the model part at the first inexact value. From
+          // then on every value may be 1 LSB off the formula, the model's
+          // rounding another half LSB, and the quantized mu one step.
+          if (!(y_exact[k] && y_exact[k-1] && m_exact[k])) diverged = 1'b1;
+          if (diverged)
+            bound = (rail_error_bound(
+                m_i[k], d_i, y_slope_i[k], y_slope_i[k-1], m_slope_i[k]
+            ) + rail_error_bound(
+                m_q[k], d_q, y_slope_q[k], y_slope_q[k-1], m_slope_q[k]
+            )) / 4096.0 + 1.0;
         end
         bit_prev = bit_now;
         model_error.push_back(e);
+        slope_now.push_back(now);
+        slope_prev.push_back(prev);
+        slope_period.push_back(half_period);
+        error_bound.push_back(bound);
 
         // Period of symbol k from the error of symbol k-8
         e_late = (k >= 8) ? model_error[k-8] : 0;
@@ -407,11 +446,15 @@ module tb_tim;
           int mu_mid = int'((s >> 16) & 64'hffff);
           m_i.push_back(rail_round(interpolate(n - 2, mu_mid, 1'b0)));
           m_q.push_back(rail_round(interpolate(n - 2, mu_mid, 1'b1)));
+          m_slope_i.push_back(interpolate_slope(n - 2, mu_mid, 1'b0));
+          m_slope_q.push_back(interpolate_slope(n - 2, mu_mid, 1'b1));
           m_exact.push_back(mu_mid == 0);
         end else begin
           int mu_mid = int'(((s - ONE) >> 16) & 64'hffff);
           m_i.push_back(rail_round(interpolate(n - 1, mu_mid, 1'b0)));
           m_q.push_back(rail_round(interpolate(n - 1, mu_mid, 1'b1)));
+          m_slope_i.push_back(interpolate_slope(n - 1, mu_mid, 1'b0));
+          m_slope_q.push_back(interpolate_slope(n - 1, mu_mid, 1'b1));
           m_exact.push_back(mu_mid == 0);
         end
         r = r - ONE + period;
@@ -421,14 +464,74 @@ module tb_tim;
       end
     end
     model_rate = integ;
+    rate_tolerance();
   endfunction
 
-  function automatic longint magnitude(longint value);
-    return value < 0 ? -value : value;
+  // Bound on m d - m' d' of one rail for the values' error bounds above
+  function automatic real rail_error_bound(longint midpoint, longint step, real slope_now,
+                                           real slope_prev, real slope_mid);
+    real step_error = 3.0 + (absolute(slope_now) + absolute(slope_prev)) / 65536.0;
+    real mid_error = 1.5 + absolute(slope_mid) / 65536.0;
+    real midpoint_size = absolute(real'(midpoint));
+    real step_size = absolute(real'(step));
+    return midpoint_size * step_error + step_size * mid_error + mid_error * step_error;
+  endfunction
+
+  // Change of the last integrator after a unit step into the integrator or
+  // into the period of symbol first, through the loop linearized along the
+  // model's trajectory
+  function automatic real loop_response(int first, bit into_period, real ki, real kp);
+    real late_error[8] = '{default: 0.0};
+    real d_integ = 0.0, d_period = 0.0;
+    real d_time = 0.0, d_time_prev = 0.0, d_period_prev = 0.0;
+    for (int k = first; k < slope_now.size(); k++) begin
+      real d_error = slope_now[k] * d_time + slope_prev[k] * d_time_prev + slope_period[k] * d_period_prev;
+      real late = late_error[k%8];
+      late_error[k%8] = d_error;
+      d_integ -= ki * late;
+      if (k == first && !into_period) d_integ += 1.0;
+      d_period = d_integ - kp * late;
+      if (k == first && into_period) d_period += 1.0;
+      d_time_prev   = d_time;
+      d_period_prev = d_period;
+      d_time += d_period;
+    end
+    return d_integ;
+  endfunction
+
+  // The error of symbol j reaches the loop at symbol j + 8 through both gain
+  // terms, each of which may also floor the other way by one unit. Its share
+  // of I_K is the bound times the loop's response, which counts an error the
+  // loop has since pulled back only by what is left of it. The plain sum of
+  // the shares is the worst case and lies far above a fault of one or two
+  // loop steps, so the check treats the errors as independent and spread
+  // evenly over their bounds and allows six standard deviations of their sum.
+  function automatic void rate_tolerance();
+    real ki = real'(start_desc.prof.tim.ki.mant) / (2.0 ** start_desc.prof.tim.ki.shift);
+    real kp = real'(start_desc.prof.tim.kp.mant) / (2.0 ** start_desc.prof.tim.kp.shift);
+    real worst = 0.0, variance = 0.0;
+    for (int j = 1; j + 8 < slope_now.size(); j++) begin
+      if (error_bound[j] > 0.0) begin
+        real via_integ = loop_response(j + 8, 1'b0, ki, kp);
+        real via_period = loop_response(j + 8, 1'b1, ki, kp);
+        real gain = absolute(ki * via_integ + kp * via_period);
+        real floors = absolute(via_integ) + absolute(via_period);
+        real share = error_bound[j] * gain + floors;
+        worst += share;
+        variance += share * share / 3.0;
+      end
+    end
+    model_rate_worst = longint'($ceil(worst));
+    model_rate_tol   = longint'($ceil(6.0 * $sqrt(variance)));
+    if (model_rate_tol > model_rate_worst) model_rate_tol = model_rate_worst;
+  endfunction
+
+  function automatic real absolute(real value);
+    return value < 0.0 ? -value : value;
   endfunction
 
   // Output symbols within 1 LSB of the model (exact at mu = 0) and tim_rate
-  // within the spread that those LSBs allow
+  // within the spread that those LSBs leave in the model's last integrator
   task automatic run_against_model(string label);
     int bad = 0;
     out_i.delete();
@@ -465,14 +568,14 @@ module tb_tim;
         longint'(end_desc.res.tim_rate) >= model_rate - model_rate_tol &&
         longint'(end_desc.res.tim_rate) <= model_rate + model_rate_tol,
         $sformatf(
-        "%s: tim_rate %0d, expected %0d within %0d",
+        "%s: tim_rate %0d, model %0d within %0d",
         label,
         end_desc.res.tim_rate,
         model_rate,
         model_rate_tol
         ));
-    $display("%s: %0d symbols, tim_rate %0d, model %0d within %0d", label, out_i.size(),
-             end_desc.res.tim_rate, model_rate, model_rate_tol);
+    $display("%s: %0d symbols, tim_rate %0d, model %0d within %0d (worst case %0d)", label,
+             out_i.size(), end_desc.res.tim_rate, model_rate, model_rate_tol, model_rate_worst);
     burst_id++;
   endtask
 
