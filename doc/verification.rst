@@ -335,6 +335,145 @@ simulators, so the bursts also differ between them.
        WIN_CUT clear, no input sample refused, and every status record
        written within the drain margin of its burst's last symbol
 
+   * - ``top_rst_mid_traffic``
+     - Three bursts of ``top_main_path`` with 64-symbol guards. Responses
+       are held from the end of the second burst, and ``rst_n`` is asserted
+       for 2 to 20 clocks while the third window is open, the second burst's
+       records are outstanding and a register write and read have been
+       answered but not taken. In the first clock after it a register write
+       (IRQ_ENABLE), a read (SCHED_PROD) and a sample are presented, then
+       the block is programmed again and two new bursts are sent
+     - AW, W and AR taken in the first clock, the sample of that clock
+       refused and the next two taken, ``m_axi_bready`` high in the first
+       clock, the reset values of CTRL, STATUS, IRQ_STATUS, the schedule
+       indices, the in-flight counts, ring registers and heads, DMA_ERR,
+       PPS_CTRL, DEC_CTRL, a profile word, a modcod valid bit, every counter
+       and the time counter, then both new bursts with ids and sequence
+       numbers from 0 and the counters
+   * - ``top_rx_reset_mid_traffic``
+     - The same three bursts and a fourth entry whose window starts 200
+       clocks before the third window would close. CTRL.rx_reset is written
+       together with a code table read while the third window is open and
+       the second burst's records wait for held responses, which are
+       released at the reset. A code table write and read are issued in the
+       reset, and an input valid gap makes samples come every clock through
+       its end
+     - The read across the reset start (OKAY with the word, or SLVERR with
+       0), CTRL.rx_reset read in the reset, the code table accesses
+       answered 1 to 10 clocks after the reset ends, a sample taken in its
+       first clock, the second burst's records with the sequence numbers of
+       before, no status record for the third, the fourth burst with id 0
+       and restarted sequences, CNT_DROPPED, SCHED_CONS, IRQ RX_RESET_DONE,
+       STATUS.rx_reset clear and IRQ WIN_CUT clear
+   * - ``top_rx_reset_decoding``
+     - Two bursts and a third entry. Code table reads are issued from the
+       end of the second burst's first codeword until one is held back by
+       the decoder, and CTRL.rx_reset is written while it waits
+     - The held read answered OKAY with the word after the reset ends,
+       because the decoder never took it, no status record for the second
+       burst, the third entry taken after the reset as burst 0 and decoded,
+       CNT_DROPPED 1, SCHED_CONS, IRQ RX_RESET_DONE
+   * - ``top_dma_reset_mid_traffic``
+     - The same three bursts. Responses are held from the end of the second
+       burst, CTRL.dma_reset is written as soon as its first record is
+       outstanding, so its other records reach the DMA while the reset
+       waits, and the responses are released 300 register reads later
+     - CTRL.dma_reset and STATUS.dma_reset set while responses are held,
+       every issued burst's W beats sent, no AW first presented while the
+       reset runs and AWs after it, IRQ DMA_RESET_DONE without DMA_ERROR,
+       the DMA not halted, then every record exactly once, CNT_DROPPED 0
+   * - ``top_random_1`` to ``_3``
+     - Twelve constrained-random bursts per seed (``+test=top_random``,
+       seeds 17 to 19) over the twelve modcod entries below, each at a
+       random header index. The generator draws the entry, Es/N0, Doppler,
+       Doppler rate, residual frequency and rate, arrival time and
+       symbol-rate error. Windows touch one time in five and are otherwise
+       32 to 400 symbols apart. Host memory ready (30% to 100% of clocks)
+       and B latency change every 2,000 to 30,000 clocks, and the input
+       jitter, register master delays and host poll interval are drawn per
+       seed
+     - Every frame and status record, and the status, frame, opened,
+       detected, CRC fail, parity fail and overrun counters
+
+Resets
+------
+
+The specification defines three resets: ``rst_n``, the receive reset
+started by CTRL.rx_reset, and the DMA reset started by CTRL.dma_reset. The
+testbench models the receive path's reset from both ``rst_n`` and the CTRL
+writes it sees on the register port: it is low while ``rst_n`` is low, in
+the first clock after it, and in the 16 clocks after the clock e of a
+CTRL.rx_reset write. Concurrent assertions in ``bdg_top_tb`` then check, in
+every top-level test and from the first clock edge on:
+
+* ``s_axis_iq_tready`` equals the modelled receive path reset, so a sample
+  is refused exactly while the path is in reset;
+* every ready and valid output of the register port is low while ``rst_n``
+  is low;
+* ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low while
+  ``rst_n`` is low, and ``m_axi_bready`` is high whenever ``rst_n`` is
+  high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Alone, under traffic
+     - Access in the first clock after it
+   * - ``rst_n``
+     - ``top_rst_mid_traffic``
+     - register write and read, a sample (refused, as the receive path
+       leaves reset one clock later) and the next two samples,
+       ``m_axi_bready``
+   * - CTRL.rx_reset
+     - ``top_rx_reset_mid_traffic``, ``top_rx_reset_decoding``,
+       ``top_rx_reset``
+     - a sample, and code table accesses that waited in the reset
+   * - CTRL.dma_reset
+     - ``top_dma_reset_mid_traffic``
+     - none, because the specification gives no clock for the first AW
+       after ``reset_done``. The test checks that AWs resume and every
+       record is written once.
+
+The DMA reset test allows the DMA two clocks from the CTRL write's clock e
+before it must stop presenting new AWs, for the request's register and the
+order in which the testbench samples. The code table accesses that wait in
+the receive reset may take up to 10 clocks after it, an allowance of the
+testbench for control's own latency.
+
+The random test's modcod entries and their Es/N0 ranges (hundredths of a
+dB) are these. A draw outside the drawn entry's range, or with a
+symbol-rate error that drifts more than 0.13 symbol over the burst, is
+drawn again, because the model runs no timing loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Modulation, codewords
+     - Es/N0
+   * - ``r12_k1024``
+     - BPSK 2, QPSK 3
+     - 500 to 800, 600 to 850
+   * - ``r23_k1024``
+     - QPSK 2, BPSK 1
+     - 700 to 900, 500 to 800
+   * - ``r45_k1024``
+     - QPSK 2, BPSK 2
+     - 750 to 950, 550 to 800
+   * - ``r12_k4096``
+     - QPSK 1, BPSK 1
+     - 600 to 850, 500 to 800
+   * - ``r23_k4096``
+     - QPSK 1
+     - 700 to 900
+   * - ``r45_k4096``
+     - BPSK 1, QPSK 2
+     - 550 to 800, 750 to 950
+   * - ``r45_k16384``
+     - QPSK 1
+     - 750 to 950
+
 Sustained throughput
 --------------------
 
@@ -441,13 +580,20 @@ what it writes under ``build/theory``. They are listed in
        meets the requirements' targets: detection at least 95%, false alarms
        at most 1% on noise-only windows and RMS frequency error under a
        quarter bin, over 200 trials each, with the CFAR threshold set for a
-       design false-alarm rate of 0.1%.
+       design false-alarm rate of 0.1%. Four more checks compute the front
+       end's matched filter and halfband independently and confirm that
+       Es/N0 at a symbol instant after them equals Es/N0 at the input, that
+       noise one symbol apart is uncorrelated, and the correlation between
+       the two samples of a symbol that the acquisition testbench expects.
    * - ``pll_jitter.py``
-     - The model's carrier loop with the Costas detector at Es/N0 0 dB and
-       Bn = 0.001: RMS phase error within 20% of
-       sqrt(Bn / (Es/N0) / S_L), S_L = 1 / (1 + 1 / (2 Es/N0)). A third-order
-       loop follows a ramp of 1e-7 cycles per symbol squared for 1e6 symbols
-       without a cycle slip.
+     - The model's carrier loop with the Costas detector at Es/N0 0 dB:
+       RMS phase error within 20% of sqrt(Bn / (Es/N0) / S_L),
+       S_L = 1 / (1 + 1 / (2 Es/N0)), with Bn computed from each loop's own
+       gains. It runs a second-order and a third-order loop, and a
+       floating-point copy of the carrier unit's loop equations with the
+       8-symbol loop delay and the gains the loop harness loads. A
+       third-order loop follows a ramp of 1e-7 cycles per symbol squared for
+       1e6 symbols without a cycle slip.
 
 These are checks of the model. The targets on the design are measured by the
 unit testbenches and the loop harness.

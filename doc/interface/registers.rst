@@ -304,7 +304,8 @@ after none are.
      - a PPS edge is detected, at the clock PPS_LAST takes its new value
    * - 7
      - RX_RESET_DONE
-     - the receive reset ends (``rx_rst_n`` returns high)
+     - a receive reset started by CTRL.rx_reset ends (``rx_rst_n`` returns
+       high); the end of ``rst_n`` leaves it clear
    * - 8
      - DMA_RESET_DONE
      - the DMA reset request drops after the DMA reports it done

@@ -168,6 +168,18 @@ class bdg_axi_mem;
   longint unsigned cycle;
   bit enabled = 1;
 
+  // Held in reset with the block: queues dropped, readies and BVALID low
+  bit in_reset = 0;
+
+  // No new response while set, so issued bursts stay outstanding
+  bit hold_b = 0;
+
+  // Cycle in which each accepted AW was first presented, and of each B handshake
+  longint unsigned aw_first_cycle[$];
+  longint unsigned b_cycle[$];
+  longint unsigned aw_since;
+  bit aw_waiting;
+
   function new(virtual bdg_tb_axi_if vif, longint unsigned seed);
     this.vif = vif;
     rng = new(seed);
@@ -215,9 +227,27 @@ class bdg_axi_mem;
     forever begin
       @(posedge vif.clk);
       cycle++;
+      if (in_reset) begin
+        aw_queue.delete();
+        b_queue.delete();
+        b_due.delete();
+        in_burst = 0;
+        outstanding = 0;
+        aw_waiting = 0;
+        vif.awready <= 1'b0;
+        vif.wready  <= 1'b0;
+        vif.bvalid  <= 1'b0;
+        continue;
+      end
+      if (vif.awvalid && !aw_waiting) begin
+        aw_waiting = 1;
+        aw_since   = cycle;
+      end
 
       // Address channel
       if (vif.awvalid && vif.awready) begin
+        aw_first_cycle.push_back(aw_since);
+        aw_waiting = 0;
         aw.addr = vif.awaddr;
         aw.beats = vif.awlen + 1;
         aw.id = vif.awid;
@@ -278,10 +308,11 @@ class bdg_axi_mem;
       if (vif.bvalid && vif.bready) begin
         vif.bvalid <= 1'b0;
         outstanding--;
+        b_cycle.push_back(cycle);
       end else if (vif.bvalid) begin
         // held until accepted
       end
-      if ((!vif.bvalid || vif.bready) && b_queue.size() > 0 && b_due[0] <= cycle) begin
+      if ((!vif.bvalid || vif.bready) && !hold_b && b_queue.size() > 0 && b_due[0] <= cycle) begin
         // A response must not disturb the W burst still being received
         done = b_queue.pop_front();
         void'(b_due.pop_front());
@@ -325,6 +356,9 @@ class bdg_iq_driver;
   int samples_refused;
   int saturated;
 
+  // While set the test drives tvalid and tdata itself, and samples falling due are skipped
+  bit manual = 0;
+
   // Input valid gaps: from sample gap_at on, nothing is sent for gap_clocks clocks, and the
   // samples behind it then come one per clock until they are back on the grid
   longint gap_at[$];
@@ -353,6 +387,18 @@ class bdg_iq_driver;
     if (n < 0) n = 0;
     while (real'(accept_clock(n)) < t) n++;
     return n;
+  endfunction
+
+  // New grid after a reset of the time counter, with no bursts or gaps
+  function void restart(real t_start);
+    bursts.delete();
+    span_first.delete();
+    span_count.delete();
+    span_re.delete();
+    span_im.delete();
+    gap_at.delete();
+    gap_clocks.delete();
+    start(t_start);
   endfunction
 
   function void add_burst(bdg_burst b);
@@ -454,6 +500,10 @@ class bdg_iq_driver;
     forever begin
       @(posedge vif.clk);
       if (vif.tvalid && !vif.tready) samples_refused++;
+      if (manual) begin
+        while (running && vif.time_now + 1 >= accept_clock(next_sample)) next_sample++;
+        continue;
+      end
       vif.tvalid <= 1'b0;
       if (!running) continue;
 

@@ -531,6 +531,25 @@ class bdg_scoreboard;
     return expected.size();
   endfunction
 
+  // rst_n: records in flight and both rings are gone, and every count starts again
+  function void power_reset();
+    expected.delete();
+    pending_frames.delete();
+    dropped.delete();
+    dropped_next_cw.delete();
+    frame_sequence = 0;
+    status_sequence = 0;
+    frames_seen = 0;
+    status_seen = 0;
+    dropped_sequence = 0;
+    dropped_frames_seen = 0;
+    last_dropped_order = -1;
+    first_later_order = -1;
+    after_reset = 0;
+    overrun_records = 0;
+    dropped_samples = 0;
+  endfunction
+
 endclass
 
 // Host: reads records between tail and head, hands them to the scoreboard, moves the tails
@@ -556,6 +575,11 @@ class bdg_host;
     frame_tail = 0;
     status_tail = 0;
     stalled = 0;
+  endfunction
+
+  function void reset();
+    frame_tail  = 0;
+    status_tail = 0;
   endfunction
 
   function bit [31:0] word(longint unsigned base, int size, int offset);

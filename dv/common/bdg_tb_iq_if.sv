@@ -11,4 +11,8 @@ interface bdg_tb_iq_if (
 
   // Time counter value of the clock that ended at the last edge
   logic [63:0] time_now;
+
+  // Receive path reset expected by the testbench, and samples taken in its first clock out
+  logic        rx_rst_n_model;
+  int          first_cycle_samples;
 endinterface

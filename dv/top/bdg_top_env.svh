@@ -452,6 +452,11 @@ class bdg_top_env;
       "top_cap_min_guard": test_cap_min_guard();
       "top_gaps_overrun": test_gaps_overrun();
       "top_throughput": test_throughput();
+      "top_rst_mid_traffic": test_rst_mid_traffic();
+      "top_rx_reset_mid_traffic": test_rx_reset_mid_traffic();
+      "top_rx_reset_decoding": test_rx_reset_decoding();
+      "top_dma_reset_mid_traffic": test_dma_reset_mid_traffic();
+      "top_random": test_random();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1119,5 +1124,7 @@ class bdg_top_env;
   endtask
 
 `include "bdg_top_throughput.svh"
+`include "bdg_top_resets.svh"
+`include "bdg_top_random.svh"
 
 endclass

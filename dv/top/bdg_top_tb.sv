@@ -83,6 +83,121 @@ module bdg_top_tb;
       .irq             (iq.irq)
   );
 
+  // Receive path reset as the specification derives it from rst_n and CTRL.rx_reset. The
+  // write monitor keeps the address and data the slave holds; a CTRL write with rx_reset set
+  // starts the reset at the edge that raises BVALID, unless one is already running.
+  logic [AXIL_ADDR_W-1:0] held_addr;
+  logic [AXIL_DATA_W-1:0] held_data;
+  logic [3:0] held_strb;
+  logic bvalid_last;
+  logic bready_last;
+  logic rst_n_last;
+  int rx_count;
+  int rx_reading;
+
+  always_ff @(posedge clk) begin
+    rst_n_last  <= rst_n;
+    bvalid_last <= axil.bvalid;
+    bready_last <= axil.bready;
+    if (axil.awvalid && axil.awready) held_addr <= axil.awaddr;
+    if (axil.wvalid && axil.wready) begin
+      held_data <= axil.wdata;
+      held_strb <= axil.wstrb;
+    end
+    if (!rst_n) begin
+      rx_count   <= 0;
+      rx_reading <= 0;
+    end else begin
+      if (rx_count > 0) rx_count <= rx_count - 1;
+      if (rx_reading > 0) rx_reading <= rx_reading - 1;
+
+      // This edge ends clock e, the first clock after the edge that raised BVALID
+      if (axil.bvalid && !(bvalid_last && !bready_last) && axil.bresp == AXI_RESP_OKAY &&
+          {held_addr[AXIL_ADDR_W-1:2], 2'b00} == REG_CTRL && held_strb[1] && held_data[8] &&
+          rx_reading == 0) begin
+        rx_count   <= RX_RESET_CYCLES;
+        rx_reading <= RX_RESET_CYCLES;
+      end
+    end
+  end
+
+  assign iq.rx_rst_n_model = rst_n && rst_n_last && rx_count == 0;
+
+  // Samples taken in the first clock after the receive path leaves reset
+  logic started;
+  initial begin
+    logic model_last;
+    started = 1'b0;
+    model_last = 1'b0;
+    iq.first_cycle_samples = 0;
+    @(posedge clk);
+
+    // Port checks start at the first edge, because no flop has seen rst_n before it
+    started = 1'b1;
+    forever begin
+      if (iq.rx_rst_n_model && !model_last && iq.tvalid && iq.tready) iq.first_cycle_samples++;
+      model_last = iq.rx_rst_n_model;
+      @(posedge clk);
+    end
+  end
+
+  reset_iq_ready :
+  assert property (@(posedge clk) disable iff (!started) iq.tready == iq.rx_rst_n_model)
+  else
+    $error(
+        "s_axis_iq_tready %b while the receive path reset model is %b",
+        $sampled(
+            iq.tready
+        ),
+        $sampled(
+            iq.rx_rst_n_model
+        )
+    );
+
+  reset_axil_idle :
+  assert property (@(posedge clk) disable iff (!started)
+      !rst_n |-> !(axil.awready || axil.wready || axil.arready || axil.bvalid || axil.rvalid))
+  else
+    $error(
+        "register port ready or valid high in reset: aw %b w %b ar %b b %b r %b",
+        $sampled(
+            axil.awready
+        ),
+        $sampled(
+            axil.wready
+        ),
+        $sampled(
+            axil.arready
+        ),
+        $sampled(
+            axil.bvalid
+        ),
+        $sampled(
+            axil.rvalid
+        )
+    );
+
+  reset_axi_idle :
+  assert property (@(posedge clk) disable iff (!started)
+      !rst_n |-> !(axi.awvalid || axi.wvalid || axi.bready))
+  else
+    $error(
+        "DMA master valid or bready high in reset: aw %b w %b bready %b",
+        $sampled(
+            axi.awvalid
+        ),
+        $sampled(
+            axi.wvalid
+        ),
+        $sampled(
+            axi.bready
+        )
+    );
+
+  dma_bready_high :
+  assert property (@(posedge clk) disable iff (!started) rst_n |-> axi.bready)
+  else $error("m_axi_bready low out of reset");
+
   initial begin
     bdg_top_env env;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_smoke";
