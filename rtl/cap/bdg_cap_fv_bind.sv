@@ -1,0 +1,27 @@
+// Binding of the replayed sample checker
+bind bdg_cap bdg_cap_fv_chk u_fv_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .win_valid        (win.valid),
+    .win_sow          (win.sow),
+    .win_in_win       (win.in_win),
+    .win_burst_id     (win.burst_id),
+    .win_sample       (win.sample),
+    .replay_valid     (replay.valid),
+    .replay_ready     (replay.ready),
+    .replay_data      (replay.data),
+    .replay_desc_valid(replay.desc_valid),
+    .replay_desc_ready(replay.desc_ready),
+    .replay_desc      (replay.desc),
+    .acq_job_valid    (acq.job_valid),
+    .acq_job_ready    (acq.job_ready),
+    .acq_job_burst_id (acq.job_desc.burst_id),
+    .acq_req_valid    (acq.req_valid),
+    .acq_req_ready    (acq.req_ready),
+    .acq_req_start    (acq.req_start),
+    .acq_req_count    (acq.req_count),
+    .acq_rd_valid     (acq.rd_valid),
+    .acq_rd_ready     (acq.rd_ready),
+    .acq_rd_sample    (acq.rd_sample),
+    .acq_rd_last      (acq.rd_last)
+);
