@@ -1,7 +1,10 @@
 // Acquisition checker
 module bdg_acq_chk
   import bdg_pkg::*;
-(
+#(
+    parameter int MAX_LOG2 = 10,
+    parameter int WORD_W   = 36
+) (
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 job_valid,
@@ -26,8 +29,18 @@ module bdg_acq_chk
     input logic        [             1:0]       feed_bank,
     input logic                                 frame_end,
     input logic                                 reads_idle,
-    input logic                                 det_busy
+    input logic                                 det_busy,
+
+    // Delay lines of the first six FFT stages, which every size has
+    input logic [5:0]             delay_en,
+    input logic [5:0]             delay_ram,
+    input logic [5:0][MAX_LOG2:0] delay_depth
 );
+
+  // Only the first six stages are wired, so a RAM delay further down would go unchecked
+  if ((((1 << MAX_LOG2) >> 7) * WORD_W) > 4096) begin : g_stage_check
+    $fatal(1, "bdg_acq_chk: FFT stage 6 and later may hold a RAM delay line");
+  end
 
   // Valid held with stable payload until accepted
   a_job_hold :
@@ -105,5 +118,12 @@ module bdg_acq_chk
   ) |-> $past(
       frame_end, 5
   ));
+
+  // A RAM delay line reads one slot ahead of its write, which needs two slots
+  for (genvar s = 0; s < 6; s++) begin : g_delay
+    a_delay_depth :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      delay_ram[s] && delay_en[s] |-> delay_depth[s] >= (MAX_LOG2 + 1)'(2));
+  end
 
 endmodule

@@ -26,6 +26,11 @@ module bdg_acq_frac_div #(
   localparam int HIGH_W = TRIAL_W - LOW_W;
   localparam int STEP_W = $clog2(Q_W + 1);
 
+  // Two clocks per quotient bit must end before the N_W-clock done
+  if (2 * Q_W >= N_W) begin : g_width_check
+    $fatal(1, "bdg_acq_frac_div: 2*Q_W (%0d) must be below N_W (%0d)", 2 * Q_W, N_W);
+  end
+
   logic [COUNT_W-1:0] remaining;
   logic [ STEP_W-1:0] steps;
   logic               high_phase;

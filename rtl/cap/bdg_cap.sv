@@ -31,6 +31,11 @@ module bdg_cap
   localparam int INDEX_W = RING_INDEX_W + 2;
   localparam int RAM_W = LANES_PER_WORD * $bits(bdg_sample_t);
 
+  // Queue pointers wrap on their own
+  if (QUEUE_DEPTH != (1 << SLOT_W)) begin : g_queue_depth_check
+    $fatal(1, "bdg_cap: QUEUE_DEPTH %0d is not a power of two", QUEUE_DEPTH);
+  end
+
   // What control fills in a START descriptor
   typedef struct packed {
     logic [BURST_ID_W-1:0] burst_id;

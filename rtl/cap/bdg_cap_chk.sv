@@ -70,46 +70,61 @@ module bdg_cap_chk
   default disable iff (!rst_n);
 
   // Handshakes: valid held and payload stable until taken
+  a_win_desc_hold :
   assert property (win_desc_valid && !win_desc_ready |=> win_desc_valid && $stable(win_desc_desc))
   else $error("cap: win_desc dropped or changed before ready");
+  a_job_hold :
   assert property (job_valid && !job_ready |=> job_valid && $stable(job_desc))
   else $error("cap: job dropped or changed before ready");
+  a_req_hold :
   assert property (req_valid && !req_ready |=> req_valid && $stable(
       req_start
   ) && $stable(
       req_count
   ))
   else $error("cap: read request dropped or changed before ready");
+  a_rd_hold :
   assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_sample) && $stable(rd_last))
   else $error("cap: read data dropped or changed before ready");
+  a_res_hold :
   assert property (res_valid && !res_ready |=> res_valid && $stable(res_desc))
   else $error("cap: result dropped or changed before ready");
+  a_replay_hold :
   assert property (replay_valid && !replay_ready |=> replay_valid && $stable(
       replay_data
   ) && $stable(
       replay_burst_id
   ))
   else $error("cap: replay beat dropped or changed before ready");
+  a_replay_desc_hold :
   assert property (replay_desc_valid && !replay_desc_ready |=> replay_desc_valid && $stable(
       replay_desc
   ))
   else $error("cap: replay descriptor dropped or changed before ready");
+  a_replay_apart :
   assert property (!(replay_valid && replay_desc_valid))
   else $error("cap: replay data and descriptor valid together");
+  a_done_ready :
   assert property (rst_n |-> done_ready)
   else $error("cap: done not accepted");
+  a_req_count :
   assert property (req_valid |-> req_count != '0)
   else $error("cap: read request with zero count");
+  a_replay_known :
   assert property (replay_valid |-> !$isunknown(replay_data))
   else $error("cap: replay beat carries unknown data");
+  a_rd_known :
   assert property (rd_valid |-> !$isunknown(rd_sample))
   else $error("cap: acquisition read carries unknown data");
 
   // Queue bounds
+  a_queue_bound :
   assert property (queue_used <= ($clog2(QUEUE_DEPTH) + 1)'(QUEUE_DEPTH))
   else $error("cap: window queue overflow");
+  a_pending_bound :
   assert property (pending_used <= queue_used)
   else $error("cap: pending list larger than the queue");
+  a_pending_underflow :
   assert property (($clog2(QUEUE_DEPTH) + 1)'(pending_pop) <= pending_used)
   else $error("cap: pending list underflow");
 
@@ -126,14 +141,19 @@ module bdg_cap_chk
     replay_ahead = replay_ram_word - release_word;
   end
 
+  a_writer_behind :
   assert property (writer_ram_write |-> write_ahead < WORD_W'(RING_WORDS))
   else $error("cap: writer at or past release");
+  a_written_span :
   assert property (written_span <= WORD_W'(RING_WORDS))
   else $error("cap: write pointer more than a lap ahead of release");
+  a_release_forward :
   assert property ((release_word - $past(release_word)) <= WORD_W'(RING_WORDS))
   else $error("cap: release moved backwards");
+  a_acq_in_region :
   assert property (acq_ram_grant |-> acq_ahead < written_span)
   else $error("cap: acquisition read outside the kept region");
+  a_replay_in_region :
   assert property (replay_ram_grant |-> replay_ahead < written_span)
   else $error("cap: replay read outside the kept region");
 
@@ -148,12 +168,15 @@ module bdg_cap_chk
     end
   end
 
+  a_replay_index :
   assert property (replay_valid |-> replay_index == expected_index)
   else $error("cap: replay index skipped or repeated");
 
   // Window and job order
+  a_open_burst :
   assert property (open_now |-> win_burst_id == open_burst_id)
   else $error("cap: window start names another burst than its descriptor");
+  a_job_burst :
   assert property (res_valid && job_open |-> res_desc.burst_id == job_burst_id)
   else $error("cap: result for another burst than the job");
 

@@ -51,6 +51,11 @@ module bdg_cap_reader
   localparam int PTR_W = $clog2(FIFO_DEPTH);
   localparam int SAMPLE_BITS = $bits(bdg_sample_t);
 
+  // Item FIFO pointers wrap on their own
+  if (FIFO_DEPTH != (1 << PTR_W)) begin : g_fifo_depth_check
+    $fatal(1, "bdg_cap_reader: FIFO_DEPTH %0d is not a power of two", FIFO_DEPTH);
+  end
+
   typedef struct packed {
     logic                      read;
     logic [1:0]                lane_first;

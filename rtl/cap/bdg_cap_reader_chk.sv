@@ -19,14 +19,20 @@ module bdg_cap_reader_chk #(
   endclocking
   default disable iff (!rst_n);
 
+  // Item FIFO and RAM port
+  a_fifo_overflow :
   assert property (32'(fifo_count) + 32'(stage_valid) + 32'(request_valid) <= FIFO_DEPTH)
   else $error("cap reader: item FIFO overflow");
+  a_fifo_underflow :
   assert property (pop |-> fifo_count != '0)
   else $error("cap reader: item FIFO underflow");
+  a_grant_request :
   assert property (ram_grant |-> ram_request)
   else $error("cap reader: grant without request");
+  a_request_held :
   assert property (ram_request && !ram_grant && !stop |=> ram_request)
   else $error("cap reader: request withdrawn before grant");
+  a_out_hold :
   assert property (out_valid && !out_ready |=> out_valid)
   else $error("cap reader: output dropped before ready");
 

@@ -10,6 +10,11 @@ module bdg_sync #(
 
   logic [STAGES-1:0] chain;
 
+  // Fewer than two flops give no settling time
+  if (STAGES < 2) begin : g_stages_check
+    $fatal(1, "bdg_sync: STAGES %0d is below 2", STAGES);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chain <= '0;

@@ -51,6 +51,11 @@ module bdg_dma
   localparam logic [META_PTR_W-1:0] META_FULL = META_PTR_W'(META_DEPTH);
   localparam logic [BUF_ADDR_W:0] BUF_WRAP = (BUF_ADDR_W + 1)'(BUF_BEATS);
 
+  // Record slots are indexed by the low pointer bits
+  if (META_DEPTH != (1 << (META_PTR_W - 1))) begin : g_meta_depth_check
+    $fatal(1, "bdg_dma: META_DEPTH %0d is not a power of two", META_DEPTH);
+  end
+
   localparam logic [2:0] AW_SIZE_16 = 3'd4;
   localparam logic [1:0] AW_BURST_INCR = 2'd1;
   localparam logic [3:0] AW_CACHE = 4'b0010;

@@ -15,6 +15,11 @@ module bdg_dma_fifo #(
 
   localparam int PTR_W = $clog2(DEPTH);
 
+  // Pointers wrap on their own
+  if (DEPTH != (1 << PTR_W)) begin : g_depth_check
+    $fatal(1, "bdg_dma_fifo: DEPTH %0d is not a power of two", DEPTH);
+  end
+
   logic [WIDTH-1:0] mem[DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;

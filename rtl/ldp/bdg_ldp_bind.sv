@@ -24,5 +24,20 @@ bind bdg_ldp bdg_ldp_chk u_chk (
     .iter_cap      (iter_cap),
     .q_credit      (u_core.q_credit),
     .res_credit    (u_core.res_credit),
-    .chk_rd        (u_core.chk_rd)
+    .chk_rd        (u_core.chk_rd),
+    .edge_push     (u_seq.fifo_push),
+    .edge_pop      (u_seq.fifo_pop),
+    .edge_count    (u_seq.fifo_count),
+    .issue         (u_core.issue),
+    .issue_first   (u_core.edge_head.first),
+    .tag_valid     (u_core.tag_valid[6:0]),
+    .q_write       (u_core.tag_valid[6]),
+    .q_read        (u_core.p2_q_read),
+    .q_wr_ptr      (u_core.q_wr_ptr),
+    .q_rd_ptr      (u_core.q_rd_ptr),
+    .res_write     (u_core.res_valid),
+    .res_read      (u_core.p2_res_read),
+    .res_count     (u_core.res_count),
+    .res_wr_ptr    (u_core.res_wr_ptr),
+    .res_rd_ptr    (u_core.res_rd_ptr)
 );

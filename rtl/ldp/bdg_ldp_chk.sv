@@ -1,7 +1,14 @@
 // Decoder checker
 module bdg_ldp_chk
   import bdg_pkg::*;
-(
+#(
+    // The FIFO depths are local to the sequencer and core, so they can't be
+    // passed through the bind. A mismatch fails a_q_credit_sum and
+    // a_res_credit_sum at the first clock out of reset.
+    parameter int EDGE_DEPTH = 4,
+    parameter int Q_DEPTH = 64,
+    parameter int RES_DEPTH = 8
+) (
     input logic clk,
     input logic rst_n,
 
@@ -34,18 +41,43 @@ module bdg_ldp_chk
 
     // Internals
     input logic [5:0] iter_cap,
-    input logic [6:0] q_credit,
-    input logic [3:0] res_credit,
-    input logic       chk_rd
+    input logic [$clog2(Q_DEPTH):0] q_credit,
+    input logic [$clog2(RES_DEPTH):0] res_credit,
+    input logic chk_rd,
+
+    // Edge FIFO
+    input logic edge_push,
+    input logic edge_pop,
+    input logic [$clog2(EDGE_DEPTH):0] edge_count,
+
+    // Q FIFO
+    input logic issue,
+    input logic issue_first,
+    input logic [6:0] tag_valid,
+    input logic q_write,
+    input logic q_read,
+    input logic [$clog2(Q_DEPTH)-1:0] q_wr_ptr,
+    input logic [$clog2(Q_DEPTH)-1:0] q_rd_ptr,
+
+    // Result FIFO
+    input logic res_write,
+    input logic res_read,
+    input logic [$clog2(RES_DEPTH):0] res_count,
+    input logic [$clog2(RES_DEPTH)-1:0] res_wr_ptr,
+    input logic [$clog2(RES_DEPTH)-1:0] res_rd_ptr
 );
 
   localparam int WORDS = 1 << BANK_ADDR_W;
+  localparam int Q_PTR_W = $clog2(Q_DEPTH);
+  localparam int RES_PTR_W = $clog2(RES_DEPTH);
 
   logic [    WORDS-1:0] shadow;
   logic                 owning;
   logic [BANK_ID_W-1:0] owned_bank;
   logic                 sw_read_taken;
   logic                 chk_rd_prev;
+  logic [    Q_PTR_W:0] q_used;
+  logic [  RES_PTR_W:0] res_open;
 
   // Words read and not yet written back, tracked at the port
   always_ff @(posedge clk) begin
@@ -79,6 +111,17 @@ module bdg_ldp_chk
     end else begin
       chk_rd_prev   <= chk_rd;
       sw_read_taken <= code_req_valid && code_req_ready && !code_req_write;
+    end
+  end
+
+  // Q entries written and not yet read, and sub-blocks issued without a result
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q_used   <= '0;
+      res_open <= '0;
+    end else begin
+      q_used   <= q_used + (Q_PTR_W + 1)'(q_write) - (Q_PTR_W + 1)'(q_read);
+      res_open <= res_open + (RES_PTR_W + 1)'(issue && issue_first) - (RES_PTR_W + 1)'(res_write);
     end
   end
 
@@ -119,11 +162,40 @@ module bdg_ldp_chk
 
   // Internal credits and the single-port check RAM
   a_q_credit :
-  assert property (q_credit <= 7'd64);
+  assert property (q_credit <= (Q_PTR_W + 1)'(Q_DEPTH));
   a_res_credit :
-  assert property (res_credit <= 4'd8);
+  assert property (res_credit <= (RES_PTR_W + 1)'(RES_DEPTH));
   a_chk_spacing :
   assert property (chk_rd |-> !chk_rd_prev);
+
+  // Edge FIFO
+  a_edge_bound :
+  assert property (edge_count <= ($clog2(EDGE_DEPTH) + 1)'(EDGE_DEPTH));
+  a_edge_overflow :
+  assert property (edge_push && !edge_pop |-> edge_count < ($clog2(EDGE_DEPTH) + 1)'(EDGE_DEPTH));
+  a_edge_underflow :
+  assert property (edge_pop |-> edge_count != '0);
+
+  // Q FIFO: a credit is taken at issue and comes back when the second pass
+  // reads the entry, which is written seven clocks after issue
+  a_q_bound :
+  assert property (q_used <= (Q_PTR_W + 1)'(Q_DEPTH));
+  a_q_underflow :
+  assert property (q_read |-> q_used != '0);
+  a_q_pointers :
+  assert property (Q_PTR_W'(q_wr_ptr - q_rd_ptr) == q_used[Q_PTR_W-1:0]);
+  a_q_credit_sum :
+  assert property (32'(q_credit) + $countones(tag_valid) + 32'(q_used) == Q_DEPTH);
+
+  // Result FIFO: a credit is taken when the first edge of a sub-block issues
+  a_res_bound :
+  assert property (res_count <= (RES_PTR_W + 1)'(RES_DEPTH));
+  a_res_underflow :
+  assert property (res_read |-> res_count != '0);
+  a_res_pointers :
+  assert property (RES_PTR_W'(res_wr_ptr - res_rd_ptr) == res_count[RES_PTR_W-1:0]);
+  a_res_credit_sum :
+  assert property (32'(res_credit) + 32'(res_open) + 32'(res_count) == RES_DEPTH);
 
   c_stall :
   cover property (owning && !rd_en && !wr_en);

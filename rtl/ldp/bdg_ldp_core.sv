@@ -44,6 +44,14 @@ module bdg_ldp_core
   localparam int RES_BITS = $bits(bdg_ldp_res_t);
   localparam int QENT_BITS = $bits(bdg_ldp_qent_t);
 
+  // FIFO pointers wrap on their own
+  if (Q_DEPTH != (1 << Q_PTR_W)) begin : g_q_depth_check
+    $fatal(1, "bdg_ldp_core: Q FIFO depth %0d is not 2**%0d", Q_DEPTH, Q_PTR_W);
+  end
+  if (RES_DEPTH != (1 << RES_PTR_W)) begin : g_res_depth_check
+    $fatal(1, "bdg_ldp_core: result FIFO depth %0d is not 2**%0d", RES_DEPTH, RES_PTR_W);
+  end
+
   // Stage tags after issue
   typedef struct packed {
     logic                   first;

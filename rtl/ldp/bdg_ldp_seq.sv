@@ -44,6 +44,11 @@ module bdg_ldp_seq
   localparam int LAYER_IDX_W = $clog2(MAX_ROWS);
   localparam int LAYER_SLOTS = 1 << LAYER_IDX_W;
 
+  // Edge FIFO pointers wrap on their own
+  if (FIFO_DEPTH != (1 << FIFO_PTR_W)) begin : g_fifo_depth_check
+    $fatal(1, "bdg_ldp_seq: edge FIFO depth %0d is not 2**%0d", FIFO_DEPTH, FIFO_PTR_W);
+  end
+
   typedef struct packed {
     logic [LAYER_W-1:0] layer;
     logic [SUB_W-1:0]   sub;

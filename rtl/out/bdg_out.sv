@@ -64,6 +64,11 @@ module bdg_out
   localparam logic [1:0] HEADER_LAST = 2'(HEADER_BEATS - 1);
   localparam logic [1:0] STATUS_LAST = 2'(STATUS_BEATS - 1);
 
+  // Record FIFO pointers wrap on their own
+  if (FIFO_DEPTH != (1 << FIFO_PTR_W)) begin : g_fifo_depth_check
+    $fatal(1, "bdg_out: record FIFO depth %0d is not a power of two", FIFO_DEPTH);
+  end
+
   // Reflected CRC-32, one bit per step in information bit order
   function automatic logic [CRC_W-1:0] crc_bit(input logic [CRC_W-1:0] crc, input logic data);
     return (crc >> 1) ^ ((crc[0] ^ data) ? CRC_POLY : '0);

@@ -1,5 +1,7 @@
 // Checker binding for the output unit
-bind bdg_out bdg_out_chk u_chk (
+bind bdg_out bdg_out_chk #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .tok_valid    (tok.valid),

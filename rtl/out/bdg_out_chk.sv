@@ -1,30 +1,32 @@
 // Output unit checker
 module bdg_out_chk
   import bdg_pkg::*;
-(
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            tok_valid,
-    input logic                            tok_ready,
-    input bdg_tok_kind_e                   tok_kind,
-    input bdg_cw_t                         tok_cw,
-    input logic                            rd_en,
-    input logic                            release_valid,
-    input logic                            release_ready,
-    input logic          [  BANK_ID_W-1:0] release_bank,
-    input logic                            rec_valid,
-    input logic                            rec_ready,
-    input logic          [ AXI_DATA_W-1:0] rec_data,
-    input bdg_ring_e                       rec_ring,
-    input logic                            rec_first,
-    input logic                            rec_last,
-    input logic          [REC_BEATS_W-1:0] rec_beats,
-    input logic          [            2:0] fifo_count,
-    input logic          [            2:0] committed,
-    input logic                            fifo_push
+#(
+    parameter int FIFO_DEPTH = 4
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 tok_valid,
+    input logic                                 tok_ready,
+    input bdg_tok_kind_e                        tok_kind,
+    input bdg_cw_t                              tok_cw,
+    input logic                                 rd_en,
+    input logic                                 release_valid,
+    input logic                                 release_ready,
+    input logic          [       BANK_ID_W-1:0] release_bank,
+    input logic                                 rec_valid,
+    input logic                                 rec_ready,
+    input logic          [      AXI_DATA_W-1:0] rec_data,
+    input bdg_ring_e                            rec_ring,
+    input logic                                 rec_first,
+    input logic                                 rec_last,
+    input logic          [     REC_BEATS_W-1:0] rec_beats,
+    input logic          [$clog2(FIFO_DEPTH):0] fifo_count,
+    input logic          [$clog2(FIFO_DEPTH):0] committed,
+    input logic                                 fifo_push
 );
 
-  localparam int FIFO_DEPTH = 4;
+  localparam int COUNT_W = $clog2(FIFO_DEPTH) + 1;
 
   logic owner;
   logic [BANK_ID_W-1:0] owned_bank;
@@ -63,6 +65,12 @@ module bdg_out_chk
   tok_ready_reset :
   assert property (disable iff (1'b0) !rst_n |-> !tok_ready && !rec_valid && !release_valid);
 
+  // Burst sizes settle through four registers after START with no valid flag,
+  // so the first codeword must wait that long
+  sizes_settled :
+  assert property (tok_valid && tok_ready && tok_kind == TOK_START |=>
+      !(tok_valid && tok_ready && tok_kind == TOK_CW) [* 3]);
+
   // Bank port used only while owned, released bank is the owned one
   read_owned :
   assert property (rd_en |-> owner);
@@ -96,8 +104,8 @@ module bdg_out_chk
 
   // Record FIFO
   fifo_bound :
-  assert property (committed <= 3'(FIFO_DEPTH) && fifo_count <= committed);
+  assert property (committed <= COUNT_W'(FIFO_DEPTH) && fifo_count <= committed);
   fifo_no_overflow :
-  assert property (fifo_push |-> fifo_count < 3'(FIFO_DEPTH) || (rec_valid && rec_ready));
+  assert property (fifo_push |-> fifo_count < COUNT_W'(FIFO_DEPTH) || (rec_valid && rec_ready));
 
 endmodule

@@ -32,6 +32,14 @@ module bdg_pll
   localparam int HALF_W = ACC_W / 2;
   localparam int DEROT_LATENCY = 5;
 
+  // Queue and FIFO pointers wrap on their own
+  if (QUEUE_DEPTH != (1 << QUEUE_PTR_W)) begin : g_queue_depth_check
+    $fatal(1, "bdg_pll: error queue depth %0d is not 2**%0d", QUEUE_DEPTH, QUEUE_PTR_W);
+  end
+  if (FIFO_DEPTH != (1 << FIFO_PTR_W)) begin : g_fifo_depth_check
+    $fatal(1, "bdg_pll: output FIFO depth %0d is not 2**%0d", FIFO_DEPTH, FIFO_PTR_W);
+  end
+
   typedef enum logic [1:0] {
     KIND_PRE,
     KIND_HDR,

@@ -1,5 +1,8 @@
 // Checker binding for the carrier loop
-bind bdg_pll bdg_pll_chk u_pll_chk (
+bind bdg_pll bdg_pll_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .FIFO_DEPTH (FIFO_DEPTH)
+) u_pll_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .in_valid      (in_link.valid),

@@ -1,28 +1,34 @@
 // Carrier loop handshake and invariant checks
 module bdg_pll_chk
   import bdg_pkg::*;
-(
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         in_valid,
-    input logic                         in_ready,
-    input logic                         in_desc_valid,
-    input logic                         in_desc_ready,
-    input logic                         out_valid,
-    input logic                         out_ready,
-    input bdg_symbol_t                  out_data,
-    input logic                         out_desc_valid,
-    input logic                         out_desc_ready,
-    input bdg_desc_t                    out_desc,
-    input logic                         hdr_valid,
-    input logic                         hdr_ready,
-    input logic        [BURST_ID_W-1:0] hdr_burst_id,
-    input logic        [BURST_ID_W-1:0] burst_id,
-    input logic        [           4:0] queue_count,
-    input logic        [           3:0] fifo_count,
-    input logic                         fifo_push,
-    input logic                         fifo_pop
+#(
+    parameter int QUEUE_DEPTH = 16,
+    parameter int FIFO_DEPTH  = 8
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                in_valid,
+    input logic                                in_ready,
+    input logic                                in_desc_valid,
+    input logic                                in_desc_ready,
+    input logic                                out_valid,
+    input logic                                out_ready,
+    input bdg_symbol_t                         out_data,
+    input logic                                out_desc_valid,
+    input logic                                out_desc_ready,
+    input bdg_desc_t                           out_desc,
+    input logic                                hdr_valid,
+    input logic                                hdr_ready,
+    input logic        [       BURST_ID_W-1:0] hdr_burst_id,
+    input logic        [       BURST_ID_W-1:0] burst_id,
+    input logic        [$clog2(QUEUE_DEPTH):0] queue_count,
+    input logic        [ $clog2(FIFO_DEPTH):0] fifo_count,
+    input logic                                fifo_push,
+    input logic                                fifo_pop
 );
+
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH) + 1;
 
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -49,11 +55,11 @@ module bdg_pll_chk
 
   // Error queue holds at most the loop delay plus the symbols in flight
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH));
   a_fifo_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(fifo_push && !fifo_pop && fifo_count == 4'd8));
+    !(fifo_push && !fifo_pop && fifo_count == FIFO_COUNT_W'(FIFO_DEPTH)));
   a_fifo_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fifo_pop && fifo_count == 4'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fifo_pop && fifo_count == '0));
 
 endmodule
