@@ -67,8 +67,13 @@ Before sample 0, r = 10 + ``index_frac`` / 256. For each accepted sample n:
 * Otherwise r becomes r - 1.
 
 The midpoint between symbols k and k+1 lies at t_k + P_k / 2. With
-s = r + P_k / 2 at the on-time instant, it is evaluated at the same sample
-when s < 1 and at the next sample, with mu = s - 1, otherwise.
+s = r + P_k / 2 at the on-time instant of symbol k (accepted sample n), the
+midpoint is evaluated when sample n + floor(s) is accepted, with mu = the top
+16 fraction bits of s. For s < 1 that is sample n itself. Because r < 1 and
+P_k < 8, floor(s) is at most 4. For example, P_k = 5.5 and r = 0.75 give
+s = 3.5, so the midpoint is evaluated at sample n + 3 with mu = 0.5.
+A midpoint is never due after the on-time instant of symbol k+1, and when
+both fall on the same sample the midpoint is taken first.
 
 Timing detector and loop
 ~~~~~~~~~~~~~~~~~~~~~~~~

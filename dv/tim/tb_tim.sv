@@ -209,6 +209,27 @@ module tb_tim;
     end
   end
 
+  // Loop model results
+  localparam longint ONE = 64'sd1 << 32;
+  localparam longint INT_LIMIT = 64'sd1 << 26;
+
+  real model_i[$];
+  real model_q[$];
+  bit model_exact[$];
+  longint model_rate;
+  longint model_rate_tol;
+  longint model_rate_worst;
+  longint model_error[$];
+  int model_far_midpoints;
+  int model_farthest;
+
+  // Detector error of each symbol, linearized in the instants of its
+  // samples, and the bound on the error the design's rounding may add
+  real slope_now[$];
+  real slope_prev[$];
+  real slope_period[$];
+  real error_bound[$];
+
   // ---------------------------------------------------------------------------
   // Checks against the transmitted symbols
   // ---------------------------------------------------------------------------
@@ -277,8 +298,13 @@ module tb_tim;
         "%s: tim_rate %0d, expected about %0d", label, end_desc.res.tim_rate, $rtoi(expected_rate)
         ));
     check(end_desc.res.slips == 8'd5, {label, ": END fields of other units kept"});
+    run_model();
+    check_model_rate(label);
     $display("%s: %0d symbols, RMS error vector %.4f, worst %.4f, tim_rate %0d (expected %0d)",
              label, out_i.size(), rms, worst, end_desc.res.tim_rate, $rtoi(expected_rate));
+    $display(
+        "%s: model tim_rate %0d within %0d (worst case %0d), %0d midpoints 2 or more samples ahead",
+        label, model_rate, model_rate_tol, model_rate_worst, model_far_midpoints);
     burst_id++;
   endtask
 
@@ -296,24 +322,6 @@ module tb_tim;
   // ---------------------------------------------------------------------------
   // Loop model from the specification, run on the driven samples
   // ---------------------------------------------------------------------------
-
-  localparam longint ONE = 64'sd1 << 32;
-  localparam longint INT_LIMIT = 64'sd1 << 26;
-
-  real model_i[$];
-  real model_q[$];
-  bit model_exact[$];
-  longint model_rate;
-  longint model_rate_tol;
-  longint model_rate_worst;
-  longint model_error[$];
-
-  // Detector error of each symbol, linearized in the instants of its
-  // samples, and the bound on the error the design's rounding may add
-  real slope_now[$];
-  real slope_prev[$];
-  real slope_period[$];
-  real error_bound[$];
 
   function automatic real input_rail(int n, bit q_rail);
     if (n < 0 || n >= in_i.size()) return 0.0;
@@ -377,6 +385,8 @@ module tb_tim;
     slope_prev.delete();
     slope_period.delete();
     error_bound.delete();
+    model_far_midpoints = 0;
+    model_farthest = 0;
     // Midpoint before symbol 0 is never used
     m_i.push_back(0);
     m_q.push_back(0);
@@ -440,22 +450,20 @@ module tb_tim;
         integ = (u > INT_LIMIT) ? INT_LIMIT : (u < -INT_LIMIT) ? -INT_LIMIT : u;
         period = (64'sd2 << 32) + u - gain_term(e_late, start_desc.prof.tim.kp);
 
-        // Midpoint to the next symbol
+        // Midpoint to the next symbol, floor(s) samples after this one.
+        // Halving the period drops its last bit, which can never change
+        // floor(s) or the top 16 fraction bits of s.
         s = r + (period >>> 1);
-        if (s < ONE) begin
+        begin
+          int ahead = int'(s >>> 32);
           int mu_mid = int'((s >> 16) & 64'hffff);
-          m_i.push_back(rail_round(interpolate(n - 2, mu_mid, 1'b0)));
-          m_q.push_back(rail_round(interpolate(n - 2, mu_mid, 1'b1)));
-          m_slope_i.push_back(interpolate_slope(n - 2, mu_mid, 1'b0));
-          m_slope_q.push_back(interpolate_slope(n - 2, mu_mid, 1'b1));
+          m_i.push_back(rail_round(interpolate(n - 2 + ahead, mu_mid, 1'b0)));
+          m_q.push_back(rail_round(interpolate(n - 2 + ahead, mu_mid, 1'b1)));
+          m_slope_i.push_back(interpolate_slope(n - 2 + ahead, mu_mid, 1'b0));
+          m_slope_q.push_back(interpolate_slope(n - 2 + ahead, mu_mid, 1'b1));
           m_exact.push_back(mu_mid == 0);
-        end else begin
-          int mu_mid = int'(((s - ONE) >> 16) & 64'hffff);
-          m_i.push_back(rail_round(interpolate(n - 1, mu_mid, 1'b0)));
-          m_q.push_back(rail_round(interpolate(n - 1, mu_mid, 1'b1)));
-          m_slope_i.push_back(interpolate_slope(n - 1, mu_mid, 1'b0));
-          m_slope_q.push_back(interpolate_slope(n - 1, mu_mid, 1'b1));
-          m_exact.push_back(mu_mid == 0);
+          if (ahead >= 2) model_far_midpoints++;
+          if (ahead > model_farthest) model_farthest = ahead;
         end
         r = r - ONE + period;
         k++;
@@ -564,6 +572,15 @@ module tb_tim;
       end
     end
     if (bad > 5) fail($sformatf("%s: %0d symbols off the model in all", label, bad));
+    check_model_rate(label);
+    $display("%s: %0d symbols, tim_rate %0d, model %0d within %0d (worst case %0d)", label,
+             out_i.size(), end_desc.res.tim_rate, model_rate, model_rate_tol, model_rate_worst);
+    $display("%s: %0d midpoints 2 or more samples ahead, farthest %0d", label, model_far_midpoints,
+             model_farthest);
+    burst_id++;
+  endtask
+
+  task automatic check_model_rate(string label);
     check(
         longint'(end_desc.res.tim_rate) >= model_rate - model_rate_tol &&
         longint'(end_desc.res.tim_rate) <= model_rate + model_rate_tol,
@@ -574,9 +591,6 @@ module tb_tim;
         model_rate,
         model_rate_tol
         ));
-    $display("%s: %0d symbols, tim_rate %0d, model %0d within %0d (worst case %0d)", label,
-             out_i.size(), end_desc.res.tim_rate, model_rate, model_rate_tol, model_rate_worst);
-    burst_id++;
   endtask
 
   // Samples zero but for the listed ones
@@ -587,6 +601,45 @@ module tb_tim;
       in_i.push_back(0);
       in_q.push_back(0);
     end
+  endtask
+
+  // A late error of nearly full scale at symbol kick stretches the period of
+  // symbol kick + 8 past 4 samples, so its midpoint lies 2 samples ahead at
+  // r = 0 and 3 samples ahead at r = 255/256. The ramp after that symbol
+  // makes the midpoint's detector output, and so the last integrator, depend
+  // on which sample the midpoint is taken from.
+  task automatic long_period_case(string label, int frac, int ahead);
+    int kick = preamble_len + 20;
+    int late = kick + 8;
+    int shift = (frac > 127) ? 1 : 0;
+    int base = 8 + 2 * late + shift;
+    index_frac = frac;
+    clear_input(2 * late + 80);
+
+    // Kick, on both rails
+    in_i[6+2*kick+shift] = 2047;
+    in_i[7+2*kick+shift] = 2047;
+    in_i[8+2*kick+shift] = -2048;
+    in_q[6+2*kick+shift] = 1450;
+    in_q[7+2*kick+shift] = 2047;
+    in_q[8+2*kick+shift] = -1450;
+
+    // Ramp around the stretched period
+    in_i[base+1] = -800;
+    in_i[base+2] = 900;
+    in_i[base+3] = 700;
+    in_i[base+4] = 500;
+    in_i[base+5] = 300;
+
+    run_model();
+    check(model_error[kick] < -100_000 && model_error[kick] > -131_071, $sformatf(
+          "%s: kick error %0d, wanted between -100,000 and -131,071", label, model_error[kick]));
+    check(model_farthest == ahead, $sformatf(
+          "%s: farthest midpoint %0d samples ahead, wanted %0d", label, model_farthest, ahead));
+    check(model_error[late+1] != 0, {label, ": midpoint after the long period reaches the loop"});
+    check(model_rate > -INT_LIMIT && model_rate < INT_LIMIT, $sformatf(
+          "%s: model integrator %0d ends at its limit", label, model_rate));
+    run_against_model(label);
   endtask
 
   // Preamble bit of symbol k
@@ -676,9 +729,10 @@ module tb_tim;
         run_and_check("after skip", 160);
       end
       "boundary": begin
-        int np = 256;
+        int np;
         int j0;
         int n;
+        np = 256;
         index_frac = 0;
 
         // Preamble end where the preamble has no transition into symbol P
@@ -718,6 +772,34 @@ module tb_tim;
         in_i[n+1] = -700;
         in_q[n+2] = 900;
         run_against_model("short period");
+      end
+      "long_period": begin
+        int tries;
+        start_desc.prof.tim.kp = '{mant: 16'd65535, shift: 6'd0};
+        start_desc.prof.tim.ki = '{mant: 16'd4000, shift: 6'd0};
+        long_period_case("midpoint 2 ahead", 0, 2);
+        repeat (20) drive_tick();
+        long_period_case("midpoint 3 ahead", 255, 3);
+        repeat (20) drive_tick();
+
+        // A slow symbol rate keeps the period above 2 samples, so s reaches 2
+        // whenever r passes within half the excess of 1. New noise is drawn
+        // until the burst holds such a midpoint.
+        start_desc.prof.tim.kp = gain_of(0.02 / kd * (2.0 ** 32));
+        start_desc.prof.tim.ki = gain_of(0.0001 / kd * (2.0 ** 32));
+        valid_pct = 90;
+        ready_pct = 60;
+        rate_error_ppm = -4000.0;
+        seed_error = 0.3;
+        index_frac = 150;
+        tries = 0;
+        do begin
+          generate_burst();
+          run_model();
+          tries++;
+        end while (model_far_midpoints == 0 && tries < 8);
+        check(model_far_midpoints > 0, "rate -4000 ppm: no midpoint 2 samples ahead in 8 bursts");
+        run_against_model("rate -4000 ppm");
       end
       "queue": begin
         // Output backpressure holds several loop errors at once

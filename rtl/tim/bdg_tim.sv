@@ -35,6 +35,14 @@ module bdg_tim
   localparam int SHORT_W = 31;
   localparam logic signed [SHORT_W-1:0] KI_LIMIT = 31'sd268435456;
 
+  // Queue and FIFO pointers wrap on their own
+  if (QUEUE_DEPTH != (1 << QUEUE_PTR_W)) begin : g_queue_depth_check
+    $fatal(1, "bdg_tim: error queue depth %0d is not 2**%0d", QUEUE_DEPTH, QUEUE_PTR_W);
+  end
+  if (FIFO_DEPTH != (1 << FIFO_PTR_W)) begin : g_fifo_depth_check
+    $fatal(1, "bdg_tim: output FIFO depth %0d is not 2**%0d", FIFO_DEPTH, FIFO_PTR_W);
+  end
+
   typedef enum logic [2:0] {
     IDLE,
     START_OUT,
@@ -72,6 +80,7 @@ module bdg_tim
   assign period = period_queue[period_rd];
 
   logic ontime_due;
+  logic [2:0] mid_wait;
   logic mid_pending;
   logic [15:0] mid_pending_mu;
   assign ontime_due = (remainder[NCO_W-1:FRAC_W] == '0);
@@ -111,6 +120,13 @@ module bdg_tim
   assign mid_sum = remainder + NCO_W'(period >> 1);
   assign mid_now = (mid_sum[NCO_W-1:FRAC_W] == '0);
 
+  // A later midpoint waits floor(s) accepted samples, at most 4 because r < 1
+  // and the period is below 8. It is due no later than the next on-time
+  // instant, because the half period never reaches past the whole one.
+  logic mid_due;
+  assign mid_pending = (mid_wait != '0);
+  assign mid_due = accept && (mid_wait == 3'd1);
+
   logic fire_ontime;
   logic fire_mid;
   logic [15:0] mu_ontime;
@@ -120,7 +136,7 @@ module bdg_tim
   always_comb begin
     fire_mid = 1'b0;
     mu_mid   = mid_pending_mu;
-    if (accept && mid_pending) fire_mid = 1'b1;
+    if (mid_due) fire_mid = 1'b1;
     else if (fire_ontime && mid_now) begin
       fire_mid = 1'b1;
       mu_mid   = mid_sum[FRAC_W-1:FRAC_W-16];
@@ -158,7 +174,7 @@ module bdg_tim
   logic mid_late;
   always_ff @(posedge clk) begin
     if (!rst_n) mid_late_pipe <= '0;
-    else mid_late_pipe <= {mid_late_pipe[ENGINE_LATENCY-2:0], accept && mid_pending};
+    else mid_late_pipe <= {mid_late_pipe[ENGINE_LATENCY-2:0], mid_due};
   end
   assign mid_late = mid_late_pipe[ENGINE_LATENCY-1];
 
@@ -550,7 +566,7 @@ module bdg_tim
       end_seen <= 1'b0;
       burst_id <= '0;
       remainder <= '0;
-      mid_pending <= 1'b0;
+      mid_wait <= '0;
       mid_pending_mu <= '0;
     end else begin
       if (desc_fire && state == RUN) begin
@@ -559,11 +575,11 @@ module bdg_tim
       end
 
       if (accept) begin
-        mid_pending <= 1'b0;
+        if (mid_pending) mid_wait <= mid_wait - 3'd1;
         if (fire_ontime) begin
           remainder <= remainder - (NCO_W'(1) << FRAC_W) + NCO_W'(period);
           if (!mid_now) begin
-            mid_pending <= 1'b1;
+            mid_wait <= 3'(mid_sum[NCO_W-1:FRAC_W]);
             mid_pending_mu <= 16'(mid_sum[FRAC_W-1:FRAC_W-16]);
           end
         end else begin
@@ -574,7 +590,7 @@ module bdg_tim
       case (state)
         IDLE: begin
           end_seen <= 1'b0;
-          mid_pending <= 1'b0;
+          mid_wait <= '0;
           if (desc_fire) begin
             start_desc <= in_link.desc;
             burst_id <= in_link.desc.burst_id;

@@ -20,6 +20,9 @@ module bdg_tim_chk
     input logic               ontime_fire,
     input logic               ontime_due,
     input logic               ontime_valid,
+    input logic        [ 2:0] mid_wait,
+    input logic               mid_fire,
+    input logic               mid_due,
     input logic               burst_idle,
     input logic               burst_start,
     input logic               error_valid,
@@ -60,6 +63,30 @@ module bdg_tim_chk
   a_due_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
     ontime_due && period_count == 2'd0 |-> !in_ready);
+
+  // Midpoint countdown
+  a_mid_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mid_wait <= 3'd4);
+  a_mid_wait_start :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_start |-> mid_wait == '0);
+  a_mid_before_ontime :
+  assert property (@(posedge clk) disable iff (!rst_n) ontime_fire |-> mid_wait <= 3'd1);
+
+  // Midpoints launched against on-time instants. When instant k+1 fires, the
+  // midpoint between k and k+1 must have been launched already or go now from
+  // the countdown, so that it leaves the engine no later than symbol k+1.
+  logic [1:0] mid_owed;
+  always_ff @(posedge clk) begin
+    if (!rst_n || burst_idle) mid_owed <= '0;
+    else mid_owed <= mid_owed + 2'(ontime_fire) - 2'(mid_fire);
+  end
+
+  a_mid_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mid_owed <= 2'd1);
+  a_mid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ontime_fire |-> mid_owed == '0 || mid_due);
+  a_mid_due_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) mid_due |-> mid_owed == 2'd1 && mid_fire);
 
   // Loop state at START
   a_seeded_start :
