@@ -53,6 +53,12 @@ check of the result. Both classes are shared with the top-level testbench.
    * - ldp_random
      - Random block lower-triangular codes, settings, token gaps and
        backpressure.
+   * - ldp_result_overlap
+     - Codes whose layers take their columns in turn, with one long layer
+       followed by runs of short ones, at Z = 64, 128 and 192, three
+       codewords back to back, free-running and again with token gaps and
+       backpressure. The core's result FIFO must be written and read in one
+       clock at least once (counted by the testbench).
    * - ldp_reset
      - A reset in mid-decode. A code table write and a START and CW are
        offered in the first clock after it. The write must be taken in that

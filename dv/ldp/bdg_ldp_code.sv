@@ -114,6 +114,25 @@ class bdg_ldp_code;
     from_layers(name, lift_m, info_cols, info_cols + rows, 48'h0, layers, $urandom_range(999, 1));
   endfunction
 
+  // Layers of the given degrees on columns taken in turn, so that nearby layers share no column
+  // and a short layer never waits on the writes of the long one before it
+  function void rotating(string name, int lift_m, int cols, int degrees[$], int shift_seed);
+    int layers[$][$];
+    int row[$];
+    int column;
+
+    column = 0;
+    foreach (degrees[r]) begin
+      row.delete();
+      for (int k = 0; k < degrees[r]; k++) begin
+        row.push_back(column);
+        column = (column + 1) % cols;
+      end
+      layers.push_back(row);
+    end
+    from_layers(name, lift_m, cols - degrees.size(), cols, 48'h0, layers, shift_seed);
+  endfunction
+
   // One of the shipped codes from the generated table
   function void shipped(int index);
     logic [bdg_codes_pkg::CIRC_W-1:0] word;

@@ -40,6 +40,15 @@ module bdg_ldp_tb;
     if (tb.cycle > watchdog_limit) $fatal(1, "watchdog: %0d clocks without finishing", tb.cycle);
   end
 
+  // Result FIFO written and read in the same clock
+  longint result_overlaps = 0;
+  always @(posedge tb.clk)
+    if (tb.rst_n && dut.u_core.res_valid && dut.u_core.p2_res_read)
+      result_overlaps++;
+
+  cover property (@(posedge tb.clk) disable iff (!tb.rst_n)
+    dut.u_core.res_valid && dut.u_core.p2_res_read);
+
   bdg_rng rng;
   bdg_ldpc_model model;
   bdg_ldpc_encoder encoder;
@@ -119,6 +128,13 @@ module bdg_ldp_tb;
       for (int e = 0; e < codes[k].circulants(); e++) table_write(base + e, circ_word(codes[k], e));
       base += codes[k].circulants();
     end
+    table_idle();
+  endtask
+
+  task automatic add_code(bdg_ldp_code code);
+    codes.push_back(code);
+    code_base.push_back(code_base[$] + codes[codes.size()-2].circulants());
+    for (int e = 0; e < code.circulants(); e++) table_write(code_base[$] + e, circ_word(code, e));
     table_idle();
   endtask
 
@@ -434,17 +450,52 @@ module bdg_ldp_tb;
           code = new();
           code.random_code($sformatf("random%0d", k), rng.range(1, 3), rng.range(2, 8), rng.range(
                            2, 8), 8);
-          codes.push_back(code);
-          code_base.push_back(code_base[$] + codes[codes.size()-2].circulants());
-          for (int e = 0; e < code.circulants(); e++)
-          table_write(code_base[$] + e, circ_word(code, e));
-          table_idle();
+          add_code(code);
         end
         scoreboard.in_gap_percent = 30;
         scoreboard.out_ready_percent = 50;
         for (int k = 0; k < 6; k++)
         burst(codes.size() - 6 + k, rng.range(1, 3), rng.range(1, 10), rng.range(0, 15),
               rng.uniform_range(0.0, 4.0), rng.bit1());
+      end
+
+      // Long layers followed by runs of short ones, so that results queue behind the long
+      // layer's write-back; Z and the stalls move the clock at which each result lands
+      "result_overlap": begin
+        int degrees[$];
+        int first;
+        int short_layers;
+        longint earlier;
+        first = codes.size();
+        for (int k = 0; k < 6; k++) begin
+          degrees.delete();
+          while (degrees.size() < MAX_ROWS_FMT) begin
+            degrees.push_back(rng.range(8, 16));
+            short_layers = rng.range(2, 5);
+            for (int r = 0; r < short_layers && degrees.size() < MAX_ROWS_FMT; r++)
+            degrees.push_back(rng.range(2, 3));
+          end
+          code = new();
+          code.rotating($sformatf("rotating%0d", k), k % 3 + 1, 48, degrees, k + 1);
+          code.describe();
+          add_code(code);
+        end
+
+        // Free-running, then with input gaps and output backpressure
+        for (int pass = 0; pass < 2; pass++) begin
+          if (pass == 1) begin
+            scoreboard.in_gap_percent = 30;
+            scoreboard.out_ready_percent = 40;
+          end
+          for (int k = first; k < codes.size(); k++) begin
+            earlier = result_overlaps;
+            burst(k, 3, rng.range(2, 4), rng.range(0, 15), 0.0, 0);
+            $display("%s: result FIFO written and read in one clock %0d times", codes[k].name,
+                     result_overlaps - earlier);
+          end
+        end
+        sanity_checks++;
+        if (result_overlaps == 0) sanity_fail("result FIFO never written and read in one clock");
       end
 
       // Reset in mid-decode, then a codeword offered in the first clock after it
