@@ -152,10 +152,50 @@ module tb_pll;
   int ready_pct = 100;
   int hdr_delay = 20;
 
+  // Stall plans, one level per clock
+  bit stall_pattern = 1'b0;
+  bit ready_plan[$];
+  bit desc_plan[$];
+  int pulse_trains = 0;
+
+  function automatic void plan_ready_segment();
+    int kind = $urandom_range(0, 9);
+    int pulses = $urandom_range(20, 200);
+    case (kind)
+      0, 1: begin
+        repeat ($urandom_range(1000, 6000)) ready_plan.push_back(1'b0);
+        repeat ($urandom_range(1, 40)) ready_plan.push_back(1'b1);
+      end
+      2, 3, 4: begin
+        pulse_trains++;
+        repeat (pulses) begin
+          ready_plan.push_back(1'b1);
+          repeat ($urandom_range(1, 8)) ready_plan.push_back(1'b0);
+        end
+      end
+      5, 6: repeat ($urandom_range(50, 400)) ready_plan.push_back(1'($urandom_range(0, 1)));
+      default: repeat ($urandom_range(1, 300)) ready_plan.push_back(1'b1);
+    endcase
+  endfunction
+
+  function automatic void plan_desc_segment();
+    repeat ($urandom_range(0, 3000)) desc_plan.push_back(1'b0);
+    repeat ($urandom_range(1, 20)) desc_plan.push_back(1'b1);
+  endfunction
+
   always begin
     drive_tick();
-    out_link.ready = ($urandom_range(0, 99) < ready_pct);
-    out_link.desc_ready = ($urandom_range(0, 99) < ready_pct);
+    if (stall_pattern) begin
+      if (ready_plan.size() == 0) plan_ready_segment();
+      if (desc_plan.size() == 0) plan_desc_segment();
+      out_link.ready = ready_plan.pop_front();
+      out_link.desc_ready = desc_plan.pop_front();
+    end else begin
+      ready_plan.delete();
+      desc_plan.delete();
+      out_link.ready = ($urandom_range(0, 99) < ready_pct);
+      out_link.desc_ready = ($urandom_range(0, 99) < ready_pct);
+    end
   end
 
   always begin
@@ -230,29 +270,74 @@ module tb_pll;
   int in_first = 0;
   int in_last = 0;
 
+  // Stall statistics
+  int taken = 0;
+  int most_inside = 0;
+  int wait_run = 0;
+  int longest_wait = 0;
+  int refused_in_stall = 0;
+
+  // Link rule state
+  bit in_burst = 1'b0;
+  bit data_pending = 1'b0;
+  bit desc_pending = 1'b0;
+  bdg_symbol_t pending_data;
+  bdg_desc_t pending_desc;
+
   always begin
     @(posedge clk);
     #2;
-    if (rst_n) begin
+    if (!rst_n) begin
+      in_burst = 1'b0;
+      data_pending = 1'b0;
+      desc_pending = 1'b0;
+      wait_run = 0;
+    end else begin
       if (in_link.valid && in_link.ready) begin
         if (in_count == 0) in_first = cycle;
         in_last = cycle;
         in_count++;
+        taken++;
       end
+
+      // Valid held with its payload until accepted
+      if (data_pending && (!out_link.valid || out_link.data != pending_data))
+        fail("output data valid dropped or changed before it was accepted");
+      if (desc_pending && (!out_link.desc_valid || out_link.desc != pending_desc))
+        fail("output descriptor valid dropped or changed before it was accepted");
+      data_pending = out_link.valid && !out_link.ready;
+      pending_data = out_link.data;
+      desc_pending = out_link.desc_valid && !out_link.desc_ready;
+      pending_desc = out_link.desc;
+      if (out_link.desc_valid && out_link.desc.kind == DESC_END && out_link.valid)
+        fail("END and data valid together on the output");
+
       if (out_link.valid && out_link.ready) begin
         bdg_symbol_t s;
         s = out_link.data;
         out_i.push_back(real'($signed(s.i)));
         out_q.push_back(real'($signed(s.q)));
         if (out_link.burst_id != 8'(burst_id)) fail("output burst id");
+        if (!in_burst) fail("output data beat outside START and END");
       end
       if (out_link.desc_valid && out_link.desc_ready) begin
-        if (out_link.desc.kind == DESC_START) starts++;
-        else begin
+        if (out_link.desc.kind == DESC_START) begin
+          if (in_burst) fail("output START inside a burst");
+          in_burst = 1'b1;
+          starts++;
+        end else begin
+          if (!in_burst) fail("output END without START");
+          in_burst = 1'b0;
           ends++;
           end_seen_desc = out_link.desc;
         end
       end
+
+      if (out_link.valid && !out_link.ready) wait_run++;
+      else wait_run = 0;
+      if (wait_run > longest_wait) longest_wait = wait_run;
+      if (wait_run > 100 && in_link.valid && !in_link.ready) refused_in_stall++;
+      if (taken - out_i.size() > most_inside) most_inside = taken - out_i.size();
     end
   end
 
@@ -264,7 +349,7 @@ module tb_pll;
   endfunction
 
   task automatic run_and_check(string label, int settle, real max_error_deg, int exp_slips,
-                               int check_from);
+                               int check_from, bit same_burst = 1'b0);
     real worst = 0.0;
     real err;
     real sum_sq = 0.0;
@@ -275,7 +360,8 @@ module tb_pll;
     int  bad = 0;
     out_i.delete();
     out_q.delete();
-    generate_burst();
+    taken = 0;
+    if (!same_burst) generate_burst();
     starts = 0;
     ends   = 0;
     drive_burst();
@@ -311,6 +397,60 @@ module tb_pll;
         label, rms, sigma_deg, worst, end_seen_desc.res.slips, end_seen_desc.res.locked,
         end_seen_desc.res.pll_freq, $rtoi(freq * (2.0 ** 32)));
     burst_id++;
+  endtask
+
+  // Reference pass and its comparison
+  real free_i[$];
+  real free_q[$];
+  bdg_desc_t free_end;
+
+  task automatic keep_free_run();
+    free_i   = out_i;
+    free_q   = out_q;
+    free_end = end_seen_desc;
+  endtask
+
+  task automatic compare_with_free_run(string label);
+    int differ = 0;
+    int first = -1;
+    check(out_i.size() == free_i.size(), $sformatf(
+          "%s: %0d symbols out, %0d without stalls", label, out_i.size(), free_i.size()));
+    for (int k = 0; k < out_i.size() && k < free_i.size(); k++) begin
+      checks++;
+      if (out_i[k] != free_i[k] || out_q[k] != free_q[k]) begin
+        if (first < 0) first = k;
+        differ++;
+      end
+    end
+    if (differ != 0) begin
+      int seen_i = $rtoi(out_i[first]);
+      int seen_q = $rtoi(out_q[first]);
+      int free_at_i = $rtoi(free_i[first]);
+      int free_at_q = $rtoi(free_q[first]);
+      fail($sformatf(
+           "%s: %0d symbols differ, first %0d (%0d,%0d, %0d,%0d without stalls)",
+           label,
+           differ,
+           first,
+           seen_i,
+           seen_q,
+           free_at_i,
+           free_at_q
+           ));
+    end
+    check(end_seen_desc.res == free_end.res && end_seen_desc.flags == free_end.flags, $sformatf(
+          "%s: END results differ from the run without stalls", label));
+  endtask
+
+  // Symbols ahead of the settling point, against a looser bound
+  task automatic check_early_symbols(string label, int settle, real max_error_deg);
+    real err;
+    for (int k = 0; k < settle && k < out_i.size(); k++) begin
+      err = phase_error(k);
+      if (err < 0.0) err = -err;
+      check(err <= max_error_deg, $sformatf(
+            "%s: symbol %0d %.1f degrees off before settling", label, k, err));
+    end
   endtask
 
   initial begin
@@ -415,6 +555,56 @@ module tb_pll;
         start_desc.skip = 1'b0;
         burst_id++;
         run_and_check("after skip", 64, 15.0, 0, 0);
+      end
+      "backpressure": begin
+        // Each long burst goes through twice at full input rate, first with
+        // ready held high and then against the stall plans. The loop runs in
+        // the symbol domain, so both passes must give the same symbols.
+        codewords   = 4;
+        pay_symbols = 900;
+        for (int pass = 0; pass < 3; pass++) begin
+          string label;
+          int exp_slips;
+          int check_from;
+          qpsk = (pass != 2);
+          jump_at = -1;
+          exp_slips = 0;
+          check_from = 0;
+          if (pass == 1) begin
+            jump_at = preamble_len + HEADER_SYMBOLS + UW_SYMBOLS + 100;
+            exp_slips = 1;
+            check_from = preamble_len + HEADER_SYMBOLS + UW_SYMBOLS + pay_symbols + UW_SYMBOLS;
+          end
+          if (pass == 2) begin
+            doppler_rate = 1.0e-7;
+            esn0_db = 14.0;
+          end
+          label = $sformatf("backpressure %0d", pass);
+
+          stall_pattern = 1'b0;
+          ready_pct = 100;
+          run_and_check({label, " free"}, 64, 20.0, exp_slips, check_from);
+          keep_free_run();
+
+          stall_pattern = 1'b1;
+          pulse_trains = 0;
+          longest_wait = 0;
+          refused_in_stall = 0;
+          most_inside = 0;
+          run_and_check({label, " stalled"}, 64, 20.0, exp_slips, check_from, 1'b1);
+          stall_pattern = 1'b0;
+          check_early_symbols({label, " stalled"}, 64, 45.0);
+          compare_with_free_run({label, " stalled"});
+
+          // The stalls must have reached the input
+          check(longest_wait >= 1000, $sformatf(
+                "%s: longest output stall with data waiting %0d clocks", label, longest_wait));
+          check(pulse_trains > 0, {label, ": no ready pulse train"});
+          check(refused_in_stall > 0, {label, ": input never held during an output stall"});
+          $display(
+              "%s: longest stall %0d clocks, %0d pulse trains, %0d symbols inside at most, input held %0d clocks",
+              label, longest_wait, pulse_trains, most_inside, refused_in_stall);
+        end
       end
       "reset": begin
         // Reset in mid-burst, then a START in the first cycle after it
