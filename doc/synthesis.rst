@@ -333,12 +333,18 @@ The three LLR banks are built from register-file macros, 60 tiles each.
 Layout
 ------
 
-Each unit below was taken to GDS by ``make pnr PNR_UNIT=<unit>``, which now
+``make pnr PNR_UNIT=<unit>`` synthesizes one unit and takes it to GDS. It
 fails unless every signal net is routed, the router leaves no violation, and
 setup and hold slack are not negative at the slow (WC) and fast (BC)
 corners, both by the flow's final report and by OpenSTA on the routed
-netlist with its parasitics. Each run took about five minutes, two at a
-time on eight cores.
+netlist with its parasitics. A unit over 40,000 cells that has size
+parameters is laid out at the reduced sizes of the formal proofs
+(``PNR_SMALL=1``). The RAM macros are placed by our own script, described
+under "Macro placement" below.
+
+The four units below have no macros. They were laid out by ``make pnr
+PNR_UNIT=<unit>`` before the total negative slack was reported, each in
+about five minutes, two at a time on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -379,49 +385,214 @@ time on eight cores.
      - +20 ps
      - passed
 
-Layout of the DMA unit
-----------------------
-
-``make pnr PNR_UNIT=dma`` fails. The router leaves 1,628 violations, most
-of them on M4 (1,299) and M5 (201) and nearly all within 1.5 um of the pin
-edges of the twelve ``fakeregfile_128x64`` macros, and extraction then
-refuses the layout, so no timing is reported. Each macro has its 210 signal
-pins on M4 along one 33.6 um edge at a pitch of 144 nm, and its M4 supply
-straps begin 24 nm past the end of those pins. The flow gives every tied pin
-a tie cell of its own, so the 64 write-mask pins of each macro get 64 cells
-against the same edge (788 tie cells in all).
+The units below were each measured by the command in the first column, one
+at a time with three jobs (``JOBS=3``) on a shared machine. Cells are those
+of the synthesized netlist and the standard cells after layout, fill
+excluded. The die is square. Wall time covers the whole target, synthesis
+included.
 
 .. list-table::
    :header-rows: 1
 
-   * - Layout settings (``make pnr PNR_UNIT=dma`` with)
+   * - Command
+     - Sizes
+     - Cells (synthesis)
+     - Cells after layout
+     - Macros
+     - Die (um)
      - Router violations
-   * - ``syn/config.mk`` as it stands
-     - 1,628
-   * - one shared tie net per constant (``SKIP_REPAIR_TIE_FANOUT=1``)
-     - 532
-   * - the same, with ``MACRO_PLACE_HALO="5 5"`` and ``PLACE_DENSITY=0.45``
-     - 892
-   * - shared tie net, and the macros placed by a file
-       (``MACRO_PLACEMENT_TCL``) as the placer had them, with the two
-       failing macros moved 24 nm to the right
+     - Wall time
+     - Result
+   * - ``make pnr PNR_UNIT=dma``
+     - full
+     - 9,443
+     - 19,784
+     - 12
+     - 113.2
+     - 0
+     - 2 min 4 s
+     - passed
+   * - ``make pnr PNR_UNIT=ctl PNR_SMALL=1``
+     - reduced
+     - 85,564
+     - 97,962
+     - 0
+     - 179.3
+     - 0
+     - 4 min 23 s
+     - passed
+   * - ``make pnr PNR_UNIT=fe``
+     - full
+     - 79,294
+     - 90,764
+     - 0
+     - 177.1
+     - 0
+     - 4 min 27 s
+     - passed
+   * - ``make pnr PNR_UNIT=llr``
+     - full
+     - 24,340
+     - 143,751
+     - 180
+     - 372.1
+     - 0
+     - 12 min 55 s
+     - passed
+   * - ``make pnr PNR_UNIT=ldp PNR_SMALL=1``
+     - reduced
+     - 104,799
+     - 186,714
+     - 52
+     - 432.0
+     - 0
+     - 9 min 33 s
+     - passed
+   * - ``make pnr PNR_UNIT=acq PNR_SMALL=1``
+     - reduced
+     - 46,601
+     - 68,185
      - 6
-   * - the same, with the third macro also moved 24 nm
-     - 399
+     - 234.2
+     - 0
+     - 2 min 54 s
+     - passed
+   * - ``make pnr PNR_UNIT=cap``
+     - full
+     - 27,509
+     - 145,809
+     - 48
+     - 649.5
+     - 0
+     - 6 min 58 s
+     - failed
 
-Keeping the synthesis tie net removes two thirds of the violations. The
-rest sit at the pin edges of two macros (three with the wider halo), 220 to
-300 at each, while the other macros route clean, and which macros fail
-changes with the placement. A wider halo and a lower density moved them but
-did not clear them. Moving
-only the two failing macros by 24 nm, a fraction of a routing pitch, left 6
-violations, all at a third macro. Moving that one as well brought 399 back,
-at the pin edge of a macro that had not moved. Pin access at these edges is
-therefore marginal, and whether a given edge routes clean follows small
-changes anywhere in the placement, so a hand placement that passes once
-would not be a fix. Neither setting is in ``config.mk``, because the layout
-still fails with them. Placing the macros with every pin edge facing open
-core rather than another macro is the next thing to try.
+Worst negative slack of the same runs, by OpenSTA on the routed netlists.
+Every total negative slack was 0, except setup at WC in ``bdg_cap``
+(-4.3 ps, one endpoint).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup (WC)
+     - Setup (BC)
+     - Hold (WC)
+     - Hold (BC)
+   * - bdg_dma
+     - +188.8 ps
+     - +607.9 ps
+     - +51.0 ps
+     - +20.8 ps
+   * - bdg_ctl
+     - +246.9 ps
+     - +609.6 ps
+     - +62.0 ps
+     - +27.5 ps
+   * - bdg_fe
+     - +598.6 ps
+     - +781.1 ps
+     - +43.4 ps
+     - +16.5 ps
+   * - bdg_llr
+     - +47.9 ps
+     - +628.9 ps
+     - +63.7 ps
+     - +0.3 ps
+   * - bdg_ldp
+     - +145.9 ps
+     - +607.2 ps
+     - +30.5 ps
+     - +4.9 ps
+   * - bdg_acq
+     - +339.5 ps
+     - +681.3 ps
+     - +60.2 ps
+     - +8.7 ps
+   * - bdg_cap
+     - -4.3 ps
+     - +558.5 ps
+     - +60.1 ps
+     - +27.1 ps
+
+The reduced sizes leave three units over 40,000 cells: ``bdg_ctl`` (85,564
+against 86,601 at full size, because its modulation and code table barely
+depend on ``CODE_TABLE_DEPTH``), ``bdg_acq`` (46,601 against 70,371) and
+``bdg_ldp`` (104,799 against 108,818). ``bdg_fe`` has no size parameter and
+was laid out whole, as were ``bdg_llr`` and ``bdg_cap``, which are under the
+limit. The hold slack of ``bdg_llr`` at BC is only +0.3 ps, and that of
+``bdg_ldp`` +4.9 ps, so any change to those units should be laid out again.
+
+``bdg_cap`` routes clean but misses setup at WC. On its 650 um die the clock
+reaches the registers some 290 ps late at BC and 430 ps late at WC, so every
+input needs about 250 ps of hold buffers. A hold repair aimed at zero slack
+ended at -4.2 ps at BC after routing (total -5.4 ps). With the repair aimed
+at +20 ps (``HOLD_SLACK_MARGIN`` for this unit alone, which changes no
+check) hold passes, but the path from the input ``win.valid`` to
+``u_writer.dropped[223]`` then misses by 4.3 ps, through the hold buffers of
+its input and the 30-gate select and count. This is the path named above
+under "Size and setup timing" as a risk for the unit's own layout. A fuller
+core (55%, a 554 um die) did not shorten the clock tree, and the paths from
+``win.eow`` to the dropped count then missed by up to 52 ps (total
+-917 ps), so that setting was not kept. The cure is in the RTL: registering
+``win.eow`` and ``win.valid``, or the entry select, ahead of the count.
+
+Macro placement
+---------------
+
+Every RAM macro of the PDK has its signal pins on M4 along its left edge,
+24 nm deep. ``syn/macro_place.tcl`` places the macros before the
+flow's own placer runs, which then has nothing to do.
+
+* Every macro stays in R0, with a channel of 9 um on its left that faces no
+  other pin edge.
+* The macros go in rows, tallest first and the tiles of one array column by
+  column, so the tiles that share data bits sit side by side. The rows fill
+  from the bottom and the top in turn and are spread evenly over the core
+  height, at least 4 um apart.
+* Origins sit on a grid of 0.432 by 2.16 um from the die corner, which puts
+  every pin on an M4 track and the macro edges in step with the sites and
+  rows.
+* Routing obstructions cover the first 100 nm of each macro on M5 and, on
+  M4, the slit from 48 to 100 nm, so every pin is entered on M4 from its
+  channel.
+
+Layout of the DMA unit
+----------------------
+
+The retain buffer of the DMA unit is twelve ``fakeregfile_128x64`` tiles
+(6 rows by 2 columns). Each has its signal pins on M4 along one 33.6 um
+edge at a pitch of 144 nm. Its M4 supply straps begin 24 nm past the end of
+those pins, and its M4 obstruction only at 100 nm, which leaves a slit that
+the router may use.
+
+The flow's own placer put the tiles in two rows in mixed orientations. Two
+pin edges faced each other across a 4.9 um channel, and others faced the
+back of the next tile. The router left 1,628 violations, nearly all within
+1.5 um of those edges, and which tiles failed changed with small moves of
+the placement (earlier tries with a shared tie net, a wider halo, lower
+density or tiles moved by 24 nm left between 6 and 892).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Placement (``make pnr PNR_UNIT=dma``)
+     - Router violations
+   * - flow's placer, as before
+     - 1,628
+   * - rows in R0 with a channel each, on the track grid
+     - 4,022
+   * - the same, with the obstructions on M4 and M5
+     - 0
+
+With the tiles in rows and on the grid, about 400 violations were left at
+every pin edge but one. They sat inside the tiles, in the slit between
+pins and straps on M4, and on M5 right above the pins, where an M5 track
+now ran over every pin column and the router stacked vias up from all 210
+pins into it. The two obstructions close both ways in, and the unit then
+routes clean. The last two rows of the table used an earlier form of the
+script, with the rows packed against the core edges and the tiles in name
+order. The passing run among the results above uses the final one.
 
 Gate-level reset check
 ----------------------
@@ -437,10 +608,9 @@ and the check has not been run on the current netlist.
 Not run
 -------
 
-* Layout of ``bdg_ctl`` and ``bdg_fe`` (each near 80,000 cells alone) and of
-  the units with macros (``bdg_cap``, ``bdg_acq``, ``bdg_llr``,
-  ``bdg_ldp``), and a passing layout of ``bdg_dma``.
-* Layout of the top at reduced sizes.
+* A passing layout of ``bdg_cap`` (see "Layout" above).
+* Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
+  top at reduced sizes.
 * Equivalence of a routed netlist to its RTL.
 * A top-level test on the synthesized netlist, and the gate-level reset check
   on the current netlist.

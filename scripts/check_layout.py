@@ -51,11 +51,13 @@ def unrouted_nets(def_path, failures):
 
 def corner_slacks(timing_logs, failures):
     slacks = {}
+    totals = {}
     for log in timing_logs:
         for line in pathlib.Path(log).read_text().splitlines():
-            match = re.match(r"corner (\w+) (setup|hold) (\S+)$", line)
+            match = re.match(r"corner (\w+) (setup|hold) (total )?(\S+)$", line)
             if match:
-                slacks[(match.group(1), match.group(2))] = float(match.group(3))
+                found = totals if match.group(3) else slacks
+                found[(match.group(1), match.group(2))] = float(match.group(4))
     for corner in ("WC", "BC"):
         for check in ("setup", "hold"):
             slack = slacks.get((corner, check))
@@ -63,7 +65,28 @@ def corner_slacks(timing_logs, failures):
                 failures.append(f"no {check} slack at {corner}")
             elif slack < 0:
                 failures.append(f"{check} slack {slack:.1f} ps at {corner}")
-    return slacks
+            if (corner, check) not in totals:
+                failures.append(f"no total negative {check} slack at {corner}")
+    return slacks, totals
+
+
+def layout_size(log_dir, failures):
+    path = log_dir / "6_report.json"
+    if not path.is_file():
+        return {}
+    metrics = json.loads(path.read_text())
+    size = {}
+    for name, key in (
+        ("cells", "finish__design__instance__count__stdcell"),
+        ("fill", "finish__design__instance__count__class:fill_cell"),
+        ("macros", "finish__design__instance__count__macros"),
+        ("die area", "finish__design__die__area"),
+    ):
+        if key not in metrics:
+            failures.append(f"{path} has no {key}")
+        else:
+            size[name] = metrics[key]
+    return size
 
 
 def flow_slacks(log_dir, failures):
@@ -97,12 +120,17 @@ def main():
 
     violations = route_violations(log_dir, failures)
     unrouted = unrouted_nets(result_dir / "6_final.def", failures)
-    slacks = corner_slacks(args.timing_logs, failures)
+    slacks, totals = corner_slacks(args.timing_logs, failures)
     flow = flow_slacks(log_dir, failures)
+    size = layout_size(log_dir, failures)
 
+    if size:
+        print(f"{args.design}: " + ", ".join(f"{name} {value:g}" for name, value in size.items()))
     print(f"{args.design}: router violations {violations}, unrouted nets {unrouted}")
     for (corner, check), slack in sorted(slacks.items()):
-        print(f"{args.design}: {check} slack at {corner} {slack:.1f} ps")
+        total = totals.get((corner, check))
+        total_text = "missing" if total is None else f"{total:.1f} ps"
+        print(f"{args.design}: {check} slack at {corner} {slack:.1f} ps, total negative {total_text}")
     for check, slack in flow.items():
         print(f"{args.design}: flow report worst {check} slack {slack:.1f} ps")
     for failure in failures:

@@ -23,8 +23,23 @@ export ADDITIONAL_LIBS = $(foreach macro,$(BDG_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Macros in rows, each with a channel for its pins on the left
+export MACRO_PLACEMENT_TCL = $(BDG_ROOT)/syn/macro_place.tcl
+export BDG_MACRO_CHANNEL ?= 9
+export BDG_MACRO_ROW_GAP ?= 4
+
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# Capture unit hold margin
+# The ring's 48 macros give a 650 um die, on which the clock reaches the
+# registers some 290 ps late at BC, so every input needs about 250 ps of hold
+# buffers. A repair aimed at zero slack ended 4 ps short after routing. The
+# margin is a target of the repair alone, and every check still times
+# against zero.
+ifeq ($(BDG_UNIT),cap)
+export HOLD_SLACK_MARGIN = 20
+endif

@@ -20,3 +20,5 @@ report_checks -path_delay min -group_path_count 10 -format full_clock_expanded -
 # One line each for scripts/check_layout.py
 puts "corner $corner setup [format %.1f [worst_slack -max]]"
 puts "corner $corner hold [format %.1f [worst_slack -min]]"
+puts "corner $corner setup total [format %.1f [total_negative_slack -max]]"
+puts "corner $corner hold total [format %.1f [total_negative_slack -min]]"
