@@ -25,3 +25,17 @@ pnr_run = mkdir -p $(1) && cd $(1) && \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(1) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS) \
   BDG_ROOT=$(ROOT) BDG_UNIT=$(2) BDG_NETLIST=$(3) $(4)
+
+# Netlist simulation from X with the ASAP7 cell models, timing off.
+# $(call gates_sim,FILE LIST,TOP,NETLIST,SEED,LOG,OPTIONS)
+GATES_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATES_CELLS = $(wildcard $(GATES_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GATES_CELL_DIR)/empty.v
+gates_sim = cd $(ROOT) && { /usr/bin/time -f 'simulator: %e s, %M kB' \
+  poppy sim -nospecify --threads $(JOBS) --build-threads $(JOBS) -f $(1) $(3) $(addprefix -v ,$(GATES_CELLS)) --top $(2) --seed $(4) $(6) \
+  > $(5) 2>&1; code=$$?; tail -3 $(5); $(PYTHON) scripts/sim_verdict.py $(5) $$code; }
+
+# Equivalence of a routed unit to its RTL (tools/eqcheck_unit.sh)
+# $(call eqcheck_run,UNIT,ROUTED NETLIST,WORK FOLDER,LIBRARIES,PARAMETERS)
+EQCHECK_UNIT := $(ROOT)/tools/eqcheck_unit.sh
+EQCHECK_BUDGET_S ?= 1800
+eqcheck_run = cd $(ROOT) && $(EQCHECK_UNIT) $(1) $(2) $(3) $(JOBS) $(EQCHECK_BUDGET_S) "$(5)" $(4)
