@@ -25,9 +25,31 @@ SYN_LIBS = $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
   $(foreach macro,fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64,$(SYN_LIB_DIR)/$(macro).lib)
 PNR_UNIT ?= dma
 PNR_TARGET ?= finish
+# PNR_SMALL=1 lays out at the reduced sizes, each parameter the unit has
+PNR_SMALL ?=
+pnr_has_param = $(shell grep -qw 'parameter int $(1)' $(ROOT)/rtl/$(PNR_UNIT)/bdg_$(PNR_UNIT).sv && echo yes)
+PNR_PARAMS = $(if $(PNR_SMALL),$(foreach param,$(patsubst -G%,%,$(SMALL_PARAMS)),\
+  $(if $(call pnr_has_param,$(firstword $(subst =, ,$(param)))),$(param))))
 PNR_WORK = $(SYN_BUILD)/pnr_$(PNR_UNIT)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/bdg_$(PNR_UNIT)/base
 PNR_BC_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
+
+# Netlist checks (outside CI). make gates synthesizes the top and runs
+# GATES_TEST and the reset check from X on the netlist, at full size or, with
+# GATES_SMALL=1, at SMALL_PARAMS. make eqcheck proves every routed unit in
+# SYN_BUILD (at least EQCHECK_REQUIRED) equal to its RTL.
+GATES_SMALL ?=
+GATES_TEST ?= top_smoke
+GATES_RESET_CLOCKS ?= 1
+GATES_WORK = $(BUILD)/gates/$(if $(GATES_SMALL),small,full)
+GATES_PARAMS = $(if $(GATES_SMALL),$(patsubst -G%,%,$(SMALL_PARAMS)))
+GATES_NETLIST = $(GATES_WORK)/bdg_top_gates.v
+GATES_DEFINES = $(foreach param,$(GATES_PARAMS),+define+BDG_GATES_$(param)) \
+  $(foreach param,$(filter RING_SAMPLES=%,$(GATES_PARAMS)),+define+BDG_TB_$(param))
+GATES_TEST_LINE = $(shell awk '$$1 == "$(GATES_TEST)"' dv/top/tests.list)
+EQCHECK_REQUIRED := tim pll dmp out
+EQCHECK_UNITS ?= $(sort $(EQCHECK_REQUIRED) $(patsubst pnr_%,%,$(notdir $(wildcard $(SYN_BUILD)/pnr_*))))
+EQCHECK_PARAMS ?=
 
 # Routed timing of one corner with OpenSTA. $(call layout_timing,CORNER,LIBRARIES)
 layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spef \
@@ -35,7 +57,8 @@ layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spe
   LIB_FILES="$(2)" sta -no_init -exit syn/layout_timing.tcl > $(PNR_WORK)/layout_timing_$(1).log 2>&1 \
   || { tail -20 $(PNR_WORK)/layout_timing_$(1).log; exit 1; }
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal coverage mutants clean synth pnr
+.PHONY: all lint lint-verilator lint-slang test elab model formal coverage mutants clean synth pnr \
+  gates eqcheck
 
 all: lint test elab
 
@@ -77,12 +100,27 @@ synth:
 	tail -2 $(SYN_BUILD)/$(SYNTH_TOP)/sta.log
 
 pnr:
-	$(call synth_run,bdg_$(PNR_UNIT),rtl/common.f rtl/$(PNR_UNIT).f rtl/ram_macros.f,,$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist)
+	$(call synth_run,bdg_$(PNR_UNIT),rtl/common.f rtl/$(PNR_UNIT).f rtl/ram_macros.f,$(PNR_PARAMS),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist)
 	$(call pnr_run,$(SYN_BUILD)/pnr_$(PNR_UNIT),$(PNR_UNIT),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist/bdg_$(PNR_UNIT).v,$(PNR_TARGET))
 	$(call layout_timing,WC,$(SYN_LIBS))
 	$(call layout_timing,BC,$(PNR_BC_LIBS))
 	$(PYTHON) scripts/check_layout.py --work $(PNR_WORK) --design bdg_$(PNR_UNIT) \
 	  $(PNR_WORK)/layout_timing_WC.log $(PNR_WORK)/layout_timing_BC.log
+
+gates:
+	$(call synth_run,bdg_top,$(TOP_F) rtl/ram_macros.f,$(GATES_PARAMS),$(GATES_WORK))
+	sed 's/^module bdg_top(/module bdg_top_gates(/' $(GATES_WORK)/bdg_top_flat.v > $(GATES_NETLIST)
+	test -n "$(GATES_TEST_LINE)"
+	$(call gates_sim,dv/gates/reset_gates.f,bdg_gates_reset_tb,$(GATES_NETLIST),1,$(GATES_WORK)/reset_check.log,$(GATES_DEFINES) +reset_clocks=$(GATES_RESET_CLOCKS))
+	$(call gates_sim,dv/gates/tb_top_gates.f,$(word 3,$(GATES_TEST_LINE)),$(GATES_NETLIST),$(word 4,$(GATES_TEST_LINE)),$(GATES_WORK)/$(GATES_TEST).log,$(GATES_DEFINES) $(wordlist 5,99,$(GATES_TEST_LINE)))
+
+eqcheck:
+	@failed=""; for unit in $(EQCHECK_UNITS); do \
+	  $(call eqcheck_run,$$unit,$(SYN_BUILD)/pnr_$$unit/results/asap7/bdg_$$unit/base/6_final.v,$(BUILD)/eqcheck/$$unit,$(SYN_LIBS),$(EQCHECK_PARAMS)) \
+	    || failed="$$failed $$unit"; \
+	done; \
+	echo "eqcheck results:"; cat $(foreach unit,$(EQCHECK_UNITS),$(BUILD)/eqcheck/$(unit)/result.txt); \
+	test -z "$$failed" || { echo "eqcheck failed:$$failed"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

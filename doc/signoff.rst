@@ -1,0 +1,188 @@
+Sign-off checks
+===============
+
+Before a release, every unit of Budgie-BDM is laid out, and we check the
+netlists in two more ways that the per-landing CI does not run. Each routed
+unit must be proved equal to its RTL, and the synthesized top must pass a
+top-level test and come out of a reset from X with every control output
+known. ``make eqcheck`` runs the proofs and ``make gates`` runs the two
+simulations. The page "Tools" names the tool behind each step, and "Synthesis
+and timing" has the layout results.
+
+Netlist simulation
+------------------
+
+``make gates`` synthesizes the full-size top with the same script and
+settings as ``make synth`` and simulates its flat netlist with the PDK's cell
+models (RVT, timing off). Nothing is given a start value, so every flip-flop
+and RAM word starts at X. The RAM macros run on our own models in
+``dv/gates/``, written from the pins of the macro libraries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Pins
+     - Model
+   * - ``fakeram7_2048x39``, ``fakeram7_256x256``
+     - ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``
+     - Reads in one clock when ``ce_in`` is high and ``we_in`` low. After a
+       write ``rd_out`` is X, because the library gives no read data for a
+       write cycle.
+   * - ``fakeregfile_128x64``
+     - ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wclk``,
+       ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``
+     - Writes the bits that ``wmask_in`` selects. A read of the word that
+       is written at the same edge gives X.
+
+In both models an unknown enable, write or address turns to X whatever it
+could have touched, and the contents start at X. ``dv/gates/bdg_top.sv``
+stands in for ``bdg_top`` and holds the netlist, so the top-level testbench
+runs on it unchanged. It stops at time 0 if a testbench asks for other sizes
+than the netlist was built with.
+
+Two runs follow the synthesis, and each passes only as a test of ``make
+test`` does (exit 0, a ``TEST PASSED`` line with checks, no error):
+
+* The reset check (``bdg_gates_reset_tb``) holds every input idle and known,
+  drives ``rst_n`` low for one clock from power-up and requires the ten
+  control outputs (``s_axis_iq_tready``, ``s_axil_awready``,
+  ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``,
+  ``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+  ``irq``) to be 0 or 1 in the first clock after ``rst_n`` rises and in the
+  63 clocks after it. The specification sets no minimum length for
+  ``rst_n``, which is synchronous and resets everything, so one clock must be
+  enough. ``GATES_RESET_CLOCKS`` sets another length.
+* ``top_smoke`` runs with the seed and plusargs of the top-level test list.
+
+Results of ``make gates`` at full size, with three threads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - Synthesis of ``bdg_top``
+     - 497,700 cells, 110,741 registers, 510,486 um², path report slack
+       +8.8 ps, estimate +280 ps
+     - about 85 s
+   * - Reset check, one clock of reset
+     - passed, 640 checks, all ten outputs known from the first clock
+     - 3.7 s
+   * - ``top_smoke``
+     - passed, 73 checks
+     - 5.1 s
+   * - ``make gates`` in all
+     - passed
+     - 96 s
+   * - ``top_main_path`` by ``make gates GATES_TEST=top_main_path``
+     - passed, 124 checks, two bursts decoded end to end
+     - 213 s (322 s in all)
+
+The full netlist simulates in seconds, so the reduced sizes
+(``GATES_SMALL=1``, which builds and runs at ``SMALL_PARAMS``) were not needed
+and have not been run.
+
+To show that both runs can fail, we ran them against faults on purpose,
+with the commands and file lists of ``make gates`` but outside the target.
+These are deliberate test bugs, applied to a copy of the netlist or given as
+a plusarg, never to the design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Result
+   * - Reset check with ``+reset_clocks=0`` (no reset at all)
+     - failed, nine of the ten outputs X in every one of the 64 clocks
+   * - Copy of the netlist with ``s_axil_rdata[5]`` tied to 0, under
+       ``top_smoke``
+     - failed, ``UW_LO`` read ``27289590`` against ``272895b0``
+
+Equivalence of the routed units
+-------------------------------
+
+``make eqcheck`` proves every unit with a layout in the layout folder
+(``build/syn/pnr_<unit>``), and always tim, pll, dmp and out, against its
+RTL. For each unit it synthesizes the unit again to write the inner stages
+of synthesis, which guide the search but are not trusted. It then writes a
+reference of the RTL with the RAM macros as boxes, compared at their pins,
+and proves the routed netlist (``6_final.v``, with the clock tree and the
+buffers of repair and routing) against it. A unit without a routed netlist
+fails, as does a proof that ends with no answer or runs over
+``EQCHECK_BUDGET_S`` (1,800 s).
+
+The claim is one-way. Every power-up state of the netlist acts as some
+power-up state of the RTL, registers are matched by behaviour rather than one
+to one, and where the RTL holds an X the netlist must agree for any value of
+it. Registers cannot be paired one to one, because synthesis merges equal
+registers. A paired proof of ``bdg_tim`` ended with no answer, with 1,119
+registers left without a partner. The proof does not check clock crossings.
+The design has one clock, and ``pps`` enters through the synchronizer
+wrapper.
+
+Results of ``make eqcheck``, with three threads, on layouts made by ``make
+pnr`` just before:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells in the routed netlist
+     - Result
+     - Proof
+     - Unit in all
+   * - bdg_tim
+     - 37,622
+     - equivalent
+     - 28 s
+     - 35 s
+   * - bdg_pll
+     - 33,676
+     - equivalent
+     - 53 s
+     - 60 s
+   * - bdg_dmp
+     - 32,761
+     - equivalent
+     - 38 s
+     - 46 s
+   * - bdg_out
+     - 27,071
+     - equivalent
+     - 13 s
+     - 17 s
+
+``make eqcheck`` took 158 s in all. The cells are the instances of
+``6_final.v``, without fill and tap cells.
+
+The proof can fail, as these runs show. The first two ran the hook of ``make
+eqcheck`` on one netlist, and the second is a deliberate test bug on a copy
+of a routed netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - Routed ``bdg_tim`` from before an RTL edit that clears the valid bits
+       of the error pipeline in IDLE, against the edited RTL
+     - not equivalent at ``out_link.desc[89]`` (exit 1, 140 s)
+   * - Copy of the routed ``bdg_out`` with one AND2 cell changed to OR2
+     - not equivalent (exit 1, 48 s)
+   * - ``make eqcheck EQCHECK_UNITS=cap``, no layout of cap
+     - failed, no routed netlist
+
+Not run
+-------
+
+* ctl, fe, cap, acq, llr, ldp and dma have no passing layout yet, so none of
+  them has been proved. No make target proves their synthesized netlists.
+* A layout made at reduced sizes is proved only if ``EQCHECK_PARAMS`` gives
+  the same parameters, because the layout folder does not record them.
+  Otherwise the proof fails.
+* The netlist simulation runs the synthesized netlist, not a routed one, and
+  without timing. ``make gates`` runs ``top_smoke``, and only
+  ``top_main_path`` besides it has run on the netlist. The other top-level
+  tests have not.
