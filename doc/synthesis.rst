@@ -273,9 +273,11 @@ report on 48 endpoints, all bits of ``u_writer.dropped`` reached from the
 input ``win.eow``. The path enters at 30% of the period (the port budget),
 selects the entry and increments a 32-bit count through a chain of some 30
 gates. OpenSTA gives it +272 ps, and in the whole design, where ``win.eow`` comes from a register,
-the path is not among the 500 worst endpoints of the path report. It is a
-risk for the unit's own layout rather than a miss. Registering ``win.eow`` or the entry select before the count
-would remove it.
+the path is not among the 500 worst endpoints of the path report. It was a
+risk for the unit's own layout, and it did miss there (see "Layout"), so the
+window stream is now registered once at the unit's input. These figures were
+taken before that change, and ``make synth SYNTH_UNIT=cap`` has not been run
+since.
 
 RAM tiling
 ----------
@@ -459,17 +461,16 @@ included.
      - passed
    * - ``make pnr PNR_UNIT=cap``
      - full
-     - 27,509
-     - 145,809
+     - 27,644
+     - 144,542
      - 48
      - 649.5
      - 0
-     - 6 min 58 s
-     - failed
+     - 6 min 54 s
+     - passed
 
 Worst negative slack of the same runs, by OpenSTA on the routed netlists.
-Every total negative slack was 0, except setup at WC in ``bdg_cap``
-(-4.3 ps, one endpoint).
+Every total negative slack was 0.
 
 .. list-table::
    :header-rows: 1
@@ -510,10 +511,10 @@ Every total negative slack was 0, except setup at WC in ``bdg_cap``
      - +60.2 ps
      - +8.7 ps
    * - bdg_cap
-     - -4.3 ps
-     - +558.5 ps
-     - +60.1 ps
-     - +27.1 ps
+     - +58.4 ps
+     - +532.2 ps
+     - +64.1 ps
+     - +18.8 ps
 
 The reduced sizes leave three units over 40,000 cells: ``bdg_ctl`` (85,564
 against 86,601 at full size, because its modulation and code table barely
@@ -523,19 +524,20 @@ was laid out whole, as were ``bdg_llr`` and ``bdg_cap``, which are under the
 limit. The hold slack of ``bdg_llr`` at BC is only +0.3 ps, and that of
 ``bdg_ldp`` +4.9 ps, so any change to those units should be laid out again.
 
-``bdg_cap`` routes clean but misses setup at WC. On its 650 um die the clock
-reaches the registers some 290 ps late at BC and 430 ps late at WC, so every
-input needs about 250 ps of hold buffers. A hold repair aimed at zero slack
-ended at -4.2 ps at BC after routing (total -5.4 ps). With the repair aimed
-at +20 ps (``HOLD_SLACK_MARGIN`` for this unit alone, which changes no
-check) hold passes, but the path from the input ``win.valid`` to
-``u_writer.dropped[223]`` then misses by 4.3 ps, through the hold buffers of
-its input and the 30-gate select and count. This is the path named above
-under "Size and setup timing" as a risk for the unit's own layout. A fuller
-core (55%, a 554 um die) did not shorten the clock tree, and the paths from
-``win.eow`` to the dropped count then missed by up to 52 ps (total
--917 ps), so that setting was not kept. The cure is in the RTL: registering
-``win.eow`` and ``win.valid``, or the entry select, ahead of the count.
+On the 650 um die of ``bdg_cap`` the clock reaches the registers some
+290 ps late at BC and 430 ps late at WC, so every input needs about 250 ps of
+hold buffers. A hold repair aimed at zero slack ended at -4.2 ps at BC after
+routing (total -5.4 ps), so the repair aims at +20 ps for this unit
+(``HOLD_SLACK_MARGIN``, which changes no check). With the input registered
+straight into the writer, the path from ``win.valid`` through those buffers
+and the 30-gate select and count to ``u_writer.dropped[223]`` then missed
+setup at WC by 4.3 ps. A fuller core (55%, a 554 um die) did not shorten the
+clock tree and made it worse (-52 ps). The window stream is now registered
+once at the unit's input, which delays it by one clock inside the ring and
+changes nothing at the ports, and the layout passes with +58.4 ps. Its worst
+path at WC is now the input ``replay.desc_ready`` to ``release_word[1]``,
+again through the hold buffers of an input, so it is the first place to look
+if this unit misses after a change.
 
 Macro placement
 ---------------
@@ -594,23 +596,19 @@ routes clean. The last two rows of the table used an earlier form of the
 script, with the rows packed against the core edges and the tiles in name
 order. The passing run among the results above uses the final one.
 
-Gate-level reset check
-----------------------
+Netlist checks
+--------------
 
-An earlier top netlist of ``make synth`` (with ``bdg_tim`` still a
-placeholder) was simulated from unknown register state with the ASAP7 cell
-models and behavioural models of the macros. Every control output
-(``s_axis_iq_tready``, the AXI4-Lite ready and valid outputs,
-``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``irq``) was known
-for 200 clocks after 32 clocks of reset. That testbench is not in ``dv/``,
-and the check has not been run on the current netlist.
+The top-level test and the reset check from unknown state on the
+synthesized netlist (``make gates``), and the equivalence proofs of the
+routed units (``make eqcheck``), are described with their results in "Sign-off
+checks".
 
 Not run
 -------
 
-* A passing layout of ``bdg_cap`` (see "Layout" above).
 * Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
   top at reduced sizes.
-* Equivalence of a routed netlist to its RTL.
-* A top-level test on the synthesized netlist, and the gate-level reset check
-  on the current netlist.
+* Equivalence proofs of the routed ``bdg_ctl``, ``bdg_fe``, ``bdg_cap``,
+  ``bdg_acq``, ``bdg_llr``, ``bdg_ldp`` and ``bdg_dma`` (see "Sign-off
+  checks").

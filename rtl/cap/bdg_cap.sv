@@ -168,6 +168,33 @@ module bdg_cap
   // Writer
   // ---------------------------------------------------------------------------
 
+  // Register the window stream once ahead of the writer. The router puts long
+  // hold buffers on every input, which leaves too little of the period for the
+  // writer's entry select and drop count.
+  bdg_win_if win_q ();
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_q.valid <= 1'b0;
+      win_q.sow <= 1'b0;
+      win_q.in_win <= 1'b0;
+      win_q.burst_id <= '0;
+      win_q.eow <= 1'b0;
+      win_q.cut <= 1'b0;
+    end else begin
+      win_q.valid <= win.valid;
+      win_q.sow <= win.sow;
+      win_q.in_win <= win.in_win;
+      win_q.burst_id <= win.burst_id;
+      win_q.eow <= win.eow;
+      win_q.cut <= win.cut;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    win_q.sample <= win.sample;
+  end
+
   logic [WORD_W-1:0] release_word;
   logic writer_stop;
   logic writer_ram_write;
@@ -201,7 +228,7 @@ module bdg_cap
   ) u_writer (
       .clk                (clk),
       .rst_n              (rst_n),
-      .win                (win),
+      .win                (win_q),
       .pending_count      (pending_count),
       .pending_entry_0    (pending_entry_0),
       .pending_entry_1    (pending_entry_1),

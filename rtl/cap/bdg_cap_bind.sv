@@ -45,7 +45,7 @@ bind bdg_cap bdg_cap_chk #(
     .replay_start     (replay_start),
     .replay_index     (replay_index),
     .open_now         (u_writer.open_now),
-    .win_burst_id     (win.burst_id),
+    .win_burst_id     (win_q.burst_id),
     .open_burst_id    (entry_desc[u_writer.open_entry].burst_id),
     .job_open         (job_open),
     .job_burst_id     (entry_desc[acq_entry].burst_id)
