@@ -1,21 +1,25 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults and run each on a copy of the tree against its test.
 
-These are deliberate test faults. They are applied only to copies under
-build/mutants/, never to the design.
+These are deliberate test faults. They are applied only to copies in the
+build folder, never to the design.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import difflib
+import glob
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+PROOFS = os.path.join(ROOT, "formal", "mutants")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "result", "waiver"]
 UNITS = ["ctl", "fe", "cap", "acq", "tim", "pll", "dmp", "llr", "ldp", "out", "dma"]
 
@@ -156,20 +160,50 @@ def draw(args):
     print(f"{len(rows)} rows in {os.path.relpath(TABLE, ROOT)}")
 
 
+def committed_versions(path):
+    """The file as each commit that touched it left it, newest first."""
+    log = subprocess.run(["git", "-C", ROOT, "log", "--format=%H", "--", path], stdout=subprocess.PIPE,
+                         stderr=subprocess.DEVNULL)
+    for commit in log.stdout.decode().split():
+        shown = subprocess.run(["git", "-C", ROOT, "show", f"{commit}:{path}"], stdout=subprocess.PIPE,
+                               stderr=subprocess.DEVNULL)
+        if shown.returncode == 0:
+            yield shown.stdout.decode(errors="replace").split("\n")
+
+
 def locate(lines, row):
-    """The drawn line, found again by its text if edits above it moved it."""
+    """The drawn line, found again by its text if edits above it moved it.
+
+    A text that occurs more than once is followed from the newest committed
+    version that still holds it at the drawn line number, through every later
+    edit, so a reset branch that moved down is not mistaken for another one.
+    """
     index = int(row["line"]) - 1
     if index < len(lines) and lines[index].strip() == row["old"]:
         return index
     matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if len(matches) == 1:
+        return matches[0]
+    if not matches:
+        return None
+    for base in committed_versions(row["file"]):
+        if index < len(base) and base[index].strip() == row["old"]:
+            for tag, first, last, other, _ in difflib.SequenceMatcher(None, base, lines, autojunk=False).get_opcodes():
+                if tag == "equal" and first <= index < last:
+                    return other + index - first
+            return None
+    return None
 
 
-def apply_copy(row):
-    folder = os.path.join(ROOT, "build", "mutants", f"m{int(row['id']):03d}")
+def copy_tree(folder):
     if os.path.exists(folder):
         shutil.rmtree(folder)
     shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns("build", ".git"))
+
+
+def apply_copy(row, build):
+    folder = os.path.join(build, f"m{int(row['id']):03d}")
+    copy_tree(folder)
     path = os.path.join(folder, row["file"])
     if not os.path.exists(path):
         return None, "line gone"
@@ -185,51 +219,147 @@ def apply_copy(row):
     return folder, ""
 
 
-def run_row(row):
-    folder, why = apply_copy(row)
-    if folder is None:
-        return row, why, ""
+# A kill needs the testbench's verdict in the log. A run that stops without
+# one, or at the runner's wall-clock limit, fails the test but kills nothing.
+VERDICT = re.compile(r"TEST FAILED|^\s*%?(Error|ERROR|Fatal|FATAL)\b|[Aa]ssertion failed", re.M)
+TIMEOUT = "wall-clock limit of"
+
+
+def builds(folder):
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                            "-f", "rtl/bdg_top.f", "--top-module", "bdg_top"],
                           cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
-    if lint.returncode != 0:
-        shutil.rmtree(folder, ignore_errors=True)
-        return row, "does not build", ""
-    cmd = [sys.executable, os.path.join(folder, "dv", "run_tests.py"), "--sim", "sim", "--jobs", "2",
+    return lint.returncode == 0
+
+
+def run_tests(folder, tests):
+    """Run the tests in a copy; returns (status, test) with status passed, killed or a reason."""
+    cmd = [sys.executable, os.path.join(folder, "dv", "run_tests.py"), "--sim", "sim", "--jobs", "1",
            "--build", os.path.join(folder, "build", "tests")]
-    for name in row["test"].split(","):
+    for name in tests.split(","):
         cmd += ["--test", name]
     result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
     text = result.stdout.decode(errors="replace")
-    caught = [line.split()[1] for line in text.splitlines() if line.startswith("FAIL")]
+    failed = [line.split() for line in text.splitlines() if line.startswith("FAIL")]
+    ran = len([line for line in text.splitlines() if line.startswith(("PASS", "FAIL", "KNOWN"))])
+    for words in failed:
+        with open(os.path.join(folder, words[-1]), errors="replace") as handle:
+            log = handle.read()
+        if TIMEOUT not in log and VERDICT.search(log):
+            return "killed", words[1]
+    if failed:
+        with open(os.path.join(folder, failed[0][-1]), errors="replace") as handle:
+            log = handle.read()
+        why = "wall-clock time-out" if TIMEOUT in log else "failed without a testbench verdict"
+        return f"no verdict, {failed[0][1]} {why}", failed[0][1]
+    if result.returncode != 0 or ran != len(tests.split(",")):
+        return f"no verdict, {ran} of {len(tests.split(','))} tests ran", ""
+    return "passed", ""
+
+
+def run_row(row, build, baseline):
+    if baseline.get(row["test"]) != "passed":
+        return row, f"not judged, the clean tree gives {baseline.get(row['test'])}"
+    folder, why = apply_copy(row, build)
+    if folder is None:
+        return row, why
+    if not builds(folder):
+        shutil.rmtree(folder, ignore_errors=True)
+        return row, "does not build"
+    status, test = run_tests(folder, row["test"])
     shutil.rmtree(folder, ignore_errors=True)
-    if result.returncode != 0 or caught:
-        return row, "killed", caught[0] if caught else ""
-    return row, "survived", ""
+    if status == "killed":
+        return row, f"killed by {test}"
+    if status == "passed":
+        return row, "survived"
+    return row, status
+
+
+def run_clean(tests, build, number):
+    folder = os.path.join(build, f"clean{number}")
+    copy_tree(folder)
+    if not builds(folder):
+        return tests, "a build error"
+    status, test = run_tests(folder, tests)
+    shutil.rmtree(folder, ignore_errors=True)
+    return tests, status if status != "killed" else f"a failure of {test}"
+
+
+def prove(job, build):
+    """An equivalence proof of formal/mutants/; passes only on the proof script's own verdict."""
+    result = subprocess.run([sys.executable, os.path.join(PROOFS, "run.py"), "--build", os.path.join(build, "formal"),
+                             job], stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+    text = result.stdout.decode(errors="replace")
+    return job, result.returncode == 0 and "1 passed, 0 failed" in text
+
 
 
 def run(args):
+    began = time.time()
+    build = os.path.abspath(args.build)
+    os.makedirs(build, exist_ok=True)
     rows = read_table()
     selected = [row for row in rows if not args.unit or row["unit"] in args.unit]
-    killed = survived = waived = 0
+    numbers = {int(row["id"]) for row in rows}
+    jobs = sorted(os.path.basename(path) for path in glob.glob(os.path.join(PROOFS, "m*.eqy")))
+    proof_rows = {int(re.search(r"\d+", job).group()): job for job in jobs}
+    failures = []
+    for number in sorted(set(proof_rows) - numbers):
+        failures.append(f"{proof_rows[number]} names no row of the table")
+
+    # Proofs go first, as the longest jobs. The clean tree must pass every
+    # test list before any row runs, or a failure there proves nothing.
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, caught in pool.map(run_row, selected):
-            if outcome == "survived" and row.get("waiver"):
-                outcome = "survived, waived"
-                waived += 1
-            elif outcome == "survived":
-                survived += 1
-            elif outcome == "killed":
-                killed += 1
-            row["result"] = outcome + (f" by {caught}" if caught else "")
-            print(f"m{int(row['id']):>3} {row['unit']:4} {row['file']}:{row['line']} {row['result']}", flush=True)
+        wanted = [proof_rows[int(row["id"])] for row in selected if int(row["id"]) in proof_rows]
+        proofs = [pool.submit(prove, job, build) for job in wanted]
+        sets = sorted({row["test"] for row in selected})
+        baseline = dict(pool.map(run_clean, sets, [build] * len(sets), range(len(sets))))
+        for tests, status in baseline.items():
+            if status != "passed":
+                failures.append(f"clean tree gives {status} on {tests}")
+        outcomes = []
+        for row, outcome in pool.map(run_row, selected, [build] * len(selected), [baseline] * len(selected)):
+            print(f"m{int(row['id']):>3} {row['unit']:4} {row['file']}:{row['line']} {outcome}", flush=True)
+            outcomes.append((row, outcome))
+        proved = dict(future.result() for future in proofs)
+    for job, passed in proved.items():
+        print(f"{job}: {'proved equivalent' if passed else 'not proved'}", flush=True)
+
+    counts = dict.fromkeys(["killed", "waived", "proved equivalent", "does not build", "line gone", "survived",
+                            "no verdict"], 0)
+    for row, outcome in outcomes:
+        job = proof_rows.get(int(row["id"]))
+        if job and not proved[job]:
+            failures.append(f"{job} did not prove row {row['id']} equivalent")
+        if outcome == "survived" and job and proved[job]:
+            outcome = f"survived, proved equivalent by {job}"
+            counts["proved equivalent"] += 1
+        elif outcome == "survived" and row.get("waiver"):
+            outcome = "survived, waived"
+            counts["waived"] += 1
+        elif outcome.startswith("killed"):
+            counts["killed"] += 1
+            if job and proved[job]:
+                failures.append(f"row {row['id']} is killed, but {job} proves it equivalent")
+        elif outcome in counts:
+            counts[outcome] += 1
+        else:
+            counts["no verdict"] += 1
+        row["result"] = outcome
+        if outcome == "survived" or outcome.startswith(("no verdict", "not judged")):
+            failures.append(f"row {row['id']}: {outcome}")
+
+    waivers = sum(1 for row in rows if row.get("waiver"))
+    if waivers > 2:
+        failures.append(f"{waivers} rows carry a waiver, at most 2 are allowed")
     if args.record:
         write_table(rows)
-    if waived > 2:
-        print(f"{waived} waived survivors, at most 2 are allowed")
-        survived += waived - 2
-    print(f"{killed} passed, {survived} failed")
-    return 0 if survived == 0 else 1
+    print(", ".join(f"{count} {name}" for name, count in counts.items()))
+    print(f"{len(selected)} rows and {len(wanted)} proofs in {(time.time() - began) / 60:.1f} min with "
+          f"{args.jobs} jobs")
+    for failure in failures:
+        print(f"error: {failure}")
+    return 1 if failures else 0
 
 
 def main():
@@ -242,8 +372,10 @@ def main():
     draw_parser.add_argument("--test", action="append", default=[], help="unit=test[,test]")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", action="append")
-    run_parser.add_argument("--record", action="store_true")
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--record", action="store_true", default=os.environ.get("MUTANT_RECORD") == "1")
+    run_parser.add_argument("--jobs", type=int,
+                            default=int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2))))
+    run_parser.add_argument("--build", default=os.environ.get("MUTANT_BUILD", os.path.join(ROOT, "build", "mutants")))
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

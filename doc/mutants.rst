@@ -1,0 +1,202 @@
+Mutation testing
+================
+
+We check that the unit tests can see a broken design by planting one-line
+faults in copies of the RTL and running the unit's tests against each copy.
+These are deliberate test faults. They are never applied to the design
+itself, and no switch in the RTL turns them on.
+
+Drawing faults
+--------------
+
+``scripts/mutants.py draw`` lists every RTL line of the chosen units that one
+of its fixed operators can change (``==`` to ``!=``, ``&&`` to ``||``, ``<``
+to ``<=``, ``+ 1`` to ``- 1``, ``1'b0`` to ``1'b1`` and so on, first match
+wins). It sorts them into control and data lines, shuffles each pool with
+``shuf`` from a seeded random source and takes half of the rows from each.
+The rows go into the table ``dv/mutants/mutants.tsv`` with the old text, the
+new text and the tests that must catch the fault. The table was committed
+before the first run. Later draws only add rows, and a row leaves the count
+only when its copy does not build or its line is gone. For example, rows 31
+and 32 were added by::
+
+    python3 scripts/mutants.py draw --count 2 --seed 20261221
+
+They replace row 21, whose copy does not build, and row 28, whose line was
+removed from the detector.
+
+Running the table
+-----------------
+
+``make mutants`` runs ``scripts/mutants.py run``. The script first copies the
+clean tree once for every distinct test list of the table and runs that list
+under the simulator. A list that fails on the clean tree leaves its rows
+"not judged" and fails the target, because a failure then says nothing about
+the fault. Then, for each row, it copies the tree, finds the old line by its
+text, replaces it, lints the top level with Verilator to see that the copy
+builds and runs the row's tests. Lines move as the RTL is edited. A text
+that occurs more than once in its file (``if (!rst_n) begin``) is followed
+from the newest committed version that still holds it at the drawn line
+number through every later edit, so that another line with the same text is
+never taken for it. The equivalence proofs of
+``formal/mutants/`` run in the same pool as the rows.
+
+A row is killed only when a test fails with the testbench's own verdict in
+its log: ``TEST FAILED``, an error or fatal message raised while the
+simulation runs (the cycle watchdog is one) or a failed assertion. A compile
+error, a crash without such a verdict and the runner's wall-clock limit give
+"no verdict" instead, which fails the target.
+
+The copies go to ``build/mutants/`` and the script runs half as many jobs as
+the machine has cores. Every job is one simulator or one eqy run. The
+options below can also be set for ``make mutants`` through the environment.
+
+.. list-table:: Options of ``scripts/mutants.py run``
+   :header-rows: 1
+
+   * - Option
+     - Environment
+     - Use
+   * - ``--build DIR``
+     - ``MUTANT_BUILD``
+     - folder for the copies and proofs
+   * - ``--jobs N``
+     - ``MUTANT_JOBS``
+     - jobs at once
+   * - ``--record``
+     - ``MUTANT_RECORD=1``
+     - write the results back into the table
+   * - ``--unit U``
+     -
+     - only the rows of unit U (repeatable)
+
+.. list-table:: Results of a row
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Result
+     - Meaning
+     - ``make mutants``
+   * - killed by *test*
+     - *test* failed with a testbench verdict
+     - passes
+   * - survived, proved equivalent by *job*
+     - every test passed, and the eqy job proves the copy equal to the design
+     - passes
+   * - survived, waived
+     - every test passed, and the row carries a written reason
+     - passes, for at most two rows
+   * - does not build, line gone
+     - the row leaves the count
+     - passes
+   * - survived
+     - every test passed
+     - fails
+   * - no verdict, not judged
+     - the row could not be decided
+     - fails
+
+The target also fails when an eqy job does not end with the designs proved
+equivalent, when a job proves a killed row equivalent (one of the two is
+then wrong), or when more than two rows of the table carry a waiver.
+
+Equivalent faults
+-----------------
+
+A survivor gets a new test written from the specification, or a proof that
+the fault cannot change anything seen at the unit's ports. The proofs are
+eqy jobs in ``formal/mutants/``, one per row (``m019.eqy``).
+``formal/mutants/run.py`` writes the row's file as it is (``gold.sv``) and
+with the row applied (``gate.sv``), lists the unit's other sources and runs
+eqy. A job passes only when eqy exits cleanly and reports the designs
+equivalent. Each job runs both sides through the same script, and eqy
+proves every partition between matched registers and memories by induction
+with the ``sat`` strategy.
+
+Row 19 (``bdg_acq_fft_stage``)
+  The stage halves each butterfly output with ``R(x) = sat18((x + 1) >> 1)``
+  from the FFT section of the Acquisition specification. The fault
+  turns the upper clamp from ``rounded > RAIL_MAX`` into
+  ``rounded >= RAIL_MAX``. It changes only the case ``rounded == RAIL_MAX``,
+  where the clamp returns ``RAIL_MAX``, which is the value the unclamped path
+  would have returned, so no output can differ. ``m019.eqy`` proves this on
+  the stage itself, through the harness ``m019_stages.sv``, which holds the
+  ten stages of the shipped FFT (``STAGE`` 0 to 9, ``MAX_LOG2`` 10,
+  ``RAIL_W`` 18) side by side with every input free. The boundary holds for
+  the unit because ``bdg_acq_fft_stage`` is used only in ``bdg_acq_fft``,
+  which the unit instantiates once with those parameters, and nothing
+  outside the stage refers to its internals. Because every stage behaves as
+  before for any input sequence, so does the FFT, and the rest of the unit
+  sees the FFT only at its ports.
+
+Row 30 (``bdg_acq``)
+  The unit clamps ``acq.fft_log2`` to 6 to ``log2(MAX_FFT)``, as the
+  Settings section of the Acquisition specification gives. The fault
+  turns ``fft_log2 < MIN_LOG2`` into ``fft_log2 <= MIN_LOG2``. At 6 it then
+  overwrites the value with 6, which changes nothing. ``m030.eqy`` proves it
+  on the unit's own logic (``bdg_acq`` at the shipped ``MAX_FFT`` of 1,024,
+  ring and configuration interfaces flattened into ports) with every
+  ``bdg_acq_*`` submodule kept as a black box. The fault lies in the unit's
+  own file, the submodules and their parameters are the same on both sides,
+  and eqy pairs the black-box instances by name, so their outputs are the
+  same free signals on both sides. Equal logic around equal black boxes
+  gives equal submodule inputs and equal ports for any sequence, which is
+  the whole unit's equivalence.
+
+Both proofs hold at the shipped sizes only. The reduced sizes of the formal
+and layout builds (``MAX_FFT`` of 64) were not proved, although the argument
+above does not depend on the size.
+
+A proof that cannot fail would prove nothing, so each job was also run,
+outside the target, on a fault that does change the output. For row 19 the
+clamp was moved to ``rounded >= RAIL_MAX - 1``, and eqy found 21 partitions
+not equivalent and exited with code 2 after 4.7 minutes. For row 30 the
+test became ``fft_log2 <= MIN_LOG2 + 1``, which turns a size of 128 points
+into 64, and eqy found the partition ``fft_log2`` not equivalent and exited
+with code 2 after 2.8 minutes. ``run.py`` reports both as not proved. Row 19
+was also proved, outside the target, on the FFT in place (``bdg_acq_fft``
+with its delay lines and twiddles, 4,990 partitions, 13 minutes), and row 30
+on the whole unit without black boxes (11,966 partitions, about 38 minutes
+in two parts on one work folder).
+
+A few wide partitions of the whole unit without black boxes (the lanes' segment select) keep
+Yosys's SAT solver busy for many minutes although both sides hold the same
+logic. Both jobs therefore stop the SAT strategy after 20 seconds and hand
+such a partition to ABC's PDR engine through SymbiYosys, which proves it
+for every depth. A partition that either engine finds different fails the
+job.
+
+Results
+-------
+
+The table holds the result of the last recorded run, which covered every
+row and both proofs. Of its 32 rows, 30 count (16 in control logic and 14 in
+data paths), because row 21 does not build (the narrowed coefficient no
+longer matches the array it is connected to) and the line of row 28 is gone.
+
+.. list-table:: Outcome of the 32 rows
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+     - Count
+   * - killed
+     - 1 to 8, 10 to 18, 22 to 27, 29, 31, 32
+     - 26
+   * - survived, proved equivalent by eqy
+     - 19, 30
+     - 2
+   * - survived, waived
+     - 9, 20
+     - 2
+   * - does not build
+     - 21
+     - 1
+   * - line gone
+     - 28
+     - 1
+
+The recorded run (``MUTANT_RECORD=1 MUTANT_JOBS=6 make mutants``) took
+4.9 minutes for the 32 rows and the two proofs, with six jobs on a shared
+eight-core machine, and exited with 0. ``make mutants`` without options runs
+half as many jobs as the machine has cores.
