@@ -155,7 +155,10 @@ pnr`` just before:
      - 17 s
 
 ``make eqcheck`` took 158 s in all. The cells are the instances of
-``6_final.v``, without fill and tap cells.
+``6_final.v``, without fill and tap cells. After a later change to the
+timing unit's midpoint rule, ``bdg_tim`` was laid out and proved again
+(``make pnr PNR_UNIT=tim`` then ``make eqcheck EQCHECK_UNITS=tim``):
+equivalent, proof 17 s, 22 s in all.
 
 The proof can fail, as these runs show. The first two ran the hook of ``make
 eqcheck`` on one netlist, and the second is a deliberate test bug on a copy
@@ -177,8 +180,10 @@ of a routed netlist:
 Not run
 -------
 
-* ctl, fe, cap, acq, llr, ldp and dma have no passing layout yet, so none of
-  them has been proved. No make target proves their synthesized netlists.
+* ctl, fe, cap, acq, llr, ldp and dma now have passing layouts, but their
+  routed netlists have not been proved. A trial of the hook on their
+  synthesized netlists proved cap, fe and ctl and ended with no answer for
+  dma, llr, acq and ldp.
 * A layout made at reduced sizes is proved only if ``EQCHECK_PARAMS`` gives
   the same parameters, because the layout folder does not record them.
   Otherwise the proof fails.

@@ -52,14 +52,28 @@ irq <-------+-----+  registers, schedule, time counter, modcod and code tables
 ## Running
 
 ```
-make lint     # Verilator -Wall and slang on each build
-make test     # every test under the simulator and Verilator
-make elab     # synthesis elaboration check
-make model    # protocol models (outside CI)
+make lint      # Verilator -Wall and slang on each build
+make elab      # synthesis elaboration check
+make test      # every test under the simulator and Verilator
+make coverage  # line and branch coverage under Verilator
+make formal    # SymbiYosys proofs of the correctness invariants
+make mutants   # planted one-line faults against their tests
+```
+
+Outside CI:
+
+```
+make model                 # Murphi models of the ring, bank and decoder protocols
+make synth                 # synthesis and static timing of the full design
+make pnr PNR_UNIT=dma      # layout of one unit (PNR_SMALL=1 for reduced sizes)
+make gates                 # synthesized top: one top-level test, reset from X
+make eqcheck               # routed units proved equal to their RTL
 ```
 
 CI runs `bash .ci/run`, which installs its packages and calls `make lint`,
-`make elab` and `make test`. `tools/README.rst` says which tool runs each step.
+`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`.
+A step may fail only if it is named in `dv/known_issues.list`.
+`tools/README.rst` says which tool runs each step.
 
 ## Results
 
@@ -77,7 +91,11 @@ requirements' targets are unchanged; a missed one is listed in
 | Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 979,137 measured symbols; a burst holds at most 992,305 symbols by its field widths, so 1e6 in one burst has not been shown (known issue) | `make test` (`loop_ramp_target`) |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches | 99.0% of lines, 98.6% of branches | `make coverage` |
-| Clock | 425 MHz at the slow corner | every unit and the full design meet it in static timing after synthesis; tim, pll, dmp and out meet both corners after layout | `make synth`, `make pnr` |
+| Clock | 425 MHz at the slow corner | every unit and the full design meet it in static timing after synthesis | `make synth` |
+| Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | all eleven units pass, ctl, acq and ldp at reduced sizes (`PNR_SMALL=1`); the top was not laid out | `make pnr` |
+| Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | tim, pll, dmp and out proved equal; top_smoke and the reset check pass on the full-size netlist | `make eqcheck`, `make gates` |
+| Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay, record order and the tail pointer bounded at 18, 27 and 21 clocks | `make formal` |
+| Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent by eqy, 2 waived; 4.9 min with six jobs | `make mutants` |
 
 The acquisition targets take Es/N0 as symbol energy over N0 at the block's
 input. Their stimulus is shaped with root-raised-cosine pulses and passed
