@@ -35,7 +35,7 @@ gates_sim = cd $(ROOT) && { /usr/bin/time -f 'simulator: %e s, %M kB' \
   > $(5) 2>&1; code=$$?; tail -3 $(5); $(PYTHON) scripts/sim_verdict.py $(5) $$code; }
 
 # Equivalence of a routed unit to its RTL (tools/eqcheck_unit.sh)
-# $(call eqcheck_run,UNIT,ROUTED NETLIST,WORK FOLDER,LIBRARIES,PARAMETERS)
+# $(call equiv_run,UNIT,ROUTED NETLIST,WORK FOLDER,LIBRARIES,PARAMETERS)
 EQCHECK_UNIT := $(ROOT)/tools/eqcheck_unit.sh
-EQCHECK_BUDGET_S ?= 1800
-eqcheck_run = cd $(ROOT) && $(EQCHECK_UNIT) $(1) $(2) $(3) $(JOBS) $(EQCHECK_BUDGET_S) "$(5)" $(4)
+EQUIV_BUDGET_S ?= 1800
+equiv_run = cd $(ROOT) && $(EQCHECK_UNIT) $(1) $(2) $(3) $(JOBS) $(EQUIV_BUDGET_S) "$(5)" $(4)
