@@ -36,8 +36,8 @@ PNR_BC_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
 
 # Netlist checks (outside CI). make gates synthesizes the top and runs
 # GATES_TEST and the reset check from X on the netlist, at full size or, with
-# GATES_SMALL=1, at SMALL_PARAMS. make eqcheck proves every routed unit in
-# SYN_BUILD (at least EQCHECK_REQUIRED) equal to its RTL.
+# GATES_SMALL=1, at SMALL_PARAMS. make equiv proves every routed unit in
+# SYN_BUILD (at least EQUIV_REQUIRED) equal to its RTL.
 GATES_SMALL ?=
 GATES_TEST ?= top_smoke
 GATES_RESET_CLOCKS ?= 1
@@ -47,9 +47,9 @@ GATES_NETLIST = $(GATES_WORK)/bdg_top_gates.v
 GATES_DEFINES = $(foreach param,$(GATES_PARAMS),+define+BDG_GATES_$(param)) \
   $(foreach param,$(filter RING_SAMPLES=%,$(GATES_PARAMS)),+define+BDG_TB_$(param))
 GATES_TEST_LINE = $(shell awk '$$1 == "$(GATES_TEST)"' dv/top/tests.list)
-EQCHECK_REQUIRED := tim pll dmp out
-EQCHECK_UNITS ?= $(sort $(EQCHECK_REQUIRED) $(patsubst pnr_%,%,$(notdir $(wildcard $(SYN_BUILD)/pnr_*))))
-EQCHECK_PARAMS ?=
+EQUIV_REQUIRED := tim pll dmp out
+EQUIV_UNITS ?= $(sort $(EQUIV_REQUIRED) $(patsubst pnr_%,%,$(notdir $(wildcard $(SYN_BUILD)/pnr_*))))
+EQUIV_PARAMS ?=
 
 # Routed timing of one corner with OpenSTA. $(call layout_timing,CORNER,LIBRARIES)
 layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spef \
@@ -58,7 +58,7 @@ layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spe
   || { tail -20 $(PNR_WORK)/layout_timing_$(1).log; exit 1; }
 
 .PHONY: all lint lint-verilator lint-slang test elab model formal coverage mutants clean synth pnr \
-  gates eqcheck
+  gates equiv
 
 all: lint test elab
 
@@ -114,13 +114,13 @@ gates:
 	$(call gates_sim,dv/gates/reset_gates.f,bdg_gates_reset_tb,$(GATES_NETLIST),1,$(GATES_WORK)/reset_check.log,$(GATES_DEFINES) +reset_clocks=$(GATES_RESET_CLOCKS))
 	$(call gates_sim,dv/gates/tb_top_gates.f,$(word 3,$(GATES_TEST_LINE)),$(GATES_NETLIST),$(word 4,$(GATES_TEST_LINE)),$(GATES_WORK)/$(GATES_TEST).log,$(GATES_DEFINES) $(wordlist 5,99,$(GATES_TEST_LINE)))
 
-eqcheck:
-	@failed=""; for unit in $(EQCHECK_UNITS); do \
-	  $(call eqcheck_run,$$unit,$(SYN_BUILD)/pnr_$$unit/results/asap7/bdg_$$unit/base/6_final.v,$(BUILD)/eqcheck/$$unit,$(SYN_LIBS),$(EQCHECK_PARAMS)) \
+equiv:
+	@failed=""; for unit in $(EQUIV_UNITS); do \
+	  $(call equiv_run,$$unit,$(SYN_BUILD)/pnr_$$unit/results/asap7/bdg_$$unit/base/6_final.v,$(BUILD)/equiv/$$unit,$(SYN_LIBS),$(EQUIV_PARAMS)) \
 	    || failed="$$failed $$unit"; \
 	done; \
-	echo "eqcheck results:"; cat $(foreach unit,$(EQCHECK_UNITS),$(BUILD)/eqcheck/$(unit)/result.txt); \
-	test -z "$$failed" || { echo "eqcheck failed:$$failed"; exit 1; }
+	echo "equivalence results:"; cat $(foreach unit,$(EQUIV_UNITS),$(BUILD)/equiv/$(unit)/result.txt); \
+	test -z "$$failed" || { echo "equivalence failed:$$failed"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -5,7 +5,7 @@ Before a release, every unit of Budgie-BDM is laid out, and we check the
 netlists in two more ways that the per-landing CI does not run. Each routed
 unit must be proved equal to its RTL, and the synthesized top must pass a
 top-level test and come out of a reset from X with every control output
-known. ``make eqcheck`` runs the proofs and ``make gates`` runs the two
+known. ``make equiv`` runs the proofs and ``make gates`` runs the two
 simulations. The page "Tools" names the tool behind each step, and "Synthesis
 and timing" has the layout results.
 
@@ -103,7 +103,7 @@ a plusarg, never to the design:
 Equivalence of the routed units
 -------------------------------
 
-``make eqcheck`` proves every unit with a layout in the layout folder
+``make equiv`` proves every unit with a layout in the layout folder
 (``build/syn/pnr_<unit>``), and always tim, pll, dmp and out, against its
 RTL. For each unit it synthesizes the unit again to write the inner stages
 of synthesis, which guide the search but are not trusted. It then writes a
@@ -111,7 +111,7 @@ reference of the RTL with the RAM macros as boxes, compared at their pins,
 and proves the routed netlist (``6_final.v``, with the clock tree and the
 buffers of repair and routing) against it. A unit without a routed netlist
 fails, as does a proof that ends with no answer or runs over
-``EQCHECK_BUDGET_S`` (1,800 s).
+``EQUIV_BUDGET_S`` (1,800 s).
 
 The claim is one-way. Every power-up state of the netlist acts as some
 power-up state of the RTL, registers are matched by behaviour rather than one
@@ -122,7 +122,7 @@ registers left without a partner. The proof does not check clock crossings.
 The design has one clock, and ``pps`` enters through the synchronizer
 wrapper.
 
-Results of ``make eqcheck``, with three threads, on layouts made by ``make
+Results of ``make equiv``, with three threads, on layouts made by ``make
 pnr`` just before:
 
 .. list-table::
@@ -154,14 +154,14 @@ pnr`` just before:
      - 13 s
      - 17 s
 
-``make eqcheck`` took 158 s in all. The cells are the instances of
+``make equiv`` took 158 s in all. The cells are the instances of
 ``6_final.v``, without fill and tap cells. After a later change to the
 timing unit's midpoint rule, ``bdg_tim`` was laid out and proved again
-(``make pnr PNR_UNIT=tim`` then ``make eqcheck EQCHECK_UNITS=tim``):
+(``make pnr PNR_UNIT=tim`` then ``make equiv EQUIV_UNITS=tim``):
 equivalent, proof 17 s, 22 s in all.
 
 The proof can fail, as these runs show. The first two ran the hook of ``make
-eqcheck`` on one netlist, and the second is a deliberate test bug on a copy
+equiv`` on one netlist, and the second is a deliberate test bug on a copy
 of a routed netlist:
 
 .. list-table::
@@ -174,7 +174,7 @@ of a routed netlist:
      - not equivalent at ``out_link.desc[89]`` (exit 1, 140 s)
    * - Copy of the routed ``bdg_out`` with one AND2 cell changed to OR2
      - not equivalent (exit 1, 48 s)
-   * - ``make eqcheck EQCHECK_UNITS=cap``, no layout of cap
+   * - ``make equiv EQUIV_UNITS=cap``, no layout of cap
      - failed, no routed netlist
 
 Not run
@@ -184,7 +184,7 @@ Not run
   routed netlists have not been proved. A trial of the hook on their
   synthesized netlists proved cap, fe and ctl and ended with no answer for
   dma, llr, acq and ldp.
-* A layout made at reduced sizes is proved only if ``EQCHECK_PARAMS`` gives
+* A layout made at reduced sizes is proved only if ``EQUIV_PARAMS`` gives
   the same parameters, because the layout folder does not record them.
   Otherwise the proof fails.
 * The netlist simulation runs the synthesized netlist, not a routed one, and

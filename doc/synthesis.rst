@@ -601,7 +601,7 @@ Netlist checks
 
 The top-level test and the reset check from unknown state on the
 synthesized netlist (``make gates``), and the equivalence proofs of the
-routed units (``make eqcheck``), are described with their results in "Sign-off
+routed units (``make equiv``), are described with their results in "Sign-off
 checks".
 
 Not run

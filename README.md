@@ -67,7 +67,7 @@ make model                 # Murphi models of the ring, bank and decoder protoco
 make synth                 # synthesis and static timing of the full design
 make pnr PNR_UNIT=dma      # layout of one unit (PNR_SMALL=1 for reduced sizes)
 make gates                 # synthesized top: one top-level test, reset from X
-make eqcheck               # routed units proved equal to their RTL
+make equiv               # routed units proved equal to their RTL
 ```
 
 CI runs `bash .ci/run`, which installs its packages and calls `make lint`,
@@ -93,7 +93,7 @@ requirements' targets are unchanged; a missed one is listed in
 | Coverage | 90% of lines and branches | 99.0% of lines, 98.6% of branches | `make coverage` |
 | Clock | 425 MHz at the slow corner | every unit and the full design meet it in static timing after synthesis | `make synth` |
 | Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | all eleven units pass, ctl, acq and ldp at reduced sizes (`PNR_SMALL=1`); the top was not laid out | `make pnr` |
-| Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | tim, pll, dmp and out proved equal; top_smoke and the reset check pass on the full-size netlist | `make eqcheck`, `make gates` |
+| Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | tim, pll, dmp and out proved equal; top_smoke and the reset check pass on the full-size netlist | `make equiv`, `make gates` |
 | Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay, record order and the tail pointer bounded at 18, 27 and 21 clocks | `make formal` |
 | Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent by eqy, 2 waived; 4.9 min with six jobs | `make mutants` |
 
