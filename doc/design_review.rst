@@ -23,14 +23,14 @@ R2. The last column names the test or run that covers each case.
      - The front end marks the first sample of each window with a
        start-of-window tag and the burst id. The ring keeps a queue of window
        boundaries, and each window starts on a new ring word.
-     - ``cap_touch``; ``ctl_sched`` (close and next start in one clock); ``top_touching_windows`` (known issue)
+     - ``cap_touch``; ``ctl_sched`` (close and next start in one clock); ``top_touching_windows``
    * - DR-2
      - Host backpressure delays burst n until window n+1 is being written.
        Burst done for n then closes window n+1, which is truncated.
      - critical
      - Burst done carries the burst id, and the ring stops writing only the
        window with that id.
-     - ``cap_done_older``; ``top_host_stall`` (known issue)
+     - ``cap_done_older``; ``top_host_stall``
    * - DR-3
      - With two codewords the carrier loop knows only the modulation after
        the header, cannot place the second unique word, and a slip in
@@ -69,7 +69,7 @@ R2. The last column names the test or run that covers each case.
        its beats are buffered, records are retained until their last OKAY and
        sent again after a DMA reset, and a receive reset drops a partial
        record once its issued bursts complete.
-     - ``dma_err_slverr``, ``dma_err_decerr``, ``dma_rx_reset``; ``top_dma_error`` (known issue)
+     - ``dma_err_slverr``, ``dma_err_decerr``, ``dma_rx_reset``; ``top_dma_error``
    * - DR-8
      - P = 8,192 with N = 1,024 at 50 Msym/s is legal, but its acquisition is
        longer than a one-codeword burst, so back-to-back bursts build a backlog.
@@ -77,7 +77,7 @@ R2. The last column names the test or run that covers each case.
      - No hardware change. The specification gives the acquisition time and
        the profiles that sustain back-to-back bursts, and others report
        overrun.
-     - acquisition time formula and table in the specification, ``acq_time`` (known issue); top-level test outside the envelope not yet built
+     - acquisition time formula and table in the specification, ``acq_time``; top-level test outside the envelope not yet built
    * - DR-9
      - The window ignored the front-end group delay, so time tags were late
        and a burst at the end of the timing window was missed.
@@ -85,7 +85,7 @@ R2. The last column names the test or run that covers each case.
      - The window opens one group delay after the entry's start, the
        decimation phase resets at the start, and the time tag is taken from
        the start.
-     - ``ctl_sched`` (open at start plus group delay), ``fe_filters`` (latency and phase reset), time tags in ``top_main_path`` (known issue)
+     - ``ctl_sched`` (open at start plus group delay), ``fe_filters`` (latency and phase reset), time tags in ``top_main_path``
    * - DR-10
      - A preamble at hypothesis 0 made the replay start before the window and
        moved release backwards.
