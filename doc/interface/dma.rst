@@ -54,6 +54,11 @@ records before it was OKAY. ``head`` reads the head pointer, and
 ``rec_written[ring]`` is high for one clock, in the first clock that shows
 the new head.
 
+Because records of both rings are taken in one order, a status record's head
+never moves before the frame records ahead of it are written. Software that
+reads the status head before the frame head therefore finds every frame
+record of each burst whose status record it sees.
+
 For example, with an 8 KB frame ring, tail at 0 and issue at 4,096, the free
 space is 4,080 bytes. One 2,080-byte record fits and moves issue to 6,176,
 and a second one then sees 2,000 bytes free and waits, even though the head

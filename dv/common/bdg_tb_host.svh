@@ -674,13 +674,19 @@ class bdg_host;
     return s;
   endfunction
 
-  // One poll: frames first, so a burst's frames are in before its status record
+  // One poll. The status head is read before the frame head, because a head
+  // moves only past records whose earlier records in both rings are done, so
+  // every frame of a burst whose status record is seen is then in the frame
+  // ring. Reading the frame head first races with records written between
+  // the two reads.
   task automatic poll();
     bit [31:0] head;
+    bit [31:0] status_head;
     bdg_frame_rec f;
     bdg_status_rec s;
     bit moved;
     if (stalled) return;
+    bus.read(REG_ST_HEAD, status_head);
     bus.read(REG_FR_HEAD, head);
     moved = 0;
     while (frame_tail != int'(head)) begin
@@ -700,7 +706,7 @@ class bdg_host;
       moved = 1;
     end
     if (moved) bus.write(REG_FR_TAIL, 32'(frame_tail));
-    bus.read(REG_ST_HEAD, head);
+    head = status_head;
     moved = 0;
     while (status_tail != int'(head)) begin
       if (STATUS_RECORD_BYTES > (int'(head) - status_tail + status_size) % status_size) begin
