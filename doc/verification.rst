@@ -121,9 +121,11 @@ Testbench components
        rate error it leaves walks the carrier off over a 2,000-symbol
        payload (seen as a loop that ended at 0.02 cycles per symbol).
    * - Host (``bdg_host``)
-     - Polls the head registers, parses records between tail and head
-       (frame ring first), hands them to the scoreboard and advances the
-       tails.
+     - Reads the status head and then the frame head, parses the frame
+       records and then the status records between tail and head, hands
+       them to the scoreboard and advances the tails. Reading the status
+       head first means every frame of a burst whose status record is seen
+       has already been written.
    * - Scoreboard (``bdg_scoreboard``)
      - Checks every frame and status record in burst order (below).
 
