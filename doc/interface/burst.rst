@@ -23,8 +23,10 @@ pulses and sent in this order:
      - transmitted bits / bits per symbol
      - BPSK or QPSK, from the modcod entry
 
-A burst carries C codewords (the modcod entry's ``codewords`` field), each
-preceded by its own unique word. Every field has the same symbol energy.
+A burst carries C codewords (the modcod entry's ``codewords`` field, 0 to
+63), each preceded by its own unique word. Every field has the same symbol
+energy. For example 31 codewords of the rate-1/2 code with k = 16,384 in BPSK
+(S = 32,768) after a 1,024-symbol preamble make a burst of 1,018,944 symbols.
 
 Symbol mapping
 --------------

@@ -52,27 +52,27 @@ frame is delivered whether or not its CRC and parity checks passed.
      - type
      - ``0xF5``
    * - 0x04
-     - 3:0
+     - 5:0
      - codeword index
      - codeword within the burst, from 0
    * -
-     - 7:4
+     - 11:6
      - codewords
      - C, the codewords per burst of the modcod entry
    * -
-     - 8
+     - 12
      - CRC ok
      - computed CRC equals received CRC
    * -
-     - 9
+     - 13
      - parity ok
      - the decoder ended on a valid codeword
    * -
-     - 10
+     - 14
      - truncated
      - the codeword had erased symbols (``truncated`` of the CW token)
    * -
-     - 11
+     - 15
      - overrun
      - ``flags.overrun`` of the burst's START descriptor
    * -
@@ -205,21 +205,17 @@ configuration error, no detection, empty modcod entry).
      - locked
      - ``res.locked``
    * -
-     - 15:12
+     - 15:10
      - frames
      - frame records sent for this burst
    * -
-     - 19:16
+     - 21:16
      - frames CRC ok
      - frame records of this burst with CRC ok set
    * -
-     - 23:20
+     - 27:22
      - frames parity ok
      - frame records of this burst with parity ok set
-   * -
-     - 31:24
-     - slips
-     - ``res.slips``
    * - 0x08
      - 15:0
      - status sequence
@@ -257,9 +253,13 @@ configuration error, no detection, empty modcod entry).
      - peak bin
      - ``acq.peak_bin``
    * -
-     - 26:16
+     - 20:10
      - peak hypothesis
      - ``acq.peak_hyp``
+   * -
+     - 31:24
+     - slips
+     - ``res.slips``
    * - 0x28
      - 16:0
      - index

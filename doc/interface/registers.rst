@@ -566,7 +566,7 @@ The table has two pages of 64 entries. Entry i of page p sits at 0x1000 +
    * - Word
      - Fields
    * - +0x0
-     - [0] valid, [1] qpsk, [7:4] codewords, [12:8] lift_m, [20:16] rows,
+     - [0] valid, [1] qpsk, [7:2] codewords, [12:8] lift_m, [20:16] rows,
        [29:24] cols
    * - +0x4
      - [10:0] code_base, [27:16] code_len
