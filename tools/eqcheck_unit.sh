@@ -52,6 +52,14 @@ TMPDIR=/tmp gatesyn ref --top "$top" $ref_options -D BDG_RAM_MACROS --ignore-ass
 grep -E '^(x|z|undriven|full_case|parallel_case|latch|async|init) ' "$work/ref_findings.txt" \
   | sed "s/^/$top: reference finding: /" | tee -a "$log"
 
+# Where the reference holds an x (an out-of-range read of a tiled RAM, a
+# default that cannot be reached), the netlist may give any value there, as
+# synthesis may. A pass then says less, so the result line names it.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/ref_findings.txt"; then
+  golden_x=dont_care
+fi
+
 # Inputs one folder below the job, as real files
 cp "$routed" "$work/in/net.v"
 lib_list=""
@@ -66,7 +74,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
@@ -82,8 +90,8 @@ status=$?
 seconds=$(($(date +%s) - start))
 tail -5 "$work/run.log"
 case $status in
-  0) echo "$top: EQCHECK PASSED, proof $seconds s, $(($(date +%s) - started)) s in all" | tee -a "$log" ;;
+  0) echo "$top: EQCHECK PASSED, proof $seconds s, $(($(date +%s) - started)) s in all, golden_x $golden_x, parameters: ${params:-none}" | tee -a "$log" ;;
   1) fail "not equivalent, exit 1 after $seconds s" ;;
-  2) fail "no answer, exit 2 after $seconds s" ;;
+  2) fail "no answer, exit 2 after $seconds s of $budget, golden_x $golden_x" ;;
   *) fail "exit $status after $seconds s, see $work/run.log" ;;
 esac
