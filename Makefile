@@ -33,11 +33,14 @@ PNR_PARAMS = $(if $(PNR_SMALL),$(foreach param,$(patsubst -G%,%,$(SMALL_PARAMS))
 PNR_WORK = $(SYN_BUILD)/pnr_$(PNR_UNIT)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/bdg_$(PNR_UNIT)/base
 PNR_BC_LIBS = $(subst _SS_,_FF_,$(SYN_LIBS))
+# The sizes of a layout stay in its folder, for make equiv
+PNR_SIZES = $(PNR_WORK)/sizes.txt
 
 # Netlist checks (outside CI). make gates synthesizes the top and runs
 # GATES_TEST and the reset check from X on the netlist, at full size or, with
 # GATES_SMALL=1, at SMALL_PARAMS. make equiv proves every routed unit in
-# SYN_BUILD (at least EQUIV_REQUIRED) equal to its RTL.
+# SYN_BUILD (at least EQUIV_REQUIRED) equal to its RTL, at the sizes its
+# layout recorded, or at EQUIV_PARAMS for every unit where that is given.
 GATES_SMALL ?=
 GATES_TEST ?= top_smoke
 GATES_RESET_CLOCKS ?= 1
@@ -100,6 +103,7 @@ synth:
 	tail -2 $(SYN_BUILD)/$(SYNTH_TOP)/sta.log
 
 pnr:
+	mkdir -p $(PNR_WORK) && echo "$(PNR_PARAMS)" > $(PNR_SIZES)
 	$(call synth_run,bdg_$(PNR_UNIT),rtl/common.f rtl/$(PNR_UNIT).f rtl/ram_macros.f,$(PNR_PARAMS),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist)
 	$(call pnr_run,$(SYN_BUILD)/pnr_$(PNR_UNIT),$(PNR_UNIT),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist/bdg_$(PNR_UNIT).v,$(PNR_TARGET))
 	$(call layout_timing,WC,$(SYN_LIBS))
@@ -116,7 +120,14 @@ gates:
 
 equiv:
 	@failed=""; for unit in $(EQUIV_UNITS); do \
-	  $(call equiv_run,$$unit,$(SYN_BUILD)/pnr_$$unit/results/asap7/bdg_$$unit/base/6_final.v,$(BUILD)/equiv/$$unit,$(SYN_LIBS),$(EQUIV_PARAMS)) \
+	  sizes=$(SYN_BUILD)/pnr_$$unit/sizes.txt; params="$(EQUIV_PARAMS)"; \
+	  if [ -z "$$params" ] && [ -f $$sizes ]; then params=$$(cat $$sizes); fi; \
+	  if [ -z "$(EQUIV_PARAMS)" ] && [ -d $(SYN_BUILD)/pnr_$$unit ] && [ ! -f $$sizes ]; then \
+	    mkdir -p $(BUILD)/equiv/$$unit; \
+	    echo "bdg_$$unit: FAILED, the layout recorded no sizes" > $(BUILD)/equiv/$$unit/result.txt; \
+	    failed="$$failed $$unit"; continue; \
+	  fi; \
+	  $(call equiv_run,$$unit,$(SYN_BUILD)/pnr_$$unit/results/asap7/bdg_$$unit/base/6_final.v,$(BUILD)/equiv/$$unit,$(SYN_LIBS),$$params) \
 	    || failed="$$failed $$unit"; \
 	done; \
 	echo "equivalence results:"; cat $(foreach unit,$(EQUIV_UNITS),$(BUILD)/equiv/$(unit)/result.txt); \
