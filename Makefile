@@ -103,7 +103,7 @@ synth:
 	tail -2 $(SYN_BUILD)/$(SYNTH_TOP)/sta.log
 
 pnr:
-	mkdir -p $(PNR_WORK) && echo "$(PNR_PARAMS)" > $(PNR_SIZES)
+	mkdir -p $(PNR_WORK) && echo "$(strip $(PNR_PARAMS))" > $(PNR_SIZES)
 	$(call synth_run,bdg_$(PNR_UNIT),rtl/common.f rtl/$(PNR_UNIT).f rtl/ram_macros.f,$(PNR_PARAMS),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist)
 	$(call pnr_run,$(SYN_BUILD)/pnr_$(PNR_UNIT),$(PNR_UNIT),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist/bdg_$(PNR_UNIT).v,$(PNR_TARGET))
 	$(call layout_timing,WC,$(SYN_LIBS))
