@@ -105,25 +105,97 @@ Equivalence of the routed units
 
 ``make equiv`` proves every unit with a layout in the layout folder
 (``build/syn/pnr_<unit>``), and always tim, pll, dmp and out, against its
-RTL. For each unit it synthesizes the unit again to write the inner stages
-of synthesis, which guide the search but are not trusted. It then writes a
-reference of the RTL with the RAM macros as boxes, compared at their pins,
-and proves the routed netlist (``6_final.v``, with the clock tree and the
-buffers of repair and routing) against it. A unit without a routed netlist
-fails, as does a proof that ends with no answer or runs over
+RTL. ``make pnr`` records the sizes it laid the unit out at in
+``sizes.txt`` of that folder, and the proof uses the same sizes, so a unit
+laid out with ``PNR_SMALL=1`` is proved at ``SMALL_PARAMS``.
+``EQUIV_PARAMS`` overrides the record for every unit of the run, and a
+layout folder without a record fails.
+
+For each unit the target synthesizes the unit again to write the inner
+stages of synthesis, which guide the search but are not trusted. It then
+writes a reference of the RTL with the RAM macros as boxes, compared at
+their pins, and proves the routed netlist (``6_final.v``, with the clock
+tree and the buffers of repair and routing) against it. A unit without a
+routed netlist fails, as does a proof that ends with no answer or runs over
 ``EQUIV_BUDGET_S`` (1,800 s).
 
 The claim is one-way. Every power-up state of the netlist acts as some
-power-up state of the RTL, registers are matched by behaviour rather than one
-to one, and where the RTL holds an X the netlist must agree for any value of
-it. Registers cannot be paired one to one, because synthesis merges equal
-registers. A paired proof of ``bdg_tim`` ended with no answer, with 1,119
-registers left without a partner. The proof does not check clock crossings.
-The design has one clock, and ``pps`` enters through the synchronizer
-wrapper.
+power-up state of the RTL, and registers are matched by behaviour rather
+than one to one. Registers cannot be paired one to one, because synthesis
+merges equal registers. A paired proof of ``bdg_tim`` ended with no answer,
+with 1,119 registers left without a partner. The proof does not check clock
+crossings. The design has one clock, and ``pps`` enters through the
+synchronizer wrapper.
 
-Results of ``make equiv``, with three threads, on layouts made by ``make
-pnr`` just before:
+Where the reference holds no X, the netlist must agree for any value the
+RTL could give. Where the reference writer reports an X, the proof treats
+that X as don't-care, as synthesis does, and the netlist may give any
+value there. The result line of the unit then says ``golden_x dont_care``.
+Two kinds of X occur in our units:
+
+* A read of a tiled RAM past its last row of macros. The DMA buffer holds
+  768 beats in six rows of 128, so its held row number has three bits and
+  reads X for rows 6 and 7, which the address never reaches but the
+  register can hold at power-up. The LLR banks and the acquisition
+  detector's buffer are tiled the same way.
+* A default of a case selection that the surrounding logic cannot reach,
+  which the reference keeps as a constant X.
+
+An earlier trial with every X free had ended with no answer on the
+synthesized netlists of ``bdg_dma``, ``bdg_llr``, ``bdg_acq`` and
+``bdg_ldp``. With X as don't-care, the synthesized ``bdg_dma`` was proved
+in 28 s.
+
+Results of ``make equiv`` on commit ``c178bfa``, on layouts of that commit
+made by ``make pnr`` (``PNR_SMALL=1`` where the sizes column says reduced),
+with two or three threads on a machine shared with other jobs, so the times
+are long. Each unit ran in its own ``make equiv EQUIV_UNITS=<unit>`` call,
+and units without a layout of this commit were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells in the routed netlist
+     - X in the reference
+     - Result
+     - Proof
+     - Unit in all
+   * - bdg_dma
+     - full
+     - 15,372
+     - don't-care
+     - equivalent
+     - 17 s
+     - 24 s
+   * - bdg_acq
+     - reduced (``MAX_FFT=64``)
+     - 58,668
+     - don't-care
+     - equivalent
+     - 277 s
+     - 391 s
+   * - bdg_llr
+     - full
+     - 89,953
+     - don't-care
+     - equivalent
+     - 263 s
+     - 356 s
+   * - bdg_ldp
+     - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
+     - 155,619
+     - don't-care
+     - equivalent
+     - 579 s
+     - 773 s
+
+The cells are the instances of ``6_final.v``, which holds no fill or tap
+cells.
+
+Earlier results, on commits before ``c178bfa`` (three threads, layouts made
+just before):
 
 .. list-table::
    :header-rows: 1
@@ -154,15 +226,13 @@ pnr`` just before:
      - 13 s
      - 17 s
 
-``make equiv`` took 158 s in all. The cells are the instances of
-``6_final.v``, without fill and tap cells. After a later change to the
-timing unit's midpoint rule, ``bdg_tim`` was laid out and proved again
-(``make pnr PNR_UNIT=tim`` then ``make equiv EQUIV_UNITS=tim``):
-equivalent, proof 17 s, 22 s in all.
+After a change to the timing unit's midpoint rule, ``bdg_tim`` was laid out
+and proved again (``make pnr PNR_UNIT=tim`` then ``make equiv
+EQUIV_UNITS=tim``): equivalent, proof 17 s, 22 s in all.
 
-The proof can fail, as these runs show. The first two ran the hook of ``make
-equiv`` on one netlist, and the second is a deliberate test bug on a copy
-of a routed netlist:
+The proof can fail, as these runs show. The first ran the hook of ``make
+equiv`` on a stale netlist, and the others are deliberate test bugs on
+copies of routed netlists, run with the job file of ``make equiv``:
 
 .. list-table::
    :header-rows: 1
@@ -174,19 +244,18 @@ of a routed netlist:
      - not equivalent at ``out_link.desc[89]`` (exit 1, 140 s)
    * - Copy of the routed ``bdg_out`` with one AND2 cell changed to OR2
      - not equivalent (exit 1, 48 s)
+   * - Copy of the routed ``bdg_dma`` (commit ``c178bfa``) with one AND2
+       cell changed to OR2, X as don't-care
+     - not equivalent at ``m_axi_awaddr[10]`` (exit 1, 170 s)
    * - ``make equiv EQUIV_UNITS=cap``, no layout of cap
      - failed, no routed netlist
 
 Not run
 -------
 
-* ctl, fe, cap, acq, llr, ldp and dma now have passing layouts, but their
-  routed netlists have not been proved. A trial of the hook on their
-  synthesized netlists proved cap, fe and ctl and ended with no answer for
-  dma, llr, acq and ldp.
-* A layout made at reduced sizes is proved only if ``EQUIV_PARAMS`` gives
-  the same parameters, because the layout folder does not record them.
-  Otherwise the proof fails.
+* On commit ``c178bfa``, the routed ``bdg_fe``, ``bdg_cap`` and ``bdg_ctl``
+  have not been proved yet, and ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and
+  ``bdg_out`` have not been laid out or proved.
 * The netlist simulation runs the synthesized netlist, not a routed one, and
   without timing. ``make gates`` runs ``top_smoke``, and only
   ``top_main_path`` besides it has run on the netlist. The other top-level
