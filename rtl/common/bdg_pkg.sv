@@ -24,8 +24,17 @@ package bdg_pkg;
   localparam int RING_INDEX_W = 17;
   localparam int HEADER_SYMBOLS = 128;
   localparam int UW_SYMBOLS = 64;
-  localparam int MAX_CODEWORDS = 15;
-  localparam int CW_INDEX_W = 4;
+  localparam int PREAMBLE_LEN_W = 14;
+  localparam int PAYLOAD_SYMBOLS_W = 16;
+  localparam int MAX_CODEWORDS = 63;
+  localparam int CW_INDEX_W = 6;
+  localparam int ITERATIONS_W = 6;
+  localparam int PRE_LFSR_W = 24;
+  localparam int DERAND_POLY_W = 32;
+  localparam int NORM_W = 4;
+  localparam int PEAK_BIN_W = 10;
+  localparam int PEAK_HYP_W = 11;
+  localparam int SLIPS_W = 8;
 
   // Code geometry limits of the table format
   localparam int MAX_LIFT = 16;
@@ -51,6 +60,9 @@ package bdg_pkg;
   // Host side
   localparam int AXIL_ADDR_W = 16;
   localparam int AXIL_DATA_W = 32;
+  localparam int AXIL_STRB_W = AXIL_DATA_W / 8;
+  localparam int AXI_PROT_W = 3;
+  localparam int AXI_RESP_W = 2;
   localparam int AXI_ID_W = 4;
   localparam int AXI_DATA_W = 128;
   localparam int AXI_STRB_W = AXI_DATA_W / 8;
@@ -58,6 +70,7 @@ package bdg_pkg;
   localparam int FRAME_HEADER_BYTES = 32;
   localparam int STATUS_RECORD_BYTES = 64;
   localparam int RING_OFFSET_W = 32;
+  localparam int RINGS = 2;
 
   // Replay starts this many samples ahead of the detected preamble
   localparam int REPLAY_LEAD = 8;
@@ -66,8 +79,9 @@ package bdg_pkg;
   localparam int RX_RESET_CYCLES = 16;
 
   // Record types, in byte 3 of the first word of every record
-  localparam logic [7:0] REC_TYPE_FRAME = 8'hF5;
-  localparam logic [7:0] REC_TYPE_STATUS = 8'h5A;
+  localparam int REC_TYPE_W = 8;
+  localparam logic [REC_TYPE_W-1:0] REC_TYPE_FRAME = 8'hF5;
+  localparam logic [REC_TYPE_W-1:0] REC_TYPE_STATUS = 8'h5A;
 
   localparam logic [31:0] BDG_ID_VALUE = 32'hBD60_0100;
 
@@ -109,11 +123,11 @@ package bdg_pkg;
   } bdg_fe_prof_t;
 
   typedef struct packed {
-    logic [13:0] preamble_len;
-    logic [6:0]  seg_len;
-    logic [3:0]  fft_log2;
+    logic [PREAMBLE_LEN_W-1:0] preamble_len;
+    logic [6:0] seg_len;
+    logic [3:0] fft_log2;
     logic [10:0] win_sym;
-    logic [9:0]  bin_limit;
+    logic [9:0] bin_limit;
     logic [15:0] cfar_alpha;
     logic [31:0] freq_scale;
   } bdg_acq_prof_t;
@@ -202,8 +216,8 @@ package bdg_pkg;
     logic [15:0]             amplitude;
     logic [31:0]             peak;
     logic [31:0]             noise;
-    logic [9:0]              peak_bin;
-    logic [10:0]             peak_hyp;
+    logic [PEAK_BIN_W-1:0]   peak_bin;
+    logic [PEAK_HYP_W-1:0]   peak_hyp;
     logic [TIME_W-1:0]       arrival_time;
   } bdg_acq_res_t;
 
@@ -211,7 +225,7 @@ package bdg_pkg;
     logic [31:0]        overrun_count;
     logic signed [31:0] tim_rate;
     logic               locked;
-    logic [7:0]         slips;
+    logic [SLIPS_W-1:0] slips;
     logic signed [31:0] pll_freq;
     logic [15:0]        snr_pre;
     logic [15:0]        snr_pay;
@@ -245,11 +259,11 @@ package bdg_pkg;
   } bdg_tok_kind_e;
 
   typedef struct packed {
-    logic [BANK_ID_W-1:0]  bank;
-    logic [CW_INDEX_W-1:0] cw_index;
-    logic                  truncated;
-    logic [5:0]            iterations;
-    logic                  parity_ok;
+    logic [BANK_ID_W-1:0]    bank;
+    logic [CW_INDEX_W-1:0]   cw_index;
+    logic                    truncated;
+    logic [ITERATIONS_W-1:0] iterations;
+    logic                    parity_ok;
   } bdg_cw_t;
 
   typedef enum logic [2:0] {
@@ -266,13 +280,13 @@ package bdg_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [23:0] pre_poly;
-    logic [23:0] pre_seed;
-    logic [63:0] unique_word;
-    logic [31:0] derand_poly;
-    logic [31:0] derand_seed;
-    logic [5:0]  iter_cap;
-    logic [3:0]  norm;
+    logic [PRE_LFSR_W-1:0] pre_poly;
+    logic [PRE_LFSR_W-1:0] pre_seed;
+    logic [UW_SYMBOLS-1:0] unique_word;
+    logic [DERAND_POLY_W-1:0] derand_poly;
+    logic [DERAND_POLY_W-1:0] derand_seed;
+    logic [ITERATIONS_W-1:0] iter_cap;
+    logic [NORM_W-1:0] norm;
   } bdg_cfg_t;
 
   typedef enum logic {
@@ -280,11 +294,110 @@ package bdg_pkg;
     RING_STATUS = 1'b1
   } bdg_ring_e;
 
+  // ---------------------------------------------------------------------------
+  // Record headers, one 32-bit word per struct, fields from bit 0 up
+  // ---------------------------------------------------------------------------
+
+  localparam int REC_WORD_W = 32;
+  localparam int REC_BYTES_W = 16;
+  localparam int FRAME_SEQ_W = 32;
+  localparam int STATUS_SEQ_W = 16;
+  localparam int INDEX_FRAC_W = 8;
+
+  // Word 0x00 of both kinds
+  typedef struct packed {
+    logic [REC_TYPE_W-1:0]   rec_type;
+    logic [1:0]              reserved_hi;
+    logic [MODCOD_IDX_W-1:0] modcod_index;
+    logic                    reserved_lo;
+    logic                    page;
+    logic [PROFILE_W-1:0]    profile;
+    logic [ENTRY_W-1:0]      entry;
+    logic [BURST_ID_W-1:0]   burst_id;
+  } bdg_rec_id_t;
+
+  // Frame record word 0x04
+  typedef struct packed {
+    logic [REC_WORD_W-ITERATIONS_W-2*CW_INDEX_W-5:0] reserved;
+    logic [ITERATIONS_W-1:0]                         iterations;
+    logic                                            overrun;
+    logic                                            truncated;
+    logic                                            parity_ok;
+    logic                                            crc_ok;
+    logic [CW_INDEX_W-1:0]                           codewords;
+    logic [CW_INDEX_W-1:0]                           cw_index;
+  } bdg_frame_info_t;
+
+  typedef struct packed {
+    logic [TIME_W-1:0]      arrival_time;
+    logic [31:0]            crc_computed;
+    logic [31:0]            crc_received;
+    logic [FRAME_SEQ_W-1:0] frame_seq;
+    logic [REC_BYTES_W-1:0] record_bytes;
+    logic [REC_BYTES_W-1:0] payload_bytes;
+    bdg_frame_info_t        info;
+    bdg_rec_id_t            id;
+  } bdg_frame_header_t;
+
+  // Status record word 0x04: the burst's flags and its frame counts
+  typedef struct packed {
+    logic [REC_WORD_W-3*CW_INDEX_W-11:0] reserved;
+    logic [CW_INDEX_W-1:0]               frames_parity_ok;
+    logic [CW_INDEX_W-1:0]               frames_crc_ok;
+    logic [CW_INDEX_W-1:0]               frames;
+    logic                                locked;
+    logic                                detect;
+    logic                                slip;
+    logic                                truncated;
+    logic                                empty_entry;
+    logic                                no_detect;
+    logic                                overrun;
+    logic                                win_cut;
+    logic                                config_err;
+    logic                                missed;
+  } bdg_status_info_t;
+
+  // Status record word 0x24
+  typedef struct packed {
+    logic [SLIPS_W-1:0]                                  slips;
+    logic [REC_WORD_W-SLIPS_W-PEAK_HYP_W-PEAK_BIN_W-1:0] reserved;
+    logic [PEAK_HYP_W-1:0]                               peak_hyp;
+    logic [PEAK_BIN_W-1:0]                               peak_bin;
+  } bdg_status_peak_t;
+
+  // Status record word 0x28
+  typedef struct packed {
+    logic [INDEX_FRAC_W-1:0]                         index_frac;
+    logic [REC_WORD_W-INDEX_FRAC_W-RING_INDEX_W-1:0] reserved;
+    logic [RING_INDEX_W-1:0]                         index;
+  } bdg_status_index_t;
+
+  typedef struct packed {
+    logic signed [31:0]      tim_rate;
+    logic signed [31:0]      pll_freq;
+    logic [15:0]             snr_pay;
+    logic [15:0]             snr_pre;
+    logic [15:0]             amplitude;
+    logic [15:0]             phase;
+    logic signed [31:0]      freq;
+    bdg_status_index_t       index;
+    bdg_status_peak_t        peak_pos;
+    logic [31:0]             noise;
+    logic [31:0]             peak;
+    logic [31:0]             arrival_offset;
+    logic [TIME_W-1:0]       win_time;
+    logic [31:0]             overrun_count;
+    logic [15:0]             hdr_margin;
+    logic [STATUS_SEQ_W-1:0] status_seq;
+    bdg_status_info_t        info;
+    bdg_rec_id_t             id;
+  } bdg_status_record_t;
+
   // AXI responses
-  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_DECERR = 2'b11;
 
   // ---------------------------------------------------------------------------
   // Register map (byte addresses)

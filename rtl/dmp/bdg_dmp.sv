@@ -17,9 +17,16 @@ module bdg_dmp
           bdg_cfg_if.unit   cfg
 );
 
-  localparam int PRE_W = 14;
-  localparam int LLR_COUNT_W = 20;
-  localparam int PAY_W = 16;
+  // Counter widths from the largest burst: C = 63 codewords of n_tx = 48 x 64 x 16 LLRs
+  localparam int PRE_W = PREAMBLE_LEN_W;
+  localparam int DA_COUNT_W = PRE_W - 1;
+  localparam int HDR_COUNT_W = $clog2(HEADER_SYMBOLS);
+  localparam int UW_COUNT_W = $clog2(UW_SYMBOLS + 1);
+  localparam int PUNCT_COUNT_W = $clog2(MAX_COLS_FMT + 1);
+  localparam int MAX_NTX = MAX_COLS_FMT * LANES * MAX_LIFT;
+  localparam int NTX_W = $clog2(MAX_NTX + 1);
+  localparam int PAY_W = PAYLOAD_SYMBOLS_W;
+  localparam int LLR_COUNT_W = $clog2(MAX_CODEWORDS * MAX_NTX + 1);
   localparam int PRODUCT_W = SYMBOL_W + MANT_W + 1;
   localparam int SHIFT_MAX = 40;
   localparam int GAIN_HALF = MANT_W / 2;
@@ -55,11 +62,11 @@ module bdg_dmp
 
   logic [PRE_W-1:0] preamble_len;
   logic [PRE_W-1:0] pre_count;
-  logic [6:0] hdr_count;
+  logic [HDR_COUNT_W-1:0] hdr_count;
   logic hdr_complete;
-  logic [23:0] lfsr;
+  logic [PRE_LFSR_W-1:0] lfsr;
   logic [CW_INDEX_W-1:0] cw_left;
-  logic [6:0] uw_left;
+  logic [UW_COUNT_W-1:0] uw_left;
   logic [PAY_W-1:0] pay_left;
   logic [LLR_COUNT_W-1:0] llr_left;
   logic in_preamble;
@@ -73,8 +80,8 @@ module bdg_dmp
   assign rsp_entry = $bits(bdg_modcod_t)'(modcod_rd.rsp_rdata);
   logic [MODCOD_IDX_W-1:0] modcod_index;
   logic [15:0] hdr_margin;
-  logic [5:0] punct_count;
-  logic [LLR_COUNT_W-1:0] ntx;
+  logic [PUNCT_COUNT_W-1:0] punct_count;
+  logic [NTX_W-1:0] ntx;
   logic [PAY_W-1:0] pay_symbols;
   logic abort;
   logic no_codewords;
@@ -118,9 +125,9 @@ module bdg_dmp
   logic [15:0] snr_pre;
   logic [15:0] snr_pay;
   logic snr_idle;
-  logic [12:0] da_count;
+  logic [DA_COUNT_W-1:0] da_count;
 
-  assign da_count = 13'(preamble_len - (preamble_len >> 1));
+  assign da_count = DA_COUNT_W'(preamble_len - (preamble_len >> 1));
 
   // Header decoder
   logic hdr_clear;
@@ -300,10 +307,10 @@ module bdg_dmp
           if (data_fire) begin
             if (in_preamble) begin
               pre_count <= pre_count + PRE_W'(1);
-              lfsr <= (lfsr >> 1) ^ (lfsr[0] ? cfg.cfg.pre_poly : 24'd0);
+              lfsr <= (lfsr >> 1) ^ (lfsr[0] ? cfg.cfg.pre_poly : '0);
             end else begin
-              hdr_count <= hdr_count + 7'd1;
-              if (hdr_count == 7'(HEADER_SYMBOLS - 1)) begin
+              hdr_count <= hdr_count + HDR_COUNT_W'(1);
+              if (hdr_count == HDR_COUNT_W'(HEADER_SYMBOLS - 1)) begin
                 hdr_complete <= 1'b1;
                 hdr_decode <= 1'b1;
                 state <= DECODE;
@@ -331,7 +338,7 @@ module bdg_dmp
         TABLE_RSP: begin
           if (modcod_rd.rsp_valid) begin
             entry <= rsp_entry;
-            punct_count <= 6'($countones(rsp_entry.punct_mask));
+            punct_count <= PUNCT_COUNT_W'($countones(rsp_entry.punct_mask));
             state <= SIZE;
           end
         end
@@ -339,8 +346,7 @@ module bdg_dmp
         SIZE: begin
           abort <= !entry.valid;
           no_codewords <= entry.valid && (entry.codewords == '0);
-          ntx <= (LLR_COUNT_W'(entry.cols) - LLR_COUNT_W'(punct_count)) * LLR_COUNT_W'(entry.lift_m)
-              * LLR_COUNT_W'(LANES);
+          ntx <= (NTX_W'(entry.cols) - NTX_W'(punct_count)) * NTX_W'(entry.lift_m) * NTX_W'(LANES);
           hdr_pending <= hdr_complete;
           start_pending <= 1'b1;
           state <= ANNOUNCE;
@@ -352,9 +358,9 @@ module bdg_dmp
           pay_symbols <= entry.qpsk ? PAY_W'(ntx >> 1) : PAY_W'(ntx);
           if ((!hdr_pending || hdr.ready) && (!start_pending || out_link.desc_ready)) begin
             cw_left  <= entry.codewords;
-            uw_left  <= 7'(UW_SYMBOLS);
+            uw_left  <= UW_COUNT_W'(UW_SYMBOLS);
             pay_left <= entry.qpsk ? PAY_W'(ntx >> 1) : PAY_W'(ntx);
-            llr_left <= LLR_COUNT_W'(entry.codewords) * ntx;
+            llr_left <= LLR_COUNT_W'(entry.codewords) * LLR_COUNT_W'(ntx);
             if (abort || no_codewords) begin
               if (!done_sent) begin
                 done_pending <= 1'b1;
@@ -379,7 +385,7 @@ module bdg_dmp
           if (q_pending && pipe_ready) q_pending <= 1'b0;
           if (data_fire) begin
             if (in_uw) begin
-              uw_left <= uw_left - 7'd1;
+              uw_left <= uw_left - UW_COUNT_W'(1);
             end else begin
               if (entry.qpsk) begin
                 q_pending <= 1'b1;
@@ -387,7 +393,7 @@ module bdg_dmp
               end
               if (pay_left == PAY_W'(1)) begin
                 cw_left  <= cw_left - CW_INDEX_W'(1);
-                uw_left  <= 7'(UW_SYMBOLS);
+                uw_left  <= UW_COUNT_W'(UW_SYMBOLS);
                 pay_left <= pay_symbols;
               end else begin
                 pay_left <= pay_left - PAY_W'(1);
