@@ -183,8 +183,14 @@ module out_order_fv
   logic [15:0] status_seq;
   logic rec_take;
   burst_t expected;
+  bdg_rec_id_t rec_id;
+  bdg_frame_info_t frame_info;
+  bdg_status_info_t status_info;
 
   assign rec_take = rec.valid && rec.ready;
+  assign rec_id = rec.data[0+:REC_WORD_W];
+  assign frame_info = rec.data[REC_WORD_W+:REC_WORD_W];
+  assign status_info = rec.data[REC_WORD_W+:REC_WORD_W];
   assign expected = table_q[out_burst[1:0]];
 
   always_ff @(posedge clk) begin
@@ -230,18 +236,18 @@ module out_order_fv
 
         // Frame records of the burst, in codeword order, then its status record
         if (rec.first && rec.ring == RING_FRAME) begin
-          assert (rec.data[31:24] == REC_TYPE_FRAME);
-          assert (rec.data[7:0] == out_burst);
-          assert (rec.data[35:32] == out_frames);
-          assert (rec.data[39:36] == expected.codewords);
+          assert (rec_id.rec_type == REC_TYPE_FRAME);
+          assert (rec_id.burst_id == out_burst);
+          assert (frame_info.cw_index == out_frames);
+          assert (frame_info.codewords == expected.codewords);
           assert (out_frames < expected.tokens);
           assert (rec.beats == expected.frame_beats);
         end
         if (rec.first && rec.ring == RING_STATUS) begin
-          assert (rec.data[31:24] == REC_TYPE_STATUS);
-          assert (rec.data[7:0] == out_burst);
+          assert (rec_id.rec_type == REC_TYPE_STATUS);
+          assert (rec_id.burst_id == out_burst);
           assert (out_frames == expected.tokens);
-          assert (rec.data[47:44] == expected.tokens);
+          assert (status_info.frames == expected.tokens);
           assert (rec.beats == REC_BEATS_W'(STATUS_RECORD_BYTES / 16));
         end
       end
@@ -251,7 +257,7 @@ module out_order_fv
   // Reachability
   always_comb begin
     if (rst_n) begin
-      cover (rec_take && rec.first && rec.ring == RING_STATUS && rec.data[47:44] == 4'd1);
+      cover (rec_take && rec.first && rec.ring == RING_STATUS && status_info.frames == CW_INDEX_W'(1));
       cover (rec_take && rec.first && rec.ring == RING_STATUS && out_burst == 8'd1);
     end
   end

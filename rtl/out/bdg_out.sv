@@ -20,14 +20,15 @@ module bdg_out
   localparam int WORD_W = LANES;
   localparam int WORDS_W = BANK_ADDR_W;
   localparam int CRC_W = 32;
-  localparam int DERAND_W = 32;
+  localparam int DERAND_W = DERAND_POLY_W;
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int FIFO_COUNT_W = FIFO_PTR_W + 1;
   localparam int HEADER_BEATS = FRAME_HEADER_BYTES / AXI_STRB_W;
   localparam int STATUS_BEATS = STATUS_RECORD_BYTES / AXI_STRB_W;
-  localparam int STATUS_BITS = STATUS_RECORD_BYTES * 8;
-  localparam int SEQ_STATUS_W = 16;
+  localparam int BEAT_INDEX_W = $clog2(STATUS_BEATS);
+  localparam int WORD_BYTES_LOG2 = $clog2(WORD_W / 8);
+  localparam int BEAT_BYTES_LOG2 = $clog2(AXI_STRB_W);
   localparam int COUNT_W = CW_INDEX_W;
   localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -57,16 +58,25 @@ module bdg_out
     logic                   page;
   } beat_t;
 
-  localparam logic [15:0] CRC_BYTES = 16'd4;
+  localparam logic [REC_BYTES_W-1:0] CRC_BYTES = REC_BYTES_W'(CRC_W / 8);
   localparam logic [REC_BEATS_W-1:0] HEADER_BEAT_COUNT = REC_BEATS_W'(HEADER_BEATS);
   localparam logic [REC_BEATS_W-1:0] STATUS_BEAT_COUNT = REC_BEATS_W'(STATUS_BEATS);
   localparam logic [FIFO_COUNT_W-1:0] FIFO_FULL = FIFO_COUNT_W'(FIFO_DEPTH);
-  localparam logic [1:0] HEADER_LAST = 2'(HEADER_BEATS - 1);
-  localparam logic [1:0] STATUS_LAST = 2'(STATUS_BEATS - 1);
+  localparam logic [BEAT_INDEX_W-1:0] HEADER_LAST = BEAT_INDEX_W'(HEADER_BEATS - 1);
+  localparam logic [BEAT_INDEX_W-1:0] STATUS_LAST = BEAT_INDEX_W'(STATUS_BEATS - 1);
 
   // Record FIFO pointers wrap on their own
   if (FIFO_DEPTH != (1 << FIFO_PTR_W)) begin : g_fifo_depth_check
     $fatal(1, "bdg_out: record FIFO depth %0d is not a power of two", FIFO_DEPTH);
+  end
+
+  // Record layouts fill their beats exactly
+  if ($bits(
+          bdg_frame_header_t
+      ) != HEADER_BEATS * AXI_DATA_W || $bits(
+          bdg_status_record_t
+      ) != STATUS_BEATS * AXI_DATA_W) begin : g_record_size_check
+    $fatal(1, "bdg_out: record header structs do not match the record sizes");
   end
 
   // Reflected CRC-32, one bit per step in information bit order
@@ -108,23 +118,23 @@ module bdg_out
   logic [COLS_W-1:0] ctx_info_cols;
   logic [LIFT_W-1:0] ctx_lift_m;
   logic [WORDS_W-1:0] words;
-  logic [15:0] payload_bytes;
+  logic [REC_BYTES_W-1:0] payload_bytes;
   logic [REC_BEATS_W-1:0] record_beats;
-  logic [15:0] record_bytes;
+  logic [REC_BYTES_W-1:0] record_bytes;
 
   // Codeword context from the CW token
   logic [BANK_ID_W-1:0] cw_bank;
   logic [CW_INDEX_W-1:0] cw_index;
   logic cw_truncated;
-  logic [5:0] cw_iterations;
+  logic [ITERATIONS_W-1:0] cw_iterations;
   logic cw_parity_ok;
 
   // Per-burst and running counters
   logic [COUNT_W-1:0] frames_count;
   logic [COUNT_W-1:0] frames_crc_ok;
   logic [COUNT_W-1:0] frames_parity_ok;
-  logic [31:0] frame_seq;
-  logic [SEQ_STATUS_W-1:0] status_seq;
+  logic [FRAME_SEQ_W-1:0] frame_seq;
+  logic [STATUS_SEQ_W-1:0] status_seq;
 
   // Bank read pipeline
   logic [WORDS_W-1:0] read_word;
@@ -155,11 +165,13 @@ module bdg_out
   logic send_done;
 
   // Records
-  logic [HEADER_BEATS-1:0][AXI_DATA_W-1:0] header;
-  logic [STATUS_BITS-1:0] status_rec;
-  logic [31:0] status_arrival_low;
+  bdg_frame_header_t header;
+  logic [HEADER_BEATS-1:0][AXI_DATA_W-1:0] header_beats;
+  bdg_status_record_t status_rec;
+  logic [STATUS_BEATS-1:0][AXI_DATA_W-1:0] status_beats;
+  logic [REC_WORD_W-1:0] status_arrival_low;
   logic status_page;
-  logic [1:0] beat_index;
+  logic [BEAT_INDEX_W-1:0] beat_index;
 
   // Output FIFO
   beat_t fifo_mem[FIFO_DEPTH];
@@ -188,9 +200,9 @@ module bdg_out
   // Burst sizes
   always_ff @(posedge clk) begin
     words <= WORDS_W'(ctx_info_cols) * WORDS_W'(ctx_lift_m);
-    payload_bytes <= {3'b000, words, 3'b000} - CRC_BYTES;
+    payload_bytes <= (REC_BYTES_W'(words) << WORD_BYTES_LOG2) - CRC_BYTES;
     record_beats <= HEADER_BEAT_COUNT + ((words + 1'b1) >> 1);
-    record_bytes <= 16'({record_beats, 4'b0000});
+    record_bytes <= REC_BYTES_W'(record_beats) << BEAT_BYTES_LOG2;
   end
 
   // Control
@@ -401,31 +413,30 @@ module bdg_out
   always_ff @(posedge clk) begin
     if (state == S_COMPARE) begin
       crc_ok <= (crc_computed == crc_received);
-      header[0] <= {
-        frame_seq,
-        record_bytes,
-        payload_bytes,
-        10'b0,
-        cw_iterations,
-        4'b0,
-        ctx_overrun,
-        cw_truncated,
-        cw_parity_ok,
-        crc_computed == crc_received,
-        ctx_codewords,
-        cw_index,
-        REC_TYPE_FRAME,
-        2'b0,
-        ctx_modcod_index,
-        1'b0,
-        ctx_page,
-        ctx_profile,
-        ctx_entry,
-        ctx_burst_id
-      };
-      header[1] <= {ctx_arrival, crc_computed, crc_received};
+      header <= '0;
+      header.id.rec_type <= REC_TYPE_FRAME;
+      header.id.modcod_index <= ctx_modcod_index;
+      header.id.page <= ctx_page;
+      header.id.profile <= ctx_profile;
+      header.id.entry <= ctx_entry;
+      header.id.burst_id <= ctx_burst_id;
+      header.info.iterations <= cw_iterations;
+      header.info.overrun <= ctx_overrun;
+      header.info.truncated <= cw_truncated;
+      header.info.parity_ok <= cw_parity_ok;
+      header.info.crc_ok <= (crc_computed == crc_received);
+      header.info.codewords <= ctx_codewords;
+      header.info.cw_index <= cw_index;
+      header.payload_bytes <= payload_bytes;
+      header.record_bytes <= record_bytes;
+      header.frame_seq <= frame_seq;
+      header.crc_received <= crc_received;
+      header.crc_computed <= crc_computed;
+      header.arrival_time <= ctx_arrival;
     end
   end
+
+  assign header_beats = header;
 
   // Counters
   always_ff @(posedge clk) begin
@@ -456,62 +467,56 @@ module bdg_out
   always_ff @(posedge clk) begin
     if (tok_take && tok.kind == TOK_END) begin
       status_page <= tok.desc.page;
-      status_arrival_low <= tok.desc.acq.arrival_time[31:0];
-      status_rec <= {
-        tok.desc.res.tim_rate,
-        tok.desc.res.pll_freq,
-        tok.desc.res.snr_pay,
-        tok.desc.res.snr_pre,
-        tok.desc.acq.amplitude,
-        tok.desc.acq.phase,
-        tok.desc.acq.freq,
-        tok.desc.acq.index_frac,
-        7'b0,
-        tok.desc.acq.index,
-        5'b0,
-        tok.desc.acq.peak_hyp,
-        6'b0,
-        tok.desc.acq.peak_bin,
-        tok.desc.acq.noise,
-        tok.desc.acq.peak,
-        32'b0,
-        tok.desc.win_time,
-        tok.desc.res.overrun_count,
-        tok.desc.res.hdr_margin,
-        status_seq,
-        tok.desc.res.slips,
-        frames_parity_ok,
-        frames_crc_ok,
-        frames_count,
-        2'b0,
-        tok.desc.res.locked,
-        tok.desc.acq.detect,
-        tok.desc.flags.slip,
-        tok.desc.flags.truncated,
-        tok.desc.flags.empty_entry,
-        tok.desc.flags.no_detect,
-        tok.desc.flags.overrun,
-        tok.desc.flags.win_cut,
-        tok.desc.flags.config_err,
-        tok.desc.flags.missed,
-        REC_TYPE_STATUS,
-        2'b0,
-        tok.desc.modcod_index,
-        1'b0,
-        tok.desc.page,
-        tok.desc.profile,
-        tok.desc.entry,
-        tok.desc.burst_id
-      };
+      status_arrival_low <= tok.desc.acq.arrival_time[REC_WORD_W-1:0];
+      status_rec <= '0;
+      status_rec.id.rec_type <= REC_TYPE_STATUS;
+      status_rec.id.modcod_index <= tok.desc.modcod_index;
+      status_rec.id.page <= tok.desc.page;
+      status_rec.id.profile <= tok.desc.profile;
+      status_rec.id.entry <= tok.desc.entry;
+      status_rec.id.burst_id <= tok.desc.burst_id;
+      status_rec.info.frames_parity_ok <= frames_parity_ok;
+      status_rec.info.frames_crc_ok <= frames_crc_ok;
+      status_rec.info.frames <= frames_count;
+      status_rec.info.locked <= tok.desc.res.locked;
+      status_rec.info.detect <= tok.desc.acq.detect;
+      status_rec.info.slip <= tok.desc.flags.slip;
+      status_rec.info.truncated <= tok.desc.flags.truncated;
+      status_rec.info.empty_entry <= tok.desc.flags.empty_entry;
+      status_rec.info.no_detect <= tok.desc.flags.no_detect;
+      status_rec.info.overrun <= tok.desc.flags.overrun;
+      status_rec.info.win_cut <= tok.desc.flags.win_cut;
+      status_rec.info.config_err <= tok.desc.flags.config_err;
+      status_rec.info.missed <= tok.desc.flags.missed;
+      status_rec.status_seq <= status_seq;
+      status_rec.hdr_margin <= tok.desc.res.hdr_margin;
+      status_rec.overrun_count <= tok.desc.res.overrun_count;
+      status_rec.win_time <= tok.desc.win_time;
+      status_rec.peak <= tok.desc.acq.peak;
+      status_rec.noise <= tok.desc.acq.noise;
+      status_rec.peak_pos.slips <= tok.desc.res.slips;
+      status_rec.peak_pos.peak_hyp <= tok.desc.acq.peak_hyp;
+      status_rec.peak_pos.peak_bin <= tok.desc.acq.peak_bin;
+      status_rec.index.index_frac <= tok.desc.acq.index_frac;
+      status_rec.index.index <= tok.desc.acq.index;
+      status_rec.freq <= tok.desc.acq.freq;
+      status_rec.phase <= tok.desc.acq.phase;
+      status_rec.amplitude <= tok.desc.acq.amplitude;
+      status_rec.snr_pre <= tok.desc.res.snr_pre;
+      status_rec.snr_pay <= tok.desc.res.snr_pay;
+      status_rec.pll_freq <= tok.desc.res.pll_freq;
+      status_rec.tim_rate <= tok.desc.res.tim_rate;
     end else if (state == S_STATUS_CALC) begin
-      status_rec[6*32+:32] <= status_arrival_low - status_rec[4*32+:32];
+      status_rec.arrival_offset <= status_arrival_low - status_rec.win_time[REC_WORD_W-1:0];
     end
   end
+
+  assign status_beats = status_rec;
 
   // Beats into the FIFO
   assign header_push = (state == S_HEADER) && (committed < FIFO_FULL);
   assign status_push = (state == S_STATUS_SEND) && (committed < FIFO_FULL);
-  assign data_push   = hard_valid && sending && (hard_odd || hard_last);
+  assign data_push = hard_valid && sending && (hard_odd || hard_last);
 
   always_ff @(posedge clk) begin
     if (hard_valid && sending && !hard_odd) begin
@@ -527,14 +532,14 @@ module bdg_out
     push_beat.parity_fail = !cw_parity_ok;
     push_beat.page = ctx_page;
     if (state == S_STATUS_SEND) begin
-      push_beat.data  = status_rec[{beat_index, 7'b0}+:AXI_DATA_W];
+      push_beat.data  = status_beats[beat_index];
       push_beat.first = (beat_index == '0);
       push_beat.last  = (beat_index == STATUS_LAST);
       push_beat.ring  = RING_STATUS;
       push_beat.beats = STATUS_BEAT_COUNT;
       push_beat.page  = status_page;
     end else if (state == S_HEADER) begin
-      push_beat.data  = header[beat_index[0]];
+      push_beat.data  = header_beats[beat_index[0]];
       push_beat.first = (beat_index == '0);
     end else begin
       push_beat.data = hard_odd ? {hard_word, pend_low} : {{WORD_W{1'b0}}, hard_word};

@@ -40,6 +40,14 @@ module bdg_out_fv_chk
   logic [CW_INDEX_W-1:0] exp_codewords;
   int exp_tokens;
   int exp_frame_beats;
+  bdg_rec_id_t rec_id;
+  bdg_frame_info_t frame_info;
+  bdg_status_info_t status_info;
+
+  // The first beat holds header words 0x00 to 0x0C
+  assign rec_id = rec_data[0+:REC_WORD_W];
+  assign frame_info = rec_data[REC_WORD_W+:REC_WORD_W];
+  assign status_info = rec_data[REC_WORD_W+:REC_WORD_W];
 
   // Frame record of 2 + ceil(k / 128) beats, with k = 64 info_cols lift_m
   function automatic int frame_record_beats(input bdg_desc_t desc);
@@ -98,13 +106,13 @@ module bdg_out_fv_chk
   assert property (rec_valid && rec_first |-> known);
   frame_in_order :
   assert property (rec_valid && rec_first && rec_ring == RING_FRAME |->
-      rec_data[31:24] == REC_TYPE_FRAME && rec_data[7:0] == exp_burst
-      && rec_data[35:32] == exp_cw_index && rec_data[39:36] == exp_codewords
+      rec_id.rec_type == REC_TYPE_FRAME && rec_id.burst_id == exp_burst
+      && frame_info.cw_index == exp_cw_index && frame_info.codewords == exp_codewords
       && frames < exp_tokens);
   status_after_frames :
   assert property (rec_valid && rec_first && rec_ring == RING_STATUS |->
-      rec_data[31:24] == REC_TYPE_STATUS && rec_data[7:0] == exp_end_burst
-      && frames == exp_tokens && int'(rec_data[47:44]) == exp_tokens);
+      rec_id.rec_type == REC_TYPE_STATUS && rec_id.burst_id == exp_end_burst
+      && frames == exp_tokens && int'(status_info.frames) == exp_tokens);
   frame_length :
   assert property (rec_valid && rec_first && rec_ring == RING_FRAME |->
       int'(rec_beats) == exp_frame_beats);
