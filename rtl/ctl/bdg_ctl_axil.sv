@@ -19,14 +19,14 @@ module bdg_ctl_axil
     input  logic [     STRB_W-1:0] s_axil_wstrb,
     output logic                   s_axil_bvalid,
     input  logic                   s_axil_bready,
-    output logic [            1:0] s_axil_bresp,
+    output logic [ AXI_RESP_W-1:0] s_axil_bresp,
     input  logic                   s_axil_arvalid,
     output logic                   s_axil_arready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
     output logic                   s_axil_rvalid,
     input  logic                   s_axil_rready,
     output logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic [            1:0] s_axil_rresp,
+    output logic [ AXI_RESP_W-1:0] s_axil_rresp,
 
     // Register file side
     output logic                   wr_req,

@@ -136,7 +136,7 @@ module bdg_ctl_modcod
     entry.cols = entry_words[0][MC_COLS+:COLS_W];
     entry.code_base = entry_words[1][MC_CODE_BASE+:CODE_ADDR_W];
     entry.code_len = entry_words[1][MC_CODE_LEN+:CODE_LEN_W];
-    entry.punct_mask = {entry_words[3][MC_PUNCT_HI_W-1:0], entry_words[2]};
+    entry.punct_mask = {entry_words[3][MC_PUNCT_HI+:MC_PUNCT_HI_W], entry_words[2]};
     entry.info_cols = entry_words[3][MC_INFO_COLS+:COLS_W];
   end
 

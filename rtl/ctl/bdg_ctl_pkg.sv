@@ -34,6 +34,13 @@ package bdg_ctl_pkg;
   localparam int CTRL_RX_RESET = 8;
   localparam int CTRL_DMA_RESET = 9;
 
+  // DEC_CTRL and DMA_ERR fields
+  localparam int DEC_ITER_CAP = 0;
+  localparam int DEC_NORM = 8;
+  localparam int DMA_ERR_RESP = 0;
+  localparam int DMA_ERR_RING = 4;
+  localparam int DMA_ERR_HALTED = 8;
+
   // STATUS fields
   localparam int STATUS_WINDOW_OPEN = 0;
   localparam int STATUS_HEAD_BUSY = 1;
@@ -70,20 +77,47 @@ package bdg_ctl_pkg;
   // Modcod entry packing in the four table words
   localparam int MC_VALID = 0;
   localparam int MC_QPSK = 1;
-  localparam int MC_CODEWORDS = 4;
+  localparam int MC_CODEWORDS = 2;
   localparam int MC_LIFT_M = 8;
   localparam int MC_ROWS = 16;
   localparam int MC_COLS = 24;
   localparam int MC_CODE_BASE = 0;
   localparam int MC_CODE_LEN = 16;
-  localparam int MC_PUNCT_HI_W = MAX_COLS_FMT - 32;
+  localparam int MC_PUNCT_LO_W = WORD_W;
+  localparam int MC_PUNCT_HI_W = MAX_COLS_FMT - MC_PUNCT_LO_W;
+  localparam int MC_PUNCT_HI = 0;
   localparam int MC_INFO_COLS = 16;
 
   // Bits of each modcod word that hold fields
-  localparam logic [31:0] MC_WORD0_MASK = 32'h3F1F_1FF3;
-  localparam logic [31:0] MC_WORD1_MASK = 32'h0FFF_07FF;
-  localparam logic [31:0] MC_WORD2_MASK = 32'hFFFF_FFFF;
-  localparam logic [31:0] MC_WORD3_MASK = 32'h003F_FFFF;
+  function automatic logic [WORD_W-1:0] modcod_mask(input int word);
+    logic [WORD_W-1:0] mask;
+    mask = '0;
+    case (word)
+      0: begin
+        mask[MC_VALID] = 1'b1;
+        mask[MC_QPSK] = 1'b1;
+        mask[MC_CODEWORDS+:CW_INDEX_W] = '1;
+        mask[MC_LIFT_M+:LIFT_W] = '1;
+        mask[MC_ROWS+:ROWS_W] = '1;
+        mask[MC_COLS+:COLS_W] = '1;
+      end
+      1: begin
+        mask[MC_CODE_BASE+:CODE_ADDR_W] = '1;
+        mask[MC_CODE_LEN+:CODE_LEN_W]   = '1;
+      end
+      2: mask = '1;
+      default: begin
+        mask[MC_PUNCT_HI+:MC_PUNCT_HI_W] = '1;
+        mask[MC_INFO_COLS+:COLS_W] = '1;
+      end
+    endcase
+    return mask;
+  endfunction
+
+  localparam logic [WORD_W-1:0] MC_WORD0_MASK = modcod_mask(0);
+  localparam logic [WORD_W-1:0] MC_WORD1_MASK = modcod_mask(1);
+  localparam logic [WORD_W-1:0] MC_WORD2_MASK = modcod_mask(2);
+  localparam logic [WORD_W-1:0] MC_WORD3_MASK = modcod_mask(3);
 
   // Code table word packing
   localparam int CIRC_SHIFT_MOD = 0;

@@ -87,7 +87,8 @@ module bdg_ctl_regs
     bdg_dma_ctl_if.ctl dma_ctl
 );
 
-  localparam int BASE_HI_W = AXI_ADDR_WIDTH - 32;
+  localparam int BASE_HI_W = AXI_ADDR_WIDTH - WORD_W;
+  localparam int ERR_ADDR_W = 2 * WORD_W;
   localparam int RING_ALIGN = 12;
   localparam int TAIL_ALIGN = 4;
   localparam int RX_COUNT_W = $clog2(RX_RESET_CYCLES + 1);
@@ -104,29 +105,29 @@ module bdg_ctl_regs
   } target_e;
 
   // Global registers
-  logic                             ctrl_rx_enable;
-  logic                             ctrl_dma_enable;
-  logic                             ctrl_page;
-  logic      [          23:0]       pre_poly;
-  logic      [          23:0]       pre_seed;
-  logic      [          63:0]       unique_word;
-  logic      [          31:0]       derand_poly;
-  logic      [          31:0]       derand_seed;
-  logic      [           5:0]       iter_cap;
-  logic      [           3:0]       norm;
-  logic      [           1:0][31:0] ring_base_lo;
-  logic      [           1:0][31:0] ring_base_hi;
-  logic      [           1:0][31:0] ring_size;
-  logic      [           1:0][31:0] ring_tail;
-  logic      [          31:0]       time_hi_copy;
-  bdg_ring_e                        err_ring;
-  logic      [           1:0]       err_resp;
-  logic      [          63:0]       err_addr;
+  logic                                      ctrl_rx_enable;
+  logic                                      ctrl_dma_enable;
+  logic                                      ctrl_page;
+  logic      [   PRE_LFSR_W-1:0]             pre_poly;
+  logic      [   PRE_LFSR_W-1:0]             pre_seed;
+  logic      [   UW_SYMBOLS-1:0]             unique_word;
+  logic      [DERAND_POLY_W-1:0]             derand_poly;
+  logic      [DERAND_POLY_W-1:0]             derand_seed;
+  logic      [ ITERATIONS_W-1:0]             iter_cap;
+  logic      [       NORM_W-1:0]             norm;
+  logic      [        RINGS-1:0][WORD_W-1:0] ring_base_lo;
+  logic      [        RINGS-1:0][WORD_W-1:0] ring_base_hi;
+  logic      [        RINGS-1:0][WORD_W-1:0] ring_size;
+  logic      [        RINGS-1:0][WORD_W-1:0] ring_tail;
+  logic      [       WORD_W-1:0]             time_hi_copy;
+  bdg_ring_e                                 err_ring;
+  logic      [   AXI_RESP_W-1:0]             err_resp;
+  logic      [   ERR_ADDR_W-1:0]             err_addr;
 
-  logic      [RX_COUNT_W-1:0]       rx_count;
-  logic                             rx_soft;
-  logic                             rx_rst_q;
-  logic                             dma_req;
+  logic      [   RX_COUNT_W-1:0]             rx_count;
+  logic                                      rx_soft;
+  logic                                      rx_rst_q;
+  logic                                      dma_req;
 
   // Decode
   function automatic target_e target_of(input logic [AXIL_ADDR_W-1:0] addr);
@@ -165,8 +166,8 @@ module bdg_ctl_regs
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
-                                        input logic [31:0] mask);
+  function automatic logic [WORD_W-1:0] merge(
+      input logic [WORD_W-1:0] old, input logic [WORD_W-1:0] data, input logic [WORD_W-1:0] mask);
     return (old & ~mask) | (data & mask);
   endfunction
 
@@ -193,7 +194,7 @@ module bdg_ctl_regs
   assign wr_full_strobe = &wr_strb;
 
   // Producer index check
-  assign prod_new = SCHED_INDEX_W'(merge(32'(sched_prod), wr_data, wr_mask));
+  assign prod_new = SCHED_INDEX_W'(merge(WORD_W'(sched_prod), wr_data, wr_mask));
   assign count_now = sched_prod - sched_cons;
   assign count_new = prod_new - sched_cons;
   assign prod_reject = wr_word == REG_SCHED_PROD && (count_new > SCHED_LIMIT || count_new < count_now);
@@ -284,15 +285,16 @@ module bdg_ctl_regs
           if (wr_mask[CTRL_DMA_ENABLE]) ctrl_dma_enable <= wr_data[CTRL_DMA_ENABLE];
           if (wr_mask[CTRL_PAGE]) ctrl_page <= wr_data[CTRL_PAGE];
         end
-        REG_PRE_POLY: pre_poly <= 24'(merge(32'(pre_poly), wr_data, wr_mask));
-        REG_PRE_SEED: pre_seed <= 24'(merge(32'(pre_seed), wr_data, wr_mask));
-        REG_UW_LO: unique_word[31:0] <= merge(unique_word[31:0], wr_data, wr_mask);
-        REG_UW_HI: unique_word[63:32] <= merge(unique_word[63:32], wr_data, wr_mask);
+        REG_PRE_POLY: pre_poly <= PRE_LFSR_W'(merge(WORD_W'(pre_poly), wr_data, wr_mask));
+        REG_PRE_SEED: pre_seed <= PRE_LFSR_W'(merge(WORD_W'(pre_seed), wr_data, wr_mask));
+        REG_UW_LO: unique_word[0+:WORD_W] <= merge(unique_word[0+:WORD_W], wr_data, wr_mask);
+        REG_UW_HI:
+        unique_word[WORD_W+:WORD_W] <= merge(unique_word[WORD_W+:WORD_W], wr_data, wr_mask);
         REG_DERAND_POLY: derand_poly <= merge(derand_poly, wr_data, wr_mask);
         REG_DERAND_SEED: derand_seed <= merge(derand_seed, wr_data, wr_mask);
         REG_DEC_CTRL: begin
-          if (wr_mask[0]) iter_cap <= wr_data[5:0];
-          if (wr_mask[8]) norm <= wr_data[11:8];
+          if (wr_mask[DEC_ITER_CAP]) iter_cap <= wr_data[DEC_ITER_CAP+:ITERATIONS_W];
+          if (wr_mask[DEC_NORM]) norm <= wr_data[DEC_NORM+:NORM_W];
         end
         REG_SCHED_PROD: sched_prod <= prod_new;
         REG_FR_BASE_LO:
@@ -356,7 +358,7 @@ module bdg_ctl_regs
     end else if (dma_ctl.err_valid) begin
       err_ring <= dma_ctl.err_ring;
       err_resp <= dma_ctl.err_resp;
-      err_addr <= 64'(dma_ctl.err_addr);
+      err_addr <= ERR_ADDR_W'(dma_ctl.err_addr);
     end
   end
 
@@ -367,7 +369,7 @@ module bdg_ctl_regs
     if (!rst_n) begin
       time_hi_copy <= '0;
     end else if (rd_req && rd_done && rd_word == REG_TIME_LO) begin
-      time_hi_copy <= time_now[63:32];
+      time_hi_copy <= time_now[WORD_W+:WORD_W];
     end
   end
 
@@ -395,26 +397,29 @@ module bdg_ctl_regs
         global_rdata[CTRL_DMA_RESET] = dma_req;
       end
       REG_STATUS: global_rdata = status_word;
-      REG_IRQ_STATUS: global_rdata = 32'(irq_status);
-      REG_IRQ_ENABLE: global_rdata = 32'(irq_enable);
-      REG_PAGE0_INFLIGHT: global_rdata = 32'(inflight[0]);
-      REG_PAGE1_INFLIGHT: global_rdata = 32'(inflight[1]);
-      REG_TIME_LO: global_rdata = time_now[31:0];
+      REG_IRQ_STATUS: global_rdata = WORD_W'(irq_status);
+      REG_IRQ_ENABLE: global_rdata = WORD_W'(irq_enable);
+      REG_PAGE0_INFLIGHT: global_rdata = WORD_W'(inflight[0]);
+      REG_PAGE1_INFLIGHT: global_rdata = WORD_W'(inflight[1]);
+      REG_TIME_LO: global_rdata = time_now[0+:WORD_W];
       REG_TIME_HI: global_rdata = time_hi_copy;
-      REG_PPS_LOAD_LO: global_rdata = pps_load[31:0];
-      REG_PPS_LOAD_HI: global_rdata = pps_load[63:32];
-      REG_PPS_CTRL: global_rdata = 32'(pps_armed);
-      REG_PPS_LAST_LO: global_rdata = pps_last[31:0];
-      REG_PPS_LAST_HI: global_rdata = pps_last[63:32];
-      REG_PRE_POLY: global_rdata = 32'(pre_poly);
-      REG_PRE_SEED: global_rdata = 32'(pre_seed);
-      REG_UW_LO: global_rdata = unique_word[31:0];
-      REG_UW_HI: global_rdata = unique_word[63:32];
+      REG_PPS_LOAD_LO: global_rdata = pps_load[0+:WORD_W];
+      REG_PPS_LOAD_HI: global_rdata = pps_load[WORD_W+:WORD_W];
+      REG_PPS_CTRL: global_rdata = WORD_W'(pps_armed);
+      REG_PPS_LAST_LO: global_rdata = pps_last[0+:WORD_W];
+      REG_PPS_LAST_HI: global_rdata = pps_last[WORD_W+:WORD_W];
+      REG_PRE_POLY: global_rdata = WORD_W'(pre_poly);
+      REG_PRE_SEED: global_rdata = WORD_W'(pre_seed);
+      REG_UW_LO: global_rdata = unique_word[0+:WORD_W];
+      REG_UW_HI: global_rdata = unique_word[WORD_W+:WORD_W];
       REG_DERAND_POLY: global_rdata = derand_poly;
       REG_DERAND_SEED: global_rdata = derand_seed;
-      REG_DEC_CTRL: global_rdata = {20'd0, norm, 2'd0, iter_cap};
-      REG_SCHED_PROD: global_rdata = 32'(sched_prod);
-      REG_SCHED_CONS: global_rdata = 32'(sched_cons);
+      REG_DEC_CTRL: begin
+        global_rdata[DEC_ITER_CAP+:ITERATIONS_W] = iter_cap;
+        global_rdata[DEC_NORM+:NORM_W] = norm;
+      end
+      REG_SCHED_PROD: global_rdata = WORD_W'(sched_prod);
+      REG_SCHED_CONS: global_rdata = WORD_W'(sched_cons);
       REG_CNT_OPENED: global_rdata = cnt_opened;
       REG_CNT_MISSED: global_rdata = cnt_missed;
       REG_CNT_DETECTED: global_rdata = cnt_detected;
@@ -424,19 +429,23 @@ module bdg_ctl_regs
       REG_CNT_OVERRUN: global_rdata = cnt_overrun;
       REG_CNT_DROPPED: global_rdata = cnt_dropped;
       REG_CNT_STATUS: global_rdata = cnt_status;
-      REG_FR_BASE_LO: global_rdata = ring_base_lo[RING_FRAME] & ~32'((1 << RING_ALIGN) - 1);
-      REG_FR_BASE_HI: global_rdata = 32'(ring_base_hi[RING_FRAME][BASE_HI_W-1:0]);
-      REG_FR_SIZE: global_rdata = ring_size[RING_FRAME] & ~32'((1 << RING_ALIGN) - 1);
-      REG_FR_TAIL: global_rdata = ring_tail[RING_FRAME] & ~32'((1 << TAIL_ALIGN) - 1);
+      REG_FR_BASE_LO: global_rdata = ring_base_lo[RING_FRAME] & ~WORD_W'((1 << RING_ALIGN) - 1);
+      REG_FR_BASE_HI: global_rdata = WORD_W'(ring_base_hi[RING_FRAME][BASE_HI_W-1:0]);
+      REG_FR_SIZE: global_rdata = ring_size[RING_FRAME] & ~WORD_W'((1 << RING_ALIGN) - 1);
+      REG_FR_TAIL: global_rdata = ring_tail[RING_FRAME] & ~WORD_W'((1 << TAIL_ALIGN) - 1);
       REG_FR_HEAD: global_rdata = dma_ctl.head[RING_FRAME];
-      REG_ST_BASE_LO: global_rdata = ring_base_lo[RING_STATUS] & ~32'((1 << RING_ALIGN) - 1);
-      REG_ST_BASE_HI: global_rdata = 32'(ring_base_hi[RING_STATUS][BASE_HI_W-1:0]);
-      REG_ST_SIZE: global_rdata = ring_size[RING_STATUS] & ~32'((1 << RING_ALIGN) - 1);
-      REG_ST_TAIL: global_rdata = ring_tail[RING_STATUS] & ~32'((1 << TAIL_ALIGN) - 1);
+      REG_ST_BASE_LO: global_rdata = ring_base_lo[RING_STATUS] & ~WORD_W'((1 << RING_ALIGN) - 1);
+      REG_ST_BASE_HI: global_rdata = WORD_W'(ring_base_hi[RING_STATUS][BASE_HI_W-1:0]);
+      REG_ST_SIZE: global_rdata = ring_size[RING_STATUS] & ~WORD_W'((1 << RING_ALIGN) - 1);
+      REG_ST_TAIL: global_rdata = ring_tail[RING_STATUS] & ~WORD_W'((1 << TAIL_ALIGN) - 1);
       REG_ST_HEAD: global_rdata = dma_ctl.head[RING_STATUS];
-      REG_DMA_ERR: global_rdata = {23'd0, dma_ctl.halted, 3'd0, err_ring, 2'd0, err_resp};
-      REG_DMA_ERR_ADDR_LO: global_rdata = err_addr[31:0];
-      REG_DMA_ERR_ADDR_HI: global_rdata = err_addr[63:32];
+      REG_DMA_ERR: begin
+        global_rdata[DMA_ERR_RESP+:AXI_RESP_W] = err_resp;
+        global_rdata[DMA_ERR_RING] = err_ring;
+        global_rdata[DMA_ERR_HALTED] = dma_ctl.halted;
+      end
+      REG_DMA_ERR_ADDR_LO: global_rdata = err_addr[0+:WORD_W];
+      REG_DMA_ERR_ADDR_HI: global_rdata = err_addr[WORD_W+:WORD_W];
       default: global_rdata = '0;
     endcase
   end
@@ -455,12 +464,12 @@ module bdg_ctl_regs
 
   assign dma_ctl.enable = ctrl_dma_enable;
   assign dma_ctl.reset_req = dma_req;
-  for (genvar r = 0; r < 2; r++) begin : g_ring
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
     assign dma_ctl.base[r] = {
-      ring_base_hi[r][BASE_HI_W-1:0], ring_base_lo[r][31:RING_ALIGN], RING_ALIGN'(0)
+      ring_base_hi[r][BASE_HI_W-1:0], ring_base_lo[r][WORD_W-1:RING_ALIGN], RING_ALIGN'(0)
     };
-    assign dma_ctl.size[r] = {ring_size[r][31:RING_ALIGN], RING_ALIGN'(0)};
-    assign dma_ctl.tail[r] = {ring_tail[r][31:TAIL_ALIGN], TAIL_ALIGN'(0)};
+    assign dma_ctl.size[r] = {ring_size[r][WORD_W-1:RING_ALIGN], RING_ALIGN'(0)};
+    assign dma_ctl.tail[r] = {ring_tail[r][WORD_W-1:TAIL_ALIGN], TAIL_ALIGN'(0)};
   end
 
 endmodule
