@@ -103,14 +103,13 @@ class out_model;
     put32(record.bytes, 0, word0(start, 8'hF5));
     put32(record.bytes, 4, {
           10'b0,
-          cw.iterations,
-          4'b0,
+          6'(cw.iterations),
           start.flags.overrun,
           cw.truncated,
           cw.parity_ok,
           !crc_bad,
-          start.modcod.codewords,
-          cw.cw_index
+          6'(start.modcod.codewords),
+          6'(cw.cw_index)
           });
     put32(record.bytes, 8, {16'(length), 16'(k / 8 - 4)});
     put32(record.bytes, 12, frame_seq);
@@ -135,11 +134,10 @@ class out_model;
     record.page  = desc.page;
     put32(record.bytes, 0, word0(desc, 8'h5A));
     put32(record.bytes, 4, {
-          desc.res.slips,
-          4'(parity_ok),
-          4'(crc_ok),
-          4'(frames),
-          2'b0,
+          4'b0,
+          6'(parity_ok),
+          6'(crc_ok),
+          6'(frames),
           desc.res.locked,
           desc.acq.detect,
           desc.flags.slip,
@@ -158,7 +156,7 @@ class out_model;
     put32(record.bytes, 24, 32'(desc.acq.arrival_time - desc.win_time));
     put32(record.bytes, 28, desc.acq.peak);
     put32(record.bytes, 32, desc.acq.noise);
-    put32(record.bytes, 36, {5'b0, desc.acq.peak_hyp, 6'b0, desc.acq.peak_bin});
+    put32(record.bytes, 36, {desc.res.slips, 3'b0, 11'(desc.acq.peak_hyp), 10'(desc.acq.peak_bin)});
     put32(record.bytes, 40, {desc.acq.index_frac, 7'b0, desc.acq.index});
     put32(record.bytes, 44, desc.acq.freq);
     put32(record.bytes, 48, {desc.acq.amplitude, desc.acq.phase});
@@ -300,7 +298,7 @@ module bdg_out_tb;
     desc.acq.arrival_time = desc.win_time + 64'(rng.range(0, 1 << 30));
     desc.modcod_index = 6'(rng.next());
     desc.modcod.valid = 1'b1;
-    desc.modcod.codewords = 4'(codewords);
+    desc.modcod.codewords = 6'(codewords);
     desc.modcod.info_cols = 6'(cols);
     desc.modcod.lift_m = 5'(lift);
     desc.res.overrun_count = 32'(rng.next());
@@ -327,7 +325,7 @@ module bdg_out_tb;
       token.kind = TOK_CW;
       token.cw.bank = 2'(next_bank);
       next_bank = (next_bank + 1) % BANKS;
-      token.cw.cw_index = 4'(c);
+      token.cw.cw_index = 6'(c);
       token.cw.iterations = 6'(rng.range(1, 50));
       token.cw.parity_ok = (rng.range(0, 99) >= 20);
       token.cw.truncated = (rng.range(0, 99) < 10);
@@ -593,6 +591,17 @@ module bdg_out_tb;
         add_burst(2, 3, 5);
         add_burst(1, 47, 15);
         add_burst(0, 4, 4);
+        wait_drained();
+      end
+      "out_many": begin
+        // Codeword counts past four bits, with the frame counts of the status
+        // records running to 63
+        add_burst(40, 1, 1);
+        add_burst(63, 2, 1);
+        add_burst(17, 1, 2);
+        max_lift = 1;
+        max_cols = 2;
+        for (int b = 0; b < 3; b++) add_burst(rng.range(16, 63), rng.range(1, 2), 1);
         wait_drained();
       end
       "out_reset": begin
