@@ -341,6 +341,23 @@ module bdg_llr_tb;
     end
   endtask
 
+  // Codeword counts past four bits: 40, 63 and a 63-codeword burst cut in its
+  // 51st codeword, all with two column blocks of one word
+  task automatic queue_many();
+    int counts[3] = '{40, 63, 63};
+    foreach (counts[b]) begin
+      llr_burst burst;
+      burst = new();
+      burst.randomize_burst(b, 1, 2, 1);
+      burst.skip = 1'b0;
+      burst.codewords = counts[b];
+      burst.fill_llrs();
+      if (b == 2) burst.cut_at = 50 * burst.llrs_per_cw() + 37;
+      sent_q.push_back(burst);
+      dec_q.push_back(burst);
+    end
+  endtask
+
   // Reset with every port checked closed, then a START in the first clock after
   task automatic apply_reset(int clocks);
     expected_bank = 0;
@@ -356,11 +373,12 @@ module bdg_llr_tb;
     rst_n <= 1'b1;
   endtask
 
-  task automatic run_phase(int count, int first_id, bit truncate, int stop_after);
+  task automatic run_phase(int count, int first_id, bit truncate, int stop_after, bit many = 1'b0);
     sent_q.delete();
     dec_q.delete();
     drain_q.delete();
-    queue_bursts(count, first_id, truncate);
+    if (many) queue_many();
+    else queue_bursts(count, first_id, truncate);
     fork
       driver();
       decoder();
@@ -413,6 +431,12 @@ module bdg_llr_tb;
       "fill", "owner": begin
         run_phase(bursts, 0, 1'b0, 0);
         check(bursts_done == bursts, $sformatf("%0d of %0d bursts done", bursts_done, bursts));
+      end
+      "many": begin
+        run_phase(3, 0, 1'b0, 0, 1'b1);
+        check(bursts_done == 3 && cw_done == 166, $sformatf(
+              "%0d of 3 bursts and %0d of 166 codewords done", bursts_done, cw_done));
+        check(truncated_seen == 13, $sformatf("%0d of 13 codewords truncated", truncated_seen));
       end
       "trunc": begin
         run_phase(bursts, 0, 1'b1, 0);
