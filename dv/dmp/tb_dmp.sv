@@ -4,6 +4,8 @@ module tb_dmp;
   import dmp_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3_000_000;
+  // The largest truncated burst fills 63 x 49,152 LLRs, one per clock
+  localparam int WATCHDOG_FILL_CYCLES = 4_000_000;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -49,10 +51,11 @@ module tb_dmp;
   bdg_modcod_t table_mem[2][64];
   burst_c expect_q[$];
   int cycle = 0;
+  int watchdog = WATCHDOG_CYCLES;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    if (cycle > watchdog) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
   end
 
   task automatic fail(string what);
@@ -267,7 +270,7 @@ module tb_dmp;
     int used;
     e.valid = valid;
     e.qpsk = 1'($urandom_range(0, 1));
-    e.codewords = 4'($urandom_range(1, 3));
+    e.codewords = 6'($urandom_range(1, 3));
     e.lift_m = 5'($urandom_range(1, 2));
     e.cols = 6'($urandom_range(2, 3));
     e.rows = 5'd1;
@@ -349,7 +352,7 @@ module tb_dmp;
 
   task automatic wait_idle();
     int guard = 0;
-    while ((drive_q.size() != 0 || expect_q.size() != 0) && guard < 2000000) begin
+    while ((drive_q.size() != 0 || expect_q.size() != 0) && guard < watchdog) begin
       @(posedge clk);
       guard++;
     end
@@ -380,7 +383,7 @@ module tb_dmp;
         // Every index once, at a low Es/N0
         for (int i = 0; i < 64; i++) begin
           b = new_burst(i, 0.0);
-          table_mem[b.page][i].codewords = 4'd1;
+          table_mem[b.page][i].codewords = 6'd1;
           table_mem[b.page][i].lift_m = 5'd1;
           table_mem[b.page][i].cols = 6'd2;
           run_burst(b);
@@ -434,6 +437,41 @@ module tb_dmp;
         b.keep_symbols = b.preamble_len + 128;
         run_burst(b);
         run_burst(new_burst(2, 12.0));
+      end
+      "many": begin
+        // Codeword counts past four bits: 40 in BPSK, 63 in QPSK, and 63 with
+        // END in the payload of codeword 50
+        int counts[3] = '{40, 63, 63};
+        foreach (counts[t]) begin
+          b = new_burst(50 + t, 8.0);
+          table_mem[b.page][b.index].valid = 1'b1;
+          table_mem[b.page][b.index].qpsk = (t == 1);
+          table_mem[b.page][b.index].codewords = 6'(counts[t]);
+          table_mem[b.page][b.index].lift_m = 5'd1;
+          table_mem[b.page][b.index].cols = 6'd2;
+          table_mem[b.page][b.index].punct_mask = '0;
+          if (t == 2) b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 50 * (64 + 128) + 64 + 30;
+          run_burst(b);
+        end
+      end
+      "many_fill": begin
+        // The largest burst, 63 codewords of 48 x 64 x 16 transmitted bits,
+        // ended in the payload of codeword 0, so the demapper counts out
+        // 3,096,576 LLRs, all but 20 of them filled with zeros
+        watchdog = WATCHDOG_FILL_CYCLES;
+        valid_pct = 100;
+        ready_pct = 100;
+        b = new_burst(60, 8.0);
+        table_mem[b.page][b.index].valid = 1'b1;
+        table_mem[b.page][b.index].qpsk = 1'b0;
+        table_mem[b.page][b.index].codewords = 6'd63;
+        table_mem[b.page][b.index].lift_m = 5'd16;
+        table_mem[b.page][b.index].cols = 6'd48;
+        table_mem[b.page][b.index].punct_mask = '0;
+        b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 64 + 20;
+        run_burst(b);
+        checks++;
+        if (b.exp_llr.size() != 63 * 49152) fail("model LLR count of the largest burst");
       end
       "reset": begin
         // Reset in mid-burst, then a START in the first cycle after it
