@@ -121,7 +121,7 @@ package bdg_ctl_tb_pkg;
 
     static function bit [31:0] modcod_mask(int word);
       case (word)
-        0: return 32'h3F1F1FF3;
+        0: return 32'h3F1F1FFF;
         1: return 32'h0FFF07FF;
         2: return 32'hFFFFFFFF;
         default: return 32'h003FFFFF;

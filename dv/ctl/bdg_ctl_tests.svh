@@ -838,12 +838,21 @@ task automatic test_tables();
     end
   end
 
+  // Entries of 40 and 63 codewords, one on each page, looked up first
+  foreach (written[e]) begin
+    if (e == 5 || e == 70) begin
+      written[e]  = 1;
+      words[e][0] = 32'h0101_0201 | ((e == 5 ? 32'd40 : 32'd63) << 2);
+      for (int w = 3; w >= 0; w--) wr(REG_MODCOD_BASE + 16 * e + 4 * w, words[e][w]);
+    end
+  end
+
   // Lookups every clock and every few clocks, with register reads meeting them
   fork
     begin
       for (int n = 0; n < 200; n++) begin
         int e;
-        e = $urandom_range(127);
+        e = (n == 0) ? 5 : (n == 1) ? 70 : $urandom_range(127);
         while (!written[e]) e = (e + 1) % 128;
         @(negedge clk);
         modcod_rd.req_valid = 1;
@@ -859,7 +868,7 @@ task automatic test_tables();
             if (words[idx][0][0]) begin
               want.valid = 1;
               want.qpsk = words[idx][0][1];
-              want.codewords = words[idx][0][7:4];
+              want.codewords = words[idx][0][7:2];
               want.lift_m = words[idx][0][12:8];
               want.rows = words[idx][0][20:16];
               want.cols = words[idx][0][29:24];
