@@ -198,8 +198,8 @@
 
 #define BDG_MC0_VALID               (1u << 0)
 #define BDG_MC0_QPSK                (1u << 1)
-#define BDG_MC0_CODEWORDS_SHIFT     4
-#define BDG_MC0_CODEWORDS_MASK      0x000000F0u
+#define BDG_MC0_CODEWORDS_SHIFT     2
+#define BDG_MC0_CODEWORDS_MASK      0x000000FCu
 #define BDG_MC0_LIFT_M_SHIFT        8
 #define BDG_MC0_LIFT_M_MASK         0x00001F00u
 #define BDG_MC0_ROWS_SHIFT          16
@@ -226,5 +226,90 @@
 #define BDG_CIRC_COL_SHIFT          16
 #define BDG_CIRC_COL_MASK           0x003F0000u
 #define BDG_CIRC_LAYER_END          (1u << 31)
+
+/* Record headers in the rings: byte offsets of the 32-bit words and their fields */
+#define BDG_REC_TYPE_FRAME          0xF5u
+#define BDG_REC_TYPE_STATUS         0x5Au
+#define BDG_REC_ID                  0x00u
+#define BDG_REC_ID_BURST_SHIFT      0
+#define BDG_REC_ID_BURST_MASK       0x000000FFu
+#define BDG_REC_ID_ENTRY_SHIFT      8
+#define BDG_REC_ID_ENTRY_MASK       0x00000F00u
+#define BDG_REC_ID_PROFILE_SHIFT    12
+#define BDG_REC_ID_PROFILE_MASK     0x00003000u
+#define BDG_REC_ID_PAGE             (1u << 14)
+#define BDG_REC_ID_MODCOD_SHIFT     16
+#define BDG_REC_ID_MODCOD_MASK      0x003F0000u
+#define BDG_REC_ID_TYPE_SHIFT       24
+#define BDG_REC_ID_TYPE_MASK        0xFF000000u
+
+#define BDG_FRAME_REC_INFO              0x04u
+#define BDG_FRAME_REC_CW_INDEX_SHIFT    0
+#define BDG_FRAME_REC_CW_INDEX_MASK     0x0000003Fu
+#define BDG_FRAME_REC_CODEWORDS_SHIFT   6
+#define BDG_FRAME_REC_CODEWORDS_MASK    0x00000FC0u
+#define BDG_FRAME_REC_CRC_OK            (1u << 12)
+#define BDG_FRAME_REC_PARITY_OK         (1u << 13)
+#define BDG_FRAME_REC_TRUNCATED         (1u << 14)
+#define BDG_FRAME_REC_OVERRUN           (1u << 15)
+#define BDG_FRAME_REC_ITERATIONS_SHIFT  16
+#define BDG_FRAME_REC_ITERATIONS_MASK   0x003F0000u
+#define BDG_FRAME_REC_SIZES             0x08u
+#define BDG_FRAME_REC_PAYLOAD_BYTES_SHIFT 0
+#define BDG_FRAME_REC_PAYLOAD_BYTES_MASK  0x0000FFFFu
+#define BDG_FRAME_REC_RECORD_BYTES_SHIFT  16
+#define BDG_FRAME_REC_RECORD_BYTES_MASK   0xFFFF0000u
+#define BDG_FRAME_REC_SEQUENCE          0x0Cu
+#define BDG_FRAME_REC_CRC_RECEIVED      0x10u
+#define BDG_FRAME_REC_CRC_COMPUTED      0x14u
+#define BDG_FRAME_REC_ARRIVAL_LO        0x18u
+#define BDG_FRAME_REC_ARRIVAL_HI        0x1Cu
+#define BDG_FRAME_REC_BLOCK             0x20u
+
+#define BDG_STATUS_REC_INFO             0x04u
+#define BDG_STATUS_REC_MISSED           (1u << 0)
+#define BDG_STATUS_REC_CONFIG_ERROR     (1u << 1)
+#define BDG_STATUS_REC_WINDOW_CUT       (1u << 2)
+#define BDG_STATUS_REC_OVERRUN          (1u << 3)
+#define BDG_STATUS_REC_NO_DETECTION     (1u << 4)
+#define BDG_STATUS_REC_EMPTY_ENTRY      (1u << 5)
+#define BDG_STATUS_REC_TRUNCATED        (1u << 6)
+#define BDG_STATUS_REC_SLIP             (1u << 7)
+#define BDG_STATUS_REC_DETECT           (1u << 8)
+#define BDG_STATUS_REC_LOCKED           (1u << 9)
+#define BDG_STATUS_REC_FRAMES_SHIFT     10
+#define BDG_STATUS_REC_FRAMES_MASK      0x0000FC00u
+#define BDG_STATUS_REC_FRAMES_CRC_OK_SHIFT 16
+#define BDG_STATUS_REC_FRAMES_CRC_OK_MASK  0x003F0000u
+#define BDG_STATUS_REC_FRAMES_PARITY_OK_SHIFT 22
+#define BDG_STATUS_REC_FRAMES_PARITY_OK_MASK  0x0FC00000u
+#define BDG_STATUS_REC_SEQ_MARGIN       0x08u
+#define BDG_STATUS_REC_SEQUENCE_SHIFT   0
+#define BDG_STATUS_REC_SEQUENCE_MASK    0x0000FFFFu
+#define BDG_STATUS_REC_MARGIN_SHIFT     16
+#define BDG_STATUS_REC_MARGIN_MASK      0xFFFF0000u
+#define BDG_STATUS_REC_DROPPED          0x0Cu
+#define BDG_STATUS_REC_WIN_TIME_LO      0x10u
+#define BDG_STATUS_REC_WIN_TIME_HI      0x14u
+#define BDG_STATUS_REC_ARRIVAL_OFFSET   0x18u
+#define BDG_STATUS_REC_PEAK             0x1Cu
+#define BDG_STATUS_REC_NOISE            0x20u
+#define BDG_STATUS_REC_PEAK_POS         0x24u
+#define BDG_STATUS_REC_PEAK_BIN_SHIFT   0
+#define BDG_STATUS_REC_PEAK_BIN_MASK    0x000003FFu
+#define BDG_STATUS_REC_PEAK_HYP_SHIFT   10
+#define BDG_STATUS_REC_PEAK_HYP_MASK    0x001FFC00u
+#define BDG_STATUS_REC_SLIPS_SHIFT      24
+#define BDG_STATUS_REC_SLIPS_MASK       0xFF000000u
+#define BDG_STATUS_REC_INDEX            0x28u
+#define BDG_STATUS_REC_INDEX_SHIFT      0
+#define BDG_STATUS_REC_INDEX_MASK       0x0001FFFFu
+#define BDG_STATUS_REC_INDEX_FRAC_SHIFT 24
+#define BDG_STATUS_REC_INDEX_FRAC_MASK  0xFF000000u
+#define BDG_STATUS_REC_FREQUENCY        0x2Cu
+#define BDG_STATUS_REC_PHASE_AMPLITUDE  0x30u
+#define BDG_STATUS_REC_SNR              0x34u
+#define BDG_STATUS_REC_CARRIER_FREQ     0x38u
+#define BDG_STATUS_REC_TIMING_RATE      0x3Cu
 
 #endif
