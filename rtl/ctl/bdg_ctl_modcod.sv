@@ -27,7 +27,8 @@ module bdg_ctl_modcod
 );
 
   localparam int ENTRIES = MODCOD_PAGES * MODCOD_ENTRIES;
-  localparam int WORD_SEL_W = 2;
+  localparam int WORD_SEL_W = $clog2(MODCOD_WORDS);
+  localparam int ENTRY_LSB = $clog2(MODCOD_STRIDE);
   localparam logic [MODCOD_WORDS-1:0][WORD_W-1:0] WORD_MASK = {
     MC_WORD3_MASK, MC_WORD2_MASK, MC_WORD1_MASK, MC_WORD0_MASK
   };
@@ -51,10 +52,10 @@ module bdg_ctl_modcod
   logic        [ MODCOD_WORDS-1:0][WORD_W-1:0] entry_words;
   bdg_modcod_t                                 entry;
 
-  assign wr_entry = wr_addr[4+:MODCOD_ADDR_W];
-  assign wr_word = wr_addr[2+:WORD_SEL_W];
-  assign rd_entry = rd_addr[4+:MODCOD_ADDR_W];
-  assign rd_word = rd_addr[2+:WORD_SEL_W];
+  assign wr_entry = wr_addr[ENTRY_LSB+:MODCOD_ADDR_W];
+  assign wr_word = wr_addr[WORD_LSB+:WORD_SEL_W];
+  assign rd_entry = rd_addr[ENTRY_LSB+:MODCOD_ADDR_W];
+  assign rd_word = rd_addr[WORD_LSB+:WORD_SEL_W];
 
   // Read port arbitration
   assign lookup.req_ready = rst_n;

@@ -8,6 +8,7 @@ package bdg_ctl_pkg;
   localparam int COUNT_W = 32;
   localparam int WORD_W = AXIL_DATA_W;
   localparam int STRB_W = AXIL_DATA_W / 8;
+  localparam int WORD_LSB = $clog2(STRB_W);
 
   // Clocks from the first sample of pps high to the counter load
   localparam int PPS_LATENCY = 4;
@@ -119,6 +120,36 @@ package bdg_ctl_pkg;
   localparam logic [WORD_W-1:0] MC_WORD2_MASK = modcod_mask(2);
   localparam logic [WORD_W-1:0] MC_WORD3_MASK = modcod_mask(3);
 
+  // Profile field positions in their words
+  localparam int PF_CIC_RATIO = 0;
+  localparam int PF_CIC_SHIFT = 16;
+  localparam int PF_HB_ENABLE = 24;
+  localparam int PF_CIC_GAIN = 0;
+  localparam int PF_AGC_TARGET = 0;
+  localparam int PF_AGC_SHIFT = 16;
+  localparam int PF_AGC_HOLD = 24;
+  localparam int PF_PREAMBLE_LEN = 0;
+  localparam int PF_SEG_LEN = 16;
+  localparam int PF_FFT_LOG2 = 24;
+  localparam int PF_WIN_SYM = 0;
+  localparam int PF_BIN_LIMIT = 16;
+  localparam int PF_CFAR_ALPHA = 0;
+  localparam int PF_DD_MODE = 0;
+  localparam int PF_LOCK_THRESHOLD = 8;
+  localparam int PF_M2M4_LOG2 = 0;
+  localparam int PF_LLR_SCALE = 8;
+
+  // Limits of a valid profile
+  localparam int PREAMBLE_MIN = 256;
+  localparam int PREAMBLE_MAX = 8192;
+  localparam int SEG_MIN = 8;
+  localparam int SEG_MAX = 64;
+  localparam int FFT_LOG2_MIN = 6;
+  localparam int FFT_LOG2_MAX = 10;
+  localparam int WIN_STEP = 32;
+  localparam int WIN_MAX = 1024;
+  localparam int CIC_RATIO_MAX = 2048;
+
   // Code table word packing
   localparam int CIRC_SHIFT_MOD = 0;
   localparam int CIRC_SHIFT_DIV = 8;
@@ -129,15 +160,28 @@ package bdg_ctl_pkg;
   localparam int GAIN_SHIFT = 16;
 
   // Address decode
+  localparam int SCHED_OFFSET_W = $clog2(SCHED_STRIDE);
+  localparam int PROF_OFFSET_W = $clog2(PROF_STRIDE);
+
+  // Byte address bits below the word are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AXIL_ADDR_W-1:0] word_address(input logic [AXIL_ADDR_W-1:0] addr);
+    return {addr[AXIL_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic in_sched(input logic [AXIL_ADDR_W-1:0] addr);
-    return addr >= REG_SCHED_BASE && addr < SCHED_END && addr[4:2] <= 3'(SCHED_MODE / 4);
+    logic [SCHED_OFFSET_W-1:0] offset;
+    offset = SCHED_OFFSET_W'(word_address(addr));
+    return addr >= REG_SCHED_BASE && addr < SCHED_END && offset <= SCHED_OFFSET_W'(SCHED_MODE);
   endfunction
 
   function automatic logic in_prof(input logic [AXIL_ADDR_W-1:0] addr);
-    logic [7:0] offset;
-    offset = {addr[7:2], 2'b00};
+    logic [PROF_OFFSET_W-1:0] offset;
+    offset = PROF_OFFSET_W'(word_address(addr));
     return addr >= REG_PROF_BASE && addr < PROF_END
-        && (offset <= 8'(PROF_DMP) || (offset >= 8'(PROF_FIR_TAPS) && offset < 8'(PROF_FIR_END)));
+        && (offset <= PROF_OFFSET_W'(PROF_DMP)
+        || (offset >= PROF_OFFSET_W'(PROF_FIR_TAPS) && offset < PROF_OFFSET_W'(PROF_FIR_END)));
   endfunction
 
   function automatic logic in_modcod(input logic [AXIL_ADDR_W-1:0] addr);

@@ -149,7 +149,7 @@ module bdg_ctl_regs
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic global_hit(input logic [AXIL_ADDR_W-1:0] addr);
     logic [AXIL_ADDR_W-1:0] word;
-    word = {addr[AXIL_ADDR_W-1:2], 2'b00};
+    word = word_address(addr);
     case (word)
       REG_ID, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PAGE0_INFLIGHT,
       REG_PAGE1_INFLIGHT, REG_TIME_LO, REG_TIME_HI, REG_PPS_LOAD_LO, REG_PPS_LOAD_HI,
@@ -188,8 +188,8 @@ module bdg_ctl_regs
 
   assign wr_target = target_of(wr_addr);
   assign rd_target = target_of(rd_addr);
-  assign wr_word = {wr_addr[AXIL_ADDR_W-1:2], 2'b00};
-  assign rd_word = {rd_addr[AXIL_ADDR_W-1:2], 2'b00};
+  assign wr_word = word_address(wr_addr);
+  assign rd_word = word_address(rd_addr);
   assign wr_mask = strobe_mask(wr_strb);
   assign wr_full_strobe = &wr_strb;
 

@@ -30,18 +30,20 @@ module bdg_ctl_tables
   localparam int SCHED_WORD_W = 3;
   localparam int PROF_WORD_W = 6;
   localparam int TAP_INDEX_W = 5;
+  localparam int SCHED_SLOT_LSB = $clog2(SCHED_STRIDE);
+  localparam int PROF_SLOT_LSB = $clog2(PROF_STRIDE);
 
   function automatic logic [WORD_W-1:0] sched_word(input bdg_sched_entry_t entry,
                                                    input logic [SCHED_WORD_W-1:0] word);
     logic [WORD_W-1:0] value;
     value = '0;
     case (word)
-      3'(SCHED_START_LO / 4): value = entry.start[31:0];
-      3'(SCHED_START_HI / 4): value = entry.start[63:32];
-      3'(SCHED_LENGTH / 4): value = entry.length;
-      3'(SCHED_DOPPLER / 4): value = entry.doppler;
-      3'(SCHED_DOPPLER_RATE / 4): value = entry.doppler_rate;
-      3'(SCHED_MODE / 4): value[PROFILE_W-1:0] = entry.mode;
+      SCHED_WORD_W'(SCHED_START_LO / 4): value = entry.start[0+:WORD_W];
+      SCHED_WORD_W'(SCHED_START_HI / 4): value = entry.start[WORD_W+:WORD_W];
+      SCHED_WORD_W'(SCHED_LENGTH / 4): value = entry.length;
+      SCHED_WORD_W'(SCHED_DOPPLER / 4): value = entry.doppler;
+      SCHED_WORD_W'(SCHED_DOPPLER_RATE / 4): value = entry.doppler_rate;
+      SCHED_WORD_W'(SCHED_MODE / 4): value[PROFILE_W-1:0] = entry.mode;
       default: value = '0;
     endcase
     return value;
@@ -53,12 +55,12 @@ module bdg_ctl_tables
     bdg_sched_entry_t next;
     next = entry;
     case (word)
-      3'(SCHED_START_LO / 4): next.start[31:0] = value;
-      3'(SCHED_START_HI / 4): next.start[63:32] = value;
-      3'(SCHED_LENGTH / 4): next.length = value;
-      3'(SCHED_DOPPLER / 4): next.doppler = value;
-      3'(SCHED_DOPPLER_RATE / 4): next.doppler_rate = value;
-      3'(SCHED_MODE / 4): next.mode = value[PROFILE_W-1:0];
+      SCHED_WORD_W'(SCHED_START_LO / 4): next.start[0+:WORD_W] = value;
+      SCHED_WORD_W'(SCHED_START_HI / 4): next.start[WORD_W+:WORD_W] = value;
+      SCHED_WORD_W'(SCHED_LENGTH / 4): next.length = value;
+      SCHED_WORD_W'(SCHED_DOPPLER / 4): next.doppler = value;
+      SCHED_WORD_W'(SCHED_DOPPLER_RATE / 4): next.doppler_rate = value;
+      SCHED_WORD_W'(SCHED_MODE / 4): next.mode = value[PROFILE_W-1:0];
       default: next = entry;
     endcase
     return next;
@@ -71,45 +73,47 @@ module bdg_ctl_tables
     value = '0;
     tap   = TAP_INDEX_W'(word - PROF_WORD_W'(PROF_FIR_TAPS / 4));
     case (word)
-      6'(PROF_FE_CIC / 4): begin
-        value[11:0] = prof.fe.cic_ratio;
-        value[21:16] = prof.fe.cic_shift;
-        value[24] = prof.fe.hb_enable;
+      PROF_WORD_W'(PROF_FE_CIC / 4): begin
+        value[PF_CIC_RATIO+:$bits(prof.fe.cic_ratio)] = prof.fe.cic_ratio;
+        value[PF_CIC_SHIFT+:$bits(prof.fe.cic_shift)] = prof.fe.cic_shift;
+        value[PF_HB_ENABLE] = prof.fe.hb_enable;
       end
-      6'(PROF_FE_CIC_GAIN / 4): value[15:0] = prof.fe.cic_gain;
-      6'(PROF_FE_AGC / 4): begin
-        value[11:0] = prof.fe.agc_target;
-        value[19:16] = prof.fe.agc_shift;
-        value[24] = prof.fe.agc_hold;
+      PROF_WORD_W'(PROF_FE_CIC_GAIN / 4):
+      value[PF_CIC_GAIN+:$bits(prof.fe.cic_gain)] = prof.fe.cic_gain;
+      PROF_WORD_W'(PROF_FE_AGC / 4): begin
+        value[PF_AGC_TARGET+:$bits(prof.fe.agc_target)] = prof.fe.agc_target;
+        value[PF_AGC_SHIFT+:$bits(prof.fe.agc_shift)] = prof.fe.agc_shift;
+        value[PF_AGC_HOLD] = prof.fe.agc_hold;
       end
-      6'(PROF_SAMPLE_PERIOD / 4): value = prof.rx.sample_period;
-      6'(PROF_GROUP_DELAY / 4): value[GROUP_DELAY_W-1:0] = prof.group_delay;
-      6'(PROF_ACQ_GEOM / 4): begin
-        value[13:0]  = prof.rx.acq.preamble_len;
-        value[22:16] = prof.rx.acq.seg_len;
-        value[27:24] = prof.rx.acq.fft_log2;
+      PROF_WORD_W'(PROF_SAMPLE_PERIOD / 4): value = prof.rx.sample_period;
+      PROF_WORD_W'(PROF_GROUP_DELAY / 4): value[GROUP_DELAY_W-1:0] = prof.group_delay;
+      PROF_WORD_W'(PROF_ACQ_GEOM / 4): begin
+        value[PF_PREAMBLE_LEN+:$bits(prof.rx.acq.preamble_len)] = prof.rx.acq.preamble_len;
+        value[PF_SEG_LEN+:$bits(prof.rx.acq.seg_len)] = prof.rx.acq.seg_len;
+        value[PF_FFT_LOG2+:$bits(prof.rx.acq.fft_log2)] = prof.rx.acq.fft_log2;
       end
-      6'(PROF_ACQ_WIN / 4): begin
-        value[10:0]  = prof.rx.acq.win_sym;
-        value[25:16] = prof.rx.acq.bin_limit;
+      PROF_WORD_W'(PROF_ACQ_WIN / 4): begin
+        value[PF_WIN_SYM+:$bits(prof.rx.acq.win_sym)] = prof.rx.acq.win_sym;
+        value[PF_BIN_LIMIT+:$bits(prof.rx.acq.bin_limit)] = prof.rx.acq.bin_limit;
       end
-      6'(PROF_ACQ_ALPHA / 4): value[15:0] = prof.rx.acq.cfar_alpha;
-      6'(PROF_ACQ_FREQ_SCALE / 4): value = prof.rx.acq.freq_scale;
-      6'(PROF_TIM_KP / 4): value = gain_word(prof.rx.tim.kp);
-      6'(PROF_TIM_KI / 4): value = gain_word(prof.rx.tim.ki);
-      6'(PROF_PLL_PRE_K1 / 4): value = gain_word(prof.rx.pll.pre_k1);
-      6'(PROF_PLL_PRE_K2 / 4): value = gain_word(prof.rx.pll.pre_k2);
-      6'(PROF_PLL_PRE_K3 / 4): value = gain_word(prof.rx.pll.pre_k3);
-      6'(PROF_PLL_TRK_K1 / 4): value = gain_word(prof.rx.pll.trk_k1);
-      6'(PROF_PLL_TRK_K2 / 4): value = gain_word(prof.rx.pll.trk_k2);
-      6'(PROF_PLL_TRK_K3 / 4): value = gain_word(prof.rx.pll.trk_k3);
-      6'(PROF_PLL_MODE / 4): begin
-        value[0] = prof.rx.pll.dd_mode;
-        value[15:8] = prof.rx.pll.lock_threshold;
+      PROF_WORD_W'(PROF_ACQ_ALPHA / 4):
+      value[PF_CFAR_ALPHA+:$bits(prof.rx.acq.cfar_alpha)] = prof.rx.acq.cfar_alpha;
+      PROF_WORD_W'(PROF_ACQ_FREQ_SCALE / 4): value = prof.rx.acq.freq_scale;
+      PROF_WORD_W'(PROF_TIM_KP / 4): value = gain_word(prof.rx.tim.kp);
+      PROF_WORD_W'(PROF_TIM_KI / 4): value = gain_word(prof.rx.tim.ki);
+      PROF_WORD_W'(PROF_PLL_PRE_K1 / 4): value = gain_word(prof.rx.pll.pre_k1);
+      PROF_WORD_W'(PROF_PLL_PRE_K2 / 4): value = gain_word(prof.rx.pll.pre_k2);
+      PROF_WORD_W'(PROF_PLL_PRE_K3 / 4): value = gain_word(prof.rx.pll.pre_k3);
+      PROF_WORD_W'(PROF_PLL_TRK_K1 / 4): value = gain_word(prof.rx.pll.trk_k1);
+      PROF_WORD_W'(PROF_PLL_TRK_K2 / 4): value = gain_word(prof.rx.pll.trk_k2);
+      PROF_WORD_W'(PROF_PLL_TRK_K3 / 4): value = gain_word(prof.rx.pll.trk_k3);
+      PROF_WORD_W'(PROF_PLL_MODE / 4): begin
+        value[PF_DD_MODE] = prof.rx.pll.dd_mode;
+        value[PF_LOCK_THRESHOLD+:$bits(prof.rx.pll.lock_threshold)] = prof.rx.pll.lock_threshold;
       end
-      6'(PROF_DMP / 4): begin
-        value[3:0]  = prof.rx.dmp.m2m4_log2;
-        value[15:8] = prof.rx.dmp.llr_scale;
+      PROF_WORD_W'(PROF_DMP / 4): begin
+        value[PF_M2M4_LOG2+:$bits(prof.rx.dmp.m2m4_log2)] = prof.rx.dmp.m2m4_log2;
+        value[PF_LLR_SCALE+:$bits(prof.rx.dmp.llr_scale)] = prof.rx.dmp.llr_scale;
       end
       default: begin
         for (int k = 0; k < FIR_HALF_TAPS; k++) begin
@@ -129,45 +133,47 @@ module bdg_ctl_tables
     next = prof;
     tap  = TAP_INDEX_W'(word - PROF_WORD_W'(PROF_FIR_TAPS / 4));
     case (word)
-      6'(PROF_FE_CIC / 4): begin
-        next.fe.cic_ratio = value[11:0];
-        next.fe.cic_shift = value[21:16];
-        next.fe.hb_enable = value[24];
+      PROF_WORD_W'(PROF_FE_CIC / 4): begin
+        next.fe.cic_ratio = value[PF_CIC_RATIO+:$bits(next.fe.cic_ratio)];
+        next.fe.cic_shift = value[PF_CIC_SHIFT+:$bits(next.fe.cic_shift)];
+        next.fe.hb_enable = value[PF_HB_ENABLE];
       end
-      6'(PROF_FE_CIC_GAIN / 4): next.fe.cic_gain = value[15:0];
-      6'(PROF_FE_AGC / 4): begin
-        next.fe.agc_target = value[11:0];
-        next.fe.agc_shift  = value[19:16];
-        next.fe.agc_hold   = value[24];
+      PROF_WORD_W'(PROF_FE_CIC_GAIN / 4):
+      next.fe.cic_gain = value[PF_CIC_GAIN+:$bits(next.fe.cic_gain)];
+      PROF_WORD_W'(PROF_FE_AGC / 4): begin
+        next.fe.agc_target = value[PF_AGC_TARGET+:$bits(next.fe.agc_target)];
+        next.fe.agc_shift  = value[PF_AGC_SHIFT+:$bits(next.fe.agc_shift)];
+        next.fe.agc_hold   = value[PF_AGC_HOLD];
       end
-      6'(PROF_SAMPLE_PERIOD / 4): next.rx.sample_period = value;
-      6'(PROF_GROUP_DELAY / 4): next.group_delay = value[GROUP_DELAY_W-1:0];
-      6'(PROF_ACQ_GEOM / 4): begin
-        next.rx.acq.preamble_len = value[13:0];
-        next.rx.acq.seg_len = value[22:16];
-        next.rx.acq.fft_log2 = value[27:24];
+      PROF_WORD_W'(PROF_SAMPLE_PERIOD / 4): next.rx.sample_period = value;
+      PROF_WORD_W'(PROF_GROUP_DELAY / 4): next.group_delay = value[GROUP_DELAY_W-1:0];
+      PROF_WORD_W'(PROF_ACQ_GEOM / 4): begin
+        next.rx.acq.preamble_len = value[PF_PREAMBLE_LEN+:$bits(next.rx.acq.preamble_len)];
+        next.rx.acq.seg_len = value[PF_SEG_LEN+:$bits(next.rx.acq.seg_len)];
+        next.rx.acq.fft_log2 = value[PF_FFT_LOG2+:$bits(next.rx.acq.fft_log2)];
       end
-      6'(PROF_ACQ_WIN / 4): begin
-        next.rx.acq.win_sym   = value[10:0];
-        next.rx.acq.bin_limit = value[25:16];
+      PROF_WORD_W'(PROF_ACQ_WIN / 4): begin
+        next.rx.acq.win_sym   = value[PF_WIN_SYM+:$bits(next.rx.acq.win_sym)];
+        next.rx.acq.bin_limit = value[PF_BIN_LIMIT+:$bits(next.rx.acq.bin_limit)];
       end
-      6'(PROF_ACQ_ALPHA / 4): next.rx.acq.cfar_alpha = value[15:0];
-      6'(PROF_ACQ_FREQ_SCALE / 4): next.rx.acq.freq_scale = value;
-      6'(PROF_TIM_KP / 4): next.rx.tim.kp = gain_field(value);
-      6'(PROF_TIM_KI / 4): next.rx.tim.ki = gain_field(value);
-      6'(PROF_PLL_PRE_K1 / 4): next.rx.pll.pre_k1 = gain_field(value);
-      6'(PROF_PLL_PRE_K2 / 4): next.rx.pll.pre_k2 = gain_field(value);
-      6'(PROF_PLL_PRE_K3 / 4): next.rx.pll.pre_k3 = gain_field(value);
-      6'(PROF_PLL_TRK_K1 / 4): next.rx.pll.trk_k1 = gain_field(value);
-      6'(PROF_PLL_TRK_K2 / 4): next.rx.pll.trk_k2 = gain_field(value);
-      6'(PROF_PLL_TRK_K3 / 4): next.rx.pll.trk_k3 = gain_field(value);
-      6'(PROF_PLL_MODE / 4): begin
-        next.rx.pll.dd_mode = value[0];
-        next.rx.pll.lock_threshold = value[15:8];
+      PROF_WORD_W'(PROF_ACQ_ALPHA / 4):
+      next.rx.acq.cfar_alpha = value[PF_CFAR_ALPHA+:$bits(next.rx.acq.cfar_alpha)];
+      PROF_WORD_W'(PROF_ACQ_FREQ_SCALE / 4): next.rx.acq.freq_scale = value;
+      PROF_WORD_W'(PROF_TIM_KP / 4): next.rx.tim.kp = gain_field(value);
+      PROF_WORD_W'(PROF_TIM_KI / 4): next.rx.tim.ki = gain_field(value);
+      PROF_WORD_W'(PROF_PLL_PRE_K1 / 4): next.rx.pll.pre_k1 = gain_field(value);
+      PROF_WORD_W'(PROF_PLL_PRE_K2 / 4): next.rx.pll.pre_k2 = gain_field(value);
+      PROF_WORD_W'(PROF_PLL_PRE_K3 / 4): next.rx.pll.pre_k3 = gain_field(value);
+      PROF_WORD_W'(PROF_PLL_TRK_K1 / 4): next.rx.pll.trk_k1 = gain_field(value);
+      PROF_WORD_W'(PROF_PLL_TRK_K2 / 4): next.rx.pll.trk_k2 = gain_field(value);
+      PROF_WORD_W'(PROF_PLL_TRK_K3 / 4): next.rx.pll.trk_k3 = gain_field(value);
+      PROF_WORD_W'(PROF_PLL_MODE / 4): begin
+        next.rx.pll.dd_mode = value[PF_DD_MODE];
+        next.rx.pll.lock_threshold = value[PF_LOCK_THRESHOLD+:$bits(next.rx.pll.lock_threshold)];
       end
-      6'(PROF_DMP / 4): begin
-        next.rx.dmp.m2m4_log2 = value[3:0];
-        next.rx.dmp.llr_scale = value[15:8];
+      PROF_WORD_W'(PROF_DMP / 4): begin
+        next.rx.dmp.m2m4_log2 = value[PF_M2M4_LOG2+:$bits(next.rx.dmp.m2m4_log2)];
+        next.rx.dmp.llr_scale = value[PF_LLR_SCALE+:$bits(next.rx.dmp.llr_scale)];
       end
       default: begin
         for (int k = 0; k < FIR_HALF_TAPS; k++) begin
@@ -183,24 +189,23 @@ module bdg_ctl_tables
   // Limits of a usable profile, the group delay takes no part
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic prof_valid(input bdg_prof_t prof);
-    logic [13:0] preamble;
-    logic [ 6:0] seg;
-    logic [ 3:0] fft_log2;
-    logic [10:0] win;
-    logic [11:0] ratio;
-    logic [17:0] span;
-    preamble = prof.rx.acq.preamble_len;
-    seg = prof.rx.acq.seg_len;
-    fft_log2 = prof.rx.acq.fft_log2;
-    win = prof.rx.acq.win_sym;
-    ratio = prof.fe.cic_ratio;
-    span = 18'(seg) << fft_log2;
-    return preamble >= 14'd256 && preamble <= 14'd8192
-        && seg >= 7'd8 && seg <= 7'd64
-        && fft_log2 >= 4'd6 && fft_log2 <= 4'd10
-        && span >= 18'(preamble)
-        && win[4:0] == 5'd0 && win >= 11'd32 && win <= 11'd1024
-        && ratio >= 12'd1 && ratio <= 12'd2048;
+    int preamble;
+    int seg;
+    int fft_log2;
+    int win;
+    int ratio;
+    preamble = int'(prof.rx.acq.preamble_len);
+    seg = int'(prof.rx.acq.seg_len);
+    fft_log2 = int'(prof.rx.acq.fft_log2);
+    win = int'(prof.rx.acq.win_sym);
+    ratio = int'(prof.fe.cic_ratio);
+    return preamble >= PREAMBLE_MIN && preamble <= PREAMBLE_MAX
+        && seg >= SEG_MIN && seg <= SEG_MAX
+        && fft_log2 >= FFT_LOG2_MIN && fft_log2 <= FFT_LOG2_MAX
+        && (seg << fft_log2) >= preamble
+        && prof.rx.acq.win_sym[$clog2(
+        WIN_STEP
+    )-1:0] == '0 && win >= WIN_STEP && win <= WIN_MAX && ratio >= 1 && ratio <= CIC_RATIO_MAX;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -211,10 +216,10 @@ module bdg_ctl_tables
   logic [      WORD_W-1:0] sched_old;
   logic [      WORD_W-1:0] prof_old;
 
-  assign wr_entry = wr_addr[5+:ENTRY_W];
-  assign wr_sched_word = wr_addr[2+:SCHED_WORD_W];
-  assign wr_prof = wr_addr[8+:PROFILE_W];
-  assign wr_prof_word = wr_addr[2+:PROF_WORD_W];
+  assign wr_entry = wr_addr[SCHED_SLOT_LSB+:ENTRY_W];
+  assign wr_sched_word = wr_addr[WORD_LSB+:SCHED_WORD_W];
+  assign wr_prof = wr_addr[PROF_SLOT_LSB+:PROFILE_W];
+  assign wr_prof_word = wr_addr[WORD_LSB+:PROF_WORD_W];
   assign sched_old = sched_word(entries[wr_entry], wr_sched_word);
   assign prof_old = prof_word(profiles[wr_prof], wr_prof_word);
 
@@ -253,7 +258,11 @@ module bdg_ctl_tables
   end
 
   // Reads
-  assign sched_rdata = sched_word(entries[rd_addr[5+:ENTRY_W]], rd_addr[2+:SCHED_WORD_W]);
-  assign prof_rdata  = prof_word(profiles[rd_addr[8+:PROFILE_W]], rd_addr[2+:PROF_WORD_W]);
+  assign sched_rdata = sched_word(
+      entries[rd_addr[SCHED_SLOT_LSB+:ENTRY_W]], rd_addr[WORD_LSB+:SCHED_WORD_W]
+  );
+  assign prof_rdata = prof_word(
+      profiles[rd_addr[PROF_SLOT_LSB+:PROFILE_W]], rd_addr[WORD_LSB+:PROF_WORD_W]
+  );
 
 endmodule

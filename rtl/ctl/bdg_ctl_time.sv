@@ -26,23 +26,25 @@ module bdg_ctl_time
     output logic              pps_event
 );
 
-  localparam logic [31:0] ALL_ONES = '1;
+  // The counter runs as two halves with a registered carry
+  localparam int HALF_W = TIME_W / 2;
+  localparam logic [HALF_W-1:0] ALL_ONES = '1;
 
-  logic [      31:0] time_lo;
-  logic [      31:0] time_hi;
+  logic [HALF_W-1:0] time_lo;
+  logic [HALF_W-1:0] time_hi;
   logic              lo_wraps;
 
   logic              pps_sync;
   logic              pps_delayed;
   logic              pps_edge;
 
-  logic [      32:0] target_lo;
-  logic [      31:0] target_hi;
+  logic [  HALF_W:0] target_lo;
+  logic [HALF_W-1:0] target_hi;
 
   logic [TIME_W-1:0] edge_time;
   logic              edge_valid;
-  logic [      32:0] last_lo;
-  logic [      31:0] last_hi;
+  logic [  HALF_W:0] last_lo;
+  logic [HALF_W-1:0] last_hi;
   logic              last_valid;
 
   logic              load_now;
@@ -78,8 +80,8 @@ module bdg_ctl_time
       target_lo <= '0;
       target_hi <= '0;
     end else begin
-      target_lo <= {1'b0, pps_load[31:0]} + 33'(PPS_LATENCY);
-      target_hi <= pps_load[63:32] + 32'(target_lo[32]);
+      target_lo <= {1'b0, pps_load[0+:HALF_W]} + (HALF_W + 1)'(PPS_LATENCY);
+      target_hi <= pps_load[HALF_W+:HALF_W] + HALF_W'(target_lo[HALF_W]);
     end
   end
 
@@ -90,13 +92,13 @@ module bdg_ctl_time
       time_hi  <= '0;
       lo_wraps <= 1'b0;
     end else if (load_now) begin
-      time_lo  <= target_lo[31:0];
+      time_lo  <= target_lo[HALF_W-1:0];
       time_hi  <= target_hi;
-      lo_wraps <= target_lo[31:0] == ALL_ONES;
+      lo_wraps <= target_lo[HALF_W-1:0] == ALL_ONES;
     end else begin
-      time_lo  <= time_lo + 32'd1;
-      time_hi  <= time_hi + 32'(lo_wraps);
-      lo_wraps <= time_lo == ALL_ONES - 32'd1;
+      time_lo  <= time_lo + HALF_W'(1);
+      time_hi  <= time_hi + HALF_W'(lo_wraps);
+      lo_wraps <= time_lo == ALL_ONES - HALF_W'(1);
     end
   end
 
@@ -107,10 +109,10 @@ module bdg_ctl_time
       pps_armed <= 1'b0;
     end else begin
       if (load_lo_wr) begin
-        pps_load[31:0] <= (pps_load[31:0] & ~wr_mask) | (wr_data & wr_mask);
+        pps_load[0+:HALF_W] <= (pps_load[0+:HALF_W] & ~wr_mask) | (wr_data & wr_mask);
       end
       if (load_hi_wr) begin
-        pps_load[63:32] <= (pps_load[63:32] & ~wr_mask) | (wr_data & wr_mask);
+        pps_load[HALF_W+:HALF_W] <= (pps_load[HALF_W+:HALF_W] & ~wr_mask) | (wr_data & wr_mask);
       end
 
       // A write of arm in the load clock wins over the clear
@@ -139,12 +141,12 @@ module bdg_ctl_time
 
       last_valid <= edge_valid;
       if (edge_valid) begin
-        last_lo <= {1'b0, edge_time[31:0]} - 33'(PPS_LATENCY - 1);
-        last_hi <= edge_time[63:32];
+        last_lo <= {1'b0, edge_time[0+:HALF_W]} - (HALF_W + 1)'(PPS_LATENCY - 1);
+        last_hi <= edge_time[HALF_W+:HALF_W];
       end
 
       if (last_valid) begin
-        pps_last <= {last_hi - 32'(last_lo[32]), last_lo[31:0]};
+        pps_last <= {last_hi - HALF_W'(last_lo[HALF_W]), last_lo[HALF_W-1:0]};
       end
     end
   end
