@@ -10,15 +10,15 @@ folder's ``tests.list`` and are run by ``make test``.
 Decoder (dv/ldp)
 ----------------
 
-The testbench takes the place of the LLR unit, the output unit and control.
-It writes the code table over ``code_wr`` and keeps three bank models behind
-the bank port. A bank model returns read data exactly two clocks after the
+The testbench takes the place of the LLR unit, the output unit and control. It
+writes the code table over ``code_wr`` and keeps three bank models behind the
+bank port. A bank model returns read data exactly two clocks after the
 request, returns the old word for a read in the same clock as a write to that
 word, ignores accesses while the decoder owns no bank, and flags any write
-outside the words of the code being decoded. Tokens go in as START, one CW per
-codeword and END, and the CW token offers ``iter_cap`` and ``norm`` while it
-waits and random values after it is taken, so a decoder that samples them late
-is caught.
+outside the words of the code being decoded or any read past the bank. Tokens
+go in as START, one CW per codeword and END, and the CW token offers
+``iter_cap`` and ``norm`` while it waits and random values after it is taken,
+so a decoder that samples them late is caught.
 
 The model (``bdg_ldpc_model``) runs the layered schedule and the stopping rule
 of the specification bit for bit. After every ``release_bank`` handshake all
@@ -59,6 +59,12 @@ check of the result. Both classes are shared with the top-level testbench.
        codewords back to back, free-running and again with token gaps and
        backpressure. The core's result FIFO must be written and read in one
        clock at least once (counted by the testbench).
+   * - ldp_past_bank
+     - A code at Z = 1,024 over all 48 columns in which three layers each have
+       one edge on a column from 48 to 60, past the bank. Three codewords at
+       caps 2 to 4 must finish with every bank access below word 768. The
+       specification leaves their posteriors open, so only the token fields
+       and an iteration count from 1 to the cap are checked.
    * - ldp_reset
      - A reset in mid-decode. A code table write and a START and CW are
        offered in the first clock after it. The write must be taken in that

@@ -122,6 +122,10 @@ layer whether or not ``layer_end`` is set. A valid code has at most
 layer, with s below Z. The decoder does not check these rules. A code that
 breaks them decodes wrongly, and a column repeated in a layer stalls the
 decoder for good, because the second read waits on the first one's write.
+A circulant whose column and lift name a bank word at or past ``BANK_WORDS``
+is read and written at the bank's last word (767 at the default sizes)
+instead, so the bank port never leaves the bank. If another edge of the same
+sub-block also uses that word, the decoder stalls as for a repeated column.
 
 The decoder uses these modcod fields: ``lift_m`` (m), ``code_base`` and
 ``code_len``. The LLR unit uses ``codewords``, ``lift_m``, ``cols`` and

@@ -12,6 +12,11 @@ class bdg_ldp_expect;
   bit parity_ok;
   string name;
   longint start_cycle;
+
+  // A code that names words past the bank has no defined result, so only the
+  // token fields and an iteration count from 1 to the cap are checked
+  bit past_bank;
+  int cap;
 endclass
 
 class bdg_ldp_banks;
@@ -89,7 +94,9 @@ class bdg_ldp_banks;
       if (vif.rd_en === 1'b1) begin
         checks++;
         reads++;
-        if (owner >= 0 && vif.rd_addr < Words) begin
+        if (vif.rd_addr >= Words) begin
+          fail($sformatf("read of word %0d past the bank", vif.rd_addr));
+        end else if (owner >= 0) begin
           read_pending = 1;
           read_word = mem[owner][vif.rd_addr];
         end
@@ -235,7 +242,7 @@ class bdg_ldp_scoreboard;
     forever begin
       @(posedge tb.clk);
       if (check_after_release) begin
-        check_bank(released);
+        if (!released.past_bank) check_bank(released);
         check_after_release = 0;
       end
       if (!tb.rst_n) begin
@@ -287,6 +294,18 @@ class bdg_ldp_scoreboard;
             if (!released_cw[out_cw[0].bank])
               fail($sformatf("CW token of bank %0d sent before its release", out_cw[0].bank));
             want_cw = out_cw[0];
+            if (pending[want_cw.bank].past_bank) begin
+              want_cw.iterations = out_vif.cw.iterations;
+              want_cw.parity_ok  = out_vif.cw.parity_ok;
+              if (out_vif.cw.iterations < 1 || out_vif.cw.iterations > pending[want_cw.bank].cap)
+                fail($sformatf(
+                     "CW token bank %0d (%s): %0d iterations with cap %0d",
+                     want_cw.bank,
+                     pending[want_cw.bank].name,
+                     out_vif.cw.iterations,
+                     pending[want_cw.bank].cap
+                     ));
+            end
             if (out_vif.cw !== want_cw)
               fail($sformatf(
                    "CW token bank %0d cw %0d (%s): expected iterations %0d parity %0d truncated %0d, seen bank %0d cw %0d iterations %0d parity %0d truncated %0d",

@@ -498,6 +498,44 @@ module bdg_ldp_tb;
         if (result_overlaps == 0) sanity_fail("result FIFO never written and read in one clock");
       end
 
+      // Columns past the bank. Each such word is taken as the bank's last word, which no other
+      // edge of these layers reads, so the decoder must finish with its port inside the bank.
+      "past_bank": begin
+        int degrees[$];
+        int index;
+        bdg_cw_t token;
+        for (int r = 0; r < 8; r++) degrees.push_back(6);
+        code = new();
+        code.rotating("past_bank", 16, 48, degrees, 5);
+
+        // Layers 0, 2 and 4 use columns 0 to 29, and their third edge moves to 48, 54 and 60
+        for (int r = 0; r < 6; r += 2) code.circ_col[6*r+2] = 48 + 3 * r;
+        code.describe();
+        add_code(code);
+        index = codes.size() - 1;
+        for (int k = 0; k < 3; k++) begin
+          wait_idle();
+          start_burst(index);
+          random_llr(code, llr);
+          banks.preload(next_bank, code.lift_m, code.cols, llr);
+          want = new();
+          want.past_bank = 1;
+          want.cap = k + 2;
+          want.bank = next_bank;
+          want.lift_m = code.lift_m;
+          want.cols = code.cols;
+          want.name = $sformatf("%s cw %0d cap %0d", code.name, cw_count, want.cap);
+          token = random_cw();
+          token.bank = BANK_ID_W'(next_bank);
+          token.cw_index = CW_INDEX_W'(cw_count);
+          scoreboard.send(TOK_CW, burst_desc, token, want, want.cap, 12);
+          cw_count++;
+          next_bank = (next_bank + 1) % BANKS;
+          end_burst();
+        end
+        wait_idle();
+      end
+
       // Reset in mid-decode, then a codeword offered in the first clock after it
       "reset": begin
         wait_idle();

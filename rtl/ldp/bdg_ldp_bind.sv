@@ -1,5 +1,7 @@
 // Checker binding for the decoder
-bind bdg_ldp bdg_ldp_chk u_chk (
+bind bdg_ldp bdg_ldp_chk #(
+    .BANK_DEPTH(MAX_COLS * (MAX_Z / bdg_pkg::LANES))
+) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .in_valid      (in_tok.valid),

@@ -7,7 +7,8 @@ module bdg_ldp_chk
     // a_res_credit_sum at the first clock out of reset.
     parameter int EDGE_DEPTH = 4,
     parameter int Q_DEPTH = 64,
-    parameter int RES_DEPTH = 8
+    parameter int RES_DEPTH = 8,
+    parameter int BANK_DEPTH = BANK_WORDS
 ) (
     input logic clk,
     input logic rst_n,
@@ -144,6 +145,12 @@ module bdg_ldp_chk
   assert property (wr_en |-> shadow[wr_addr]);
   a_all_written :
   assert property (rel_valid |-> shadow == '0);
+
+  // Bank addresses stay inside the bank, also for a broken code table
+  a_rd_in_bank :
+  assert property (rd_en |-> rd_addr < BANK_ADDR_W'(BANK_DEPTH));
+  a_wr_in_bank :
+  assert property (wr_en |-> wr_addr < BANK_ADDR_W'(BANK_DEPTH));
 
   // One owner: the bank is touched only between the CW token and the release
   a_owner_only :

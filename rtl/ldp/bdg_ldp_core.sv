@@ -34,6 +34,7 @@ module bdg_ldp_core
 
   localparam int MAX_M = MAX_Z / LANES;
   localparam int BANK_DEPTH = MAX_COLS * MAX_M;
+  localparam int BANK_INDEX_W = $clog2(BANK_DEPTH);
   localparam int CHK_DEPTH = MAX_ROWS * MAX_M;
   localparam int CHK_ADDR_W = $clog2(CHK_DEPTH);
   localparam int Q_DEPTH = 64;
@@ -64,77 +65,91 @@ module bdg_ldp_core
 
   localparam int TAG_STAGES = 8;
 
-  logic          [ TAG_STAGES-1:0]                 tag_valid;
-  tag_t          [ TAG_STAGES-1:0]                 tag;
-  tag_t                                            issue_tag;
+  logic          [  TAG_STAGES-1:0]                 tag_valid;
+  tag_t          [  TAG_STAGES-1:0]                 tag;
+  tag_t                                             issue_tag;
 
   // Issue
-  logic          [ BANK_DEPTH-1:0]                 pending;
-  logic                                            head_blocked;
-  logic                                            issue;
-  logic          [      Q_PTR_W:0]                 q_credit;
-  logic          [    RES_PTR_W:0]                 res_credit;
-  logic          [            7:0]                 inflight;
-  logic                                            running;
+  logic          [  BANK_DEPTH-1:0]                 pending;
+  logic          [ BANK_ADDR_W-1:0]                 issue_addr;
+  logic          [BANK_INDEX_W-1:0]                 hazard_index;
+  logic                                             head_blocked;
+  logic                                             issue;
+  logic          [       Q_PTR_W:0]                 q_credit;
+  logic          [     RES_PTR_W:0]                 res_credit;
+  logic          [             7:0]                 inflight;
+  logic                                             running;
 
   // Second-pass feedback
-  logic                                            p2_write;
-  logic          [BANK_ADDR_W-1:0]                 p2_write_addr;
-  logic                                            p2_q_read;
-  logic                                            p2_res_read;
-  logic                                            p2_change;
+  logic                                             p2_write;
+  logic          [ BANK_ADDR_W-1:0]                 p2_write_addr;
+  logic                                             p2_q_read;
+  logic                                             p2_res_read;
+  logic                                             p2_change;
 
   // First-pass datapath
-  logic          [      LANES-1:0][    POST_W-1:0] rotated;
-  bdg_ldp_msg_t  [      LANES-1:0]                 chk_rdata;
-  bdg_ldp_msg_t  [      LANES-1:0]                 msg_hold;
-  bdg_ldp_msg_t  [      LANES-1:0]                 msg_cur;
-  logic          [      LANES-1:0][    POST_W-1:0] p6;
-  logic          [      LANES-1:0][     MSG_W-1:0] rold6;
-  logic          [      LANES-1:0][    POST_W-1:0] q7;
-  logic          [      LANES-1:0][     MAG_W-1:0] mag7;
-  logic          [      LANES-1:0]                 sgn7;
-  logic          [      LANES-1:0]                 psign7;
+  logic          [       LANES-1:0][    POST_W-1:0] rotated;
+  bdg_ldp_msg_t  [       LANES-1:0]                 chk_rdata;
+  bdg_ldp_msg_t  [       LANES-1:0]                 msg_hold;
+  bdg_ldp_msg_t  [       LANES-1:0]                 msg_cur;
+  logic          [       LANES-1:0][    POST_W-1:0] p6;
+  logic          [       LANES-1:0][     MSG_W-1:0] rold6;
+  logic          [       LANES-1:0][    POST_W-1:0] q7;
+  logic          [       LANES-1:0][     MAG_W-1:0] mag7;
+  logic          [       LANES-1:0]                 sgn7;
+  logic          [       LANES-1:0]                 psign7;
 
   // Minimum search
-  logic          [      LANES-1:0][     MAG_W-1:0] acc_min1;
-  logic          [      LANES-1:0][     MAG_W-1:0] acc_min2;
-  logic          [      LANES-1:0][    EDGE_W-1:0] acc_idx;
-  logic          [      LANES-1:0]                 acc_sign;
-  logic          [      LANES-1:0]                 acc_parity;
-  logic          [      LANES-1:0][MAX_DEGREE-1:0] acc_sgnvec;
+  logic          [       LANES-1:0][     MAG_W-1:0] acc_min1;
+  logic          [       LANES-1:0][     MAG_W-1:0] acc_min2;
+  logic          [       LANES-1:0][    EDGE_W-1:0] acc_idx;
+  logic          [       LANES-1:0]                 acc_sign;
+  logic          [       LANES-1:0]                 acc_parity;
+  logic          [       LANES-1:0][MAX_DEGREE-1:0] acc_sgnvec;
 
   // Results
-  logic                                            res_valid;
-  logic          [ CHK_ADDR_W-1:0]                 res_chk_addr;
-  logic          [     EDGE_W-1:0]                 res_degree;
-  bdg_ldp_msg_t  [      LANES-1:0]                 res_msg;
-  bdg_ldp_res_t  [      LANES-1:0]                 res_word;
-  logic                                            res_parity_fail;
-  logic          [      LANES-1:0]                 res_sign;
+  logic                                             res_valid;
+  logic          [  CHK_ADDR_W-1:0]                 res_chk_addr;
+  logic          [      EDGE_W-1:0]                 res_degree;
+  bdg_ldp_msg_t  [       LANES-1:0]                 res_msg;
+  bdg_ldp_res_t  [       LANES-1:0]                 res_word;
+  logic                                             res_parity_fail;
+  logic          [       LANES-1:0]                 res_sign;
 
   // Check RAM
-  logic                                            chk_rd;
-  logic                                            chk_wr_pend;
-  logic          [ CHK_ADDR_W-1:0]                 chk_wr_addr;
-  bdg_ldp_msg_t  [      LANES-1:0]                 chk_wr_data;
-  logic                                            chk_en;
-  logic                                            chk_we;
-  logic          [ CHK_ADDR_W-1:0]                 chk_addr;
+  logic                                             chk_rd;
+  logic                                             chk_wr_pend;
+  logic          [  CHK_ADDR_W-1:0]                 chk_wr_addr;
+  bdg_ldp_msg_t  [       LANES-1:0]                 chk_wr_data;
+  logic                                             chk_en;
+  logic                                             chk_we;
+  logic          [  CHK_ADDR_W-1:0]                 chk_addr;
 
   // FIFOs toward the second pass
-  logic          [    Q_PTR_W-1:0]                 q_wr_ptr;
-  logic          [    Q_PTR_W-1:0]                 q_rd_ptr;
-  bdg_ldp_qent_t                                   q_wdata;
-  bdg_ldp_qent_t                                   q_rdata;
-  logic          [  RES_PTR_W-1:0]                 res_wr_ptr;
-  logic          [  RES_PTR_W-1:0]                 res_rd_ptr;
-  logic          [    RES_PTR_W:0]                 res_count;
-  logic          [  RES_DEPTH-1:0][    EDGE_W-1:0] res_deg_mem;
-  bdg_ldp_res_t  [      LANES-1:0]                 res_rdata;
+  logic          [     Q_PTR_W-1:0]                 q_wr_ptr;
+  logic          [     Q_PTR_W-1:0]                 q_rd_ptr;
+  bdg_ldp_qent_t                                    q_wdata;
+  bdg_ldp_qent_t                                    q_rdata;
+  logic          [   RES_PTR_W-1:0]                 res_wr_ptr;
+  logic          [   RES_PTR_W-1:0]                 res_rd_ptr;
+  logic          [     RES_PTR_W:0]                 res_count;
+  logic          [   RES_DEPTH-1:0][    EDGE_W-1:0] res_deg_mem;
+  bdg_ldp_res_t  [       LANES-1:0]                 res_rdata;
 
-  // Hazard check and issue
-  assign head_blocked = pending[$clog2(BANK_DEPTH)'(edge_head.addr)];
+  // Bank address and hazard bit. A code table that breaks the column or lift
+  // rules can name a word past the bank, so such an address is held at the
+  // last word to keep the bank port and the hazard table in range.
+  always_comb begin
+    issue_addr   = edge_head.addr;
+    hazard_index = BANK_INDEX_W'(edge_head.addr);
+    if (edge_head.addr >= BANK_ADDR_W'(BANK_DEPTH)) begin
+      issue_addr   = BANK_ADDR_W'(BANK_DEPTH - 1);
+      hazard_index = BANK_INDEX_W'(BANK_DEPTH - 1);
+    end
+    head_blocked = pending[hazard_index];
+  end
+
+  // Issue when the word is free and both FIFOs have room
   assign issue = edge_valid && !head_blocked && (q_credit != '0) &&
       (!edge_head.first || (res_credit != '0));
   assign edge_pop = issue;
@@ -143,7 +158,7 @@ module bdg_ldp_core
     issue_tag.first = edge_head.first;
     issue_tag.last = edge_head.last;
     issue_tag.index = edge_head.index;
-    issue_tag.addr = edge_head.addr;
+    issue_tag.addr = issue_addr;
     issue_tag.rot = edge_head.rot;
     issue_tag.chk_addr = CHK_ADDR_W'(edge_head.layer) * CHK_ADDR_W'(MAX_M) +
         CHK_ADDR_W'(edge_head.sub);
@@ -155,7 +170,7 @@ module bdg_ldp_core
       bank.rd_addr <= '0;
     end else begin
       bank.rd_en   <= issue;
-      bank.rd_addr <= edge_head.addr;
+      bank.rd_addr <= issue_addr;
     end
   end
 
@@ -165,7 +180,7 @@ module bdg_ldp_core
       pending <= '0;
     end else begin
       for (int w = 0; w < BANK_DEPTH; w++) begin
-        if (issue && edge_head.addr == BANK_ADDR_W'(w)) begin
+        if (issue && issue_addr == BANK_ADDR_W'(w)) begin
           pending[w] <= 1'b1;
         end else if (p2_write && p2_write_addr == BANK_ADDR_W'(w)) begin
           pending[w] <= 1'b0;
