@@ -1,3 +1,4 @@
+rtl/fe/bdg_fe_pkg.sv
 rtl/fe/bdg_fe_sin_table.sv
 rtl/fe/bdg_fe_product_sum.sv
 rtl/fe/bdg_fe_mixer.sv

@@ -6,14 +6,15 @@
 // delays its window events by the front end's group delay.
 module bdg_fe
   import bdg_pkg::*;
+  import bdg_fe_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   s_axis_iq_tvalid,
-    output logic                   s_axis_iq_tready,
-    input  logic            [31:0] s_axis_iq_tdata,
-           bdg_fe_ctl_if.fe        ctl,
-           bdg_win_if.src          win
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     s_axis_iq_tvalid,
+    output logic                                     s_axis_iq_tready,
+    input  logic            [$bits(bdg_fe_iq_t)-1:0] s_axis_iq_tdata,
+           bdg_fe_ctl_if.fe                          ctl,
+           bdg_win_if.src                            win
 );
 
   assign s_axis_iq_tready = rst_n;
@@ -23,11 +24,12 @@ module bdg_fe
   logic first_pending;
   logic input_valid;
   logic input_first;
-  logic signed [15:0] input_i;
-  logic signed [15:0] input_q;
+  bdg_fe_iq_t input_word;
+  logic signed [IQ_IN_W-1:0] input_i;
+  logic signed [IQ_IN_W-1:0] input_q;
   bdg_fe_prof_t prof;
-  logic signed [31:0] doppler;
-  logic signed [31:0] doppler_rate;
+  logic signed [DOPPLER_W-1:0] doppler;
+  logic signed [DOPPLER_W-1:0] doppler_rate;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -53,16 +55,18 @@ module bdg_fe
     end
   end
 
+  assign input_word = s_axis_iq_tdata;
+
   always_ff @(posedge clk) begin
-    input_i <= s_axis_iq_tdata[15:0];
-    input_q <= s_axis_iq_tdata[31:16];
+    input_i <= input_word.i;
+    input_q <= input_word.q;
   end
 
   // Mixer
   logic mixed_valid;
   logic mixed_first;
-  logic signed [16:0] mixed_i;
-  logic signed [16:0] mixed_q;
+  logic signed [MIXED_W-1:0] mixed_i;
+  logic signed [MIXED_W-1:0] mixed_q;
 
   bdg_fe_mixer u_mixer (
       .clk         (clk),
@@ -82,8 +86,8 @@ module bdg_fe
   // CIC
   logic cic_valid;
   logic cic_first;
-  logic signed [17:0] cic_i;
-  logic signed [17:0] cic_q;
+  logic signed [RAIL_W-1:0] cic_i;
+  logic signed [RAIL_W-1:0] cic_q;
 
   bdg_fe_cic u_cic (
       .clk      (clk),
@@ -104,8 +108,8 @@ module bdg_fe
   // FIR
   logic fir_valid;
   logic fir_first;
-  logic signed [17:0] fir_i;
-  logic signed [17:0] fir_q;
+  logic signed [RAIL_W-1:0] fir_i;
+  logic signed [RAIL_W-1:0] fir_q;
 
   bdg_fe_fir u_fir (
       .clk      (clk),
@@ -124,8 +128,8 @@ module bdg_fe
   // Halfband
   logic half_valid;
   logic half_first;
-  logic signed [17:0] half_i;
-  logic signed [17:0] half_q;
+  logic signed [RAIL_W-1:0] half_i;
+  logic signed [RAIL_W-1:0] half_q;
 
   bdg_fe_halfband u_halfband (
       .clk      (clk),

@@ -6,30 +6,35 @@
 // and discards updates of older samples.
 module bdg_fe_agc
   import bdg_pkg::*;
+  import bdg_fe_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic               in_valid,
-    input logic               in_first,
-    input logic signed [17:0] in_i,
-    input logic signed [17:0] in_q,
+    input logic                     in_valid,
+    input logic                     in_first,
+    input logic signed [RAIL_W-1:0] in_i,
+    input logic signed [RAIL_W-1:0] in_q,
 
-    input logic [11:0] target,
-    input logic [ 3:0] shift,
-    input logic        hold,
+    input logic [AGC_TARGET_W-1:0] target,
+    input logic [ AGC_SHIFT_W-1:0] shift,
+    input logic                    hold,
 
     output logic        out_valid,
     output bdg_sample_t out_sample
 );
 
-  localparam int DATA_W = 18;
+  localparam int DATA_W = RAIL_W;
   localparam int GAIN_W = 20;
   localparam int PRODUCT_W = DATA_W + GAIN_W + 1;
   localparam logic [GAIN_W-1:0] UNITY = GAIN_W'(65536);
   localparam logic [GAIN_W-1:0] GAIN_MIN = GAIN_W'(256);
   localparam int ERROR_W = 14;
   localparam int STEP_W = GAIN_W + ERROR_W + 1;
+  localparam int STEP_SHIFT = 12;
+  localparam int STEP_SHIFT_W = AGC_SHIFT_W + 1;
+  localparam int SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
+  localparam int SAMPLE_MIN = -(2 ** (SAMPLE_W - 1));
 
   localparam int SUM_LATENCY = 4;
   localparam int UPDATE_STAGES = SUM_LATENCY + 2;
@@ -76,8 +81,8 @@ module bdg_fe_agc
   function automatic logic signed [SAMPLE_W-1:0] saturate(logic signed [PRODUCT_W-1:0] value);
     logic signed [PRODUCT_W-1:0] rounded;
     rounded = value >>> 22;
-    if (rounded > PRODUCT_W'(2047)) return 12'sd2047;
-    if (rounded < -PRODUCT_W'(2048)) return -12'sd2048;
+    if (rounded > PRODUCT_W'(SAMPLE_MAX)) return SAMPLE_W'(SAMPLE_MAX);
+    if (rounded < PRODUCT_W'(SAMPLE_MIN)) return SAMPLE_W'(SAMPLE_MIN);
     return SAMPLE_W'(rounded);
   endfunction
 
@@ -124,8 +129,7 @@ module bdg_fe_agc
   end
 
   always_ff @(posedge clk) begin
-    level_error[0] <= ERROR_W'({2'b00, target}) - ERROR_W'({1'b0, magnitude_i}) -
-        ERROR_W'({1'b0, magnitude_q});
+    level_error[0] <= ERROR_W'(target) - ERROR_W'(magnitude_i) - ERROR_W'(magnitude_q);
   end
 
   bdg_fe_product_sum #(
@@ -143,7 +147,7 @@ module bdg_fe_agc
 
   always_ff @(posedge clk) begin
     // At most 2^33 before the shift, so 22 bits hold the step
-    step <= (GAIN_W + 2)'(step_product >>> (5'd12 + 5'(shift)));
+    step <= (GAIN_W + 2)'(step_product >>> (STEP_SHIFT_W'(STEP_SHIFT) + STEP_SHIFT_W'(shift)));
   end
 
   always_ff @(posedge clk) begin

@@ -3,23 +3,25 @@
 // clock behind the one below it so that every add is 18 bits with a registered
 // carry. The decimation counter and the first-sample marker restart the phase
 // and clear every state, and with a ratio of 1 the filter passes its input.
-module bdg_fe_cic (
+module bdg_fe_cic
+  import bdg_fe_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
-    input logic               in_valid,
-    input logic               in_first,
-    input logic signed [16:0] in_i,
-    input logic signed [16:0] in_q,
+    input logic                      in_valid,
+    input logic                      in_first,
+    input logic signed [MIXED_W-1:0] in_i,
+    input logic signed [MIXED_W-1:0] in_q,
 
-    input logic [11:0] ratio,
-    input logic [ 5:0] shift,
-    input logic [15:0] gain,
+    input logic [CIC_RATIO_W-1:0] ratio,
+    input logic [CIC_SHIFT_W-1:0] shift,
+    input logic [ CIC_GAIN_W-1:0] gain,
 
-    output logic               out_valid,
-    output logic               out_first,
-    output logic signed [17:0] out_i,
-    output logic signed [17:0] out_q
+    output logic                     out_valid,
+    output logic                     out_first,
+    output logic signed [RAIL_W-1:0] out_i,
+    output logic signed [RAIL_W-1:0] out_q
 );
 
   localparam int RAILS = 2;
@@ -27,7 +29,9 @@ module bdg_fe_cic (
   localparam int CHUNKS = 4;
   localparam int CHUNK_W = 18;
   localparam int WIDE_W = CHUNKS * CHUNK_W;
-  localparam int OUT_W = 18;
+  localparam int OUT_W = RAIL_W;
+  localparam int FINE_SHIFT_W = 3;
+  localparam int GAIN_COEF_W = CIC_GAIN_W + 1;
   localparam int SUM_LATENCY = 4;
   localparam int NORM_STAGES = 4 + SUM_LATENCY;
 
@@ -114,8 +118,8 @@ module bdg_fe_cic (
   end
 
   // Decimation, phase restarted by the first sample
-  logic [11:0] count;
-  logic [11:0] count_now;
+  logic [CIC_RATIO_W-1:0] count;
+  logic [CIC_RATIO_W-1:0] count_now;
   logic keep;
   logic first_pending;
   logic keep_first;
@@ -126,7 +130,7 @@ module bdg_fe_cic (
 
   always_comb begin
     count_now = integ_first[STAGES][0] ? '0 : count;
-    keep = ratio <= 12'd1 || count_now == ratio - 12'd1;
+    keep = ratio <= CIC_RATIO_W'(1) || count_now == ratio - CIC_RATIO_W'(1);
     keep_first = keep && (integ_first[STAGES][0] || first_pending);
   end
 
@@ -138,7 +142,7 @@ module bdg_fe_cic (
       keep_first_delay <= '0;
     end else begin
       if (integ_valid[STAGES][0]) begin
-        count <= keep ? '0 : count_now + 12'd1;
+        count <= keep ? '0 : count_now + CIC_RATIO_W'(1);
         first_pending <= (integ_first[STAGES][0] || first_pending) && !keep;
       end
       keep_delay <= {keep_delay[CHUNKS-3:0], integ_valid[STAGES][0] && keep};
@@ -229,9 +233,9 @@ module bdg_fe_cic (
   logic signed [WIDE_W-1:0] coarse[RAILS];
   logic signed [WIDE_W-1:0] shifted[RAILS];
   logic signed [OUT_W-1:0] saturated[RAILS][1];
-  logic signed [16:0] gain_wide[RAILS][1];
-  logic signed [OUT_W+16:0] scaled[RAILS];
-  logic signed [OUT_W+16:0] rounded[RAILS];
+  logic signed [GAIN_COEF_W-1:0] gain_wide[RAILS][1];
+  logic signed [OUT_W+GAIN_COEF_W-1:0] scaled[RAILS];
+  logic signed [OUT_W+GAIN_COEF_W-1:0] rounded[RAILS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -245,8 +249,8 @@ module bdg_fe_cic (
 
   always_ff @(posedge clk) begin
     for (int rail = 0; rail < RAILS; rail++) begin
-      coarse[rail]  <= wide_out[rail] >>> {shift[5:3], 3'b000};
-      shifted[rail] <= coarse[rail] >>> shift[2:0];
+      coarse[rail]  <= wide_out[rail] >>> {shift[CIC_SHIFT_W-1:FINE_SHIFT_W], FINE_SHIFT_W'(0)};
+      shifted[rail] <= coarse[rail] >>> shift[FINE_SHIFT_W-1:0];
       if (shifted[rail][WIDE_W-1:OUT_W-1] == '0 || shifted[rail][WIDE_W-1:OUT_W-1] == '1) begin
         saturated[rail][0] <= shifted[rail][OUT_W-1:0];
       end else begin
@@ -267,13 +271,13 @@ module bdg_fe_cic (
     bdg_fe_product_sum #(
         .TERMS (1),
         .DATA_W(OUT_W),
-        .COEF_W(17),
-        .SUM_W (OUT_W + 17)
+        .COEF_W(GAIN_COEF_W),
+        .SUM_W (OUT_W + GAIN_COEF_W)
     ) u_sum (
         .clk   (clk),
         .data  (saturated[rail]),
         .coef  (gain_wide[rail]),
-        .offset((OUT_W + 17)'(16384)),
+        .offset((OUT_W + GAIN_COEF_W)'(16384)),
         .sum   (scaled[rail])
     );
   end
@@ -298,10 +302,10 @@ module bdg_fe_cic (
 
   always_comb begin
     for (int rail = 0; rail < RAILS; rail++) begin
-      if (rounded[rail] > (OUT_W + 17)'(131071)) begin
-        result[rail] = 18'sd131071;
-      end else if (rounded[rail] < -(OUT_W + 17)'(131072)) begin
-        result[rail] = -18'sd131072;
+      if (rounded[rail] > (OUT_W + GAIN_COEF_W)'(RAIL_MAX)) begin
+        result[rail] = OUT_W'(RAIL_MAX);
+      end else if (rounded[rail] < (OUT_W + GAIN_COEF_W)'(RAIL_MIN)) begin
+        result[rail] = OUT_W'(RAIL_MIN);
       end else begin
         result[rail] = OUT_W'(rounded[rail]);
       end

@@ -5,26 +5,27 @@
 // delay line.
 module bdg_fe_fir
   import bdg_pkg::*;
+  import bdg_fe_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic               in_valid,
-    input logic               in_first,
-    input logic signed [17:0] in_i,
-    input logic signed [17:0] in_q,
+    input logic                     in_valid,
+    input logic                     in_first,
+    input logic signed [RAIL_W-1:0] in_i,
+    input logic signed [RAIL_W-1:0] in_q,
 
     input logic [FIR_HALF_TAPS-1:0][FIR_COEF_W-1:0] taps,
 
-    output logic               out_valid,
-    output logic               out_first,
-    output logic signed [17:0] out_i,
-    output logic signed [17:0] out_q
+    output logic                     out_valid,
+    output logic                     out_first,
+    output logic signed [RAIL_W-1:0] out_i,
+    output logic signed [RAIL_W-1:0] out_q
 );
 
   localparam int RAILS = 2;
   localparam int TAPS = 2 * FIR_HALF_TAPS - 1;
-  localparam int DATA_W = 18;
+  localparam int DATA_W = RAIL_W;
   localparam int PAIR_W = DATA_W + 1;
   localparam int PRODUCT_W = PAIR_W + FIR_COEF_W;
   localparam int SUM_W = PRODUCT_W + 5;
@@ -102,10 +103,10 @@ module bdg_fe_fir
   always_comb begin
     for (int rail = 0; rail < RAILS; rail++) begin
       rounded[rail] = sum[rail] >>> 16;
-      if (rounded[rail] > SUM_W'(131071)) begin
-        result[rail] = 18'sd131071;
-      end else if (rounded[rail] < -SUM_W'(131072)) begin
-        result[rail] = -18'sd131072;
+      if (rounded[rail] > SUM_W'(RAIL_MAX)) begin
+        result[rail] = DATA_W'(RAIL_MAX);
+      end else if (rounded[rail] < SUM_W'(RAIL_MIN)) begin
+        result[rail] = DATA_W'(RAIL_MIN);
       end else begin
         result[rail] = DATA_W'(rounded[rail]);
       end

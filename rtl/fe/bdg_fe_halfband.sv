@@ -2,28 +2,30 @@
 // Only the seven mirrored pairs and the centre tap are non-zero. The output
 // phase restarts at the first sample of a run, so output n follows input
 // 2n + 1.
-module bdg_fe_halfband (
+module bdg_fe_halfband
+  import bdg_fe_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
-    input logic               in_valid,
-    input logic               in_first,
-    input logic signed [17:0] in_i,
-    input logic signed [17:0] in_q,
+    input logic                     in_valid,
+    input logic                     in_first,
+    input logic signed [RAIL_W-1:0] in_i,
+    input logic signed [RAIL_W-1:0] in_q,
 
     input logic enable,
 
-    output logic               out_valid,
-    output logic               out_first,
-    output logic signed [17:0] out_i,
-    output logic signed [17:0] out_q
+    output logic                     out_valid,
+    output logic                     out_first,
+    output logic signed [RAIL_W-1:0] out_i,
+    output logic signed [RAIL_W-1:0] out_q
 );
 
   localparam int RAILS = 2;
   localparam int TAPS = 27;
   localparam int PAIRS = 7;
   localparam int CENTRE = 13;
-  localparam int DATA_W = 18;
+  localparam int DATA_W = RAIL_W;
   localparam int PAIR_W = DATA_W + 1;
   localparam int COEF_W = 18;
   localparam int SUM_W = PAIR_W + COEF_W + 3;
@@ -33,14 +35,14 @@ module bdg_fe_halfband (
 
   // Taps 0, 2, ..., 12 and the centre tap 13 (value / 2^17)
   localparam logic signed [COEF_W-1:0] COEF[PAIRS+1] = '{
-      18'sd94,
-      -18'sd393,
-      18'sd1123,
-      -18'sd2624,
-      18'sd5558,
-      -18'sd12047,
-      18'sd41067,
-      18'sd65536
+      COEF_W'(94),
+      -COEF_W'(393),
+      COEF_W'(1123),
+      -COEF_W'(2624),
+      COEF_W'(5558),
+      -COEF_W'(12047),
+      COEF_W'(41067),
+      COEF_W'(65536)
   };
 
   logic signed [DATA_W-1:0] line[RAILS][TAPS];
@@ -145,10 +147,10 @@ module bdg_fe_halfband (
   always_comb begin
     for (int rail = 0; rail < RAILS; rail++) begin
       rounded[rail] = sum[rail] >>> 17;
-      if (rounded[rail] > SUM_W'(131071)) begin
-        result[rail] = 18'sd131071;
-      end else if (rounded[rail] < -SUM_W'(131072)) begin
-        result[rail] = -18'sd131072;
+      if (rounded[rail] > SUM_W'(RAIL_MAX)) begin
+        result[rail] = DATA_W'(RAIL_MAX);
+      end else if (rounded[rail] < SUM_W'(RAIL_MIN)) begin
+        result[rail] = DATA_W'(RAIL_MIN);
       end else begin
         result[rail] = DATA_W'(rounded[rail]);
       end

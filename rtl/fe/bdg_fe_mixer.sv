@@ -4,32 +4,41 @@
 // cosine come from a quarter-wave table at 1,024 points per turn, corrected to
 // first order with the next 13 phase bits, and the input is rotated by
 // exp(-j phase).
-module bdg_fe_mixer (
+module bdg_fe_mixer
+  import bdg_pkg::*;
+  import bdg_fe_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
-    input logic               in_valid,
-    input logic               in_first,
-    input logic signed [15:0] in_i,
-    input logic signed [15:0] in_q,
+    input logic                      in_valid,
+    input logic                      in_first,
+    input logic signed [IQ_IN_W-1:0] in_i,
+    input logic signed [IQ_IN_W-1:0] in_q,
 
-    input logic signed [31:0] doppler,
-    input logic signed [31:0] doppler_rate,
+    input logic signed [DOPPLER_W-1:0] doppler,
+    input logic signed [DOPPLER_W-1:0] doppler_rate,
 
-    output logic               out_valid,
-    output logic               out_first,
-    output logic signed [16:0] out_i,
-    output logic signed [16:0] out_q
+    output logic                      out_valid,
+    output logic                      out_first,
+    output logic signed [MIXED_W-1:0] out_i,
+    output logic signed [MIXED_W-1:0] out_q
 );
 
   localparam int HALF_W = 28;
   localparam int FREQ_W = 2 * HALF_W;
   localparam int PHASE_W = 32;
   localparam int AMP_W = 16;
+  localparam int AMP_MAX = 2 ** (AMP_W - 1) - 1;
+  localparam int QUADRANT_W = 2;
+  localparam int STEP_W = 8;
   localparam int RESIDUAL_W = 13;
+  localparam int STEP_LSB = PHASE_W - QUADRANT_W - STEP_W;
+  localparam int RESIDUAL_LSB = STEP_LSB - RESIDUAL_W;
   localparam int ANGLE_W = 13;
   // 2 pi x 2^13, so the residual angle comes out in units of 2^-20 rad
-  localparam logic [15:0] TWO_PI_SCALED = 16'd51472;
+  localparam int TWO_PI_W = 16;
+  localparam logic [TWO_PI_W-1:0] TWO_PI_SCALED = TWO_PI_W'(51472);
   localparam int SUM_LATENCY = 4;
   localparam int CORRECTION_W = AMP_W + 20 + 2;
   localparam int MIX_W = 34;
@@ -41,15 +50,15 @@ module bdg_fe_mixer (
   logic [FREQ_W-1:0] start_freq;
   logic [FREQ_W-1:0] rate;
 
-  assign start_freq = {doppler, 24'd0};
-  assign rate = {{(FREQ_W - 32) {doppler_rate[31]}}, doppler_rate};
+  assign start_freq = {doppler, (FREQ_W - DOPPLER_W)'(0)};
+  assign rate = {{(FREQ_W - DOPPLER_W) {doppler_rate[DOPPLER_W-1]}}, doppler_rate};
 
   // Input and flag pipeline
   logic [STAGES-1:0] valid_pipe;
   logic [STAGES-1:0] first_pipe;
-  logic signed [15:0] data_i[DATA_STAGES];
-  logic signed [15:0] data_q[DATA_STAGES];
-  logic signed [16:0] data_i_negated;
+  logic signed [IQ_IN_W-1:0] data_i[DATA_STAGES];
+  logic signed [IQ_IN_W-1:0] data_q[DATA_STAGES];
+  logic signed [MIXED_W-1:0] data_i_negated;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -68,7 +77,7 @@ module bdg_fe_mixer (
       data_i[stage] <= data_i[stage-1];
       data_q[stage] <= data_q[stage-1];
     end
-    data_i_negated <= -17'(data_i[DATA_STAGES-2]);
+    data_i_negated <= -MIXED_W'(data_i[DATA_STAGES-2]);
   end
 
   // Frequency, low half on the sample's clock
@@ -93,8 +102,8 @@ module bdg_fe_mixer (
   // start values here a clock early, which keeps the run-start choice off the
   // carry chains.
   logic [PHASE_W-1:0] phase;
-  logic [PHASE_W-1:9] sample_phase;
-  logic [ HALF_W-1:0] high_next;
+  logic [PHASE_W-1:RESIDUAL_LSB] sample_phase;
+  logic [HALF_W-1:0] high_next;
   logic [PHASE_W-1:0] phase_next;
 
   // Both sums are built as carry-select adders, because a single ripple over
@@ -133,20 +142,20 @@ module bdg_fe_mixer (
   end
 
   always_ff @(posedge clk) begin
-    sample_phase <= phase[PHASE_W-1:9];
+    sample_phase <= phase[PHASE_W-1:RESIDUAL_LSB];
   end
 
   // Table lookup and residual angle
-  logic [1:0] quadrant;
-  logic [7:0] step;
+  logic [QUADRANT_W-1:0] quadrant;
+  logic [STEP_W-1:0] step;
   logic [AMP_W-1:0] table_direct;
   logic [AMP_W-1:0] table_mirror;
   logic [RESIDUAL_W-1:0] residual;
 
   always_comb begin
-    quadrant = sample_phase[31:30];
-    step = sample_phase[29:22];
-    residual = sample_phase[21:9];
+    quadrant = sample_phase[PHASE_W-1-:QUADRANT_W];
+    step = sample_phase[STEP_LSB+:STEP_W];
+    residual = sample_phase[RESIDUAL_LSB+:RESIDUAL_W];
   end
 
   bdg_fe_sin_table u_table_direct (
@@ -155,16 +164,16 @@ module bdg_fe_mixer (
   );
 
   bdg_fe_sin_table u_table_mirror (
-      .index(9'd256 - {1'b0, step}),
+      .index((STEP_W + 1)'(1 << STEP_W) - {1'b0, step}),
       .value(table_mirror)
   );
 
   logic signed [AMP_W-1:0] coarse_sin;
   logic signed [AMP_W-1:0] coarse_cos;
   logic signed [AMP_W-1:0] coarse_sin_negated;
-  // The low 16 bits of the scaled angle are below the table's precision
+  // The low TWO_PI_W bits of the scaled angle are below the table's precision
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RESIDUAL_W+16-1:0] angle_product;
+  logic [RESIDUAL_W+TWO_PI_W-1:0] angle_product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ANGLE_W-1:0] angle_next;
   logic signed [ANGLE_W:0] angle[1];
@@ -196,8 +205,8 @@ module bdg_fe_mixer (
   end
 
   always_comb begin
-    angle_product = (RESIDUAL_W + 16)'(residual) * (RESIDUAL_W + 16)'(TWO_PI_SCALED);
-    angle_next = angle_product[16+:ANGLE_W];
+    angle_product = (RESIDUAL_W + TWO_PI_W)'(residual) * (RESIDUAL_W + TWO_PI_W)'(TWO_PI_SCALED);
+    angle_next = angle_product[TWO_PI_W+:ANGLE_W];
   end
 
   // First-order correction. The coarse value enters the sum at 2^20, and
@@ -239,16 +248,16 @@ module bdg_fe_mixer (
   end
 
   always_ff @(posedge clk) begin
-    nco_sin <= fine_sin > 18'sd32767 ? 16'sd32767 : fine_sin < -18'sd32767 ? -16'sd32767 :
-        AMP_W'(fine_sin);
-    nco_cos <= fine_cos > 18'sd32767 ? 16'sd32767 : fine_cos < -18'sd32767 ? -16'sd32767 :
-        AMP_W'(fine_cos);
+    nco_sin <= fine_sin > (AMP_W + 2)'(AMP_MAX) ? AMP_W'(AMP_MAX) :
+        fine_sin < -(AMP_W + 2)'(AMP_MAX) ? -AMP_W'(AMP_MAX) : AMP_W'(fine_sin);
+    nco_cos <= fine_cos > (AMP_W + 2)'(AMP_MAX) ? AMP_W'(AMP_MAX) :
+        fine_cos < -(AMP_W + 2)'(AMP_MAX) ? -AMP_W'(AMP_MAX) : AMP_W'(fine_cos);
   end
 
   // Complex multiply by cos - j sin, rounded at 2^-15. The Q rail takes its
   // own copy of the NCO words one clock later, so that each register drives
   // one rail only.
-  logic signed [16:0] mix_data[2][2];
+  logic signed [MIXED_W-1:0] mix_data[2][2];
   logic signed [AMP_W-1:0] mix_coef[2][2];
   logic signed [MIX_W-1:0] mix_sum[2];
   logic signed [MIX_W-1:0] mix_sum_i_late;
@@ -260,9 +269,9 @@ module bdg_fe_mixer (
   end
 
   always_comb begin
-    mix_data[0][0] = 17'(data_i[DATA_STAGES-2]);
-    mix_data[0][1] = 17'(data_q[DATA_STAGES-2]);
-    mix_data[1][0] = 17'(data_q[DATA_STAGES-1]);
+    mix_data[0][0] = MIXED_W'(data_i[DATA_STAGES-2]);
+    mix_data[0][1] = MIXED_W'(data_q[DATA_STAGES-2]);
+    mix_data[1][0] = MIXED_W'(data_q[DATA_STAGES-1]);
     mix_data[1][1] = data_i_negated;
     mix_coef[0][0] = nco_cos;
     mix_coef[0][1] = nco_sin;
@@ -271,7 +280,7 @@ module bdg_fe_mixer (
   for (genvar rail = 0; rail < 2; rail++) begin : g_mix
     bdg_fe_product_sum #(
         .TERMS (2),
-        .DATA_W(17),
+        .DATA_W(MIXED_W),
         .COEF_W(AMP_W),
         .SUM_W (MIX_W)
     ) u_sum (
@@ -293,7 +302,7 @@ module bdg_fe_mixer (
     end
   end
 
-  assign out_i = 17'(mix_sum_i_late >>> 15);
-  assign out_q = 17'(mix_sum[1] >>> 15);
+  assign out_i = MIXED_W'(mix_sum_i_late >>> 15);
+  assign out_q = MIXED_W'(mix_sum[1] >>> 15);
 
 endmodule
