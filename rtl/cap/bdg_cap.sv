@@ -21,15 +21,15 @@ module bdg_cap
           bdg_evt_if.cap  evt
 );
 
-  localparam int LANES_PER_WORD = 4;
-  localparam int RING_WORDS = RING_SAMPLES / LANES_PER_WORD;
+  localparam int LANE_W = $clog2(RING_WORD_LANES);
+  localparam int RING_WORDS = RING_SAMPLES / RING_WORD_LANES;
   localparam int ADDR_W = $clog2(RING_WORDS);
   localparam int WORD_W = ADDR_W + 1;
   localparam int LEN_W = $clog2(RING_SAMPLES) + 1;
   localparam int SLOT_W = $clog2(QUEUE_DEPTH);
   localparam int QPTR_W = SLOT_W + 1;
   localparam int INDEX_W = RING_INDEX_W + 2;
-  localparam int RAM_W = LANES_PER_WORD * $bits(bdg_sample_t);
+  localparam int PENDING_W = 2;
 
   // Queue pointers wrap on their own
   if (QUEUE_DEPTH != (1 << SLOT_W)) begin : g_queue_depth_check
@@ -126,8 +126,8 @@ module bdg_cap
   logic [QPTR_W-1:0] pending_head;
   logic [QPTR_W-1:0] pending_tail;
   logic [QPTR_W-1:0] pending_used;
-  logic [1:0] pending_pop;
-  logic [1:0] pending_count;
+  logic [PENDING_W-1:0] pending_pop;
+  logic [PENDING_W-1:0] pending_count;
   logic [SLOT_W-1:0] pending_entry_0;
   logic [SLOT_W-1:0] pending_entry_1;
 
@@ -139,7 +139,7 @@ module bdg_cap
 
   assign window_push = queue_push && !win_desc.desc.skip;
   assign pending_used = pending_tail - pending_head;
-  assign pending_count = pending_used >= QPTR_W'(2) ? 2'd2 : pending_used[1:0];
+  assign pending_count = pending_used >= QPTR_W'(2) ? PENDING_W'(2) : PENDING_W'(pending_used);
   assign pending_entry_0 = pending_list[pending_head[SLOT_W-1:0]];
   assign pending_entry_1 = pending_list[pending_head[SLOT_W-1:0]+SLOT_W'(1)];
 
@@ -202,13 +202,13 @@ module bdg_cap
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_W-1:0] writer_ram_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [RAM_W-1:0] writer_ram_data;
+  bdg_sample_t [RING_WORD_LANES-1:0] writer_ram_data;
   logic [QUEUE_DEPTH-1:0][WORD_W-1:0] first_word;
   logic [QUEUE_DEPTH-1:0][LEN_W-1:0] stored_len;
   logic [QUEUE_DEPTH-1:0] final_flag;
   logic [QUEUE_DEPTH-1:0] cut_flag;
   logic [QUEUE_DEPTH-1:0] overrun_flag;
-  logic [QUEUE_DEPTH-1:0][31:0] dropped;
+  logic [QUEUE_DEPTH-1:0][OVERRUN_COUNT_W-1:0] dropped;
   // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_W-1:0] write_word;
@@ -327,7 +327,7 @@ module bdg_cap
   logic [WORD_W-1:0] acq_ram_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic acq_ram_grant;
-  logic [RAM_W-1:0] ram_rdata;
+  bdg_sample_t [RING_WORD_LANES-1:0] ram_rdata;
   // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [INDEX_W-1:0] acq_out_index;
@@ -553,8 +553,8 @@ module bdg_cap
   logic [WORD_W-1:0] window_words;
 
   always_comb begin
-    start_offset = replay_start[INDEX_W-1] ? '0 : WORD_W'(replay_start >>> 2);
-    window_words = WORD_W'((replay_len + LEN_W'(LANES_PER_WORD - 1)) >> 2);
+    start_offset = replay_start[INDEX_W-1] ? '0 : WORD_W'(replay_start >>> LANE_W);
+    window_words = WORD_W'((replay_len + LEN_W'(RING_WORD_LANES - 1)) >> LANE_W);
   end
 
   always_ff @(posedge clk) begin
@@ -600,7 +600,7 @@ module bdg_cap
 
   bdg_ram_sp #(
       .DEPTH(RING_WORDS),
-      .WIDTH(RAM_W)
+      .WIDTH($bits(writer_ram_data))
   ) u_ring (
       .clk  (clk),
       .en   (ram_enable),

@@ -3,7 +3,11 @@ module bdg_cap_chk
   import bdg_pkg::*;
 #(
     parameter int RING_SAMPLES = 131072,
-    parameter int QUEUE_DEPTH  = 8
+    parameter int QUEUE_DEPTH = 8,
+    localparam int WORD_W = $clog2(RING_SAMPLES / RING_WORD_LANES) + 1,
+    localparam int QPTR_W = $clog2(QUEUE_DEPTH) + 1,
+    localparam int INDEX_W = RING_INDEX_W + 2,
+    localparam int PENDING_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,30 +44,28 @@ module bdg_cap_chk
     input logic                         done_ready,
 
     // Internal state
-    input logic        [   $clog2(QUEUE_DEPTH):0] queue_used,
-    input logic        [   $clog2(QUEUE_DEPTH):0] pending_used,
-    input logic        [                     1:0] pending_pop,
-    input logic        [$clog2(RING_SAMPLES/4):0] release_word,
-    input logic        [$clog2(RING_SAMPLES/4):0] write_word,
-    input logic                                   writer_ram_write,
-    input logic        [$clog2(RING_SAMPLES/4):0] writer_ram_word,
-    input logic                                   acq_ram_grant,
-    input logic        [$clog2(RING_SAMPLES/4):0] acq_ram_word,
-    input logic                                   replay_ram_grant,
-    input logic        [$clog2(RING_SAMPLES/4):0] replay_ram_word,
-    input logic                                   replay_cmd,
-    input logic signed [        RING_INDEX_W+1:0] replay_start,
-    input logic signed [        RING_INDEX_W+1:0] replay_index,
-    input logic                                   open_now,
-    input logic        [          BURST_ID_W-1:0] win_burst_id,
-    input logic        [          BURST_ID_W-1:0] open_burst_id,
-    input logic                                   job_open,
-    input logic        [          BURST_ID_W-1:0] job_burst_id
+    input logic        [    QPTR_W-1:0] queue_used,
+    input logic        [    QPTR_W-1:0] pending_used,
+    input logic        [ PENDING_W-1:0] pending_pop,
+    input logic        [    WORD_W-1:0] release_word,
+    input logic        [    WORD_W-1:0] write_word,
+    input logic                         writer_ram_write,
+    input logic        [    WORD_W-1:0] writer_ram_word,
+    input logic                         acq_ram_grant,
+    input logic        [    WORD_W-1:0] acq_ram_word,
+    input logic                         replay_ram_grant,
+    input logic        [    WORD_W-1:0] replay_ram_word,
+    input logic                         replay_cmd,
+    input logic signed [   INDEX_W-1:0] replay_start,
+    input logic signed [   INDEX_W-1:0] replay_index,
+    input logic                         open_now,
+    input logic        [BURST_ID_W-1:0] win_burst_id,
+    input logic        [BURST_ID_W-1:0] open_burst_id,
+    input logic                         job_open,
+    input logic        [BURST_ID_W-1:0] job_burst_id
 );
 
-  localparam int RING_WORDS = RING_SAMPLES / 4;
-  localparam int WORD_W = $clog2(RING_WORDS) + 1;
-  localparam int INDEX_W = RING_INDEX_W + 2;
+  localparam int RING_WORDS = RING_SAMPLES / RING_WORD_LANES;
 
   default clocking @(posedge clk);
   endclocking

@@ -11,7 +11,10 @@ module bdg_cap_reader
     parameter int RING_SAMPLES = 131072,
     // 1: run until the stored samples end or stop, 0: exactly cmd_count samples
     parameter bit REPLAY = 1'b0,
-    parameter int FIFO_DEPTH = 4
+    parameter int FIFO_DEPTH = 4,
+    localparam int WORD_W = $clog2(RING_SAMPLES / RING_WORD_LANES) + 1,
+    localparam int LEN_W = $clog2(RING_SAMPLES) + 1,
+    localparam int INDEX_W = RING_INDEX_W + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,37 +22,33 @@ module bdg_cap_reader
     // Command
     input  logic                           cmd_valid,
     output logic                           cmd_ready,
-    input  logic signed [RING_INDEX_W+1:0] cmd_start,
+    input  logic signed [     INDEX_W-1:0] cmd_start,
     input  logic        [RING_INDEX_W-1:0] cmd_count,
     input  logic                           stop,
 
     // Window being read
-    input logic [$clog2(RING_SAMPLES/4):0] first_word,
-    input logic [  $clog2(RING_SAMPLES):0] stored_len,
-    input logic                            final_flag,
+    input logic [WORD_W-1:0] first_word,
+    input logic [ LEN_W-1:0] stored_len,
+    input logic              final_flag,
 
     // RAM port through the arbiter
-    output logic                             ram_request,
-    output logic [ $clog2(RING_SAMPLES/4):0] ram_word,
-    input  logic                             ram_grant,
-    input  logic [4*$bits(bdg_sample_t)-1:0] ram_rdata,
+    output logic                              ram_request,
+    output logic        [         WORD_W-1:0] ram_word,
+    input  logic                              ram_grant,
+    input  bdg_sample_t [RING_WORD_LANES-1:0] ram_rdata,
 
     // Samples out
-    output logic                           out_valid,
-    input  logic                           out_ready,
-    output bdg_sample_t                    out_sample,
-    output logic                           out_last,
-    output logic signed [RING_INDEX_W+1:0] out_index,
-    output logic                           idle
+    output logic                      out_valid,
+    input  logic                      out_ready,
+    output bdg_sample_t               out_sample,
+    output logic                      out_last,
+    output logic signed [INDEX_W-1:0] out_index,
+    output logic                      idle
 );
 
-  localparam int LANES_PER_WORD = 4;
-  localparam int WORD_W = $clog2(RING_SAMPLES / LANES_PER_WORD) + 1;
-  localparam int LEN_W = $clog2(RING_SAMPLES) + 1;
-  localparam int INDEX_W = RING_INDEX_W + 2;
+  localparam int LANE_W = $clog2(RING_WORD_LANES);
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int PTR_W = $clog2(FIFO_DEPTH);
-  localparam int SAMPLE_BITS = $bits(bdg_sample_t);
 
   // Item FIFO pointers wrap on their own
   if (FIFO_DEPTH != (1 << PTR_W)) begin : g_fifo_depth_check
@@ -58,8 +57,8 @@ module bdg_cap_reader
 
   typedef struct packed {
     logic                      read;
-    logic [1:0]                lane_first;
-    logic [1:0]                lane_last;
+    logic [LANE_W-1:0]         lane_first;
+    logic [LANE_W-1:0]         lane_last;
     logic                      last;
     logic signed [INDEX_W-1:0] index;
   } item_t;
@@ -73,9 +72,9 @@ module bdg_cap_reader
   logic                           at_or_past_end;
   logic                           stored;
   logic                           past_final;
-  logic        [             2:0] to_word_end;
+  logic        [        LANE_W:0] to_word_end;
   logic        [         LEN_W:0] ahead;
-  logic        [             2:0] take;
+  logic        [        LANE_W:0] take;
   logic                           last_item;
   logic                           make_item;
   logic                           finish;
@@ -87,26 +86,26 @@ module bdg_cap_reader
     at_or_past_end = !negative && index[INDEX_W-2:0] >= (INDEX_W - 1)'(stored_len);
     stored = !negative && !at_or_past_end;
     past_final = at_or_past_end && final_flag;
-    to_word_end = 3'd4 - {1'b0, index[1:0]};
+    to_word_end = (LANE_W + 1)'(RING_WORD_LANES) - (LANE_W + 1)'(index[LANE_W-1:0]);
     ahead = (LEN_W + 1)'(stored_len) - (LEN_W + 1)'(index[INDEX_W-2:0]);
     take = to_word_end;
     last_item = 1'b0;
     if (REPLAY) begin
       if (stored && final_flag && ahead < (LEN_W + 1)'(to_word_end)) begin
-        take = ahead[2:0];
+        take = ahead[LANE_W:0];
       end
     end else if (remaining <= RING_INDEX_W'(to_word_end)) begin
-      take = remaining[2:0];
+      take = remaining[LANE_W:0];
       last_item = 1'b1;
     end
     make_item = active && (stored || negative || (past_final && !REPLAY));
     finish = active && REPLAY && past_final;
     next_item.read = stored;
-    next_item.lane_first = index[1:0];
-    next_item.lane_last = index[1:0] + take[1:0] - 2'd1;
+    next_item.lane_first = index[LANE_W-1:0];
+    next_item.lane_last = index[LANE_W-1:0] + take[LANE_W-1:0] - LANE_W'(1);
     next_item.last = last_item;
     next_item.index = index;
-    next_word = first_word + WORD_W'(index >>> 2);
+    next_word = first_word + WORD_W'(index >>> LANE_W);
   end
 
   // Request register
@@ -122,7 +121,7 @@ module bdg_cap_reader
 
   always_comb begin
     request_move = request_valid && (!request_item.read || ram_grant);
-    credit = 32'(fifo_count) + 32'(stage_valid) + 32'(request_valid) < FIFO_DEPTH;
+    credit = int'(fifo_count) + int'(stage_valid) + int'(request_valid) < FIFO_DEPTH;
     load_request = make_item && credit && (!request_valid || request_move) && !stop;
     cmd_ready = rst_n && !active;
   end
@@ -175,7 +174,7 @@ module bdg_cap_reader
 
   // Item FIFO, data captured as the RAM answers
   item_t [FIFO_DEPTH-1:0] fifo_item;
-  logic [FIFO_DEPTH-1:0][LANES_PER_WORD-1:0][SAMPLE_BITS-1:0] fifo_data;
+  bdg_sample_t [FIFO_DEPTH-1:0][RING_WORD_LANES-1:0] fifo_data;
   logic [PTR_W-1:0] write_pointer;
   logic [PTR_W-1:0] read_pointer;
   logic pop;
@@ -209,8 +208,8 @@ module bdg_cap_reader
   item_t head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic fresh;
-  logic [1:0] lane;
-  logic [1:0] lane_q;
+  logic [LANE_W-1:0] lane;
+  logic [LANE_W-1:0] lane_q;
   logic load_out;
 
   always_comb begin
@@ -226,7 +225,7 @@ module bdg_cap_reader
       lane_q <= '0;
     end else if (load_out) begin
       fresh  <= pop;
-      lane_q <= lane + 2'd1;
+      lane_q <= lane + LANE_W'(1);
     end
   end
 

@@ -21,7 +21,7 @@ module bdg_cap_reader_chk #(
 
   // Item FIFO and RAM port
   a_fifo_overflow :
-  assert property (32'(fifo_count) + 32'(stage_valid) + 32'(request_valid) <= FIFO_DEPTH)
+  assert property (int'(fifo_count) + int'(stage_valid) + int'(request_valid) <= FIFO_DEPTH)
   else $error("cap reader: item FIFO overflow");
   a_fifo_underflow :
   assert property (pop |-> fifo_count != '0)

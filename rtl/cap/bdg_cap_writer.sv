@@ -8,7 +8,11 @@ module bdg_cap_writer
   import bdg_pkg::*;
 #(
     parameter int RING_SAMPLES = 131072,
-    parameter int QUEUE_DEPTH  = 8
+    parameter int QUEUE_DEPTH = 8,
+    localparam int WORD_W = $clog2(RING_SAMPLES / RING_WORD_LANES) + 1,
+    localparam int LEN_W = $clog2(RING_SAMPLES) + 1,
+    localparam int SLOT_W = $clog2(QUEUE_DEPTH),
+    localparam int PENDING_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,46 +21,41 @@ module bdg_cap_writer
     bdg_win_if.dst win,
 
     // Entries waiting for their window, oldest first
-    input  logic [                    1:0] pending_count,
-    input  logic [$clog2(QUEUE_DEPTH)-1:0] pending_entry_0,
-    input  logic [$clog2(QUEUE_DEPTH)-1:0] pending_entry_1,
-    output logic [                    1:0] pending_pop,
+    input  logic [PENDING_W-1:0] pending_count,
+    input  logic [   SLOT_W-1:0] pending_entry_0,
+    input  logic [   SLOT_W-1:0] pending_entry_1,
+    output logic [PENDING_W-1:0] pending_pop,
 
     // Ring state
-    input logic [$clog2(RING_SAMPLES/4):0] release_word,
-    input logic                            stop,
-    input logic [ $clog2(QUEUE_DEPTH)-1:0] stop_entry,
+    input logic [WORD_W-1:0] release_word,
+    input logic              stop,
+    input logic [SLOT_W-1:0] stop_entry,
 
     // RAM write, always granted
-    output logic                            ram_write,
-    output logic [$clog2(RING_SAMPLES/4):0] ram_word,
-    output logic [        4*SAMPLE_W*2-1:0] ram_data,
+    output logic                              ram_write,
+    output logic        [         WORD_W-1:0] ram_word,
+    output bdg_sample_t [RING_WORD_LANES-1:0] ram_data,
 
     // Window state per entry
-    output logic [QUEUE_DEPTH-1:0]                           started_set,
-    output logic [QUEUE_DEPTH-1:0][$clog2(RING_SAMPLES/4):0] first_word,
-    output logic [QUEUE_DEPTH-1:0][  $clog2(RING_SAMPLES):0] stored_len,
-    output logic [QUEUE_DEPTH-1:0]                           final_flag,
-    output logic [QUEUE_DEPTH-1:0]                           cut_flag,
-    output logic [QUEUE_DEPTH-1:0]                           overrun_flag,
-    output logic [QUEUE_DEPTH-1:0][                    31:0] dropped,
+    output logic [QUEUE_DEPTH-1:0]                      started_set,
+    output logic [QUEUE_DEPTH-1:0][         WORD_W-1:0] first_word,
+    output logic [QUEUE_DEPTH-1:0][          LEN_W-1:0] stored_len,
+    output logic [QUEUE_DEPTH-1:0]                      final_flag,
+    output logic [QUEUE_DEPTH-1:0]                      cut_flag,
+    output logic [QUEUE_DEPTH-1:0]                      overrun_flag,
+    output logic [QUEUE_DEPTH-1:0][OVERRUN_COUNT_W-1:0] dropped,
 
     // Events
-    output logic        evt_overrun,
-    output logic [15:0] evt_overrun_samples,
+    output logic                       evt_overrun,
+    output logic [OVERRUN_EVENT_W-1:0] evt_overrun_samples,
 
     // Debug view for the checker
-    output logic [$clog2(RING_SAMPLES/4):0] write_word,
-    output logic                            window_active,
-    output logic [ $clog2(QUEUE_DEPTH)-1:0] window_entry
+    output logic [WORD_W-1:0] write_word,
+    output logic              window_active,
+    output logic [SLOT_W-1:0] window_entry
 );
 
-  localparam int LANES_PER_WORD = 4;
-  localparam int RING_WORDS = RING_SAMPLES / LANES_PER_WORD;
-  localparam int WORD_W = $clog2(RING_WORDS) + 1;
-  localparam int LEN_W = $clog2(RING_SAMPLES) + 1;
-  localparam int SLOT_W = $clog2(QUEUE_DEPTH);
-  localparam int SAMPLE_BITS = $bits(bdg_sample_t);
+  localparam int LANE_W = $clog2(RING_WORD_LANES);
 
   typedef enum logic [1:0] {
     WRITER_IDLE,
@@ -68,14 +67,14 @@ module bdg_cap_writer
   writer_state_e state;
   logic [SLOT_W-1:0] entry;
   logic [WORD_W-1:0] asm_word;
-  logic [1:0] asm_lane;
-  logic [LANES_PER_WORD-2:0][SAMPLE_BITS-1:0] asm_data;
+  logic [LANE_W-1:0] asm_lane;
+  bdg_sample_t [RING_WORD_LANES-2:0] asm_data;
 
   logic write_pending;
   logic [WORD_W-1:0] write_word_q;
-  logic [LANES_PER_WORD-1:0][SAMPLE_BITS-1:0] write_data;
+  bdg_sample_t [RING_WORD_LANES-1:0] write_data;
   logic [SLOT_W-1:0] write_entry;
-  logic [2:0] write_count;
+  logic [LANE_W:0] write_count;
   logic write_final;
 
   // Closing the open window
@@ -90,9 +89,9 @@ module bdg_cap_writer
     stop_now = stop && (state == WRITER_STORE || state == WRITER_DROP) && stop_entry == entry;
     close_now = win.eow || (win.valid && win.sow && state != WRITER_IDLE);
     cut_now = win.eow ? win.cut : 1'b1;
-    flush_now = (stop_now || close_now) && state == WRITER_STORE && asm_lane != 2'd0;
+    flush_now = (stop_now || close_now) && state == WRITER_STORE && asm_lane != '0;
     next_word = asm_word + WORD_W'(flush_now);
-    empty_window = win.eow && state == WRITER_IDLE && pending_count != 2'd0;
+    empty_window = win.eow && state == WRITER_IDLE && pending_count != '0;
   end
 
   // Sample handling after any close in the same clock
@@ -107,7 +106,7 @@ module bdg_cap_writer
 
   always_comb begin
     open_entry = empty_window ? pending_entry_1 : pending_entry_0;
-    open_ok = empty_window ? pending_count == 2'd2 : pending_count != 2'd0;
+    open_ok = empty_window ? pending_count == PENDING_W'(2) : pending_count != '0;
     open_now = win.valid && win.sow && open_ok;
     state_after_close_store = state == WRITER_STORE && !stop_now && !close_now;
     word_distance = next_word - release_word;
@@ -119,8 +118,8 @@ module bdg_cap_writer
       drop_sample  = !word_free;
     end else if (win.valid && win.in_win && !win.sow) begin
       if (state_after_close_store) begin
-        store_sample = asm_lane != 2'd0 || word_free;
-        drop_sample  = asm_lane == 2'd0 && !word_free;
+        store_sample = asm_lane != '0 || word_free;
+        drop_sample  = asm_lane == '0 && !word_free;
       end else if (state == WRITER_DROP && !stop_now && !close_now) begin
         drop_sample = 1'b1;
       end
@@ -128,11 +127,11 @@ module bdg_cap_writer
   end
 
   always_comb begin
-    pending_pop = 2'd0;
+    pending_pop = '0;
     if (empty_window) begin
-      pending_pop = open_now ? 2'd2 : 2'd1;
+      pending_pop = open_now ? PENDING_W'(2) : PENDING_W'(1);
     end else if (open_now) begin
-      pending_pop = 2'd1;
+      pending_pop = PENDING_W'(1);
     end
   end
 
@@ -142,7 +141,7 @@ module bdg_cap_writer
 
   always_comb begin
     sample_entry = open_now ? open_entry : entry;
-    word_done = store_sample && (open_now ? 1'b0 : asm_lane == 2'd3);
+    word_done = store_sample && (open_now ? 1'b0 : asm_lane == LANE_W'(RING_WORD_LANES - 1));
     first_drop = drop_sample && (open_now || state == WRITER_STORE);
   end
 
@@ -171,7 +170,7 @@ module bdg_cap_writer
         state <= WRITER_DROP;
       end
       if (store_sample) begin
-        asm_lane <= open_now ? 2'd1 : asm_lane + 2'd1;
+        asm_lane <= open_now ? LANE_W'(1) : asm_lane + LANE_W'(1);
         if (word_done) begin
           asm_word <= next_word + WORD_W'(1);
         end
@@ -181,7 +180,7 @@ module bdg_cap_writer
 
   always_ff @(posedge clk) begin
     if (store_sample && !word_done) begin
-      asm_data[open_now?2'd0 : asm_lane] <= win.sample;
+      asm_data[open_now?LANE_W'(0) : asm_lane] <= win.sample;
     end
   end
 
@@ -195,11 +194,11 @@ module bdg_cap_writer
     end else begin
       write_pending <= word_done || flush_now;
       if (flush_now) begin
-        write_count <= {1'b0, asm_lane};
+        write_count <= (LANE_W + 1)'(asm_lane);
         write_final <= 1'b1;
         write_entry <= entry;
       end else if (word_done) begin
-        write_count <= 3'd4;
+        write_count <= (LANE_W + 1)'(RING_WORD_LANES);
         write_final <= 1'b0;
         write_entry <= entry;
       end
@@ -209,13 +208,14 @@ module bdg_cap_writer
   always_ff @(posedge clk) begin
     if (flush_now) begin
       write_word_q <= asm_word;
-      for (int lane = 0; lane < LANES_PER_WORD - 1; lane++) begin
-        write_data[lane] <= lane < 32'(asm_lane) ? asm_data[lane] : '0;
+      for (int lane = 0; lane < RING_WORD_LANES - 1; lane++) begin
+        write_data[lane] <= lane < int'(asm_lane) ? asm_data[lane] : '0;
       end
-      write_data[LANES_PER_WORD-1] <= '0;
+      write_data[RING_WORD_LANES-1] <= '0;
     end else if (word_done) begin
       write_word_q <= asm_word;
-      write_data   <= {win.sample, asm_data};
+      write_data[RING_WORD_LANES-2:0] <= asm_data;
+      write_data[RING_WORD_LANES-1] <= win.sample;
     end
   end
 
@@ -268,7 +268,8 @@ module bdg_cap_writer
         dropped[open_entry] <= '0;
       end
       if (drop_sample) begin
-        dropped[sample_entry] <= open_now ? 32'd1 : dropped[sample_entry] + 32'd1;
+        dropped[sample_entry] <= open_now ? OVERRUN_COUNT_W'(1) :
+            dropped[sample_entry] + OVERRUN_COUNT_W'(1);
         overrun_flag[sample_entry] <= 1'b1;
         final_flag[sample_entry] <= 1'b1;
       end
@@ -292,7 +293,7 @@ module bdg_cap_writer
       evt_overrun_samples <= '0;
     end else begin
       evt_overrun <= drop_sample;
-      evt_overrun_samples <= 16'(drop_sample);
+      evt_overrun_samples <= OVERRUN_EVENT_W'(drop_sample);
     end
   end
 

@@ -62,6 +62,11 @@ package bdg_pkg;
   // Replay starts this many samples ahead of the detected preamble
   localparam int REPLAY_LEAD = 8;
 
+  // Capture ring words and overrun counts
+  localparam int RING_WORD_LANES = 4;
+  localparam int OVERRUN_COUNT_W = 32;
+  localparam int OVERRUN_EVENT_W = 16;
+
   // Soft reset length in clocks
   localparam int RX_RESET_CYCLES = 16;
 
