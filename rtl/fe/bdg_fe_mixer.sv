@@ -180,17 +180,17 @@ module bdg_fe_mixer
 
   always_ff @(posedge clk) begin
     case (quadrant)
-      2'd0: begin
+      QUADRANT_W'(0): begin
         coarse_sin <= $signed(table_direct);
         coarse_sin_negated <= -$signed(table_direct);
         coarse_cos <= $signed(table_mirror);
       end
-      2'd1: begin
+      QUADRANT_W'(1): begin
         coarse_sin <= $signed(table_mirror);
         coarse_sin_negated <= -$signed(table_mirror);
         coarse_cos <= -$signed(table_direct);
       end
-      2'd2: begin
+      QUADRANT_W'(2): begin
         coarse_sin <= -$signed(table_direct);
         coarse_sin_negated <= $signed(table_direct);
         coarse_cos <= -$signed(table_mirror);
