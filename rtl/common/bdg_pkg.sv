@@ -300,7 +300,8 @@ package bdg_pkg;
   } bdg_ring_e;
 
   // ---------------------------------------------------------------------------
-  // Record headers, one 32-bit word per struct, fields from bit 0 up
+  // Record headers. A packed struct lists its top bits first, so every header
+  // struct below starts with its last field and its last word
   // ---------------------------------------------------------------------------
 
   localparam int REC_WORD_W = 32;
