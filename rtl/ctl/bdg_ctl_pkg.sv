@@ -8,6 +8,7 @@ package bdg_ctl_pkg;
   localparam int COUNT_W = 32;
   localparam int WORD_W = AXIL_DATA_W;
   localparam int STRB_W = AXIL_DATA_W / 8;
+  localparam int WORD_LSB = $clog2(STRB_W);
 
   // Clocks from the first sample of pps high to the counter load
   localparam int PPS_LATENCY = 4;
@@ -33,6 +34,13 @@ package bdg_ctl_pkg;
   localparam int CTRL_PAGE = 4;
   localparam int CTRL_RX_RESET = 8;
   localparam int CTRL_DMA_RESET = 9;
+
+  // DEC_CTRL and DMA_ERR fields
+  localparam int DEC_ITER_CAP = 0;
+  localparam int DEC_NORM = 8;
+  localparam int DMA_ERR_RESP = 0;
+  localparam int DMA_ERR_RING = 4;
+  localparam int DMA_ERR_HALTED = 8;
 
   // STATUS fields
   localparam int STATUS_WINDOW_OPEN = 0;
@@ -70,20 +78,77 @@ package bdg_ctl_pkg;
   // Modcod entry packing in the four table words
   localparam int MC_VALID = 0;
   localparam int MC_QPSK = 1;
-  localparam int MC_CODEWORDS = 4;
+  localparam int MC_CODEWORDS = 2;
   localparam int MC_LIFT_M = 8;
   localparam int MC_ROWS = 16;
   localparam int MC_COLS = 24;
   localparam int MC_CODE_BASE = 0;
   localparam int MC_CODE_LEN = 16;
-  localparam int MC_PUNCT_HI_W = MAX_COLS_FMT - 32;
+  localparam int MC_PUNCT_LO_W = WORD_W;
+  localparam int MC_PUNCT_HI_W = MAX_COLS_FMT - MC_PUNCT_LO_W;
+  localparam int MC_PUNCT_HI = 0;
   localparam int MC_INFO_COLS = 16;
 
   // Bits of each modcod word that hold fields
-  localparam logic [31:0] MC_WORD0_MASK = 32'h3F1F_1FF3;
-  localparam logic [31:0] MC_WORD1_MASK = 32'h0FFF_07FF;
-  localparam logic [31:0] MC_WORD2_MASK = 32'hFFFF_FFFF;
-  localparam logic [31:0] MC_WORD3_MASK = 32'h003F_FFFF;
+  function automatic logic [WORD_W-1:0] modcod_mask(input int word);
+    logic [WORD_W-1:0] mask;
+    mask = '0;
+    case (word)
+      0: begin
+        mask[MC_VALID] = 1'b1;
+        mask[MC_QPSK] = 1'b1;
+        mask[MC_CODEWORDS+:CW_INDEX_W] = '1;
+        mask[MC_LIFT_M+:LIFT_W] = '1;
+        mask[MC_ROWS+:ROWS_W] = '1;
+        mask[MC_COLS+:COLS_W] = '1;
+      end
+      1: begin
+        mask[MC_CODE_BASE+:CODE_ADDR_W] = '1;
+        mask[MC_CODE_LEN+:CODE_LEN_W]   = '1;
+      end
+      2: mask = '1;
+      default: begin
+        mask[MC_PUNCT_HI+:MC_PUNCT_HI_W] = '1;
+        mask[MC_INFO_COLS+:COLS_W] = '1;
+      end
+    endcase
+    return mask;
+  endfunction
+
+  localparam logic [WORD_W-1:0] MC_WORD0_MASK = modcod_mask(0);
+  localparam logic [WORD_W-1:0] MC_WORD1_MASK = modcod_mask(1);
+  localparam logic [WORD_W-1:0] MC_WORD2_MASK = modcod_mask(2);
+  localparam logic [WORD_W-1:0] MC_WORD3_MASK = modcod_mask(3);
+
+  // Profile field positions in their words
+  localparam int PF_CIC_RATIO = 0;
+  localparam int PF_CIC_SHIFT = 16;
+  localparam int PF_HB_ENABLE = 24;
+  localparam int PF_CIC_GAIN = 0;
+  localparam int PF_AGC_TARGET = 0;
+  localparam int PF_AGC_SHIFT = 16;
+  localparam int PF_AGC_HOLD = 24;
+  localparam int PF_PREAMBLE_LEN = 0;
+  localparam int PF_SEG_LEN = 16;
+  localparam int PF_FFT_LOG2 = 24;
+  localparam int PF_WIN_SYM = 0;
+  localparam int PF_BIN_LIMIT = 16;
+  localparam int PF_CFAR_ALPHA = 0;
+  localparam int PF_DD_MODE = 0;
+  localparam int PF_LOCK_THRESHOLD = 8;
+  localparam int PF_M2M4_LOG2 = 0;
+  localparam int PF_LLR_SCALE = 8;
+
+  // Limits of a valid profile
+  localparam int PREAMBLE_MIN = 256;
+  localparam int PREAMBLE_MAX = 8192;
+  localparam int SEG_MIN = 8;
+  localparam int SEG_MAX = 64;
+  localparam int FFT_LOG2_MIN = 6;
+  localparam int FFT_LOG2_MAX = 10;
+  localparam int WIN_STEP = 32;
+  localparam int WIN_MAX = 1024;
+  localparam int CIC_RATIO_MAX = 2048;
 
   // Code table word packing
   localparam int CIRC_SHIFT_MOD = 0;
@@ -95,15 +160,28 @@ package bdg_ctl_pkg;
   localparam int GAIN_SHIFT = 16;
 
   // Address decode
+  localparam int SCHED_OFFSET_W = $clog2(SCHED_STRIDE);
+  localparam int PROF_OFFSET_W = $clog2(PROF_STRIDE);
+
+  // Byte address bits below the word are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AXIL_ADDR_W-1:0] word_address(input logic [AXIL_ADDR_W-1:0] addr);
+    return {addr[AXIL_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic in_sched(input logic [AXIL_ADDR_W-1:0] addr);
-    return addr >= REG_SCHED_BASE && addr < SCHED_END && addr[4:2] <= 3'(SCHED_MODE / 4);
+    logic [SCHED_OFFSET_W-1:0] offset;
+    offset = SCHED_OFFSET_W'(word_address(addr));
+    return addr >= REG_SCHED_BASE && addr < SCHED_END && offset <= SCHED_OFFSET_W'(SCHED_MODE);
   endfunction
 
   function automatic logic in_prof(input logic [AXIL_ADDR_W-1:0] addr);
-    logic [7:0] offset;
-    offset = {addr[7:2], 2'b00};
+    logic [PROF_OFFSET_W-1:0] offset;
+    offset = PROF_OFFSET_W'(word_address(addr));
     return addr >= REG_PROF_BASE && addr < PROF_END
-        && (offset <= 8'(PROF_DMP) || (offset >= 8'(PROF_FIR_TAPS) && offset < 8'(PROF_FIR_END)));
+        && (offset <= PROF_OFFSET_W'(PROF_DMP)
+        || (offset >= PROF_OFFSET_W'(PROF_FIR_TAPS) && offset < PROF_OFFSET_W'(PROF_FIR_END)));
   endfunction
 
   function automatic logic in_modcod(input logic [AXIL_ADDR_W-1:0] addr);
