@@ -396,6 +396,28 @@ simulators, so the bursts also differ between them.
        seed
      - Every frame and status record, and the status, frame, opened,
        detected, CRC fail, parity fail and overrun counters
+   * - ``top_long_burst``
+     - One burst of 40 codewords of ``r12_k1024`` in QPSK (43,904 symbols)
+       at the reference mode of ``top_main_path``, Es/N0 6 dB, Doppler and
+       Doppler rate on, a symbol-rate error of at most 2 ppm, host memory
+       as in ``top_main_path``
+     - All 40 frame records and the status record as above, with codeword
+       indices and counts past the old 4-bit limit, and the frame, status,
+       CRC fail, parity fail and overrun counters
+   * - ``top_long_burst_63``
+     - The same with 63 codewords of ``r23_k1024`` in QPSK (52,800
+       symbols), the largest count of the codewords field
+     - The same checks for 63 frame records
+
+The long bursts use a symbol-rate error of at most 2 ppm, which drifts the
+model (it tracks no timing) by 0.11 symbol over 52,800 symbols. Their windows
+must fit the capture ring, because the ring releases a window's words only
+when its burst's START and END are accepted (Capture ring, section Release).
+A window that is longer overruns however fast the replay runs. At two
+samples per symbol the 131,072-sample ring holds about 65,000 symbols of
+burst, so 63 codewords of ``r12_k1024`` in QPSK (68,928 symbols) would not
+fit, and ``top_long_burst_63`` uses the rate-2/3 code with 768 payload
+symbols per codeword. The test checks the fit when it plans the window.
 
 Resets
 ------
@@ -552,9 +574,9 @@ Cover points
 
 The scoreboard samples a covergroup on every status record: each flag
 (missed, configuration error, window cut, overrun, no detection, empty entry,
-truncated, slip), the frame count (none and each value), frames with a failed
-CRC or parity, and a peak at hypothesis 0. Under Verilator they are read from
-the coverage data file (``--coverage-user``).
+truncated, slip), the frame count (none, each value up to 15, and 16 to
+63), frames with a failed CRC or parity, and a peak at hypothesis 0. Under
+Verilator they are read from the coverage data file (``--coverage-user``).
 
 Theory checks
 -------------
@@ -615,6 +637,10 @@ Limitations
   is an allowance of the model, not a figure of the specification.
 * The ring wrap and the overrun run on a reduced ring, so the default ring
   size is covered only by tests that never wrap it.
+* No top-level burst is longer than the capture ring holds (about 65,000
+  symbols), because by the ring's release rule such a window always
+  overruns. The Doppler ramp over 1e6 symbols is therefore measured in the
+  loop harness only.
 * The bursts of ``top_gaps_overrun`` that follow the first two are not
   predicted, because which of them overrun depends on the chain's buffering.
 * The acquisition theory check uses ideal pulses at whole-sample timing

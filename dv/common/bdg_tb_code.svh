@@ -114,6 +114,8 @@ class bdg_tb_code;
   function bdg_modcod_t entry();
     bdg_modcod_t value;
     value = '0;
+    if (codewords >= (1 << $bits(value.codewords)))
+      $fatal(1, "code %s: %0d codewords exceed the modcod entry's field", name, codewords);
     value.valid = 1'b1;
     value.qpsk = qpsk;
     value.codewords = CW_INDEX_W'(codewords);

@@ -102,7 +102,9 @@ class bdg_scoreboard;
     empty_entry: coverpoint cov_rec.flags.empty_entry;
     truncated: coverpoint cov_rec.flags.truncated;
     slip: coverpoint cov_rec.flags.slip;
-    frames: coverpoint cov_rec.frames {bins none = {0}; bins some[] = {[1 : 15]};}
+    frames: coverpoint cov_rec.frames {
+      bins none = {0}; bins some[] = {[1 : 15]}; bins many = {[16 : 63]};
+    }
     crc_fail: coverpoint (cov_rec.frames != cov_rec.frames_crc_ok);
     parity_fail: coverpoint (cov_rec.frames != cov_rec.frames_parity_ok);
     peak_hyp_edge: coverpoint cov_rec.peak_hyp {bins first = {0}; bins inner = {[1 : 2046]};}
@@ -599,13 +601,15 @@ class bdg_host;
     f.profile = w[0][13:12];
     f.page = w[0][14];
     f.modcod_index = w[0][21:16];
-    f.cw_index = w[1][3:0];
-    f.codewords = w[1][7:4];
-    f.crc_ok = w[1][8];
-    f.parity_ok = w[1][9];
-    f.truncated = w[1][10];
-    f.overrun = w[1][11];
+    f.cw_index = w[1][5:0];
+    f.codewords = w[1][11:6];
+    f.crc_ok = w[1][12];
+    f.parity_ok = w[1][13];
+    f.truncated = w[1][14];
+    f.overrun = w[1][15];
     f.iterations = w[1][21:16];
+    sb.check(w[0][23:22] == 0 && w[0][15] == 0 && w[1][31:22] == 0, $sformatf(
+             "frame ring offset %0d: reserved header bits set in %08h %08h", at, w[0], w[1]));
     f.payload_bytes = w[2][15:0];
     f.record_bytes = w[2][31:16];
     f.seq_number = w[3];
@@ -648,10 +652,10 @@ class bdg_host;
     s.flags.slip = w[1][7];
     s.detect = w[1][8];
     s.locked = w[1][9];
-    s.frames = w[1][15:12];
-    s.frames_crc_ok = w[1][19:16];
-    s.frames_parity_ok = w[1][23:20];
-    s.slips = w[1][31:24];
+    s.frames = w[1][15:10];
+    s.frames_crc_ok = w[1][21:16];
+    s.frames_parity_ok = w[1][27:22];
+    s.slips = w[9][31:24];
     s.seq_number = w[2][15:0];
     s.hdr_margin = w[2][31:16];
     s.dropped = w[3];
@@ -660,7 +664,18 @@ class bdg_host;
     s.peak = w[7];
     s.noise = w[8];
     s.peak_bin = w[9][9:0];
-    s.peak_hyp = w[9][26:16];
+    s.peak_hyp = w[9][20:10];
+    sb.check(
+        w[0][23:22] == 0 && w[0][15] == 0 && w[1][31:28] == 0 && w[9][23:21] == 0 &&
+                 w[10][23:17] == 0,
+        $sformatf(
+        "status ring offset %0d: reserved bits set in %08h %08h %08h %08h",
+        at,
+        w[0],
+        w[1],
+        w[9],
+        w[10]
+        ));
     s.index = w[10][16:0];
     s.index_frac = w[10][31:24];
     s.freq = w[11];
@@ -706,7 +721,7 @@ class bdg_host;
       moved = 1;
     end
     if (moved) bus.write(REG_FR_TAIL, 32'(frame_tail));
-    head = status_head;
+    head  = status_head;
     moved = 0;
     while (status_tail != int'(head)) begin
       if (STATUS_RECORD_BYTES > (int'(head) - status_tail + status_size) % status_size) begin

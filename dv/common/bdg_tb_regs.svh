@@ -262,15 +262,23 @@ class bdg_regs;
     bus.write(base + SCHED_MODE, 32'(mode));
   endtask
 
-  // Modcod entry: words 1 to 3 first, then word 0 with valid
+  // Modcod entry: words 1 to 3 first, then word 0 with valid. Word 0 is packed by bit position,
+  // so it does not follow the width of the package's codewords field.
   task automatic write_modcod(int page, int index, bdg_modcod_t e);
     bit [15:0] base;
+    bit [31:0] word;
     base = REG_MODCOD_BASE + 16'(16'h400 * page) + 16'(MODCOD_STRIDE * index);
     bus.write(base + 16'h4, {4'h0, e.code_len, 5'h0, e.code_base});
     bus.write(base + 16'h8, e.punct_mask[31:0]);
     bus.write(base + 16'hC, {10'h0, e.info_cols, e.punct_mask[47:32]});
-    bus.write(base + 16'h0, {
-              2'h0, e.cols, 3'h0, e.rows, 3'h0, e.lift_m, e.codewords, 2'h0, e.qpsk, e.valid});
+    word = '0;
+    word[0] = e.valid;
+    word[1] = e.qpsk;
+    word[7:2] = 6'(e.codewords);
+    word[12:8] = e.lift_m;
+    word[20:16] = e.rows;
+    word[29:24] = e.cols;
+    bus.write(base + 16'h0, word);
   endtask
 
   task automatic write_code(bdg_tb_code code);

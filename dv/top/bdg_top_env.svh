@@ -192,7 +192,7 @@ class bdg_top_env;
   // Bursts
   // -------------------------------------------------------------------------
 
-  function bdg_burst new_burst(int esn0_centi_db, bit doppler_on);
+  function bdg_burst new_burst(int esn0_centi_db, bit doppler_on, int rate_error_max_ppm = 50);
     bdg_burst b;
     b = new();
     b.code_count = codes.size();
@@ -200,7 +200,7 @@ class bdg_top_env;
     b.esn0_max_centi_db = esn0_centi_db;
     b.residual_max_milli_bin = doppler_on ? 3000 : 0;
     b.rate_residual_max_ppm = doppler_on ? 1000 : 0;
-    b.rate_error_max_ppm = 50;
+    b.rate_error_max_ppm = rate_error_max_ppm;
     b.doppler_max_hz = doppler_on ? 200000 : 0;
     b.doppler_rate_max_hz_s = doppler_on ? 2000000 : 0;
     // Preamble start from symbol 10 to 4 symbols before the end of the timing window
@@ -457,6 +457,7 @@ class bdg_top_env;
       "top_rx_reset_decoding": test_rx_reset_decoding();
       "top_dma_reset_mid_traffic": test_dma_reset_mid_traffic();
       "top_random": test_random();
+      "top_long_burst": test_long_burst();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1123,8 +1124,75 @@ class bdg_top_env;
              sb.dropped_samples);
   endtask
 
-`include "bdg_top_throughput.svh"
-`include "bdg_top_resets.svh"
-`include "bdg_top_random.svh"
+  // One burst of many codewords at the reference mode, by default 40 codewords of r12_k1024 in
+  // QPSK (43,904 symbols). The model tracks no timing, so the symbol-rate error is held to
+  // 2 ppm, which drifts 0.11 symbol over 52,800 symbols. The window must fit the capture ring,
+  // because the ring releases nothing of a window before its burst ends.
+  task automatic test_long_burst();
+    bdg_burst b[$];
+    bdg_expect e;
+    longint unsigned s;
+    longint unsigned n;
+    longint unsigned first_start;
+    int codewords;
+    int shipped;
+    int esn0;
+    int ring;
+    real stored;
+
+    reference_profile();
+    if (!$value$plusargs("codewords=%d", codewords)) codewords = 40;
+    if (!$value$plusargs("code=%d", shipped)) shipped = 0;
+    if (!$value$plusargs("esn0_centi_db=%d", esn0)) esn0 = 600;
+    if (!$value$plusargs("ring_samples=%d", ring)) ring = 131072;
+    codes.push_back(shipped_code(shipped, 1, codewords));
+    gen.add_code(codes[0], 7);
+    codes[0].describe();
+
+    iq.start(1000.0);
+    iq.jitter_max = 2;
+    memory.aw_ready_pct = 70;
+    memory.w_ready_pct = 80;
+    memory.b_latency_max = 12;
+    first_start = 40_000;
+    s = first_start;
+    b.push_back(new_burst(esn0, 1, 2));
+    n = window_clocks(b[0]);
+    plan(b[0], s, n, 0, e);
+    iq.add_burst(b[0]);
+    predict(e);
+    sb.add(e);
+    $display("%s", b[0].sprint());
+    $display("long burst: %0d codewords, %0d symbols, window of %0d clocks", codewords,
+             b[0].total_symbols(), n);
+    check_model(e);
+    stored = real'(n) / prof.sample_period_clocks();
+    sb.check(stored + 64.0 < real'(ring), $sformatf(
+             "window of about %.0f samples does not fit the %0d-sample capture ring", stored, ring
+             ));
+
+    setup_common();
+    regs.write_profile(0, prof);
+    load_code(codes[0], 0, 7);
+    bus.write(REG_DEC_CTRL, 32'h0000_0C19);
+    regs.write_entry(b[0].entry, b[0].win_start, b[0].win_length, b[0].predicted_freq,
+                     b[0].predicted_rate, air.clocks_per_sample, 0);
+    sb.check(iq_vif.time_now + 2000 < first_start, $sformatf(
+             "set-up ran to time %0d, past the window at %0d", iq_vif.time_now, first_start));
+    commit_schedule();
+    enable();
+    wait_records(1, s + n - iq_vif.time_now + 400_000);
+    sb.check(sb.frames_seen == codewords, $sformatf(
+             "%0d frame records, expected %0d", sb.frames_seen, codewords));
+    expect_reg(REG_CNT_FRAMES, 32'hFFFF_FFFF, 32'(codewords), "CNT_FRAMES");
+    expect_reg(REG_CNT_STATUS, 32'hFFFF_FFFF, 32'd1, "CNT_STATUS");
+    expect_reg(REG_CNT_CRC_FAIL, 32'hFFFF_FFFF, 32'd0, "CNT_CRC_FAIL");
+    expect_reg(REG_CNT_PARITY_FAIL, 32'hFFFF_FFFF, 32'd0, "CNT_PARITY_FAIL");
+    expect_reg(REG_CNT_OVERRUN, 32'hFFFF_FFFF, 32'd0, "CNT_OVERRUN");
+  endtask
+
+  `include "bdg_top_throughput.svh"
+  `include "bdg_top_resets.svh"
+  `include "bdg_top_random.svh"
 
 endclass
