@@ -406,7 +406,8 @@ simulators, so the bursts also differ between them.
        CRC fail, parity fail and overrun counters
    * - ``top_long_burst_63``
      - The same with 63 codewords of ``r23_k1024`` in QPSK (52,800
-       symbols), the largest count of the codewords field
+       symbols), the largest count of the codewords field, at Es/N0
+       7.5 dB
      - The same checks for 63 frame records
 
 The long bursts use a symbol-rate error of at most 2 ppm, which drifts the

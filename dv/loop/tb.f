@@ -3,5 +3,6 @@
 -f rtl/pll.f
 -f rtl/tim_chk.f
 -f rtl/pll_chk.f
+dv/common/bdg_codes_pkg.sv
 dv/loop/loop_gen_pkg.sv
 dv/loop/tb_loop.sv

@@ -46,6 +46,8 @@ module tb_loop;
 
   // Settings
   int symbols;
+  int min_measured;
+  string code_name;
   real esn0_db;
   real bn;
   real rate_ppm;
@@ -69,7 +71,7 @@ module tb_loop;
       hdr.burst_id = '0;
       hdr.abort_burst = 1'b0;
       hdr.qpsk = gen.qpsk;
-      hdr.codewords = 4'(gen.codewords);
+      hdr.codewords = CW_INDEX_W'(gen.codewords);
       hdr.payload_symbols = 16'(gen.payload_symbols);
       drive_tick();
       hdr.valid = 1'b0;
@@ -152,6 +154,20 @@ module tb_loop;
     end
   end
 
+  // BPSK payload symbols of a shipped code: its unpunctured columns of Z = 64 m bits
+  function automatic int shipped_payload_symbols(string name);
+    int columns;
+    for (int c = 0; c < bdg_codes_pkg::CODE_COUNT; c++) begin
+      if (bdg_codes_pkg::CODE_NAME[c] != name) continue;
+      columns = 0;
+      for (int j = 0; j < bdg_codes_pkg::CODE_COLS[c]; j++)
+      if (!bdg_codes_pkg::CODE_PUNCT_MASK[c][j]) columns++;
+      return columns * 64 * bdg_codes_pkg::CODE_LIFT_M[c];
+    end
+    $fatal(1, "no shipped code %s", name);
+    return 0;
+  endfunction
+
   function automatic bdg_gain_t gain_of(real value);
     bdg_gain_t g;
     int shift = 0;
@@ -225,8 +241,26 @@ module tb_loop;
     gen.pre_poly = cfg_value.pre_poly;
     gen.pre_seed = cfg_value.pre_seed;
     gen.unique_word = cfg_value.unique_word;
-    gen.codewords = (symbols + 65534) / 65535;
-    gen.payload_symbols = symbols / gen.codewords;
+
+    // Layout: a shipped code in BPSK with +CODEWORDS codewords, as a modcod entry gives it, or
+    // else +SYMBOLS payload symbols in codewords of up to 65,535 symbols
+    if ($value$plusargs("CODE=%s", code_name)) begin
+      if (!$value$plusargs("CODEWORDS=%d", gen.codewords)) gen.codewords = 1;
+      gen.payload_symbols = shipped_payload_symbols(code_name);
+      symbols = gen.codewords * gen.payload_symbols;
+    end else begin
+      gen.codewords = (symbols + 65534) / 65535;
+      gen.payload_symbols = symbols / gen.codewords;
+    end
+    if (gen.codewords >= (1 << CW_INDEX_W) || gen.payload_symbols >= (1 << 16))
+      $fatal(
+          1,
+          "%0d codewords of %0d payload symbols do not fit the header result",
+          gen.codewords,
+          gen.payload_symbols
+      );
+    if (!$value$plusargs("MEASURE=%d", min_measured)) min_measured = symbols / 2;
+
     gen.start_offset = 8.0 + 100.0 / 256.0;
     gen.start();
     ambiguity = gen.qpsk ? 0.25 : 0.5;
@@ -350,9 +384,9 @@ module tb_loop;
     $display("loop: slips seen %0d, unique-word slips %0d, locked %0d, tim_rate %0d", slips_seen,
              desc.res.slips, desc.res.locked, desc.res.tim_rate);
     checks++;
-    if (measured < symbols / 2) begin
+    if (measured < min_measured) begin
       errors++;
-      $error("too few symbols measured: %0d", measured);
+      $error("too few symbols measured: %0d, at least %0d expected", measured, min_measured);
     end
     checks++;
     if (gen.channel_esn0_db() > esn0_db + 0.1 || gen.channel_esn0_db() < esn0_db - 0.1) begin
