@@ -336,6 +336,15 @@ simulators, so the bursts also differ between them.
        opened, detected, frame and status counters, IRQ OVERRUN, MISSED and
        WIN_CUT clear, no input sample refused, and every status record
        written within the drain margin of its burst's last symbol
+   * - ``top_throughput_cap``
+     - The bursts of ``top_throughput`` at Es/N0 9 dB, with the payload of
+       every codeword replaced by random QPSK symbols, so no codeword is
+       sent and the decoder runs every one to the cap of 25 (see Sustained
+       throughput below)
+     - The checks of ``top_throughput``, except that every frame must have
+       parity, CRC and iteration count equal to the model's (failed, failed,
+       25), with CNT_CRC_FAIL and CNT_PARITY_FAIL 16. The model must itself
+       fail every codeword at the cap
 
    * - ``top_rst_mid_traffic``
      - Three bursts of ``top_main_path`` with 64-symbol guards. Responses
@@ -547,6 +556,54 @@ The lag is about 770 clocks plus 1,145 clocks per iteration of the burst's
 last codeword (5,350 clocks after 4 iterations, 6,495 after 5), so the chain
 adds no backlog from one burst to the next.
 
+``top_throughput_cap`` runs the same schedule with every codeword at the cap.
+The preamble, header and unique words are sent as usual, but the payload
+symbols of each codeword are random QPSK symbols drawn after the codeword was
+built. At 9 dB the LLRs are strong and point away from every codeword, so the
+decoder runs 25 iterations and ends with parity failed, and the frame is
+written with both flags clear. The model decodes its own LLRs of the same
+samples and must reach the same outcome on every codeword. Its CRC verdict
+comes from its decoded bits after derandomization. Because a failed decode
+stops at the cap by the stopping rule, the model's iteration count is exact
+here, and every frame record must carry it. The drain margin is the one
+above, which was computed for this case.
+
+.. list-table:: Measured by ``make test`` (``top_throughput_cap``, seed 21)
+   :header-rows: 1
+
+   * - Figure
+     - Simulator
+     - Verilator
+   * - Status records, frame records
+     - 8, 16
+     - 8, 16
+   * - Frames with parity and CRC failed, as the model predicts
+     - 16
+     - 16
+   * - Dropped samples (CNT_OVERRUN), missed or cut windows
+     - 0, 0
+     - 0, 0
+   * - Decoder iterations, min / mean / max
+     - 25 / 25 / 25
+     - 25 / 25 / 25
+   * - Last sample to last record
+     - 29,402 clocks (69.2 us)
+     - 29,407 clocks (69.2 us)
+   * - Largest lag of a burst
+     - 29,406 clocks
+     - 29,407 clocks
+   * - Run, first window start to last record
+     - 1,526,793 clocks for 1,497,391 of air
+     - 1,526,538 clocks for 1,497,131 of air
+   * - Run time of the test, on a loaded machine
+     - 98 s
+     - 154 s
+
+Every burst's lag was between 29,385 and 29,407 clocks, which is the 770
+clocks of ``top_throughput`` plus 25 iterations of 1,145 clocks (29,395), so
+at the cap too the chain adds no backlog from one burst to the next. The
+largest lag is 3,290 clocks inside the drain margin.
+
 Cover points
 ------------
 
@@ -604,12 +661,12 @@ Limitations
 -----------
 
 * ``top_throughput`` runs at 7 dB, where the model decodes every codeword,
-  so the decoder stops after 4 or 5 iterations. The case of every codeword
-  running to the cap of 25 at the top rate is not simulated at the top level.
-  It rests on the decoder's measured time per iteration and on the drain
-  margin above. Its symbol-rate error is held to 5 ppm, because the model
-  runs no timing loop and 50 ppm would drift it 1.1 symbols over a
-  21,760-symbol burst, after which it no longer decodes.
+  so the decoder stops after 4 or 5 iterations. ``top_throughput_cap`` runs
+  every codeword to the cap, but on payloads that are no codeword, so a
+  codeword that converges late (for example in iteration 24) is not
+  simulated at the top rate. Both hold the symbol-rate error to 5 ppm,
+  because the model runs no timing loop and 50 ppm would drift it 1.1
+  symbols over a 21,760-symbol burst, after which it no longer decodes.
 * The arrival-time tolerance allows 0.1 sample for the difference between
   the block's fixed-point front end and the model's floating-point one. This
   is an allowance of the model, not a figure of the specification.

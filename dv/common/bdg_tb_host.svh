@@ -77,6 +77,8 @@ class bdg_expect;
   bdg_profile_cfg prof;
   bit expect_frames;
   bit model_parity_ok[$];
+  int model_iterations[$];
+  bit model_crc_ok[$];
   int iter_cap = 25;
 
   // Model results

@@ -394,6 +394,8 @@ class bdg_top_env;
       errors = 0;
       foreach (randomized[n]) errors += (randomized[n] != b.frames[c].randomized[n]);
       e.model_parity_ok.push_back(parity_ok);
+      e.model_iterations.push_back(iterations);
+      e.model_crc_ok.push_back(model_crc_ok(b.code, randomized));
       $display("model: burst %0d codeword %0d parity %0d after %0d iterations, %0d bit errors",
                b.burst_id, c, parity_ok, iterations, errors);
     end
@@ -452,6 +454,7 @@ class bdg_top_env;
       "top_cap_min_guard": test_cap_min_guard();
       "top_gaps_overrun": test_gaps_overrun();
       "top_throughput": test_throughput();
+      "top_throughput_cap": test_throughput_cap();
       "top_rst_mid_traffic": test_rst_mid_traffic();
       "top_rx_reset_mid_traffic": test_rx_reset_mid_traffic();
       "top_rx_reset_decoding": test_rx_reset_decoding();
@@ -1124,6 +1127,7 @@ class bdg_top_env;
   endtask
 
 `include "bdg_top_throughput.svh"
+`include "bdg_top_throughput_cap.svh"
 `include "bdg_top_resets.svh"
 `include "bdg_top_random.svh"
 

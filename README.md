@@ -84,6 +84,7 @@ requirements' targets are unchanged; a missed one is listed in
 | Target | Requirement | Measured | Target that measured it |
 |---|---|---|---|
 | Sustained throughput | 8 back-to-back two-codeword bursts, 50 Msym/s QPSK, rate 4/5, k = 16,384, no drop | 8 status and 16 frame records in order, all CRC and parity ok, no overrun; last record 5,357 clocks after the last sample | `make test` (`top_throughput`) |
+| Sustained throughput at the iteration cap | the same bursts with the decoder at its cap of 25 iterations | payloads that are no codeword: 8 status and 16 frame records in order, every frame with parity and CRC failed after 25 iterations as the model predicts, no overrun; last record 29,402 clocks (69.2 us) after the last sample under the simulator, 29,407 under Verilator, within the 32,697-clock drain margin | `make test` (`top_throughput_cap`) |
 | Acquisition detection | at least 95% at Es/N0 -10 dB, P = 1,024 | 200 of 200 under both simulators | `make test` (`acq_detect_target`) |
 | Acquisition frequency error | RMS under 0.25 bin | 0.107 bin under the simulator, 0.104 bin under Verilator | `make test` (`acq_detect_target`) |
 | False alarms | at most 1% on noise-only windows | 0 of 200 under the simulator, 1 of 200 under Verilator | `make test` (`acq_false_alarm_target`) |
