@@ -223,6 +223,12 @@ module tb_tim;
   int model_far_midpoints;
   int model_farthest;
 
+  // Per symbol: accepted sample of the on-time instant, r there, I_k and floor(s)
+  int model_sample[$];
+  longint model_r[$];
+  longint model_integ[$];
+  int model_ahead[$];
+
   // Detector error of each symbol, linearized in the instants of its
   // samples, and the bound on the error the design's rounding may add
   real slope_now[$];
@@ -365,7 +371,7 @@ module tb_tim;
     return (e * longint'(g.mant)) >>> g.shift;
   endfunction
 
-  function automatic void run_model();
+  function automatic void run_model(bit with_tolerance = 1'b1);
     longint r = (64'sd10 << 32) + (longint'(index_frac) << 24);
     longint integ = 0;
     longint u, period, s;
@@ -387,6 +393,10 @@ module tb_tim;
     error_bound.delete();
     model_far_midpoints = 0;
     model_farthest = 0;
+    model_sample.delete();
+    model_r.delete();
+    model_integ.delete();
+    model_ahead.delete();
     // Midpoint before symbol 0 is never used
     m_i.push_back(0);
     m_q.push_back(0);
@@ -404,6 +414,8 @@ module tb_tim;
         model_i.push_back(v_i);
         model_q.push_back(v_q);
         model_exact.push_back(mu16 == 0);
+        model_sample.push_back(n);
+        model_r.push_back(r);
         y_i.push_back(rail_round(v_i));
         y_q.push_back(rail_round(v_q));
         y_slope_i.push_back(interpolate_slope(n - 2, mu16, 1'b0));
@@ -448,6 +460,7 @@ module tb_tim;
         e_late = (k >= 8) ? model_error[k-8] : 0;
         u = integ - gain_term(e_late, start_desc.prof.tim.ki);
         integ = (u > INT_LIMIT) ? INT_LIMIT : (u < -INT_LIMIT) ? -INT_LIMIT : u;
+        model_integ.push_back(integ);
         period = (64'sd2 << 32) + u - gain_term(e_late, start_desc.prof.tim.kp);
 
         // Midpoint to the next symbol, floor(s) samples after this one.
@@ -462,6 +475,7 @@ module tb_tim;
           m_slope_i.push_back(interpolate_slope(n - 2 + ahead, mu_mid, 1'b0));
           m_slope_q.push_back(interpolate_slope(n - 2 + ahead, mu_mid, 1'b1));
           m_exact.push_back(mu_mid == 0);
+          model_ahead.push_back(ahead);
           if (ahead >= 2) model_far_midpoints++;
           if (ahead > model_farthest) model_farthest = ahead;
         end
@@ -472,7 +486,7 @@ module tb_tim;
       end
     end
     model_rate = integ;
-    rate_tolerance();
+    if (with_tolerance) rate_tolerance();
   endfunction
 
   // Bound on m d - m' d' of one rail for the values' error bounds above
@@ -642,6 +656,130 @@ module tb_tim;
     run_against_model(label);
   endtask
 
+  // Full-scale step on both rails around the instant of symbol k - 1: high through sample
+  // instant + high_end, low for the two samples after. The samples sit near the instants of
+  // symbols k - 1 and k and their midpoint, so e_k is large and negative.
+  task automatic place_step(int k, int high_end);
+    int base = model_sample[k-1] - 2;
+    for (int n = base - 1; n <= base + high_end + 2; n++) begin
+      in_i[n] = (n <= base + high_end) ? 2047 : -2048;
+      in_q[n] = in_i[n];
+    end
+  endtask
+
+  // Symbol k starts a run of at least three preamble bits after a run of at least three, so the
+  // data-aided detector keeps e_k and forces e_k-2, e_k-1, e_k+1 and e_k+2 to 0
+  function automatic bit lone_transition(bit bits[$], int k);
+    return bits[k-3] == bits[k-2] && bits[k-2] == bits[k-1] && bits[k-1] != bits[k] &&
+        bits[k] == bits[k+1] && bits[k+1] == bits[k+2];
+  endfunction
+
+  // floor(s) = 4 needs P_k/2 + r >= 4. With kp and ki at 65535 and no shift, a saturated error
+  // e_k-8 = -131071 and the integrator at its limit give P_k = 6.01553, so r must be at least
+  // 0.99224. A step at one preamble transition (charge) drives I to 2^26, after which every
+  // period is 2 + 1/64 and r steps by 1/64 per symbol. We then look, over index_frac, for a
+  // later transition kick = j - 8 with r_j in that window and put a second step there. The
+  // transitions are chosen so that the data-aided gating zeroes every other error the steps
+  // cause. A ramp after symbol j makes e_j+1 depend on the sample its midpoint is taken from,
+  // and low-level samples after it carry that into the later instants.
+  task automatic midpoint_four_case(string label);
+    localparam longint R_MIN = longint'(0.99224 * (2.0 ** 32)) + 1;
+    bit bits[$];
+    int saved_i[$];
+    int saved_q[$];
+    logic [23:0] lfsr = cfg_value.pre_seed;
+    int charge = -1;
+    int search_len = 1200;
+    int kick = 0;
+    int j = 0;
+    int base;
+    bit charged;
+    bit found = 1'b0;
+
+    for (int k = 0; k < search_len + 40; k++) begin
+      bits.push_back(lfsr[0]);
+      lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+    end
+    for (int k = 40; k < search_len && charge < 0; k++) if (lone_transition(bits, k)) charge = k;
+    check(charge > 0, {label, ": no preamble transition between runs of three"});
+    start_desc.prof.acq.preamble_len = 14'(search_len + 40);
+
+    for (int frac = 0; frac < 256 && !found; frac++) begin
+      index_frac = frac;
+
+      // Charge, with the step end moved until e_charge fills the integrator
+      charged = 1'b0;
+      for (int high_end = 0; high_end <= 2 && !charged; high_end++) begin
+        clear_input(2 * search_len + 40);
+        run_model(1'b0);
+        place_step(charge, high_end);
+        run_model(1'b0);
+        charged = model_integ[charge+8] == INT_LIMIT;
+      end
+      if (!charged) continue;
+
+      for (int k = charge + 16; k + 8 < search_len && !found; k++) begin
+        if (!lone_transition(bits, k) || model_r[k+8] < R_MIN || model_integ[k+7] != INT_LIMIT)
+          continue;
+        saved_i = in_i;
+        saved_q = in_q;
+        place_step(k, 2);
+        run_model(1'b0);
+        if (model_error[k] == -131071 && model_ahead[k+8] == 4) begin
+          found = 1'b1;
+          kick = k;
+          j = k + 8;
+        end else begin
+          in_i = saved_i;
+          in_q = saved_q;
+          run_model(1'b0);
+        end
+      end
+    end
+    check(found, {label, ": no index_frac and transition give a midpoint 4 samples ahead"});
+    if (!found) return;
+
+    // Midpoint of symbol j+1 taken from sample I_j + 4, where the ramp changes sign beside it.
+    // Symbol j+1 is the first after the preamble, so its error is not gated.
+    base = model_sample[j] - 2;
+    while (in_i.size() > base + 100) begin
+      void'(in_i.pop_back());
+      void'(in_q.pop_back());
+    end
+    in_i[base+3] = -800;
+    in_i[base+4] = 900;
+    in_i[base+5] = 700;
+    in_i[base+6] = 500;
+    in_i[base+7] = 300;
+    for (int n = base + 12; n < in_i.size(); n++) begin
+      in_i[n] = $urandom_range(0, 200) - 100;
+      in_q[n] = $urandom_range(0, 200) - 100;
+    end
+    start_desc.prof.acq.preamble_len = 14'(j + 1);
+    run_model(1'b0);
+    $display(
+        "%s: index_frac %0d, charge at symbol %0d, kick at %0d, r_%0d = %.6f, P_%0d = %.6f", label,
+        index_frac, charge, kick, j, real'(model_r[j]) / (2.0 ** 32), j,
+        real'(model_r[j+1] - model_r[j]) / (2.0 ** 32) + real'(model_sample[j+1] - model_sample[j]));
+    check(model_error[kick] == -131071 && model_integ[j-1] == INT_LIMIT, $sformatf(
+          "%s: e_%0d = %0d and I_%0d = %0d, wanted a saturated error and the integrator at its limit",
+          label,
+          kick,
+          model_error[kick],
+          j - 1,
+          model_integ[j-1]
+          ));
+    check(model_ahead[j] == 4 && model_farthest == 4, $sformatf(
+          "%s: midpoint of symbol %0d %0d samples ahead, farthest %0d, wanted 4",
+          label,
+          j,
+          model_ahead[j],
+          model_farthest
+          ));
+    check(model_error[j+1] != 0, {label, ": midpoint 4 ahead reaches the loop"});
+    run_against_model(label);
+  endtask
+
   // Preamble bit of symbol k
   function automatic bit preamble_bit(int k);
     logic [23:0] lfsr = cfg_value.pre_seed;
@@ -800,6 +938,11 @@ module tb_tim;
         end while (model_far_midpoints == 0 && tries < 8);
         check(model_far_midpoints > 0, "rate -4000 ppm: no midpoint 2 samples ahead in 8 bursts");
         run_against_model("rate -4000 ppm");
+      end
+      "midpoint_four": begin
+        start_desc.prof.tim.kp = '{mant: 16'd65535, shift: 6'd0};
+        start_desc.prof.tim.ki = '{mant: 16'd65535, shift: 6'd0};
+        midpoint_four_case("midpoint 4 ahead");
       end
       "queue": begin
         // Output backpressure holds several loop errors at once
