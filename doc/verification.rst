@@ -274,6 +274,19 @@ simulators, so the bursts also differ between them.
      - A window with noise only, then a normal burst
      - Status record with ``no detection`` and no frames, then the normal
        burst
+   * - ``top_acq_bin_edge``
+     - Two bursts of ``top_main_path`` on the unpadded profile (P = 512,
+       N = 64, see Acquisition corner cases below) with residual carriers
+       of +4.5 and -2.5 bins, no residual rate
+     - Every frame and status record, the acquisition frequency within
+       0.5 bin, the opened and detected counters, and every peak bin within
+       the bin limit
+   * - ``top_acq_search_limit``
+     - Four such bursts at +7.7, +9, -7.7 and -9 bins with a bin limit of 8
+     - The bursts 0.3 bin inside the limit detected and decoded, with every
+       record checked as above. The bursts one bin past it give status
+       records with ``no detection``, no frames and a peak bin within the
+       limit. CNT_DETECTED 2
    * - ``top_host_stall``
      - Four bursts while host memory accepts no write until the third window
        is half written
@@ -484,6 +497,40 @@ drawn again, because the model runs no timing loop.
    * - ``r45_k16384``
      - QPSK 1
      - 750 to 950
+
+Acquisition corner cases
+------------------------
+
+``top_acq_bin_edge`` and ``top_acq_search_limit`` put the requirements'
+carrier corner cases through the whole chain. They use the reference mode
+with a 512-symbol preamble, so the 64 segments fill the 64-point FFT and
+there is no zero padding. A carrier on a bin edge then loses the full
+3.9 dB and lands between two cells of equal mean, which is the hardest edge
+for the detector and the interpolation. Each burst gets its residual carrier
+exactly (in thousandths of a bin) and no residual rate.
+
+The model runs the same search on the same samples. Its CFAR statistic
+(``C x peak / (alpha x (S - E))``) must be at least 2 for a burst that must
+be detected and at most 0.8 for one that must not, so the outcome is not
+left to the small differences between the model's front end and the
+block's. In the runs of ``make test`` it was 8.0 to 9.3 for the bin edges,
+14.6 to 19.5 inside the limit and 0.46 to 0.50 past it, over both
+simulators, which draw different bursts.
+
+A carrier inside the limit by 0.3 bin peaks in the last searched bin, and
+its upper frequency neighbour is missing, so the interpolation can only
+pull the estimate inwards. The block reported 7.94 to 7.96 bins for carriers of 7.7 bins on
+either side. A carrier
+one whole bin past the limit puts the last searched bin on the first null
+of the preamble's spectrum, so only noise reaches the searched cells and
+the block must report no detection. Note that a carrier between these two,
+for example half a bin past the limit, still puts a strong main lobe into
+the last searched bin. The CFAR test then detects it there with a frequency
+error of about a bin, as specified, so that case cannot be held to no
+detection and is not in the test. With the two-fold zero padding of the
+reference profile the null falls two bins past the limit, and the first
+sidelobe of the segment spectrum, 13.5 dB below the peak, still reaches the
+bin before it, so a strong burst is detected there too.
 
 Sustained throughput
 --------------------

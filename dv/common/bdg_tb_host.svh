@@ -84,6 +84,7 @@ class bdg_expect;
   // Model results
   real model_index;
   bit model_detect;
+  real model_cfar_ratio;
   real truth_index;
   real truth_arrival;
   real expected_arrival;

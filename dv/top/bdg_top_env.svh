@@ -328,6 +328,7 @@ class bdg_top_env;
     acq.set_preamble(air.pre_poly, air.pre_seed);
     res = new();
     acq.search(win, res);
+    e.model_cfar_ratio = res.peak * res.cells / (acq.alpha * res.noise_sum);
     truth_index = (b.arrival_time - (iq.t0 + real'(nw) * air.clocks_per_sample)) /
         (2.0 * air.clocks_per_sample);
     e.model_index = res.index;
@@ -455,6 +456,8 @@ class bdg_top_env;
       "top_gaps_overrun": test_gaps_overrun();
       "top_throughput": test_throughput();
       "top_throughput_cap": test_throughput_cap();
+      "top_acq_bin_edge": test_acq_bin_edge();
+      "top_acq_search_limit": test_acq_search_limit();
       "top_rst_mid_traffic": test_rst_mid_traffic();
       "top_rx_reset_mid_traffic": test_rx_reset_mid_traffic();
       "top_rx_reset_decoding": test_rx_reset_decoding();
@@ -1128,6 +1131,7 @@ class bdg_top_env;
 
 `include "bdg_top_throughput.svh"
 `include "bdg_top_throughput_cap.svh"
+`include "bdg_top_acq_corners.svh"
 `include "bdg_top_resets.svh"
 `include "bdg_top_random.svh"
 
