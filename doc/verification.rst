@@ -642,9 +642,9 @@ above, which was computed for this case.
    * - Run, first window start to last record
      - 1,526,793 clocks for 1,497,391 of air
      - 1,526,538 clocks for 1,497,131 of air
-   * - Run time of the test, over two runs on a loaded machine
-     - 85 to 98 s
-     - 154 to 244 s
+   * - Run time of the test, over three runs on a loaded machine
+     - 85 to 122 s
+     - 143 to 244 s
 
 Every burst's lag was between 29,385 and 29,407 clocks, which is the 770
 clocks of ``top_throughput`` plus 25 iterations of 1,145 clocks (29,395), so
