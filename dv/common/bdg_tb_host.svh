@@ -77,11 +77,14 @@ class bdg_expect;
   bdg_profile_cfg prof;
   bit expect_frames;
   bit model_parity_ok[$];
+  int model_iterations[$];
+  bit model_crc_ok[$];
   int iter_cap = 25;
 
   // Model results
   real model_index;
   bit model_detect;
+  real model_cfar_ratio;
   real truth_index;
   real truth_arrival;
   real expected_arrival;
