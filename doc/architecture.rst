@@ -154,6 +154,12 @@ the code table depth are top-level parameters, so proofs and layout can run
 at reduced sizes. The 64 lanes are fixed, because the air format depends on
 them.
 
+Four RAMs are not a power of two deep: the decoder's check RAM, the LLR
+banks, the detector's magnitude buffer and the DMA buffer. Their addresses
+have room past the last word, where the behavioural model reads the last word,
+so that no read leaves the array. Such an address is illegal, and the checker
+of the unit that drives the RAM asserts that none is used.
+
 Resets
 ------
 

@@ -13,14 +13,21 @@ module bdg_ram_1r1w_model #(
     input  logic [        WIDTH-1:0] wr_data
 );
 
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam logic [ADDR_W:0] SIZE = (ADDR_W + 1)'(DEPTH);
+  localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
+
   logic [WIDTH-1:0] mem[DEPTH];
 
+  // A depth short of a power of two leaves addresses past the last word. We
+  // read the last word there, so no read leaves the array, and the caller's
+  // checker refuses such an address.
   always_ff @(posedge clk) begin
     if (wr_en) begin
       mem[wr_addr] <= wr_data;
     end
     if (rd_en) begin
-      rd_data <= mem[rd_addr];
+      rd_data <= ({1'b0, rd_addr} < SIZE) ? mem[rd_addr] : mem[LAST];
     end
   end
 

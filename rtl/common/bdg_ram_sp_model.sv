@@ -11,14 +11,21 @@ module bdg_ram_sp_model #(
     output logic [        WIDTH-1:0] rdata
 );
 
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam logic [ADDR_W:0] SIZE = (ADDR_W + 1)'(DEPTH);
+  localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
+
   logic [WIDTH-1:0] mem[DEPTH];
 
+  // A depth short of a power of two leaves addresses past the last word. We
+  // read the last word there, so no read leaves the array, and the caller's
+  // checker refuses such an address.
   always_ff @(posedge clk) begin
     if (en) begin
       if (we) begin
         mem[addr] <= wdata;
       end else begin
-        rdata <= mem[addr];
+        rdata <= ({1'b0, addr} < SIZE) ? mem[addr] : mem[LAST];
       end
     end
   end
