@@ -28,6 +28,10 @@ bind bdg_acq bdg_acq_chk #(
     .frame_end(u_det.v3 && u_det.end3),
     .reads_idle(u_det.read_state == 3'd0),
     .det_busy(det_busy),
+    .buffer_rd_en(u_det.u_buffer.rd_en),
+    .buffer_rd_addr(u_det.u_buffer.rd_addr),
+    .buffer_wr_en(u_det.u_buffer.wr_en),
+    .buffer_wr_addr(u_det.u_buffer.wr_addr),
     .delay_en({
       u_fft.g_stage[5].u_stage.u_delay.en,
       u_fft.g_stage[4].u_stage.u_delay.en,
@@ -51,5 +55,7 @@ bind bdg_acq bdg_acq_chk #(
       (MAX_LOG2 + 1)'(u_fft.g_stage[2].u_stage.u_delay.depth),
       (MAX_LOG2 + 1)'(u_fft.g_stage[1].u_stage.u_delay.depth),
       (MAX_LOG2 + 1)'(u_fft.g_stage[0].u_stage.u_delay.depth)
-    })
+    }),
+    .tail_en(u_fft.g_stage[MAX_LOG2-1].u_stage.u_delay.en),
+    .tail_tap(u_fft.g_stage[MAX_LOG2-1].u_stage.u_delay.g_flops.tap)
 );

@@ -30,12 +30,22 @@ module bdg_acq_chk
     input logic                                 frame_end,
     input logic                                 reads_idle,
     input logic                                 det_busy,
+    input logic                                 buffer_rd_en,
+    input logic        [    MAX_LOG2+1:0]       buffer_rd_addr,
+    input logic                                 buffer_wr_en,
+    input logic        [    MAX_LOG2+1:0]       buffer_wr_addr,
 
     // Delay lines of the first six FFT stages, which every size has
     input logic [5:0]             delay_en,
     input logic [5:0]             delay_ram,
-    input logic [5:0][MAX_LOG2:0] delay_depth
+    input logic [5:0][MAX_LOG2:0] delay_depth,
+
+    // Shift register tap of the one-slot delay line in the last stage
+    input logic       tail_en,
+    input logic [0:0] tail_tap
 );
+
+  localparam int BUFFER_DEPTH = 3 << MAX_LOG2;
 
   // Only the first six stages are wired, so a RAM delay further down would go unchecked
   if ((((1 << MAX_LOG2) >> 7) * WORD_W) > 4096) begin : g_stage_check
@@ -124,6 +134,22 @@ module bdg_acq_chk
     a_delay_depth :
     assert property (@(posedge clk) disable iff (!rst_n)
       delay_ram[s] && delay_en[s] |-> delay_depth[s] >= (MAX_LOG2 + 1)'(2));
+
+    // The pointer or tap stays inside the line
+    a_delay_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      delay_en[s] |-> int'(delay_depth[s]) <= ((1 << MAX_LOG2) >> (s + 1)));
   end
+
+  a_tail_tap :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_en |-> tail_tap == 1'b0);
+
+  // Magnitude buffer addresses stay inside its three frames
+  a_buffer_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_rd_en |-> int'(buffer_rd_addr) < BUFFER_DEPTH);
+  a_buffer_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_wr_en |-> int'(buffer_wr_addr) < BUFFER_DEPTH);
 
 endmodule

@@ -53,11 +53,15 @@ module bdg_acq_delay #(
   end else begin : g_flops
     // A shift register tapped at the run-time depth. The tap only moves with
     // the FFT size, so no pointer decodes the write or steers the read.
+    localparam logic [PTR_W:0] TAPS = (PTR_W + 1)'(MAX_DEPTH);
+
     logic [WIDTH-1:0] line[MAX_DEPTH];
     logic [PTR_W-1:0] tap;
 
+    // The tap of a one-slot line still has one bit, so a tap past the line
+    // reads its last slot
     assign tap  = (depth == '0) ? '0 : PTR_W'(depth - 1'b1);
-    assign dout = line[tap];
+    assign dout = ({1'b0, tap} < TAPS) ? line[tap] : line[MAX_DEPTH-1];
 
     always_ff @(posedge clk) begin
       if (en) begin
