@@ -68,7 +68,10 @@ module bdg_llr
   logic                                    cw_taken;
   logic      [  BANK_ID_W-1:0]             fill_bank_cw;
 
-  assign punct_col = start_desc.modcod.punct_mask[col];
+  // The column counter passes the last mask bit once a 48-column codeword is
+  // done, so the read holds that bit there
+  assign punct_col = (col < COLS_W'(MAX_COLS_FMT)) ? start_desc.modcod.punct_mask[col] :
+      start_desc.modcod.punct_mask[MAX_COLS_FMT-1];
   assign last_word = (word == WORD_W'(start_desc.modcod.lift_m - 1'b1));
   assign last_col = (col == start_desc.modcod.cols - 1'b1);
   assign end_seen = in_link.desc_valid && (in_link.desc.kind == DESC_END);

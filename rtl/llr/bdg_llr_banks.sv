@@ -34,6 +34,7 @@ module bdg_llr_banks
 
   localparam int BANK_WORDS_P = MAX_COLS * (MAX_Z / LANES);
   localparam int RAM_ADDR_W = $clog2(BANK_WORDS_P);
+  localparam logic [BANK_ID_W-1:0] LAST_BANK = BANK_ID_W'(BANKS - 1);
 
   bdg_bank_state_e [    BANKS-1:0]                  state;
   logic            [BANK_ID_W-1:0]                  fill_ptr;
@@ -54,10 +55,22 @@ module bdg_llr_banks
   logic            [          1:0][  BANK_ID_W-1:0] out_sel;
 
   function automatic logic [BANK_ID_W-1:0] next_bank(input logic [BANK_ID_W-1:0] bank);
-    return (bank == BANK_ID_W'(BANKS - 1)) ? '0 : bank + 1'b1;
+    return (bank == LAST_BANK) ? '0 : bank + 1'b1;
   endfunction
 
-  assign fill_free         = (state[fill_ptr] == BANK_FREE);
+  // Bank reads by pointer. A pointer has room for a fourth bank, which we map
+  // on the last one, so no read leaves the bank arrays.
+  function automatic bdg_bank_state_e state_of(input bdg_bank_state_e [BANKS-1:0] states,
+                                               input logic [BANK_ID_W-1:0] bank);
+    return (bank <= LAST_BANK) ? states[bank] : states[BANKS-1];
+  endfunction
+
+  function automatic logic [BANK_DATA_W-1:0] data_of(input logic [BANKS-1:0][BANK_DATA_W-1:0] words,
+                                                     input logic [BANK_ID_W-1:0] bank);
+    return (bank <= LAST_BANK) ? words[bank] : words[BANKS-1];
+  endfunction
+
+  assign fill_free         = (state_of(state, fill_ptr) == BANK_FREE);
   assign fill_bank         = fill_ptr;
 
   assign ldp_release.ready = rst_n;
@@ -90,7 +103,7 @@ module bdg_llr_banks
       if (out_free) begin
         state[drain_ptr] <= BANK_FREE;
         drain_ptr        <= drain_next;
-        if (state[drain_next] == BANK_DECODED) begin
+        if (state_of(state, drain_next) == BANK_DECODED) begin
           state[drain_next] <= BANK_DRAINING;
         end
       end
@@ -183,7 +196,7 @@ module bdg_llr_banks
     end
   end
 
-  assign ldp_bank.rd_data = ram_rd_data[ldp_sel[1]];
-  assign out_bank.rd_data = ram_rd_data[out_sel[1]];
+  assign ldp_bank.rd_data = data_of(ram_rd_data, ldp_sel[1]);
+  assign out_bank.rd_data = data_of(ram_rd_data, out_sel[1]);
 
 endmodule

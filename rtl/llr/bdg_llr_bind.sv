@@ -1,5 +1,7 @@
 // Checker binding for the LLR banks
-bind bdg_llr bdg_llr_chk u_chk (
+bind bdg_llr bdg_llr_chk #(
+    .BANK_DEPTH(MAX_COLS * (MAX_Z / bdg_pkg::LANES))
+) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .state        (u_banks.state),
@@ -9,6 +11,12 @@ bind bdg_llr bdg_llr_chk u_chk (
     .fill_wr_en   (fill_wr_en),
     .ram_rd_en    (u_banks.ram_rd_en),
     .ram_wr_en    (u_banks.ram_wr_en),
+    .ram_rd_addr  (u_banks.ram_rd_addr),
+    .ram_wr_addr  (u_banks.ram_wr_addr),
+    .ldp_sel      (u_banks.ldp_sel[1]),
+    .out_sel      (u_banks.out_sel[1]),
+    .filling      (state == ST_FILL),
+    .col          (col),
     .ldp_rd_en    (ldp_bank.rd_en),
     .ldp_wr_en    (ldp_bank.wr_en),
     .out_rd_en    (out_bank.rd_en),

@@ -1,17 +1,26 @@
 // LLR bank checker
 module bdg_llr_chk
   import bdg_pkg::*;
-(
+#(
+    parameter int BANK_DEPTH = BANK_WORDS
+) (
     input logic clk,
     input logic rst_n,
 
-    input bdg_bank_state_e [    BANKS-1:0] state,
-    input logic            [BANK_ID_W-1:0] fill_ptr,
-    input logic            [BANK_ID_W-1:0] dec_ptr,
-    input logic            [BANK_ID_W-1:0] drain_ptr,
-    input logic                            fill_wr_en,
-    input logic            [    BANKS-1:0] ram_rd_en,
-    input logic            [    BANKS-1:0] ram_wr_en,
+    input bdg_bank_state_e [    BANKS-1:0]                         state,
+    input logic            [BANK_ID_W-1:0]                         fill_ptr,
+    input logic            [BANK_ID_W-1:0]                         dec_ptr,
+    input logic            [BANK_ID_W-1:0]                         drain_ptr,
+    input logic                                                    fill_wr_en,
+    input logic            [    BANKS-1:0]                         ram_rd_en,
+    input logic            [    BANKS-1:0]                         ram_wr_en,
+    input logic            [    BANKS-1:0][$clog2(BANK_DEPTH)-1:0] ram_rd_addr,
+    input logic            [    BANKS-1:0][$clog2(BANK_DEPTH)-1:0] ram_wr_addr,
+    input logic            [BANK_ID_W-1:0]                         ldp_sel,
+    input logic            [BANK_ID_W-1:0]                         out_sel,
+
+    input logic              filling,
+    input logic [COLS_W-1:0] col,
 
     input logic ldp_rd_en,
     input logic ldp_wr_en,
@@ -61,6 +70,22 @@ module bdg_llr_chk
     assert property (ram_wr_en[b] |-> $past(
         state[b]
     ) inside {BANK_FILLING, BANK_DECODING, BANK_DRAINING});
+  end
+
+  // Indexes stay inside their arrays, which the banks and the filler hold on
+  // the last entry otherwise
+  a_ptr_range :
+  assert property (fill_ptr < BANK_ID_W'(BANKS) && dec_ptr < BANK_ID_W'(BANKS) &&
+                   drain_ptr < BANK_ID_W'(BANKS));
+  a_sel_range :
+  assert property (ldp_sel < BANK_ID_W'(BANKS) && out_sel < BANK_ID_W'(BANKS));
+  a_col_range :
+  assert property (filling |-> col < COLS_W'(MAX_COLS_FMT));
+  for (genvar b = 0; b < BANKS; b++) begin : g_ram
+    a_rd_in_bank :
+    assert property (ram_rd_en[b] |-> int'(ram_rd_addr[b]) < BANK_DEPTH);
+    a_wr_in_bank :
+    assert property (ram_wr_en[b] |-> int'(ram_wr_addr[b]) < BANK_DEPTH);
   end
 
   a_one_filling :
