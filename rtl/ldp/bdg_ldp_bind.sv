@@ -1,6 +1,7 @@
 // Checker binding for the decoder
 bind bdg_ldp bdg_ldp_chk #(
-    .BANK_DEPTH(MAX_COLS * (MAX_Z / bdg_pkg::LANES))
+    .BANK_DEPTH(MAX_COLS * (MAX_Z / bdg_pkg::LANES)),
+    .CHK_DEPTH (MAX_ROWS * (MAX_Z / bdg_pkg::LANES))
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -27,6 +28,8 @@ bind bdg_ldp bdg_ldp_chk #(
     .q_credit      (u_core.q_credit),
     .res_credit    (u_core.res_credit),
     .chk_rd        (u_core.chk_rd),
+    .chk_en        (u_core.chk_en),
+    .chk_addr      (u_core.chk_addr),
     .edge_push     (u_seq.fifo_push),
     .edge_pop      (u_seq.fifo_pop),
     .edge_count    (u_seq.fifo_count),

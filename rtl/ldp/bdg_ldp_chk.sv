@@ -8,7 +8,8 @@ module bdg_ldp_chk
     parameter int EDGE_DEPTH = 4,
     parameter int Q_DEPTH = 64,
     parameter int RES_DEPTH = 8,
-    parameter int BANK_DEPTH = BANK_WORDS
+    parameter int BANK_DEPTH = BANK_WORDS,
+    parameter int CHK_DEPTH = MAX_ROWS_FMT * MAX_LIFT
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,6 +46,8 @@ module bdg_ldp_chk
     input logic [$clog2(Q_DEPTH):0] q_credit,
     input logic [$clog2(RES_DEPTH):0] res_credit,
     input logic chk_rd,
+    input logic chk_en,
+    input logic [$clog2(CHK_DEPTH)-1:0] chk_addr,
 
     // Edge FIFO
     input logic edge_push,
@@ -151,6 +154,10 @@ module bdg_ldp_chk
   assert property (rd_en |-> rd_addr < BANK_ADDR_W'(BANK_DEPTH));
   a_wr_in_bank :
   assert property (wr_en |-> wr_addr < BANK_ADDR_W'(BANK_DEPTH));
+
+  // Check RAM addresses stay inside the layers that it holds
+  a_chk_in_ram :
+  assert property (chk_en |-> int'(chk_addr) < CHK_DEPTH);
 
   // One owner: the bank is touched only between the CW token and the release
   a_owner_only :
