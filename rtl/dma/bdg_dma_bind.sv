@@ -31,5 +31,9 @@ bind bdg_dma bdg_dma_chk #(
     .commit_ring (u_issue.ring),
     .commit_bytes(u_issue.bytes),
     .used        (used),
-    .meta_count  (meta_count)
+    .meta_count  (meta_count),
+    .buf_rd_en   (u_buffer.rd_en),
+    .buf_rd_addr (u_buffer.rd_addr),
+    .buf_wr_en   (u_buffer.wr_en),
+    .buf_wr_addr (u_buffer.wr_addr)
 );

@@ -41,7 +41,11 @@ module bdg_dma_chk
 
     // Buffer
     input logic [9:0] used,
-    input logic [4:0] meta_count
+    input logic [4:0] meta_count,
+    input logic       buf_rd_en,
+    input logic [9:0] buf_rd_addr,
+    input logic       buf_wr_en,
+    input logic [9:0] buf_wr_addr
 );
 
   localparam int MAX_OUTSTANDING = 8;
@@ -142,6 +146,10 @@ module bdg_dma_chk
   ));
   buffer_bound :
   assert property (used <= 10'(BUF_BEATS) && meta_count <= 5'd16);
+  buffer_rd_in_range :
+  assert property (buf_rd_en |-> int'(buf_rd_addr) < BUF_BEATS);
+  buffer_wr_in_range :
+  assert property (buf_wr_en |-> int'(buf_wr_addr) < BUF_BEATS);
 
   // Tail: a record is taken only when it fits whole in front of the tail
   tail_fit :
