@@ -207,7 +207,7 @@ module tb_pll;
       hdr.burst_id = 8'(burst_id);
       hdr.abort_burst = abort_burst;
       hdr.qpsk = qpsk;
-      hdr.codewords = 4'(codewords);
+      hdr.codewords = CW_INDEX_W'(codewords);
       hdr.payload_symbols = 16'(pay_symbols);
       #1;
       while (!hdr.ready) begin
