@@ -274,6 +274,19 @@ simulators, so the bursts also differ between them.
      - A window with noise only, then a normal burst
      - Status record with ``no detection`` and no frames, then the normal
        burst
+   * - ``top_acq_bin_edge``
+     - Two bursts of ``top_main_path`` on the unpadded profile (P = 512,
+       N = 64, see Acquisition corner cases below) with residual carriers
+       of +4.5 and -2.5 bins, no residual rate
+     - Every frame and status record, the acquisition frequency within
+       0.5 bin, the opened and detected counters, and every peak bin within
+       the bin limit
+   * - ``top_acq_search_limit``
+     - Four such bursts at +7.7, +9, -7.7 and -9 bins with a bin limit of 8
+     - The bursts 0.3 bin inside the limit detected and decoded, with every
+       record checked as above. The bursts one bin past it give status
+       records with ``no detection``, no frames and a peak bin within the
+       limit. CNT_DETECTED 2
    * - ``top_host_stall``
      - Four bursts while host memory accepts no write until the third window
        is half written
@@ -336,6 +349,15 @@ simulators, so the bursts also differ between them.
        opened, detected, frame and status counters, IRQ OVERRUN, MISSED and
        WIN_CUT clear, no input sample refused, and every status record
        written within the drain margin of its burst's last symbol
+   * - ``top_throughput_cap``
+     - The bursts of ``top_throughput`` at Es/N0 9 dB, with the payload of
+       every codeword replaced by random QPSK symbols, so no codeword is
+       sent and the decoder runs every one to the cap of 25 (see Sustained
+       throughput below)
+     - The checks of ``top_throughput``, except that every frame must have
+       parity, CRC and iteration count equal to the model's (failed, failed,
+       25), with CNT_CRC_FAIL and CNT_PARITY_FAIL 16. The model must itself
+       fail every codeword at the cap
 
    * - ``top_rst_mid_traffic``
      - Three bursts of ``top_main_path`` with 64-symbol guards. Responses
@@ -396,6 +418,29 @@ simulators, so the bursts also differ between them.
        seed
      - Every frame and status record, and the status, frame, opened,
        detected, CRC fail, parity fail and overrun counters
+   * - ``top_long_burst``
+     - One burst of 40 codewords of ``r12_k1024`` in QPSK (43,904 symbols)
+       at the reference mode of ``top_main_path``, Es/N0 6 dB, Doppler and
+       Doppler rate on, a symbol-rate error of at most 2 ppm, host memory
+       as in ``top_main_path``
+     - All 40 frame records and the status record as above, with codeword
+       indices and counts past the old 4-bit limit, and the frame, status,
+       CRC fail, parity fail and overrun counters
+   * - ``top_long_burst_63``
+     - The same with 63 codewords of ``r23_k1024`` in QPSK (52,800
+       symbols), the largest count of the codewords field, at Es/N0
+       7.5 dB
+     - The same checks for 63 frame records
+
+The long bursts use a symbol-rate error of at most 2 ppm, which drifts the
+model (it tracks no timing) by 0.11 symbol over 52,800 symbols. Their windows
+must fit the capture ring, because the ring releases a window's words only
+when its burst's START and END are accepted (Capture ring, section Release).
+A window that is longer overruns however fast the replay runs. At two
+samples per symbol the 131,072-sample ring holds about 65,000 symbols of
+burst, so 63 codewords of ``r12_k1024`` in QPSK (68,928 symbols) would not
+fit, and ``top_long_burst_63`` uses the rate-2/3 code with 768 payload
+symbols per codeword. The test checks the fit when it plans the window.
 
 Resets
 ------
@@ -476,6 +521,40 @@ drawn again, because the model runs no timing loop.
      - QPSK 1
      - 750 to 950
 
+Acquisition corner cases
+------------------------
+
+``top_acq_bin_edge`` and ``top_acq_search_limit`` put the requirements'
+carrier corner cases through the whole chain. They use the reference mode
+with a 512-symbol preamble, so the 64 segments fill the 64-point FFT and
+there is no zero padding. A carrier on a bin edge then loses the full
+3.9 dB and lands between two cells of equal mean, which is the hardest edge
+for the detector and the interpolation. Each burst gets its residual carrier
+exactly (in thousandths of a bin) and no residual rate.
+
+The model runs the same search on the same samples. Its CFAR statistic
+(``C x peak / (alpha x (S - E))``) must be at least 2 for a burst that must
+be detected and at most 0.8 for one that must not, so the outcome is not
+left to the small differences between the model's front end and the
+block's. In the runs of ``make test`` it was 8.0 to 9.3 for the bin edges,
+14.6 to 19.5 inside the limit and 0.46 to 0.50 past it, over both
+simulators, which draw different bursts.
+
+A carrier inside the limit by 0.3 bin peaks in the last searched bin, and
+its upper frequency neighbour is missing, so the interpolation can only
+pull the estimate inwards. The block reported 7.94 to 7.96 bins for carriers of 7.7 bins on
+either side. A carrier
+one whole bin past the limit puts the last searched bin on the first null
+of the preamble's spectrum, so only noise reaches the searched cells and
+the block must report no detection. Note that a carrier between these two,
+for example half a bin past the limit, still puts a strong main lobe into
+the last searched bin. The CFAR test then detects it there with a frequency
+error of about a bin, as specified, so that case cannot be held to no
+detection and is not in the test. With the two-fold zero padding of the
+reference profile the null falls two bins past the limit, and the first
+sidelobe of the segment spectrum, 13.5 dB below the peak, still reaches the
+bin before it, so a strong burst is detected there too.
+
 Sustained throughput
 --------------------
 
@@ -547,14 +626,62 @@ The lag is about 770 clocks plus 1,145 clocks per iteration of the burst's
 last codeword (5,350 clocks after 4 iterations, 6,495 after 5), so the chain
 adds no backlog from one burst to the next.
 
+``top_throughput_cap`` runs the same schedule with every codeword at the cap.
+The preamble, header and unique words are sent as usual, but the payload
+symbols of each codeword are random QPSK symbols drawn after the codeword was
+built. At 9 dB the LLRs are strong and point away from every codeword, so the
+decoder runs 25 iterations and ends with parity failed, and the frame is
+written with both flags clear. The model decodes its own LLRs of the same
+samples and must reach the same outcome on every codeword. Its CRC verdict
+comes from its decoded bits after derandomization. Because a failed decode
+stops at the cap by the stopping rule, the model's iteration count is exact
+here, and every frame record must carry it. The drain margin is the one
+above, which was computed for this case.
+
+.. list-table:: Measured by ``make test`` (``top_throughput_cap``, seed 21)
+   :header-rows: 1
+
+   * - Figure
+     - Simulator
+     - Verilator
+   * - Status records, frame records
+     - 8, 16
+     - 8, 16
+   * - Frames with parity and CRC failed, as the model predicts
+     - 16
+     - 16
+   * - Dropped samples (CNT_OVERRUN), missed or cut windows
+     - 0, 0
+     - 0, 0
+   * - Decoder iterations, min / mean / max
+     - 25 / 25 / 25
+     - 25 / 25 / 25
+   * - Last sample to last record
+     - 29,402 clocks (69.2 us)
+     - 29,407 clocks (69.2 us)
+   * - Largest lag of a burst
+     - 29,406 clocks
+     - 29,407 clocks
+   * - Run, first window start to last record
+     - 1,526,793 clocks for 1,497,391 of air
+     - 1,526,538 clocks for 1,497,131 of air
+   * - Run time of the test, over three runs on a loaded machine
+     - 85 to 122 s
+     - 143 to 244 s
+
+Every burst's lag was between 29,385 and 29,407 clocks, which is the 770
+clocks of ``top_throughput`` plus 25 iterations of 1,145 clocks (29,395), so
+at the cap too the chain adds no backlog from one burst to the next. The
+largest lag is 3,290 clocks inside the drain margin.
+
 Cover points
 ------------
 
 The scoreboard samples a covergroup on every status record: each flag
 (missed, configuration error, window cut, overrun, no detection, empty entry,
-truncated, slip), the frame count (none and each value), frames with a failed
-CRC or parity, and a peak at hypothesis 0. Under Verilator they are read from
-the coverage data file (``--coverage-user``).
+truncated, slip), the frame count (none, each value up to 15, and 16 to
+63), frames with a failed CRC or parity, and a peak at hypothesis 0. Under
+Verilator they are read from the coverage data file (``--coverage-user``).
 
 Theory checks
 -------------
@@ -604,17 +731,21 @@ Limitations
 -----------
 
 * ``top_throughput`` runs at 7 dB, where the model decodes every codeword,
-  so the decoder stops after 4 or 5 iterations. The case of every codeword
-  running to the cap of 25 at the top rate is not simulated at the top level.
-  It rests on the decoder's measured time per iteration and on the drain
-  margin above. Its symbol-rate error is held to 5 ppm, because the model
-  runs no timing loop and 50 ppm would drift it 1.1 symbols over a
-  21,760-symbol burst, after which it no longer decodes.
+  so the decoder stops after 4 or 5 iterations. ``top_throughput_cap`` runs
+  every codeword to the cap, but on payloads that are no codeword, so a
+  codeword that converges late (for example in iteration 24) is not
+  simulated at the top rate. Both hold the symbol-rate error to 5 ppm,
+  because the model runs no timing loop and 50 ppm would drift it 1.1
+  symbols over a 21,760-symbol burst, after which it no longer decodes.
 * The arrival-time tolerance allows 0.1 sample for the difference between
   the block's fixed-point front end and the model's floating-point one. This
   is an allowance of the model, not a figure of the specification.
 * The ring wrap and the overrun run on a reduced ring, so the default ring
   size is covered only by tests that never wrap it.
+* No top-level burst is longer than the capture ring holds (about 65,000
+  symbols), because by the ring's release rule such a window always
+  overruns. The Doppler ramp over 1e6 symbols is therefore measured in the
+  loop harness only.
 * The bursts of ``top_gaps_overrun`` that follow the first two are not
   predicted, because which of them overrun depends on the chain's buffering.
 * The acquisition theory check uses ideal pulses at whole-sample timing
