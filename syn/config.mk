@@ -43,3 +43,12 @@ export PLACE_DENSITY = 0.60
 ifeq ($(BDG_UNIT),cap)
 export HOLD_SLACK_MARGIN = 20
 endif
+
+# LLR and decoder hold margin
+# Both units ended within 5 ps of zero hold slack at BC (+0.3 ps and
+# +4.9 ps) with a repair aimed at zero, so a small change could tip them
+# over. As for the capture unit, the margin only sets what the repair aims
+# at, and every check still times against zero.
+ifneq ($(filter $(BDG_UNIT),llr ldp),)
+export HOLD_SLACK_MARGIN = 10
+endif
