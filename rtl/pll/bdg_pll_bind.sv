@@ -1,6 +1,6 @@
 // Checker binding for the carrier loop
 bind bdg_pll bdg_pll_chk #(
-    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .QUEUE_DEPTH(bdg_pll_pkg::QUEUE_DEPTH),
     .FIFO_DEPTH (FIFO_DEPTH)
 ) u_pll_chk (
     .clk           (clk),
