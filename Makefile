@@ -51,6 +51,15 @@ EQUIV_REQUIRED := tim pll dmp out
 EQUIV_UNITS ?= $(sort $(EQUIV_REQUIRED) $(patsubst pnr_%,%,$(notdir $(wildcard $(SYN_BUILD)/pnr_*))))
 EQUIV_PARAMS ?=
 
+# make equiv-rtl UNIT=pll REF=<commit> proves a unit's RTL equal to the same
+# unit at an earlier commit, in both directions: the current RTL against a
+# netlist synthesized from REF, and REF's RTL against a netlist of the current
+# RTL. It checks a restructuring that must not change behaviour.
+UNIT ?=
+REF ?=
+EQUIV_RTL_WORK = $(BUILD)/equiv_rtl/$(UNIT)
+EQUIV_RTL_LISTS = rtl/common.f rtl/$(UNIT).f rtl/ram_macros.f
+
 # Routed timing of one corner with OpenSTA. $(call layout_timing,CORNER,LIBRARIES)
 layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spef \
   SDC=$(PNR_RESULTS)/6_final.sdc TOP=bdg_$(PNR_UNIT) CORNER=$(1) REPORT_DIR=$(PNR_WORK) \
@@ -58,7 +67,7 @@ layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spe
   || { tail -20 $(PNR_WORK)/layout_timing_$(1).log; exit 1; }
 
 .PHONY: all lint lint-verilator lint-slang test elab model formal coverage mutants clean synth pnr \
-  gates equiv
+  gates equiv equiv-rtl
 
 all: lint test elab
 
@@ -120,6 +129,21 @@ equiv:
 	    || failed="$$failed $$unit"; \
 	done; \
 	echo "equivalence results:"; cat $(foreach unit,$(EQUIV_UNITS),$(BUILD)/equiv/$(unit)/result.txt); \
+	test -z "$$failed" || { echo "equivalence failed:$$failed"; exit 1; }
+
+equiv-rtl:
+	@test -n "$(UNIT)" -a -n "$(REF)" || { echo "equiv-rtl needs UNIT and REF"; exit 1; }
+	rm -rf $(EQUIV_RTL_WORK) && mkdir -p $(EQUIV_RTL_WORK)/tree
+	git -C $(ROOT) archive $(REF) rtl syn tools | tar -x -C $(EQUIV_RTL_WORK)/tree
+	$(call synth_in,$(EQUIV_RTL_WORK)/tree,bdg_$(UNIT),$(EQUIV_RTL_LISTS),$(EQUIV_PARAMS),$(EQUIV_RTL_WORK)/ref_netlist)
+	$(call synth_run,bdg_$(UNIT),$(EQUIV_RTL_LISTS),$(EQUIV_PARAMS),$(EQUIV_RTL_WORK)/netlist)
+	@failed=""; \
+	( $(call equiv_run,$(UNIT),$(EQUIV_RTL_WORK)/ref_netlist/bdg_$(UNIT)_flat.v,$(EQUIV_RTL_WORK)/current_rtl,$(SYN_LIBS),$(EQUIV_PARAMS)) ) \
+	  || failed="$$failed current_rtl"; \
+	( $(call equiv_in,$(EQUIV_RTL_WORK)/tree,$(UNIT),$(EQUIV_RTL_WORK)/netlist/bdg_$(UNIT)_flat.v,$(EQUIV_RTL_WORK)/ref_rtl,$(SYN_LIBS),$(EQUIV_PARAMS)) ) \
+	  || failed="$$failed ref_rtl"; \
+	echo "equivalence of $(UNIT) to $(REF):"; \
+	cat $(EQUIV_RTL_WORK)/current_rtl/result.txt $(EQUIV_RTL_WORK)/ref_rtl/result.txt; \
 	test -z "$$failed" || { echo "equivalence failed:$$failed"; exit 1; }
 
 clean:
