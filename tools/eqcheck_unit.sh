@@ -1,6 +1,7 @@
 #!/bin/sh
 # eqcheck of one routed unit against its RTL:
 # UNIT ROUTED_NETLIST WORK_FOLDER THREADS BUDGET_S "PARAMETERS" LIBRARIES...
+# EQUIV_OWN_LADDER, if set, is the ladder.txt of the run that wrote the netlist
 set -u
 unit=$1
 routed=$2
@@ -53,7 +54,16 @@ grep -E '^(x|z|undriven|full_case|parallel_case|latch|async|init) ' "$work/ref_f
   | sed "s/^/$top: reference finding: /" | tee -a "$log"
 
 # Inputs one folder below the job, as real files
-cp "$routed" "$work/in/net.v"
+if [ -n "${EQUIV_OWN_LADDER:-}" ]; then
+  # The netlist was synthesized from other RTL, such as an earlier commit.
+  # Its flip-flops take the names that the stages give them, or eqcheck
+  # cannot follow the stages to it. Cells and nets stay as they are.
+  matched=$(python3 "$(dirname "$0")/match_registers.py" "$EQUIV_OWN_LADDER" \
+    "$work/in/stages/ladder.txt" "$routed" "$work/in/net.v") || fail "register names: $matched"
+  echo "$top: $matched" | tee -a "$log"
+else
+  cp "$routed" "$work/in/net.v"
+fi
 lib_list=""
 for lib in $libs; do
   lib_list="$lib_list${lib_list:+, }'$lib'"
