@@ -135,12 +135,12 @@ equiv-rtl:
 	@test -n "$(UNIT)" -a -n "$(REF)" || { echo "equiv-rtl needs UNIT and REF"; exit 1; }
 	rm -rf $(EQUIV_RTL_WORK) && mkdir -p $(EQUIV_RTL_WORK)/tree
 	git -C $(ROOT) archive $(REF) rtl syn tools | tar -x -C $(EQUIV_RTL_WORK)/tree
-	$(call synth_in,$(EQUIV_RTL_WORK)/tree,bdg_$(UNIT),$(EQUIV_RTL_LISTS),$(EQUIV_PARAMS),$(EQUIV_RTL_WORK)/ref_netlist)
-	$(call synth_run,bdg_$(UNIT),$(EQUIV_RTL_LISTS),$(EQUIV_PARAMS),$(EQUIV_RTL_WORK)/netlist)
+	$(call synth_in,$(EQUIV_RTL_WORK)/tree,bdg_$(UNIT),$(EQUIV_RTL_LISTS),$(EQUIV_PARAMS),$(EQUIV_RTL_WORK)/ref_netlist,$(EQUIV_RTL_WORK)/ref_netlist/stages)
+	$(call synth_in,$(ROOT),bdg_$(UNIT),$(EQUIV_RTL_LISTS),$(EQUIV_PARAMS),$(EQUIV_RTL_WORK)/netlist,$(EQUIV_RTL_WORK)/netlist/stages)
 	@failed=""; \
-	( $(call equiv_run,$(UNIT),$(EQUIV_RTL_WORK)/ref_netlist/bdg_$(UNIT)_flat.v,$(EQUIV_RTL_WORK)/current_rtl,$(SYN_LIBS),$(EQUIV_PARAMS)) ) \
+	( $(call equiv_in,$(ROOT),$(UNIT),$(EQUIV_RTL_WORK)/ref_netlist/bdg_$(UNIT)_flat.v,$(EQUIV_RTL_WORK)/current_rtl,$(SYN_LIBS),$(EQUIV_PARAMS),$(EQUIV_RTL_WORK)/ref_netlist/stages/ladder.txt) ) \
 	  || failed="$$failed current_rtl"; \
-	( $(call equiv_in,$(EQUIV_RTL_WORK)/tree,$(UNIT),$(EQUIV_RTL_WORK)/netlist/bdg_$(UNIT)_flat.v,$(EQUIV_RTL_WORK)/ref_rtl,$(SYN_LIBS),$(EQUIV_PARAMS)) ) \
+	( $(call equiv_in,$(EQUIV_RTL_WORK)/tree,$(UNIT),$(EQUIV_RTL_WORK)/netlist/bdg_$(UNIT)_flat.v,$(EQUIV_RTL_WORK)/ref_rtl,$(SYN_LIBS),$(EQUIV_PARAMS),$(EQUIV_RTL_WORK)/netlist/stages/ladder.txt) ) \
 	  || failed="$$failed ref_rtl"; \
 	echo "equivalence of $(UNIT) to $(REF):"; \
 	cat $(EQUIV_RTL_WORK)/current_rtl/result.txt $(EQUIV_RTL_WORK)/ref_rtl/result.txt; \
