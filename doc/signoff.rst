@@ -177,6 +177,54 @@ of a routed netlist:
    * - ``make equiv EQUIV_UNITS=cap``, no layout of cap
      - failed, no routed netlist
 
+Equivalence of a restructured unit
+----------------------------------
+
+When the RTL of a unit is reorganized without a change of behaviour, as when
+``bdg_pll`` was split into its layout, detector, loop filter, correlator and
+lock modules, ``make equiv-rtl UNIT=pll REF=<commit>`` proves the new RTL
+equal to the RTL of the commit before the change. It synthesizes the unit
+from both commits with the script and settings of ``make synth``, and runs
+the proof of ``make equiv`` twice: the new RTL against the earlier netlist,
+and the earlier RTL against the new netlist. Each proof is one-way, as
+above, so both must pass. Before each proof the flip-flops of the netlist
+are renamed to the instance names that the reference's synthesis gives the
+same registers, because the split moved registers into instances and the
+search follows the stages by these names. Only instance names change, never
+a cell or a net.
+
+Results of ``make equiv-rtl UNIT=pll REF=c178bfa JOBS=3``, where c178bfa is
+the last commit before the split:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reference
+     - Netlist
+     - Result
+     - Proof
+     - In all
+   * - Split RTL
+     - c178bfa, 26,015 cells
+     - equivalent (exit 0)
+     - 252 s
+     - 264 s
+   * - RTL of c178bfa
+     - split RTL, 25,805 cells
+     - equivalent (exit 0)
+     - 336 s
+     - 346 s
+
+Both netlists have 5,959 flip-flops. The target ended with exit 0 after 636
+seconds, on a machine shared with other jobs. An earlier run of it gave
+proofs of 213 s and 269 s. A first proof of the split RTL against the
+earlier netlist without the renaming ended with no answer (exit 2 after
+1,807 s, 37,222 compare points undecided). The proof can fail here too: a
+copy of the split RTL with the lock comparison's ``&&`` changed to ``||`` (a
+deliberate test bug, the fault of row 32 of the mutant table), proved
+against the netlist of c178bfa by the same script and renaming, was not
+equivalent at ``out_link.desc[88]``, the ``res.locked`` bit (exit 1, 243 s).
+
 Not run
 -------
 
@@ -187,6 +235,9 @@ Not run
 * A layout made at reduced sizes is proved only if ``EQUIV_PARAMS`` gives
   the same parameters, because the layout folder does not record them.
   Otherwise the proof fails.
+* ``bdg_pll`` has not been laid out again since its split into modules, and
+  ``make equiv`` has not been run on it since. The split is covered by
+  ``make equiv-rtl`` on synthesized netlists only.
 * The netlist simulation runs the synthesized netlist, not a routed one, and
   without timing. ``make gates`` runs ``top_smoke``, and only
   ``top_main_path`` besides it has run on the netlist. The other top-level
