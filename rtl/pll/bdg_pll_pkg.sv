@@ -20,7 +20,6 @@ package bdg_pll_pkg;
   localparam int CORR_W = SYMBOL_W + 7;
   localparam int LEVEL_W = SYMBOL_W + 8;
   localparam int THRESHOLD_W = 8;
-  localparam int SLIPS_W = 8;
 
   // Burst layout
   localparam int PRE_W = 14;
