@@ -474,7 +474,7 @@ The harness prints and checks these figures:
    * - Tracking Bn with the nominal and with the measured amplitude
      - reported
    * - Symbols measured after ``+SETTLE``
-     - at least half of ``+SYMBOLS``
+     - at least ``+MEASURE``, or half of the payload symbols without it
    * - Cycle slips, seen and counted
      - none
    * - RMS phase error against the prediction
@@ -492,9 +492,11 @@ The harness prints and checks these figures:
        codewords, BPSK with the Costas detector, 0 dB, Bn = 0.001, 6,000
        symbols of settling, within 20% of the prediction.
    * - loop_ramp_target
-     - A Doppler ramp of 1e-7 cycles per symbol squared over 15 codewords of
-       65,535 payload symbols (985,137 symbols in all), no slip, within 50%
-       of the prediction.
+     - The requirement's Doppler ramp: 1e-7 cycles per symbol squared over
+       31 codewords of ``r12_k16384`` in BPSK (32,768 payload symbols each)
+       after a 1,024-symbol preamble, 1,018,944 symbols in all, at 0 dB and
+       Bn = 0.001. At least 1e6 symbols are measured after 6,000 symbols
+       of settling, with no slip, within 50% of the prediction.
 
 The two simulators draw different noise from the same seed, because their
 random number streams differ. The results do not depend on the initial
@@ -517,23 +519,22 @@ figures under each simulator. Seed 11 is the listed one.
      - reported
      - 0.02, -0.01, -0.04 dB
      - -0.02, -0.01, -0.05 dB
-   * - Slips over 979,137 measured symbols, loop_ramp_target
+   * - Slips over 1,012,944 measured symbols, loop_ramp_target (seed 21)
      - none
-     - none (ratio 1.087)
-     - none (ratio 1.087)
+     - none (ratio 1.098)
+     - none (ratio 1.100)
    * - Wall time, loop_jitter_target and loop_ramp_target, on a shared
        machine
      -
-     - 2.7 s and 8.0 s
-     - 2.8 s and 13.7 s
+     - 8.2 s and 19.7 s
+     - 6.0 s and 29.7 s
 
-No burst holds 1e6 symbols. The carrier unit's header result allows at most
-15 codewords (4-bit ``codewords``) of 65,535 payload symbols (16-bit
-``payload_symbols``), which with a preamble of at most 8,192 symbols gives
-992,305 symbols. A modcod entry gives at most 49,152 BPSK payload symbols (a
-full bank of 768 words), so 746,560 symbols, and 500,800 with the longest
-shipped code (r12_k16384, BPSK). loop_ramp_target uses 65,535 payload
-symbols, which the carrier unit accepts but no modcod entry produces.
+The harness takes the burst layout from a shipped code (``+CODE``, in BPSK)
+and a codeword count (``+CODEWORDS``, up to 63), so loop_ramp_target runs a
+burst that a modcod entry produces. The other two tests still split
+``+SYMBOLS`` into codewords of up to 65,535 payload symbols. The ramp is shown
+here and not at the top level, because the capture ring holds about 65,000
+symbols of a burst (known issue ``cap_burst_longer_than_ring``).
 
 The theory check ``theory_pll_jitter`` runs the model's loop in the second
 and third order and a floating-point copy of the carrier unit's loop

@@ -89,7 +89,7 @@ requirements' targets are unchanged; a missed one is listed in
 | Acquisition frequency error | RMS under 0.25 bin | 0.107 bin under the simulator, 0.104 bin under Verilator | `make test` (`acq_detect_target`) |
 | False alarms | at most 1% on noise-only windows | 0 of 200 under the simulator, 1 of 200 under Verilator | `make test` (`acq_false_alarm_target`) |
 | Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.095 under Verilator (seed 11; hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
-| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 979,137 measured symbols; a burst holds at most 992,305 symbols by its field widths, so 1e6 in one burst has not been shown (known issue) | `make test` (`loop_ramp_target`) |
+| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness under both simulators; at the top level the capture ring holds about 65,000 symbols of a burst (known issue) | `make test` (`loop_ramp_target`) |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches | 99.0% of lines, 98.6% of branches | `make coverage` |
 | Clock | 425 MHz at the slow corner | every unit and the full design meet it in static timing after synthesis | `make synth` |
