@@ -1188,6 +1188,8 @@ class bdg_top_env;
     commit_schedule();
     enable();
     wait_records(1, s + n - iq_vif.time_now + 400_000);
+    $display("long burst: status record read at clock %0d, %0d clocks after the window's end",
+             iq_vif.time_now, longint'(iq_vif.time_now) - longint'(s + n));
     sb.check(sb.frames_seen == codewords, $sformatf(
              "%0d frame records, expected %0d", sb.frames_seen, codewords));
     expect_reg(REG_CNT_FRAMES, 32'hFFFF_FFFF, 32'(codewords), "CNT_FRAMES");
