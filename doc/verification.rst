@@ -442,6 +442,26 @@ burst, so 63 codewords of ``r12_k1024`` in QPSK (68,928 symbols) would not
 fit, and ``top_long_burst_63`` uses the rate-2/3 code with 768 payload
 symbols per codeword. The test checks the fit when it plans the window.
 
+.. list-table:: Measured by ``make test``, two runs each with two jobs on a shared machine
+   :header-rows: 1
+
+   * - Test
+     - Status record read, simulator / Verilator
+     - Run time, simulator
+     - Run time, Verilator
+   * - ``top_long_burst`` (seed 21)
+     - clock 787,912 / 787,907
+     - 34 to 50 s
+     - 43 to 67 s
+   * - ``top_long_burst_63`` (seed 22)
+     - clock 938,973 / 938,748
+     - 40 to 71 s
+     - 45 to 73 s
+
+Every frame of both bursts had CRC and parity ok under both simulators, and
+the status records counted 40 and 63 frames. The cycle watchdogs are set at
+1,500,000 and 1,600,000 clocks.
+
 Resets
 ------
 
