@@ -4,11 +4,13 @@ module dma_env_fv
 #(
     parameter int ADDR_W = 16,
     parameter int MAX_REC_BEATS = 3,
+    parameter int MAX_STATUS_BEATS = MAX_REC_BEATS,
     parameter int FRAME_BASE = 'h0FE0,
     parameter int FRAME_BYTES = 64,
     parameter int STATUS_BASE = 'h2000,
     parameter int STATUS_BYTES = 48,
-    parameter bit B_AFTER_W = 1'b1
+    parameter bit B_AFTER_W = 1'b1,
+    parameter bit QUIET = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -207,6 +209,14 @@ module dma_env_fv
       assume (!rst_n);
     end
 
+    // Quiet runs: no resets, halts or bus errors
+    if (QUIET) begin
+      if (started) begin
+        assume (rst_n && rx_rst_n);
+      end
+      assume (enable && !reset_req && bresp == 2'b00);
+    end
+
     // Software: tail 0 around reset, then forward only and never past the head
     for (int r = 0; r < 2; r++) begin
       assume (tail_offset[r] < size[r]);
@@ -221,6 +231,9 @@ module dma_env_fv
     // Record source
     assume (src_beats >= REC_BEATS_W'(1));
     assume (src_beats <= REC_BEATS_W'(MAX_REC_BEATS));
+    if (src_ring == RING_STATUS) begin
+      assume (src_beats <= REC_BEATS_W'(MAX_STATUS_BEATS));
+    end
     if (started && rst_n_q && rx_rst_n_q && rst_n && rx_rst_n && rec_valid_q && !rec_ready_q) begin
       assume (src_offer);
       if (!in_record) begin

@@ -8,7 +8,10 @@ module dma_axi_fv
     parameter int FRAME_BASE = 'h0FC0,
     parameter int FRAME_BYTES = 256,
     parameter int STATUS_BASE = 'h2000,
-    parameter int STATUS_BYTES = 128
+    parameter int STATUS_BYTES = 128,
+    // A run from reset with a slave that never answers and a source that
+    // offers one-beat frame records back to back
+    parameter bit SILENT = 1'b0
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -48,7 +51,8 @@ module dma_axi_fv
       .FRAME_BYTES  (FRAME_BYTES),
       .STATUS_BASE  (STATUS_BASE),
       .STATUS_BYTES (STATUS_BYTES),
-      .B_AFTER_W    (1'b0)
+      .B_AFTER_W    (1'b0),
+      .QUIET        (SILENT)
   ) u_env (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -94,6 +98,15 @@ module dma_axi_fv
       outstanding <= '0;
     end else begin
       outstanding <= outstanding + 5'(aw_take) - 5'(b_take);
+    end
+  end
+
+  // Silent run
+  always_comb begin
+    if (SILENT) begin
+      assume (awready && wready && !bvalid);
+      assume (src_offer && src_ring == RING_FRAME && src_beats == REC_BEATS_W'(1));
+      assume (base_low == '0 && tail == '0);
     end
   end
 

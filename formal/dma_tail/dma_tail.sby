@@ -5,11 +5,11 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 21
+bmc: depth 22
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 20
+cover: depth 22
 
 [engines]
 bmc: abc bmc3
