@@ -1,9 +1,11 @@
-# Formal proofs of the correctness invariants, each a task of a .sby file.
-# A proof that fails, errors or ends undecided fails the target.
+# Formal proofs of the correctness invariants, each a task of a .sby file,
+# and the planted faults that each proof must catch. A proof that fails,
+# errors or ends undecided fails the target, and so does a fault that passes.
 
 FORMAL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD ?= $(abspath $(FORMAL)/../build/formal)
 SBY ?= sby
+PYTHON ?= python3
 
 # Yosys's abc can hang with a long TMPDIR
 export TMPDIR := /tmp
@@ -12,8 +14,8 @@ export TMPDIR := /tmp
 # Longest first, so that parallel runs finish close together
 PROOFS := \
 	cap_replay/bmc \
-	out_order/bmc \
 	dma_tail/bmc \
+	out_order/bmc \
 	dma_wlast/prove \
 	out_order/cover \
 	dma_axi/cover \
@@ -24,15 +26,28 @@ PROOFS := \
 	dma_axi/prove \
 	dma_wlast/cover
 
-.PHONY: all clean $(PROOFS)
+# Deliberate test faults, one per row of faults/faults.tsv
+FAULTS := $(addprefix fault/,$(shell grep -v '^\#' $(FORMAL)/faults/faults.tsv | tail -n +2 | cut -f1))
 
-all: $(PROOFS)
+.PHONY: all proofs faults clean $(PROOFS) $(FAULTS)
+
+all: $(PROOFS) $(FAULTS)
+
+proofs: $(PROOFS)
+
+faults: $(FAULTS)
 
 $(PROOFS):
 	@mkdir -p $(BUILD)
 	cd $(FORMAL)/$(@D) && $(SBY) -f $(@D).sby -d $(BUILD)/$(@D)_$(@F) $(@F) > $(BUILD)/$(@D)_$(@F).log 2>&1 \
 	  || { tail -n 20 $(BUILD)/$(@D)_$(@F).log; echo "formal: $@ did not pass"; exit 1; }
 	@grep -E "summary: Elapsed clock|DONE" $(BUILD)/$(@D)_$(@F).log | sed 's/^/$(@D)\/$(@F): /'
+
+$(FAULTS):
+	@mkdir -p $(BUILD)
+	$(PYTHON) $(FORMAL)/faults/run.py --build $(BUILD)/faults $(@F) > $(BUILD)/fault_$(@F).log 2>&1 \
+	  || { cat $(BUILD)/fault_$(@F).log; echo "formal: $@ was not caught"; exit 1; }
+	@grep -E "^$(@F):" $(BUILD)/fault_$(@F).log | sed 's/^/fault\//'
 
 clean:
 	rm -rf $(BUILD)
