@@ -1,13 +1,20 @@
 // No ring sample is overwritten before it is replayed, and none is replayed
 // twice within a burst. Every window sample carries a tag made of its window
 // number and its index in the window, so a replayed beat must be exactly the
-// tag of the next index, and an acquisition read either that tag or zero.
+// tag of the next index. One watched sample, free but fixed for the run, is
+// followed through the ring, so that its acquisition read must be exactly its
+// tag while it is stored and zero only once it can no longer be.
 module cap_replay_fv
   import bdg_pkg::*;
 #(
     parameter int RING_SAMPLES = 8,
-    parameter int QUEUE_DEPTH  = 2,
-    parameter int MAX_WINDOW   = 8
+    parameter int QUEUE_DEPTH = 2,
+    parameter int MAX_WINDOW = 8,
+    parameter int TAG_WINDOW_W = 8,
+    // Reads reach index 15 + 6
+    parameter int WATCH_INDEX_W = 5,
+    // The watched read costs depth, so the replay task leaves it out
+    parameter bit WATCH = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,10 +41,13 @@ module cap_replay_fv
     input logic                  replay_ready,
     input logic                  replay_desc_ready,
     input logic                  done_valid,
-    input logic [BURST_ID_W-1:0] done_burst_id
+    input logic [BURST_ID_W-1:0] done_burst_id,
+
+    // Watched sample
+    input logic [ TAG_WINDOW_W-1:0] watch_window,
+    input logic [WATCH_INDEX_W-1:0] watch_index
 );
 
-  localparam int TAG_WINDOW_W = 4;
   localparam int TAG_INDEX_W = 2 * SAMPLE_W - 1 - TAG_WINDOW_W;
 
   bdg_win_if win ();
@@ -106,8 +116,10 @@ module cap_replay_fv
   // Front end: sow opens the oldest waiting window, then samples 1, 2 and so
   // on, and eow (or the next sow) closes it. An eow with no window open ends
   // the oldest waiting one empty, and a sow in that clock opens the next one.
+  // Window numbers count on through resets, so that a sample left in the RAM
+  // from before a reset never matches a later tag
   logic window_open;
-  logic [TAG_WINDOW_W-1:0] window_number;
+  logic [TAG_WINDOW_W-1:0] window_number = '0;
   logic [TAG_INDEX_W-1:0] window_index;
   logic empty_now;
   logic sow_now;
@@ -146,7 +158,6 @@ module cap_replay_fv
     if (!rst_n) begin
       to_open_count <= '0;
       window_open   <= 1'b0;
-      window_number <= '0;
       window_index  <= '0;
     end else begin
       to_open_count <= to_open_count + 3'(desc_window) - opened;
@@ -288,10 +299,90 @@ module cap_replay_fv
     end
   end
 
+  // Watched sample. The ring reports a dropped sample on evt.overrun two
+  // clocks after it came in (its input register, then the writer's event
+  // register), and after a window's first drop every later sample of it is
+  // dropped too.
+  localparam int OVERRUN_DELAY = 2;
+
+  logic [TAG_WINDOW_W-1:0] watch_window_q;
+  logic [WATCH_INDEX_W-1:0] watch_index_q;
+  logic watch_in;
+  logic watch_here;
+  logic watch_ends;
+  logic [OVERRUN_DELAY-1:0] watch_in_d = '0;
+  logic [OVERRUN_DELAY-1:0] watch_here_d = '0;
+  logic watch_seen = 1'b0;
+  logic watch_known = 1'b0;
+  logic watch_dropped = 1'b0;
+  logic watch_early = 1'b0;
+  logic watch_overran = 1'b0;
+  logic watch_closed = 1'b0;
+  logic drop_here;
+  logic drop_early;
+  logic drop_in;
+  logic watch_read;
+  logic watch_stored;
+  logic watch_gone;
+
+  always_comb begin
+    watch_in = (sow_now && window_number + TAG_WINDOW_W'(empty_now) == watch_window)
+        || (sample_now && window_number - 1'b1 == watch_window);
+    watch_here = watch_in && (sow_now ? WATCH_INDEX_W'(0)
+        : WATCH_INDEX_W'(window_index) + 1'b1) == watch_index;
+    watch_ends = (window_open && window_number - 1'b1 == watch_window && (eow_now || sow_now))
+        || (empty_now && window_number == watch_window);
+
+    // Drop reports: the watched sample, an earlier sample of its window, any
+    // sample of its window
+    drop_here = evt.overrun && watch_here_d[OVERRUN_DELAY-1];
+    drop_in = evt.overrun && watch_in_d[OVERRUN_DELAY-1];
+    drop_early = drop_in && !watch_here_d[OVERRUN_DELAY-1] && !watch_known;
+  end
+
+  always_ff @(posedge clk) begin
+    watch_window_q <= watch_window;
+    watch_index_q <= watch_index;
+    watch_in_d <= {watch_in_d[OVERRUN_DELAY-2:0], rst_n && watch_in};
+    watch_here_d <= {watch_here_d[OVERRUN_DELAY-2:0], rst_n && watch_here};
+    if (rst_n && watch_here) begin
+      watch_seen <= 1'b1;
+    end
+    if (watch_here_d[OVERRUN_DELAY-1]) begin
+      watch_known <= 1'b1;
+    end
+    if (drop_here) begin
+      watch_dropped <= 1'b1;
+    end
+    if (drop_early) begin
+      watch_early <= 1'b1;
+    end
+    if (drop_in) begin
+      watch_overran <= 1'b1;
+    end
+    if (rst_n && watch_ends) begin
+      watch_closed <= 1'b1;
+    end
+  end
+
+  // A read of the watched sample is its tag while it is stored. It is zero
+  // once it or an earlier sample of its window was dropped, or once its
+  // window ended or overran before it came, and it may not be read before
+  // one of these is known.
+  always_comb begin
+    watch_read = acq.rd_valid && job_window == watch_window
+        && read_next[0] == (RING_INDEX_W + 2)'(watch_index);
+    watch_stored = watch_seen && !watch_dropped && !drop_here && !watch_early && !drop_early;
+    watch_gone = !watch_stored && (watch_seen || watch_closed || watch_overran || drop_in);
+  end
+
   // Environment rules
   always_comb begin
     if (!started) begin
       assume (!rst_n);
+    end
+    if (WATCH && started) begin
+      assume (watch_window == watch_window_q && watch_index == watch_index_q);
     end
     if (started && desc_held) begin
       assume (desc_offer && desc_skip == desc_skip_q);
@@ -327,6 +418,12 @@ module cap_replay_fv
             job_window, TAG_INDEX_W'(read_next[0])
         ));
       end
+      if (WATCH && watch_read) begin
+        assert (watch_stored || watch_gone);
+        assert (acq.rd_sample == (watch_stored ? tag(
+            watch_window, TAG_INDEX_W'(watch_index)
+        ) : '0));
+      end
     end
   end
 
@@ -335,7 +432,9 @@ module cap_replay_fv
     if (rst_n) begin
       cover (replay.valid && replay.ready && replay_expected == 3);
       cover (evt.overrun);
-      cover (acq.rd_valid && acq.rd_ready && acq.rd_sample != '0);
+      cover (watch_read && acq.rd_ready && watch_stored);
+      cover (watch_read && acq.rd_ready && watch_seen && !watch_stored);
+      cover (watch_read && acq.rd_ready && !watch_seen && watch_closed);
       cover (read_push && read_count != '0 && read_beat);
       cover (empty_now && sow_now);
       cover (replay.desc_valid && replay.desc.kind == DESC_START && replay.desc.acq.detect
