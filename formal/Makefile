@@ -16,6 +16,7 @@ PROOFS := \
 	cap_replay/bmc \
 	dma_tail/bmc \
 	out_order/bmc \
+	cap_replay/reads \
 	dma_wlast/prove \
 	out_order/cover \
 	dma_axi/cover \
