@@ -30,9 +30,13 @@ PROOFS := \
 # Deliberate test faults, one per row of faults/faults.tsv
 FAULTS := $(addprefix fault/,$(shell grep -v '^\#' $(FORMAL)/faults/faults.tsv | tail -n +2 | cut -f1))
 
+# The longest proofs and faults, started first
+LONGEST := cap_replay/bmc out_order/bmc dma_tail/bmc fault/dma_tail_ahead_slot dma_wlast/prove \
+	fault/dma_axi_limit
+
 .PHONY: all proofs faults clean $(PROOFS) $(FAULTS)
 
-all: $(PROOFS) $(FAULTS)
+all: $(LONGEST) $(PROOFS) $(FAULTS)
 
 proofs: $(PROOFS)
 

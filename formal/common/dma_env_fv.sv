@@ -4,7 +4,6 @@ module dma_env_fv
 #(
     parameter int ADDR_W = 16,
     parameter int MAX_REC_BEATS = 3,
-    parameter int MAX_STATUS_BEATS = MAX_REC_BEATS,
     parameter int FRAME_BASE = 'h0FE0,
     parameter int FRAME_BYTES = 64,
     parameter int STATUS_BASE = 'h2000,
@@ -231,9 +230,6 @@ module dma_env_fv
     // Record source
     assume (src_beats >= REC_BEATS_W'(1));
     assume (src_beats <= REC_BEATS_W'(MAX_REC_BEATS));
-    if (src_ring == RING_STATUS) begin
-      assume (src_beats <= REC_BEATS_W'(MAX_STATUS_BEATS));
-    end
     if (started && rst_n_q && rx_rst_n_q && rst_n && rx_rst_n && rec_valid_q && !rec_ready_q) begin
       assume (src_offer);
       if (!in_record) begin

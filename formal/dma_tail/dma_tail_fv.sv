@@ -1,18 +1,17 @@
 // The DMA never passes the host's tail: every record it takes fits in front
 // of the tail, and every burst lands between the head and the tail. The slave
 // may answer a burst as soon as its AW has gone, which covers every legal
-// slave and moves the head early, so that the status ring of two slots wraps
-// and a record meets a tail ahead of the issue pointer within the bound.
+// slave and moves the head early, so that the frame ring wraps and a record
+// meets a tail ahead of the issue pointer within the bound.
 module dma_tail_fv
   import bdg_pkg::*;
 #(
     parameter int ADDR_W = 16,
     parameter int MAX_REC_BEATS = 3,
-    parameter int MAX_STATUS_BEATS = 1,
     parameter int FRAME_BASE = 'h0FE0,
     parameter int FRAME_BYTES = 64,
     parameter int STATUS_BASE = 'h2000,
-    parameter int STATUS_BYTES = 32
+    parameter int STATUS_BYTES = 48
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -46,14 +45,13 @@ module dma_tail_fv
   logic bready;
 
   dma_env_fv #(
-      .ADDR_W          (ADDR_W),
-      .MAX_REC_BEATS   (MAX_REC_BEATS),
-      .MAX_STATUS_BEATS(MAX_STATUS_BEATS),
-      .FRAME_BASE      (FRAME_BASE),
-      .FRAME_BYTES     (FRAME_BYTES),
-      .STATUS_BASE     (STATUS_BASE),
-      .STATUS_BYTES    (STATUS_BYTES),
-      .B_AFTER_W       (1'b0)
+      .ADDR_W       (ADDR_W),
+      .MAX_REC_BEATS(MAX_REC_BEATS),
+      .FRAME_BASE   (FRAME_BASE),
+      .FRAME_BYTES  (FRAME_BYTES),
+      .STATUS_BASE  (STATUS_BASE),
+      .STATUS_BYTES (STATUS_BYTES),
+      .B_AFTER_W    (1'b0)
   ) u_env (
       .clk        (clk),
       .rst_n      (rst_n),
