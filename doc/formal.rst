@@ -8,8 +8,9 @@ environment models written from the interface specification, and checks the
 invariant with immediate assertions. Yosys reads the RTL through its built-in
 SystemVerilog front end, so the harnesses reach into the design by
 hierarchical names where a proof needs internal state. ``make formal`` runs
-every proof listed below, and fails when any of them fails, errors or ends
-undecided.
+every proof listed below and every planted fault of ``formal/faults/faults.tsv``
+(see Deliberate test faults). It fails when a proof fails, errors or ends
+undecided, and when a planted fault does not make its proof fail.
 
 Every property also exists as concurrent SVA in a bound checker, so the unit
 and top-level tests check it in simulation (see Simulation counterparts).
@@ -17,13 +18,14 @@ and top-level tests check it in simulation (see Simulation counterparts).
 Results
 -------
 
-Times are wall-clock times of one ``make -C formal -j 2`` run on an 8-core
-machine shared with other work (load average 10 to 12 throughout), so two
-proofs ran side by side and each ran slower than it would on an idle core.
-The whole target, covers included, took 474 seconds, and the tasks add up to
-939 seconds. ``make formal`` runs as many tasks at once as the machine has
-cores, so on the 8-core CI machine it takes about as long as the longest
-task, the capture ring (399 seconds under this load).
+Times are wall-clock times of one ``make formal JOBS=2`` run on an 8-core
+machine shared with other work (load average 20 to 35 throughout), so two
+tasks ran side by side and each ran far slower than it would on an idle core.
+The whole target, covers and the nine planted faults included, took 1,369
+seconds (1,608 seconds of CPU time). ``make formal`` runs as many tasks at
+once as the machine has cores and starts the longest ones first, so on the
+8-core CI machine it takes about as long as the longest task, the DMA tail
+proof (517 seconds under this load).
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +43,7 @@ task, the capture ring (399 seconds under this load).
      - full DMA, records of 1 to 12 beats, rings of 256 and 128 bytes
      - smtbmc (yices)
      - unbounded (4-step induction)
-     - 1 s
+     - 3 s
      - proved
    * - ``wlast`` on the last beat of every burst and on no other, W only after
        its AW (``dma_wlast``)
@@ -49,38 +51,38 @@ task, the capture ring (399 seconds under this load).
      - bursts of 1 to 16 beats, up to eight waiting
      - smtbmc (yices)
      - unbounded (3-step induction)
-     - 106 s
+     - 326 s
      - proved
    * - The DMA never passes the host's tail (``dma_tail``)
      - ``bdg_dma``
      - full DMA, records of 1 to 3 beats, frame ring 64 bytes at 0x0FE0
        (crosses a 4 KB boundary), status ring 48 bytes
      - abc bmc3
-     - 21 clocks
-     - 128 s
+     - 22 clocks
+     - 517 s
      - no failure within the bound
    * - Each LLR bank has exactly one owner (``llr_owner``)
      - ``bdg_llr``
      - three banks, up to three codewords of up to three column blocks
      - abc pdr
      - unbounded
-     - 8 s
+     - 26 s
      - proved
    * - Frames leave in burst order with exact counts (``out_order``)
      - ``bdg_out``
      - up to three CW tokens per burst, one to four information words
      - abc bmc3
      - 27 clocks
-     - 177 s
+     - 422 s
      - no failure within the bound
    * - No ring sample is overwritten before it is replayed, and none is
        replayed twice within a burst (``cap_replay``)
      - ``bdg_cap``
      - ``RING_SAMPLES`` = 8, ``QUEUE_DEPTH`` = 2, windows of up to 8
-       samples
+       samples, one watched sample for the acquisition reads
      - abc bmc3
-     - 18 clocks
-     - 399 s
+     - 18 clocks, 16 for the exact reads (``reads``)
+     - 355 s, 74 s
      - no failure within the bound
 
 Every proof also has a cover task in the target (``<name>/cover``, smtbmc
@@ -96,91 +98,116 @@ covers and the clock at which each was first reached:
      - Time
    * - ``dma_axi``
      - three bursts outstanding with a fourth AW waiting (25)
-     - 40 s
+     - 77 s
    * - ``dma_wlast``
      - the last beat of a 4-beat burst with three bursts waiting (7), a last
        beat taken with the output FIFO full (7)
-     - 1 s
+     - 2 s
    * - ``dma_tail``
-     - a record waiting for the tail (14), a record that wraps round the end
-       of the frame ring (18)
-     - 19 s
+     - a record waiting for the tail (12), a record that wraps round the
+       end of the frame ring (14), a fit check with the tail ahead of the
+       issue pointer (20)
+     - 117 s
    * - ``llr_owner``
      - one bank with each owner while the third fills (12), a bank decoded
        and waiting for the output unit (12), the output unit freeing bank 2
        (16), two banks with the output unit and one with the decoder (23)
-     - 6 s
+     - 14 s
    * - ``out_order``
      - the status record of the second burst (14), a status record counting
        one frame (21)
-     - 47 s
+     - 90 s
    * - ``cap_replay``
      - an empty window ended in the clock of the next ``sow`` (3), a
        detected burst sent with ``skip`` because its start lies past the
-       stored samples (6), an overrun (8), a read request taken while the
-       previous one still returns samples (9), a nonzero acquisition read
-       (10), the fourth sample of a window replayed (14)
-     - 7 s
+       stored samples (7), an overrun (9), a read request taken while the
+       previous one still returns samples (10), the watched sample read as
+       zero because its window ended before it came (10), the watched sample
+       read back as stored (11), the watched sample read as zero after it
+       was dropped (14), the fourth sample of a window replayed (15)
+     - 31 s
 
 No proof has found a fault in the RTL so far.
 
 Deliberate test faults
 ----------------------
 
-To show that the assertions can fail, one-line faults were planted in a copy
-of the RTL under the build folder and each proof was run against its copy.
-These are deliberate test faults, never applied to the design. The bounded
-proofs and ``llr_owner`` (abc pdr gives a trace from reset) ran as they are.
-For the two induction proofs a failed step alone does not show a real trace,
-so their faults were run as bounded checks of the cover task's model.
+To show that the assertions can fail, one-line faults are planted in the RTL
+and each proof is run against them. These are deliberate test faults. They
+are kept in ``formal/faults/faults.tsv`` as old text and new text, and
+``formal/faults/run.py`` applies each one to a copy of its file under
+``build/formal/faults/``, points a copy of the proof's ``.sby`` file at it and
+runs the task named in the table, which must end in FAIL. A fault counts as
+caught only when an assertion fails; an error, a pass or an undecided run
+fails the target.
+
+The bounded proofs and ``llr_owner`` (abc pdr gives a trace from reset) run
+their faults as they are. A failed induction step alone does not show a real
+trace, so the faults of the two induction proofs run against bounded tasks of
+the same harness from reset: ``dma_axi/bmc`` and ``dma_wlast/bmc`` with the
+full environment (12 and 13 clocks), and ``dma_axi/silent`` (66 clocks, see
+DMA AXI rules). These tasks are there for the faults only, since the
+induction covers them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 22 30 36
+   :widths: 14 16 34 36
 
-   * - Proof
+   * - Fault (task)
      - File
-     - Fault (old text, new text)
+     - Old text, new text
      - Seen
-   * - ``dma_tail``
+   * - ``dma_tail_slot`` (``dma_tail/bmc``)
      - ``bdg_dma_issue.sv``
      - ``size_slot_q[r] <= size_q[r] - SLOT_BYTES;`` to
        ``size_slot_q[r] <= size_q[r];``
      - a record taken that does not fit in front of the tail, clock 5
-   * - ``dma_axi``
+   * - ``dma_tail_ahead_slot`` (``dma_tail/bmc``)
+     - ``bdg_dma_issue.sv``
+     - ``free_space <= to_tail - {1'b0, SLOT_BYTES};`` to
+       ``free_space <= to_tail;``
+     - a frame record taken into the slot that must stay empty in front of
+       a tail ahead of the issue pointer, clock 21
+   * - ``dma_axi_limit`` (``dma_axi/silent``)
+     - ``bdg_dma_issue.sv``
+     - ``&& !outstanding_full`` dropped from ``can_issue``
+     - a ninth AW while eight bursts are outstanding, clock 64
+   * - ``dma_axi_rewind_busy`` (``dma_axi/bmc``)
      - ``bdg_dma.sv``
      - ``... && !awvalid && wdata_idle;`` to ``... && !awvalid;`` in
        ``rewind_now``
      - the write data path moved while busy, clock 10
-   * - ``dma_wlast``
+   * - ``dma_wlast_count`` (``dma_wlast/bmc``)
      - ``bdg_dma_wdata.sv``
      - ``(queue_len == 5'd1)`` to ``(queue_len == 5'd2)`` in ``read_last``
      - ``wlast`` on a wrong beat, clock 4
-   * - ``llr_owner``
+   * - ``llr_owner_fill`` (``llr_owner/prove``)
      - ``bdg_llr_banks.sv``
      - ``(state[fill_ptr] == BANK_FREE)`` to
        ``(state[fill_ptr] != BANK_DECODING)`` in ``fill_free``
-     - the decoder's release names a bank the decoder does not own, clock 23
-   * - ``out_order``
+     - the bank state disagrees with the owner tracked at the boundary,
+       clock 25 (abc pdr's trace differs from run to run)
+   * - ``out_order_count`` (``out_order/bmc``)
      - ``bdg_out.sv``
      - ``frames_count <= frames_count + 1'b1;`` to
        ``frames_count <= frames_count;``
      - a status record with the wrong frame count, clock 21
-   * - ``cap_replay``
+   * - ``cap_replay_full`` (``cap_replay/bmc``)
      - ``bdg_cap_writer.sv``
      - ``word_free = !word_distance[WORD_W-1];`` to ``word_free = 1'b1;``
-     - a replay beat that is not the window's sample, clock 13
+     - a replay beat that is not the window's sample, clock 14
+   * - ``cap_replay_short`` (``cap_replay/reads``)
+     - ``bdg_cap_writer.sv``
+     - ``write_count <= {1'b0, asm_lane};`` to
+       ``write_count <= {1'b0, asm_lane - 2'd1};``
+     - the last stored sample of a window read back as zero, clock 11
 
-Two more faults show where the bounds stop. With the fit check's other
-branch forgetting the empty slot (``free_space <= to_tail - {1'b0,
-SLOT_BYTES};`` to ``free_space <= to_tail;``, taken only while the tail is
-ahead of the issue pointer) ``dma_tail`` passes its 21 clocks, because the
-first record after the frame ring wraps is taken later than that. With the
-outstanding limit removed from the issuer (``&& !outstanding_full`` dropped
-from ``can_issue``) a bounded run of ``dma_axi`` found no failure in 50
-clocks, because nine bursts take longer to issue. That fault fails the
-induction step of ``dma_axi/prove``, so it cannot pass the proof, but no
-trace from reset was produced.
+The last fault shortens the stored length of a window that ends in a partly
+filled word, so its last sample reads as zero and is never replayed. The
+replay check cannot see it, because the replay stops at the stored end, and
+it is caught only by the exact check of the watched read (see Capture ring).
+The simulation checker catches it too (``read_sample_kept`` fails in
+``cap_random`` and ``cap_touch``, run by hand on a copy).
 
 The proofs
 ----------
@@ -200,14 +227,28 @@ The environment of the DMA (``formal/common/dma_env_fv.sv``) has three parts:
   moves it forward only and never past the head (bits 3 to 0 of the tail and
   the base are free, because the DMA must ignore them);
 * an AXI slave whose ``awready`` and ``wready`` are free, and which holds
-  each response with its ``bresp`` until it is taken. In ``dma_tail`` it
-  answers a burst only after the burst's last W beat.
+  each response with its ``bresp`` until it is taken. It may answer a burst
+  as soon as its AW has gone, before its data, which covers every legal
+  slave.
 
 ``rst_n``, ``rx_rst_n``, ``enable``, ``reset_req`` and the responses (OKAY,
 EXOKAY, SLVERR and DECERR) are free on every clock. The rings are fixed and
 small, so that a record soon waits for the tail and the issue pointer soon
 wraps. The frame ring is 64 bytes at 0x0FE0, so its bursts also split at the
 4 KB boundary, and the status ring is 48 bytes, so a 3-beat record fills it.
+
+The fit check has two branches, one for a tail behind the issue pointer and
+one for a tail ahead of it, and the second is taken only after the issue
+pointer has wrapped while the tail has not. That takes three records, for
+example in the frame ring: a 2-beat record at 0 is written and answered, the
+host moves the tail to 16, a second 2-beat record wraps the issue pointer to
+0, and a third record is checked against the tail at 16, which leaves no room
+for it. Because the slave may answer a burst as soon as its AW has gone, the
+head moves early enough for that check to come at clock 20 and the
+record's decision at clock 21, inside the bound of 22 clocks. With the
+earlier slave, which answered only after the data, the first such check
+came after the earlier bound of 21 clocks, so a fault in that branch
+passed.
 
 The harness checks that a record is taken only when it fits in front of the
 current tail (``(tail - issue - 16) mod size``), that issue and head stay
@@ -228,16 +269,29 @@ pipeline against the tail of two and three clocks back as well), but its step
 gave no answer within 10 minutes with yices, nor an earlier set at a depth of
 6 within 8 minutes with boolector, so it is not part of ``make formal`` and
 the result above is bounded. The helpers are compiled only for that task
-(``INDUCTION_HELPERS``).
+(``INDUCTION_HELPERS``). These attempts were made with the earlier slave,
+which answered only after the data, and the helpers have not been checked
+against the present one.
 
 DMA AXI rules
 ~~~~~~~~~~~~~
 
 ``dma_axi`` uses the same environment with records of up to 12 beats and
-larger rings, and a slave that may answer a burst as soon as its AW has gone.
-That covers every legal slave, and the bound of eight holds by 4-step
-induction. The harness also checks that the write data path is moved (on a
-DMA reset or a dropped record) only while it is idle.
+larger rings. The bound of eight holds by 4-step induction. The harness also
+checks that the write data path is moved (on a DMA reset or a dropped record)
+only while it is idle.
+
+A failed induction step does not show a trace, so the harness has a second
+configuration for the fault of the outstanding limit (``dma_axi/silent``). In
+it the slave takes every AW and W beat at once and never answers, nothing is
+reset or halted, and the source offers 1-beat frame records back to back. The
+issuer takes about seven clocks per record, so nine bursts need more than 60
+clocks, which a bounded run of the full environment cannot reach in the
+target's time (an earlier run found no failure in 50 clocks with the limit
+removed). With its
+inputs fixed, the silent run reaches clock 64 in about two minutes, where
+the ninth AW comes with the limit removed. The silent run is not part of
+the proof, which the induction carries, and it runs only for that fault.
 
 ``dma_wlast`` proves the W side on ``bdg_dma_wdata`` alone. Its inputs may
 issue a burst of 1 to 16 beats whenever fewer than eight bursts are waiting
@@ -306,6 +360,9 @@ specification:
 
 Every window sample carries a tag made of its window number and its index,
 never zero, and samples outside a window carry a value that is not a tag.
+Window numbers have 8 bits and count on through resets, so a sample left in
+the RAM from before a reset never matches a later tag.
+
 Acquisition takes one job at a time and may have up to four read requests in
 flight, each of one to seven samples from any start from 0 to 15. It returns
 its result once its reads are done, with a free detection and a free
@@ -320,6 +377,26 @@ zero before the window start, so a sample overwritten before its replay or
 sent twice shows up at once. It also checks that every acquisition read is
 the sample asked for or zero, in request order, with ``rd_last`` on the last
 sample of each request.
+
+Zero is a legal read only past a window's stored end, so the reads are also
+checked exactly on one watched sample. Its window number and index (0 to 31,
+which covers every index a request can reach) are free inputs held for the
+whole run, so the proof covers every sample of every window. The harness
+follows that sample from the window stream and the overrun events: whether
+it came, whether its window ended or overran before it came, and whether it
+or an earlier sample of its window was dropped. The ring reports each dropped sample on
+``evt.overrun`` two clocks after it came in (its input register, then the
+writer's event register), and after a window's first drop every later sample
+of it is dropped too. A read of the watched sample must then be its tag while
+it is stored and zero once it was dropped or can no longer come, and it must
+not be returned at all while neither is known (the ring must wait). A
+stored sample read back wrong, zero included, fails at once.
+
+The exact read check makes the model harder, so it runs as its own task,
+``cap_replay/reads``, bounded at 16 clocks, and ``cap_replay/bmc`` (18
+clocks) leaves the watched sample out. The first watched reads come at
+clocks 10 and 11 (see the covers), so the bound holds the reads of the first
+one or two jobs only.
 
 Assumptions
 -----------
@@ -349,12 +426,14 @@ the last column says otherwise.
      - records are whole (1 to 3 or 12 beats) unless cut by the receive
        reset
      - specification, and small sizes
-   * - ``dma_tail``
-     - a response only for a burst whose last W beat has gone
-     - AXI4
-   * - ``dma_axi``
+   * - DMA
      - a response only for a burst whose AW has gone
-     - AXI4 (looser than ``dma_tail``)
+     - looser than AXI4, which also waits for the last W beat
+   * - ``dma_axi/silent``
+     - no resets, halts or responses, the bus always ready, 1-beat frame
+       records back to back, base and tail bits fixed
+     - a single run from reset for the fault of the outstanding limit, not
+       part of the proof
    * - ``dma_wlast``
      - an AW only while fewer than eight bursts wait for data, the read
        pointer moved only while idle
@@ -373,6 +452,12 @@ the last column says otherwise.
      - the monitor finds each window by id, and a ``sow`` without a
        descriptor breaks the specification's ordering rule
    * - ``cap_replay``
+     - a dropped sample is reported on ``evt.overrun`` two clocks after it
+       came in
+     - timing of the RTL, which the specification does not give. A change of
+       that delay must be carried into the harness and the simulation
+       checker
+   * - ``cap_replay``
      - acquisition requests only during its job, at most four in flight,
        and returns its result after its reads
      - the harness keeps four requests, and acquisition may always wait
@@ -381,15 +466,16 @@ What is not proved
 ------------------
 
 * The DMA tail, the record order and the capture ring are bounded proofs of
-  21, 27 and 18 clocks from reset. They cover the first records and bursts
-  after reset, not a long run. The DMA reaches its first wrap of the frame
-  ring at clock 18, so a record taken after the wrap with the tail ahead of
-  the issue pointer lies outside the bound (see the fault above). The
-  output unit reaches its first one-frame burst at clock 21. The capture ring
-  of 8 samples overruns from clock 8 and is lapped within the bound, but only
-  by the first two or three windows. Its bound grows costly quickly (17
-  clocks took 87 seconds in a separate run, 18 clocks 399 seconds in the
-  run above), so a deeper one would not fit the target's time.
+  22, 27 and 18 clocks from reset (16 clocks for the exact acquisition
+  reads). They cover the first records and bursts after reset, not a long
+  run. The DMA wraps a ring within the bound, and its first fit checks
+  against a tail ahead of the issue pointer come at clock 20 and later,
+  but a run with many laps of each ring lies outside the bound. The output
+  unit reaches
+  its first one-frame burst at clock 21. The capture ring of 8 samples
+  overruns from clock 8 and is lapped within the bound, but only by the first
+  two or three windows. These bounds grow costly quickly (each clock more
+  roughly doubles the time), so deeper ones would not fit the target's time.
 * Unbounded attempts that gave no answer before they were stopped: abc pdr
   on the DMA tail harness (10 minutes), the induction of the DMA tail
   harness with its helper invariants (10 minutes with yices, 8 with
@@ -398,13 +484,14 @@ What is not proved
   capture ring have no induction helpers yet. These attempts were made with
   an earlier, tighter environment, and were not repeated.
 * Sizes: records of up to 3 beats in the tail proof (12 in ``dma_axi``),
-  rings far below the specification's minimum of 4 KB, a capture ring of 8
-  samples (the specification's minimum is 64) with two queue entries,
-  codewords of at most four information words.
+  rings far below the specification's minimum of 4 KB, a capture ring of 8 samples (the specification's minimum
+  is 64) with two queue entries, codewords of at most four information
+  words.
 * Data values are not checked in the DMA (the retain buffer reads free data),
   the LLR banks or the output unit (derandomizer, CRC and the frame payload
-  are not checked). An acquisition read of zero is accepted for any index,
-  so a stored sample read back as zero would not be seen.
+  are not checked).
+* The exact acquisition read check in ``cap_replay/reads`` rests on the
+  delay of ``evt.overrun`` given under Assumptions.
 * ``dma_wlast`` depends on two facts about the rest of the DMA that are
   argued above, not proved in one model.
 * The chain of units (llr, decoder and output together) is not proved; each
@@ -449,7 +536,13 @@ top-level test:
 
 In simulation the status record's burst id is compared with the END token's,
 because the unit testbench sends END descriptors of its own. The checkers key
-window samples by burst id and index, so they need no tags.
+window samples by burst id and index, so they need no tags. The capture
+checker checks every acquisition read exactly, not one watched sample: it
+keeps each stored sample, removes it (and every later sample of its window)
+when ``evt.overrun`` reports it two clocks after it came in, and notes each
+window that ended or overran, following the window queue from the START
+descriptors on ``win_desc``. A read is the kept sample, or zero once the
+sample is gone or its window ended or overran.
 
 Running
 -------
@@ -457,6 +550,8 @@ Running
 ``make formal`` runs ``formal/Makefile``, which calls SymbiYosys once per
 task, writes each run under ``build/formal/`` and prints its result and
 time. One proof can be run alone, for example
-``make -C formal dma_axi/prove``. SymbiYosys, Yosys with its SystemVerilog
+``make -C formal dma_axi/prove``, and one planted fault as
+``make -C formal fault/dma_axi_limit``. ``make -C formal proofs`` and
+``make -C formal faults`` run either group alone. SymbiYosys, Yosys with its SystemVerilog
 front end, ABC, yices and boolector must be on the path. ``TMPDIR`` is set to
 ``/tmp``, because ABC can hang under a long one.
