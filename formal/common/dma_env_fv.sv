@@ -8,7 +8,8 @@ module dma_env_fv
     parameter int FRAME_BYTES = 64,
     parameter int STATUS_BASE = 'h2000,
     parameter int STATUS_BYTES = 48,
-    parameter bit B_AFTER_W = 1'b1
+    parameter bit B_AFTER_W = 1'b1,
+    parameter bit QUIET = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -205,6 +206,14 @@ module dma_env_fv
   always_comb begin
     if (!started) begin
       assume (!rst_n);
+    end
+
+    // Quiet runs: no resets, halts or bus errors
+    if (QUIET) begin
+      if (started) begin
+        assume (rst_n && rx_rst_n);
+      end
+      assume (enable && !reset_req && bresp == 2'b00);
     end
 
     // Software: tail 0 around reset, then forward only and never past the head
