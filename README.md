@@ -89,13 +89,13 @@ requirements' targets are unchanged; a missed one is listed in
 | Acquisition frequency error | RMS under 0.25 bin | 0.107 bin under the simulator, 0.104 bin under Verilator | `make test` (`acq_detect_target`) |
 | False alarms | at most 1% on noise-only windows | 0 of 200 under the simulator, 1 of 200 under Verilator | `make test` (`acq_false_alarm_target`) |
 | Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.095 under Verilator (seed 11; hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
-| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 979,137 measured symbols; a burst holds at most 992,305 symbols by its field widths, so 1e6 in one burst has not been shown (known issue) | `make test` (`loop_ramp_target`) |
+| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness under both simulators; at the top level the capture ring holds about 65,000 symbols of a burst (known issue) | `make test` (`loop_ramp_target`) |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches | 99.0% of lines, 98.6% of branches | `make coverage` |
 | Clock | 425 MHz at the slow corner | every unit and the full design meet it in static timing after synthesis | `make synth` |
 | Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | all eleven units pass, ctl, acq and ldp at reduced sizes (`PNR_SMALL=1`); the top was not laid out | `make pnr` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | tim, pll, dmp and out proved equal; top_smoke and the reset check pass on the full-size netlist | `make equiv`, `make gates` |
-| Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay, record order and the tail pointer bounded at 18, 27 and 21 clocks | `make formal` |
+| Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay, record order and the tail pointer bounded at 18, 27 and 22 clocks, exact ring reads at 16; all 9 planted faults fail their proofs; 22.8 min with two jobs on a shared machine at load 20 to 35 | `make formal` |
 | Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent by eqy, 2 waived; 4.9 min with six jobs | `make mutants` |
 
 The acquisition targets take Es/N0 as symbol energy over N0 at the block's
