@@ -149,8 +149,10 @@ in 28 s.
 Results of ``make equiv`` on commit ``c178bfa``, on layouts of that commit
 made by ``make pnr`` (``PNR_SMALL=1`` where the sizes column says reduced),
 with two or three threads on a machine shared with other jobs, so the times
-are long. Each unit ran in its own ``make equiv EQUIV_UNITS=<unit>`` call,
-and units without a layout of this commit were not run.
+are long. The first five units ran under ``make equiv EQUIV_UNITS=<unit>``.
+``bdg_cap`` and ``bdg_ctl`` ran the hook of ``make equiv`` with the
+arguments that the target gives, in an export of the branch whose RTL is
+that of ``c178bfa``, because the branch had taken later RTL by then.
 
 .. list-table::
    :header-rows: 1
@@ -190,6 +192,27 @@ and units without a layout of this commit were not run.
      - equivalent
      - 579 s
      - 773 s
+   * - bdg_fe
+     - full
+     - 87,558
+     - free
+     - equivalent
+     - 779 s
+     - 978 s
+   * - bdg_cap
+     - full
+     - 66,472
+     - don't-care
+     - equivalent
+     - 218 s
+     - 288 s
+   * - bdg_ctl
+     - reduced (``CODE_TABLE_DEPTH=256``)
+     - 94,391
+     - don't-care
+     - equivalent
+     - 501 s
+     - 672 s
 
 The cells are the instances of ``6_final.v``, which holds no fill or tap
 cells.
@@ -301,9 +324,9 @@ equivalent at ``out_link.desc[88]``, the ``res.locked`` bit (exit 1, 243 s).
 Not run
 -------
 
-* On commit ``c178bfa``, the routed ``bdg_fe``, ``bdg_cap`` and ``bdg_ctl``
-  have not been proved yet, and ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and
-  ``bdg_out`` have not been laid out or proved.
+* On commit ``c178bfa``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and
+  ``bdg_out`` were not laid out or proved again. Their last proofs are the
+  earlier ones above.
 * ``bdg_pll`` has not been laid out again since its split into modules, and
   ``make equiv`` has not been run on it since. The split is covered by
   ``make equiv-rtl`` on synthesized netlists only.
