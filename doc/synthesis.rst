@@ -516,6 +516,13 @@ Every total negative slack was 0.
      - +64.1 ps
      - +18.8 ps
 
+On commit ``c178bfa`` the seven units of the two tables above were laid out
+again by the same commands, with three jobs each and up to four layouts at
+once on a machine shared with other jobs. Every figure of both tables came
+out the same. The wall times grew with the load, from 3 min 29 s
+(``bdg_dma``) to 96 min (``bdg_llr``, most of it waiting for the processor),
+so they say nothing about the units.
+
 The reduced sizes leave three units over 40,000 cells: ``bdg_ctl`` (85,564
 against 86,601 at full size, because its modulation and code table barely
 depend on ``CODE_TABLE_DEPTH``), ``bdg_acq`` (46,601 against 70,371) and
