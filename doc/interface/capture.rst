@@ -21,10 +21,15 @@ sample per clock, so the port is never the bottleneck.
    * - ``QUEUE_DEPTH``
      - 8
      - Windows held at once, a power of two
+   * - ``WINDOW_LEN_W``
+     - 32
+     - Width of window sample indices and stored lengths
 
 The RAM has ``RING_SAMPLES / 4`` words of 96 bits. Sample ``s`` of a word
 occupies bits ``24 s + 23`` down to ``24 s`` in ``bdg_sample_t`` layout (Q in
-the upper 12 bits).
+the upper 12 bits). The front end delivers at most one sample per clock, so
+with the default ``WINDOW_LEN_W`` no window that the schedule's 32-bit
+``LENGTH`` can describe wraps a sample index.
 
 Ports
 -----
@@ -198,18 +203,57 @@ the burst replayed or to a later one.
 Release
 -------
 
-The release word is the first RAM word that must still be kept. It moves only
-forward:
+The release word is the first RAM word that must still be kept, and the
+writer fills the ring up to one lap past it (see Writing). It follows the
+replay and moves only forward:
 
 - when a detected burst's START is accepted, to the word holding sample
-  ``max(S, 0)`` of its window, or the window's end if that is earlier;
-- when a burst's END is accepted (after its storage is final), to the word
+  ``max(S, 0)`` of its window;
+- while the burst's data beats go out, to the word after each word that the
+  replay has read from the RAM;
+- when the burst's END is accepted (after its storage is final), to the word
   after its window's last stored word.
 
-After reset the release word, the write word and every pointer are 0. Reads
-of a window and the replay only ever touch words from the window's first word
-to its last stored word, which the writer cannot reach again before they are
-released.
+The replay reads the stored words of its window in order, each exactly once,
+and keeps a word's samples in its own buffer until they are sent. The word
+after the last one read is therefore the word that holds the next sample the
+replay still needs. The release word reaches it two clocks after the read is
+granted and never passes it, so the writer never writes a word that the replay
+still needs. As an example, take a 1,024-sample ring (256 words), a window
+that starts at word 0 and ``S = 12``. At START the release word becomes 3.
+Once the replay has read word 3 it becomes 4, once it has read word 4 it
+becomes 5, and so on. Sample 1,040 (word 260) can be stored once the release
+word is 5, that is once the replay has read word 4.
+
+Acquisition never reads a released word. A window's acquisition is finished
+before its replay starts, because the replay waits for the result. The
+acquisition of a later window reads only that window's own words, which come
+after every word of the window being replayed, and the release word does not
+pass the end of the replayed window before that burst's END.
+
+After reset the release word, the write word and every pointer are 0.
+
+Windows longer than the ring
+----------------------------
+
+Because the replay releases words as it reads them, a window can be longer
+than the ring. It is stored whole when two conditions hold:
+
+- The burst's START is accepted before the writer fills the ring. Until then
+  the release word stays at or before the window's first word, so only about
+  ``RING_SAMPLES`` samples of the window can be stored. The acquisition
+  result must therefore come back in time, and acquisition must read only
+  samples that fit in the ring by then. A read past that point waits until
+  the window overruns and then returns zeros.
+- From START on, the replay takes samples on average at least as fast as the
+  front end delivers them. The writer then never gets a whole lap ahead of
+  the replay's next word.
+
+A window whose replay falls a whole ring behind (because the timing loop
+stalls, for example) still overruns. The writer drops the sample that finds
+no free word and every later sample of the window, exactly as in Writing, and
+the drops are reported as in Overrun reporting. The replay still sends every
+stored sample and then ends the burst.
 
 Resets
 ------

@@ -96,7 +96,9 @@ not yet stored, and returns zeros for indices past the window's stored end once
 the window is closed, so every pass completes. A region can be read as often
 as acquisition asks. Acquisition returns the job's descriptor with ``acq``
 filled (``detect`` clear when nothing was found). The replay of the window
-then starts, and everything before the replay start is released. Bursts with
+then starts. Everything before the replay start is released at once, and each
+later word of the window as soon as the replay has read it, so a window can be
+longer than the ring while the replay keeps up with the front end. Bursts with
 ``skip`` set do not go to acquisition.
 
 Banks and tokens
