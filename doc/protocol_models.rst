@@ -25,7 +25,7 @@ passed it, that acquisition and replay read exactly the sample they expect
 writer, that every bank has exactly one owner, that frames and status records
 leave in burst order with exact counts, that every burst gets its status
 record (a liveness property), and that no state is stuck. The state space is
-about 560,000 states.
+about 565,000 states.
 
 What the model had to decide, now in the specification:
 
@@ -40,6 +40,13 @@ What the model had to decide, now in the specification:
 * After the first dropped sample the rest of the window is not stored, and
   readers get zeros past the stored end, so acquisition and the replay always
   finish.
+
+The replay releases each word once it has read the word's last sample, as
+the ring does. Acquisition reads every sample of its window before its
+result, so a window of the model always fits in the ring. The early release
+is therefore checked against the next window's writer and acquisition, but
+no window laps the ring during its own replay. That case is covered by the
+capture ring unit tests of long windows and by ``top_long_burst_ring8k``.
 
 The model leaves out the sample values, the window timing against the time
 counter, receive and DMA resets, the DMA and the host ring, multiple

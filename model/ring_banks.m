@@ -443,6 +443,10 @@ begin
     endif;
     push(I_SAMPLE, b, i);
     win[b].rp_pos := i + 1;
+    -- the word is read once, so it is released after its last sample
+    if i % SPW = SPW - 1 then
+      set_release(w + 1);
+    endif;
   elsif stored_final(b) then
     -- stored samples ran out
     end_replay(b);

@@ -2,14 +2,17 @@
 // into one single-port RAM, where the writer always wins and the acquisition
 // and replay readers take turns. A queue of windows, one entry per START
 // descriptor, hands windows to acquisition in order and replays them in the
-// same order once their results are back. Release moves to the replay start
-// when a burst starts and past the window when it ends, so the writer never
-// overwrites a sample that is still to be replayed.
+// same order once their results are back. Release follows the replay: it moves
+// to the replay start when a burst starts, past each word as the replay reader
+// takes it from the RAM, and past the window when the burst ends, so the writer
+// never overwrites a sample still to be replayed and a window can outrun the
+// ring as long as the replay keeps up.
 module bdg_cap
   import bdg_pkg::*;
 #(
     parameter int RING_SAMPLES = 131072,
-    parameter int QUEUE_DEPTH  = 8
+    parameter int QUEUE_DEPTH  = 8,
+    parameter int WINDOW_LEN_W = 32
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -25,10 +28,10 @@ module bdg_cap
   localparam int RING_WORDS = RING_SAMPLES / RING_WORD_LANES;
   localparam int ADDR_W = $clog2(RING_WORDS);
   localparam int WORD_W = ADDR_W + 1;
-  localparam int LEN_W = $clog2(RING_SAMPLES) + 1;
+  localparam int LEN_W = WINDOW_LEN_W;
   localparam int SLOT_W = $clog2(QUEUE_DEPTH);
   localparam int QPTR_W = SLOT_W + 1;
-  localparam int INDEX_W = RING_INDEX_W + 2;
+  localparam int INDEX_W = LEN_W + 1;
   localparam int PENDING_W = 2;
 
   // Queue pointers wrap on their own
@@ -224,7 +227,8 @@ module bdg_cap
 
   bdg_cap_writer #(
       .RING_SAMPLES(RING_SAMPLES),
-      .QUEUE_DEPTH (QUEUE_DEPTH)
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .LEN_W       (LEN_W)
   ) u_writer (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -341,7 +345,8 @@ module bdg_cap
 
   bdg_cap_reader #(
       .RING_SAMPLES(RING_SAMPLES),
-      .REPLAY      (1'b0)
+      .REPLAY      (1'b0),
+      .LEN_W       (LEN_W)
   ) u_acq_reader (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -521,7 +526,8 @@ module bdg_cap
 
   bdg_cap_reader #(
       .RING_SAMPLES(RING_SAMPLES),
-      .REPLAY      (1'b1)
+      .REPLAY      (1'b1),
+      .LEN_W       (LEN_W)
   ) u_replay_reader (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -551,10 +557,29 @@ module bdg_cap
 
   logic [WORD_W-1:0] start_offset;
   logic [WORD_W-1:0] window_words;
+  logic replay_read_done;
+  logic [WORD_W-1:0] replay_read_next;
 
   always_comb begin
     start_offset = replay_start[INDEX_W-1] ? '0 : WORD_W'(replay_start >>> LANE_W);
-    window_words = WORD_W'((replay_len + LEN_W'(RING_WORD_LANES - 1)) >> LANE_W);
+    window_words = WORD_W'(((LEN_W + 1)'(replay_len) + (LEN_W + 1)'(RING_WORD_LANES - 1)) >> LANE_W);
+  end
+
+  // The replay reads each stored word once and in order, so the word after a
+  // granted read is its next word. Register the grant first to keep the port
+  // arbiter off the release path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_read_done <= 1'b0;
+    end else begin
+      replay_read_done <= replay_ram_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (replay_ram_grant) begin
+      replay_read_next <= replay_ram_word + WORD_W'(1);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -562,6 +587,8 @@ module bdg_cap
       release_word <= '0;
     end else if (replay_cmd) begin
       release_word <= replay_first + start_offset;
+    end else if (replay_read_done) begin
+      release_word <= replay_read_next;
     end else if (queue_pop && replay_state == REPLAY_FINAL) begin
       release_word <= replay_first + window_words;
     end

@@ -4,9 +4,10 @@ module bdg_cap_chk
 #(
     parameter int RING_SAMPLES = 131072,
     parameter int QUEUE_DEPTH = 8,
+    parameter int WINDOW_LEN_W = 32,
     localparam int WORD_W = $clog2(RING_SAMPLES / RING_WORD_LANES) + 1,
     localparam int QPTR_W = $clog2(QUEUE_DEPTH) + 1,
-    localparam int INDEX_W = RING_INDEX_W + 2,
+    localparam int INDEX_W = WINDOW_LEN_W + 1,
     localparam int PENDING_W = 2
 ) (
     input logic clk,
@@ -55,6 +56,12 @@ module bdg_cap_chk
     input logic        [    WORD_W-1:0] acq_ram_word,
     input logic                         replay_ram_grant,
     input logic        [    WORD_W-1:0] replay_ram_word,
+    input logic                         replay_ram_request,
+    input logic                         replay_reader_active,
+    input logic signed [   INDEX_W-1:0] replay_reader_index,
+    input logic        [    WORD_W-1:0] replay_first,
+    input logic                         acq_busy,
+    input logic        [    WORD_W-1:0] acq_first,
     input logic                         replay_cmd,
     input logic signed [   INDEX_W-1:0] replay_start,
     input logic signed [   INDEX_W-1:0] replay_index,
@@ -158,6 +165,39 @@ module bdg_cap_chk
   a_replay_in_region :
   assert property (replay_ram_grant |-> replay_ahead < written_span)
   else $error("cap: replay read outside the kept region");
+
+  // Release against the readers. The replay's next word is its pending read, or
+  // else the word of the generator's next index (the window's first word during
+  // the lead-in). An open job may read its window from the first word on.
+  logic replay_needs;
+  logic [WORD_W-1:0] replay_next_word;
+  logic [WORD_W-1:0] replay_next_ahead;
+  logic [WORD_W-1:0] writer_past_replay;
+  logic [WORD_W-1:0] acq_first_ahead;
+
+  always_comb begin
+    replay_needs = replay_ram_request || replay_reader_active;
+    if (replay_ram_request) begin
+      replay_next_word = replay_ram_word;
+    end else if (replay_reader_index < 0) begin
+      replay_next_word = replay_first;
+    end else begin
+      replay_next_word = replay_first + WORD_W'(replay_reader_index >>> $clog2(RING_WORD_LANES));
+    end
+    replay_next_ahead = replay_next_word - release_word;
+    writer_past_replay = writer_ram_word - replay_next_word;
+    acq_first_ahead = acq_first - release_word;
+  end
+
+  a_release_replay :
+  assert property (replay_needs |-> replay_next_ahead <= WORD_W'(RING_WORDS))
+  else $error("cap: release passed the replay's next word");
+  a_writer_replay :
+  assert property (writer_ram_write && replay_needs |-> writer_past_replay < WORD_W'(RING_WORDS))
+  else $error("cap: writer overwrote a word the replay still needs");
+  a_release_acq :
+  assert property (acq_busy |-> acq_first_ahead <= WORD_W'(RING_WORDS))
+  else $error("cap: release passed the window of an open acquisition job");
 
   // Replay indices rise by one within a burst, so no sample goes out twice
   logic signed [INDEX_W-1:0] expected_index;

@@ -12,9 +12,9 @@ module bdg_cap_reader
     // 1: run until the stored samples end or stop, 0: exactly cmd_count samples
     parameter bit REPLAY = 1'b0,
     parameter int FIFO_DEPTH = 4,
+    parameter int LEN_W = 32,
     localparam int WORD_W = $clog2(RING_SAMPLES / RING_WORD_LANES) + 1,
-    localparam int LEN_W = $clog2(RING_SAMPLES) + 1,
-    localparam int INDEX_W = RING_INDEX_W + 2
+    localparam int INDEX_W = LEN_W + 1
 ) (
     input logic clk,
     input logic rst_n,

@@ -9,8 +9,8 @@ module bdg_cap_writer
 #(
     parameter int RING_SAMPLES = 131072,
     parameter int QUEUE_DEPTH = 8,
+    parameter int LEN_W = 32,
     localparam int WORD_W = $clog2(RING_SAMPLES / RING_WORD_LANES) + 1,
-    localparam int LEN_W = $clog2(RING_SAMPLES) + 1,
     localparam int SLOT_W = $clog2(QUEUE_DEPTH),
     localparam int PENDING_W = 2
 ) (
