@@ -431,16 +431,19 @@ simulators, so the bursts also differ between them.
        symbols), the largest count of the codewords field, at Es/N0
        7.5 dB
      - The same checks for 63 frame records
+   * - ``top_long_burst_ring8k``, ``top_long_burst_ring8k_seed21``
+     - The burst of ``top_long_burst`` on the build with an 8,192-sample
+       capture ring, so its window of about 87,800 samples laps the ring ten
+       times while the replay releases words behind it (seeds 24 and 21, the
+       second being the seed of ``top_long_burst``)
+     - The same checks as ``top_long_burst``, with the overrun counter at 0
 
 The long bursts use a symbol-rate error of at most 2 ppm, which drifts the
-model (it tracks no timing) by 0.11 symbol over 52,800 symbols. Their windows
-must fit the capture ring, because the ring releases a window's words only
-when its burst's START and END are accepted (Capture ring, section Release).
-A window that is longer overruns however fast the replay runs. At two
-samples per symbol the 131,072-sample ring holds about 65,000 symbols of
-burst, so 63 codewords of ``r12_k1024`` in QPSK (68,928 symbols) would not
-fit, and ``top_long_burst_63`` uses the rate-2/3 code with 768 payload
-symbols per codeword. The test checks the fit when it plans the window.
+model (it tracks no timing) by 0.11 symbol over 52,800 symbols. A window may
+be longer than the capture ring, because the replay releases each word once
+it has read it (Capture ring, section Release), so only a replay that falls a
+whole ring behind the front end overruns. ``top_long_burst_ring8k`` shows
+this at the top level.
 
 Resets
 ------

@@ -168,6 +168,7 @@ module tb_cap;
   task automatic run_acquisition();
     int jobs = 0;
     int wanted = 0;
+    int span;
     foreach (plan[k]) if (!plan[k].skip) wanted++;
     while (jobs < wanted && !abort) begin
       cap_burst  burst;
@@ -185,6 +186,9 @@ module tb_cap;
       if (burst == null) continue;
       check(job == burst.start_desc(), $sformatf("job descriptor of burst %0d differs", burst.id));
       window = windows[burst.id];
+      // Stay within half a ring, because a window longer than the ring is not
+      // stored that far until its replay has started
+      span   = burst.length + 8 < RING_SAMPLES / 2 ? burst.length + 8 : RING_SAMPLES / 2;
       for (int region = 0; region < 3 && !abort; region++) begin
         int start;
         int count;
@@ -198,7 +202,7 @@ module tb_cap;
             count = burst.length < 40 ? burst.length + 12 : 40;
           end
           default: begin
-            start = $urandom_range(burst.length + 8);
+            start = $urandom_range(span);
             count = 1 + $urandom_range(24);
           end
         endcase
@@ -542,6 +546,69 @@ module tb_cap;
         check(windows[2].beats == 720 - 4, $sformatf(
               "window 2 replayed %0d beats, expected 716", windows[2].beats));
         check(end_overruns == 1, $sformatf("%0d windows overran, expected 1", end_overruns));
+      end
+      "long": begin
+        // Windows of several ring laps, replayed faster than they arrive
+        for (int k = 0; k < 4; k++) begin
+          cap_burst burst;
+          burst = new_burst(k);
+          burst.length = k % 2 ? 200 + 50 * k : 4 * RING_SAMPLES + 700 * k + 3;
+          burst.valid_percent = 50;
+          burst.gap = 2;
+          burst.index = 5 + 9 * k;
+        end
+        replay_ready_percent = 90;
+        run_plan();
+        foreach (plan[k]) begin
+          check(windows[k].beats == plan[k].length - (plan[k].index - REPLAY_LEAD), $sformatf(
+                "burst %0d: %0d beats of a %0d-sample window", k, windows[k].beats, plan[k].length
+                ));
+        end
+        check(end_overruns == 0 && evt_samples == 0, $sformatf(
+              "%0d windows overran, %0d samples dropped", end_overruns, evt_samples));
+      end
+      "long_overrun": begin
+        // The replay of a long window stalls until the writer is a lap ahead
+        int stall_at;
+        int stalled_index;
+        int stored;
+        stall_at = 2 * RING_SAMPLES + 101;
+        for (int k = 0; k < 3; k++) begin
+          cap_burst burst;
+          burst = new_burst(k);
+          burst.length = k == 1 ? 6 * RING_SAMPLES + 5 : 300;
+          burst.valid_percent = 60;
+          burst.gap = k == 2 ? 5000 : 3;
+          burst.index = 17;
+        end
+        fork
+          run_plan();
+          begin
+            while (windows[1].beats < stall_at) @(posedge clk);
+            replay_stall  = 1;
+            stalled_index = plan[1].index - REPLAY_LEAD + windows[1].beats;
+            while (windows[1].sent != plan[1].length) @(posedge clk);
+            repeat (50) @(posedge clk);
+            replay_stall = 0;
+          end
+        join
+        stored = plan[1].index - REPLAY_LEAD + windows[1].beats;
+        // Every sample before the stall was read from the RAM, so at least a
+        // ring beyond the stall word was kept
+        check(stored >= stalled_index / 4 * 4 + RING_SAMPLES, $sformatf(
+              "window 1 stored %0d samples, stalled at %0d", stored, stalled_index));
+        check(stored < plan[1].length && stored % 4 == 0, $sformatf(
+              "window 1 stored %0d of %0d samples", stored, plan[1].length));
+        check(windows[1].end_overrun && stored + windows[1].end_overrun_count == plan[1].length,
+              $sformatf(
+              "window 1 stored %0d and dropped %0d of %0d",
+              stored,
+              windows[1].end_overrun_count,
+              plan[1].length
+              ));
+        check(end_overruns == 1, $sformatf("%0d windows overran, expected 1", end_overruns));
+        check(windows[0].beats == 291 && windows[2].beats == 291, $sformatf(
+              "short windows replayed %0d and %0d beats", windows[0].beats, windows[2].beats));
       end
       "reset": begin
         make_random_plan(14, 0);

@@ -1132,8 +1132,7 @@ class bdg_top_env;
 
   // One burst of many codewords at the reference mode, by default 40 codewords of r12_k1024 in
   // QPSK (43,904 symbols). The model tracks no timing, so the symbol-rate error is held to
-  // 2 ppm, which drifts 0.11 symbol over 52,800 symbols. The window must fit the capture ring,
-  // because the ring releases nothing of a window before its burst ends.
+  // 2 ppm, which drifts 0.11 symbol over 52,800 symbols.
   task automatic test_long_burst();
     bdg_burst b[$];
     bdg_expect e;
@@ -1143,14 +1142,11 @@ class bdg_top_env;
     int codewords;
     int shipped;
     int esn0;
-    int ring;
-    real stored;
 
     reference_profile();
     if (!$value$plusargs("codewords=%d", codewords)) codewords = 40;
     if (!$value$plusargs("code=%d", shipped)) shipped = 0;
     if (!$value$plusargs("esn0_centi_db=%d", esn0)) esn0 = 600;
-    if (!$value$plusargs("ring_samples=%d", ring)) ring = 131072;
     codes.push_back(shipped_code(shipped, 1, codewords));
     gen.add_code(codes[0], 7);
     codes[0].describe();
@@ -1172,10 +1168,6 @@ class bdg_top_env;
     $display("long burst: %0d codewords, %0d symbols, window of %0d clocks", codewords,
              b[0].total_symbols(), n);
     check_model(e);
-    stored = real'(n) / prof.sample_period_clocks();
-    sb.check(stored + 64.0 < real'(ring), $sformatf(
-             "window of about %.0f samples does not fit the %0d-sample capture ring", stored, ring
-             ));
 
     setup_common();
     regs.write_profile(0, prof);
