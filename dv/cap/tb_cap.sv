@@ -186,9 +186,9 @@ module tb_cap;
       if (burst == null) continue;
       check(job == burst.start_desc(), $sformatf("job descriptor of burst %0d differs", burst.id));
       window = windows[burst.id];
-      // Stay within half a ring, because a window longer than the ring is not
-      // stored that far until its replay has started
-      span   = burst.length + 8 < RING_SAMPLES / 2 ? burst.length + 8 : RING_SAMPLES / 2;
+      // Stay within half a ring on windows longer than the ring, which are not
+      // stored that far until their replay has started
+      span   = burst.length > RING_SAMPLES ? RING_SAMPLES / 2 : burst.length + 8;
       for (int region = 0; region < 3 && !abort; region++) begin
         int start;
         int count;
