@@ -207,8 +207,8 @@ The release word is the first RAM word that must still be kept, and the
 writer fills the ring up to one lap past it (see Writing). It follows the
 replay and moves only forward:
 
-- when a detected burst's START is accepted, to the word holding sample
-  ``max(S, 0)`` of its window;
+- when the START of a burst with data beats is accepted, to the word holding
+  sample ``max(S, 0)`` of its window;
 - while the burst's data beats go out, to the word after each word that the
   replay has read from the RAM;
 - when the burst's END is accepted (after its storage is final), to the word

@@ -26,7 +26,8 @@ irq <-------+-----+  registers, schedule, time counter, modcod and code tables
 - 16-entry burst schedule against a 64-bit time counter aligned by PPS
 - Doppler pre-compensation NCO with rate, five-stage CIC (R up to 2,048),
   33-tap compensation and matched filter, halfband, AGC
-- 128K-sample capture ring with acquisition and replay readers
+- 128K-sample capture ring with acquisition and replay readers, releasing
+  each word once the replay has read it (bursts may be longer than the ring)
 - 64-lane preamble correlator, radix-2^2 FFT of 64 to 1,024 points, CFAR
   detection and peak interpolation
 - Farrow timing loop, third-order carrier loop, unique-word ambiguity
