@@ -6,6 +6,10 @@ requirements and the plan. Each finding below was worked as a concrete case,
 and the plan was changed. A second reading of the plan added the cases marked
 R2. The last column names the test or run that covers each case.
 
+The capture ring's release was later changed to follow the replay word by
+word, so that a window can be longer than the ring. A review of that change
+added the case marked L. Its fix is proposed and not yet in the specification.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -164,3 +168,41 @@ R2. The last column names the test or run that covers each case.
      - The ring accepts burst done in any state and sends END when the link
        has room.
      - ``cap_random`` (burst done during replay backpressure); ``make model`` (ring_banks)
+   * - L-1
+     - A 16-sample ring (4 words), a window from word 0 with the release word
+       at 0, ``S`` = 0, and sample i arriving in clock i. START is accepted in
+       clock 14, when word 3 holds samples 12 to 14 and the ring is not yet
+       full, and from then on the timing loop is ready in every clock, so the
+       replay keeps pace with the front end. Both conditions of Capture ring,
+       Windows longer than the ring, hold. The
+       first read (word 0) comes after START, in clock 15 at the earliest and
+       later if the writer takes the port for word 3, so the release word
+       reaches 1 in clock 17 at the earliest. Sample 16 arrives in clock 16,
+       its word 4 is the release word plus 4, and the window overruns. A
+       replay that stalls for a whole ring and then catches up also meets the
+       average rate of the second condition and overruns.
+     - minor
+     - Proposed: state both conditions with a margin. START is accepted while
+       at least two words of the ring are free, and from then on the samples
+       stored but not yet read by the replay stay under ``RING_SAMPLES`` - 8
+       in every clock, not on average. One word covers the check on each
+       word's first sample, the other the release's two clocks and a port
+       wait at one sample per clock. Verification's statement that only a
+       replay a whole ring behind overruns changes with it.
+     - none yet (a capture ring unit test with START two samples before the
+       ring fills and the replay at one sample per clock)
+
+The same change was worked at rings of 8 and 16 samples and windows of 1 to
+40 samples through the following cases, and no other fault was found: the
+writer writing the word that the release has just passed, the release moving
+in the clock a window ends or overruns, burst done in the clock the release
+moves, the next burst's START while the last read of the previous burst is
+still releasing, a full window queue, acquisition of the next window while a
+long window replays, a window that opens while the previous replay is still
+releasing, ``S`` negative and ``S`` past the stored length, a window cut by
+the next entry, an overrun in the middle of a long window followed by the
+replay catching up, skip entries, and the receive reset in mid-operation. In
+these cases no sample was overwritten before its replay, none was replayed
+twice, acquisition read no released word, nothing waited for ever, and the
+overrun pulses summed to the END counts. The 1,024-sample example of Capture
+ring, Release, was recomputed and holds.
