@@ -8,7 +8,7 @@ R2. The last column names the test or run that covers each case.
 
 The capture ring's release was later changed to follow the replay word by
 word, so that a window can be longer than the ring. A review of that change
-added the case marked L. Its fix is proposed and not yet in the specification.
+added the case marked L, whose fix is in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -182,15 +182,14 @@ added the case marked L. Its fix is proposed and not yet in the specification.
        replay that stalls for a whole ring and then catches up also meets the
        average rate of the second condition and overruns.
      - minor
-     - Proposed: state both conditions with a margin. START is accepted while
-       at least two words of the ring are free, and from then on the samples
-       stored but not yet read by the replay stay under ``RING_SAMPLES`` - 8
-       in every clock, not on average. One word covers the check on each
-       word's first sample, the other the release's two clocks and a port
-       wait at one sample per clock. Verification's statement that only a
-       replay a whole ring behind overruns changes with it.
-     - none yet (a capture ring unit test with START two samples before the
-       ring fills and the replay at one sample per clock)
+     - Fixed in the specification. Both conditions now carry a margin of two
+       words: START is accepted while at least two words of the ring are
+       free, and from then on the samples stored but not yet read by the
+       replay stay under ``RING_SAMPLES`` - 8 in every clock, not on average.
+       One word covers the check on each word's first sample, the other the
+       release's two clocks and a port wait at one sample per clock.
+     - none yet: no test starts a replay within two words of a full ring
+       (listed as ``cap_long_window_start_margin``)
 
 The same change was worked at rings of 8 and 16 samples and windows of 1 to
 40 samples through the following cases, and no other fault was found: the

@@ -41,8 +41,9 @@ What the model had to decide, now in the specification:
   readers get zeros past the stored end, so acquisition and the replay always
   finish.
 
-The replay releases each word once it has read the word's last sample, as
-the ring does. Acquisition reads every sample of its window before its
+The replay releases each word once it has sent the word's last sample. The
+ring releases a word earlier, two clocks after it reads the word from the
+RAM, so the model checks a later release than the ring makes. Acquisition reads every sample of its window before its
 result, so a window of the model always fits in the ring. The early release
 is therefore checked against the next window's writer and acquisition, but
 no window laps the ring during its own replay. That case is covered by the

@@ -441,8 +441,9 @@ simulators, so the bursts also differ between them.
 The long bursts use a symbol-rate error of at most 2 ppm, which drifts the
 model (it tracks no timing) by 0.11 symbol over 52,800 symbols. A window may
 be longer than the capture ring, because the replay releases each word once
-it has read it (Capture ring, section Release), so only a replay that falls a
-whole ring behind the front end overruns. ``top_long_burst_ring8k`` shows
+it has read it (Capture ring, section Release). A replay that falls more than
+two words short of a whole ring behind the front end overruns (Capture ring,
+section Windows longer than the ring). ``top_long_burst_ring8k`` shows
 this at the top level.
 
 .. list-table:: Measured by ``make test``, two runs each with two jobs on a shared machine

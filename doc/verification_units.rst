@@ -533,8 +533,10 @@ The harness takes the burst layout from a shipped code (``+CODE``, in BPSK)
 and a codeword count (``+CODEWORDS``, up to 63), so loop_ramp_target runs a
 burst that a modcod entry produces. The other two tests still split
 ``+SYMBOLS`` into codewords of up to 65,535 payload symbols. The ramp is shown
-here and not at the top level, because the capture ring holds about 65,000
-symbols of a burst (known issue ``cap_burst_longer_than_ring``).
+here and not at the top level. A top-level burst of 1e6 symbols (about 2e6
+samples) would take well over the CI time in simulation, and the longest
+top-level burst run is ``top_long_burst_ring8k`` (43,904 symbols over ten laps
+of an 8,192-sample ring).
 
 The theory check ``theory_pll_jitter`` runs the model's loop in the second
 and third order and a floating-point copy of the carrier unit's loop

@@ -214,6 +214,9 @@ replay and moves only forward:
 - when the burst's END is accepted (after its storage is final), to the word
   after its window's last stored word.
 
+Entries with ``skip`` set have no window, and their START and END leave the
+release word where it is.
+
 The replay reads the stored words of its window in order, each exactly once,
 and keeps a word's samples in its own buffer until they are sent. The word
 after the last one read is therefore the word that holds the next sample the
@@ -237,22 +240,26 @@ Windows longer than the ring
 ----------------------------
 
 Because the replay releases words as it reads them, a window can be longer
-than the ring. It is stored whole when two conditions hold:
+than the ring. It is stored whole when two conditions hold, each with a margin
+of two RAM words (eight samples):
 
-- The burst's START is accepted before the writer fills the ring. Until then
-  the release word stays at or before the window's first word, so only about
-  ``RING_SAMPLES`` samples of the window can be stored. The acquisition
-  result must therefore come back in time, and acquisition must read only
-  samples that fit in the ring by then. A read past that point waits until
-  the window overruns and then returns zeros.
-- From START on, the replay takes samples on average at least as fast as the
-  front end delivers them. The writer then never gets a whole lap ahead of
-  the replay's next word.
+- The burst's START is accepted while at least two words of the ring are
+  still free. Until then the release word stays at or before the window's
+  first word, so only about ``RING_SAMPLES`` samples of the window can be
+  stored. The acquisition result must therefore come back in time, and
+  acquisition must read only samples that fit in the ring by then. A read
+  past that point waits until the window overruns and then returns zeros.
+- From START on, the samples that are stored but not yet read by the replay
+  stay below ``RING_SAMPLES - 8`` in every clock. One word of the margin
+  covers the full check made on the first sample of each word, the other
+  covers the two clocks from a replay read to the release and a wait for the
+  RAM port.
 
-A window whose replay falls a whole ring behind (because the timing loop
-stalls, for example) still overruns. The writer drops the sample that finds
-no free word and every later sample of the window, exactly as in Writing, and
-the drops are reported as in Overrun reporting. The replay still sends every
+A replay that keeps up only on average is not enough. If it falls behind by
+more than the margin at any time (because the timing loop stalls, for
+example), the window overruns. The writer drops the sample that finds no free
+word and every later sample of the window, exactly as in Writing, and the
+drops are reported as in Overrun reporting. The replay still sends every
 stored sample and then ends the burst.
 
 Resets
