@@ -550,11 +550,125 @@ adds no backlog from one burst to the next.
 Cover points
 ------------
 
-The scoreboard samples a covergroup on every status record: each flag
-(missed, configuration error, window cut, overrun, no detection, empty entry,
-truncated, slip), the frame count (none and each value), frames with a failed
-CRC or parity, and a peak at hypothesis 0. Under Verilator they are read from
-the coverage data file (``--coverage-user``).
+Every cover point of the test plan is a covergroup bin, sampled where a
+testbench sees the event: in the host and scoreboard for records, at the
+top-level ports for resets and input gaps, and at a unit's ports where only
+that unit's tests reach the case. The covergroups sit in files of their own
+(``dv/common/bdg_tb_cover.svh`` and a ``bdg_<unit>_cover.sv`` bound into each
+testbench that samples one). Under Verilator the hits are read from each
+test's coverage data file (``--coverage-user``), where a bin is named
+``group.point.bin``. ``make coverage`` sums them over every Verilator test and
+fails on a bin that no test hits, unless ``dv/known_issues.list`` carries it
+as ``cover.group.point.bin`` with its reason. It also fails when a covergroup
+of ``dv/`` has no data at all, or a listed bin does not exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Cover point
+     - Sampled
+     - Hit when
+   * - ``bdg_frame_cg.code``, one bin per shipped code and modulation
+       (``bpsk_r12_k1024`` to ``qpsk_r45_k16384``)
+     - top, each frame record compared
+     - the frame decoded with CRC and parity ok, for each of the nine codes in
+       BPSK and in QPSK
+   * - ``bdg_frame_cg.iterations_at_cap``, ``bdg_frame_cg.early_termination``
+     - top, each frame record compared
+     - the frame took the iteration cap, or stopped below it with parity ok
+   * - ``bdg_status_cg.<flag>.set`` for ``missed``, ``config_err``,
+       ``win_cut``, ``overrun``, ``no_detect``, ``empty_entry``,
+       ``truncated`` and ``slip``
+     - top, each status record
+     - the flag is set
+   * - ``bdg_status_cg.frames``
+     - top, each status record
+     - no frame, one, and 2 to 63 frames
+   * - ``bdg_status_cg.crc_fail``, ``bdg_status_cg.parity_fail``
+     - top, each status record
+     - a frame of the burst failed its CRC or its parity check
+   * - ``bdg_status_cg.offset_bin_edge``
+     - top, each status record
+     - the burst's residual offset is within 0.01 bin of a half bin
+       (0.49 to 0.51 bin modulo one bin)
+   * - ``bdg_status_cg.offset_search_limit``
+     - top, each status record
+     - the offset lies in the outermost bin searched, at least the bin limit
+       less half a bin
+   * - ``bdg_capture_cg.burst_across_wrap``
+     - top, ``top_ring_wrap`` once its records are checked
+     - a window was stored across the end of the capture ring
+   * - ``bdg_top_reset_cg.rst_n_mid_traffic``
+     - top ports
+     - ``rst_n`` falls while the DMA port has a record in flight (AW or W
+       valid, or a response outstanding) and a sample was taken within 64
+       clocks
+   * - ``bdg_top_reset_cg.rst_n_first_clock_register``,
+       ``bdg_top_reset_cg.rst_n_first_clock_sample``
+     - top ports
+     - a register access or a sample is presented in the first clock with
+       ``rst_n`` high
+   * - ``bdg_top_reset_cg.rx_reset_mid_traffic``
+     - top ports
+     - ``s_axis_iq_tready`` falls with ``rst_n`` high (a receive reset)
+       within 64 clocks of a sample
+   * - ``bdg_top_reset_cg.rx_reset_first_clock_sample``
+     - top ports
+     - a sample is presented in the first clock of ``s_axis_iq_tready`` high
+       after a receive reset
+   * - ``bdg_top_reset_cg.dma_reset_mid_traffic``
+     - top ports
+     - a CTRL write with ``dma_reset`` is taken while the DMA port has a
+       record in flight
+   * - ``bdg_top_input_cg.valid_gap``
+     - top ports
+     - 16 clocks or more without a sample, then samples in four
+       back-to-back clocks
+   * - ``bdg_acq_cg.preamble_length`` (256, 8,192),
+       ``bdg_acq_cg.segment_length`` (8, 64), ``bdg_acq_cg.fft_size``
+       (64 to 1,024)
+     - acquisition unit, each result that is not a skip
+     - the window was searched with that setting
+   * - ``bdg_acq_cg.peak_first_hypothesis``,
+       ``bdg_acq_cg.peak_last_hypothesis``
+     - acquisition unit, each result that is not a skip
+     - a detection at hypothesis 0, or at 2W - 1
+   * - ``bdg_fe_cg.cic_ratio`` (1, 2,048)
+     - front-end unit, each run start
+     - the run decimates by R = 1, or by R = 2,048
+   * - ``bdg_ldp_cg.iterations_one``, ``bdg_ldp_cg.iterations_at_cap``,
+       ``bdg_ldp_cg.early_termination``
+     - decoder unit, each codeword token out
+     - one iteration, the cap, or parity ok below the cap
+   * - ``bdg_dmp_cg.header_index`` (0, 63), ``bdg_dmp_cg.empty_entry``
+     - demapper unit, modcod table reads
+     - the header decoded to index 0 or 63, or named an entry without the
+       valid bit
+   * - ``bdg_dma_cg.write_response`` (``okay``, ``slverr``, ``decerr``)
+     - DMA unit, each B handshake
+     - the response was seen
+   * - ``bdg_dma_cg.bursts_outstanding.eight``
+     - DMA unit, each AW handshake
+     - eight bursts are outstanding after it
+   * - ``bdg_dma_cg.frame_ring_wrap``, ``bdg_dma_cg.status_ring_wrap``
+     - DMA unit, each AW handshake
+     - the burst starts at a lower offset of its ring than the previous one
+   * - ``bdg_dma_cg.frame_tail_full``, ``bdg_dma_cg.status_tail_full``
+     - DMA unit
+     - a record's first beat has waited four clocks with nothing outstanding,
+       so the issue pointer equals the head, and its length exceeds the free
+       space before the host's tail
+   * - ``bdg_dma_cg.rst_n_first_clock_record``,
+       ``bdg_dma_cg.rx_reset_first_clock_record``,
+       ``bdg_dma_cg.dma_reset_first_clock_record``
+     - DMA unit
+     - a record beat is presented in the first clock after the reset (for the
+       DMA reset, the clock after ``reset_done``)
+
+The DMA reset has no first-clock point at the top level, because the
+specification gives no clock for the first AW after ``reset_done`` (see
+Resets above).
 
 Theory checks
 -------------

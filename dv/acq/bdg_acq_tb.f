@@ -6,3 +6,4 @@
 dv/acq/bdg_acq_tb_if.sv
 dv/acq/bdg_acq_tb_pkg.sv
 dv/acq/bdg_acq_tb.sv
+dv/acq/bdg_acq_cover.sv

@@ -91,25 +91,10 @@ endclass
 
 class bdg_scoreboard;
 
-  // Cover points of the test plan, sampled on every status record
-  bdg_status_rec cov_rec;
-  covergroup status_cov;
-    missed: coverpoint cov_rec.flags.missed;
-    config_err: coverpoint cov_rec.flags.config_err;
-    win_cut: coverpoint cov_rec.flags.win_cut;
-    overrun: coverpoint cov_rec.flags.overrun;
-    no_detect: coverpoint cov_rec.flags.no_detect;
-    empty_entry: coverpoint cov_rec.flags.empty_entry;
-    truncated: coverpoint cov_rec.flags.truncated;
-    slip: coverpoint cov_rec.flags.slip;
-    frames: coverpoint cov_rec.frames {bins none = {0}; bins some[] = {[1 : 15]};}
-    crc_fail: coverpoint (cov_rec.frames != cov_rec.frames_crc_ok);
-    parity_fail: coverpoint (cov_rec.frames != cov_rec.frames_parity_ok);
-    peak_hyp_edge: coverpoint cov_rec.peak_hyp {bins first = {0}; bins inner = {[1 : 2046]};}
-  endgroup
+  bdg_plan_cover plan_cover;
 
   function new();
-    status_cov = new();
+    plan_cover = new();
   endfunction
 
   int checks;
@@ -240,6 +225,7 @@ class bdg_scoreboard;
     int k;
     string who;
     who = $sformatf("burst %0d frame %0d", e.burst_id, cw);
+    plan_cover.frame(e, f);
     truth = e.burst.frames[cw];
     k = e.burst.code.info_bits();
     check(
@@ -332,8 +318,6 @@ class bdg_scoreboard;
     real snr_db;
     string who;
 
-    cov_rec = s;
-    status_cov.sample();
     $display(
         "status: burst %0d flags %08b detect %0d frames %0d modcod %0d hyp %0d bin %0d index %0d.%0d freq %0d peak %0d noise %0d snr %0d/%0d locked %0d slips %0d pll_freq %0d tim_rate %0d",
         s.burst_id, s.flags, s.detect, s.frames, s.modcod_index, s.peak_hyp, s.peak_bin, s.index,
@@ -361,6 +345,7 @@ class bdg_scoreboard;
     end
     e   = expected.pop_front();
     who = $sformatf("burst %0d status", e.burst_id);
+    plan_cover.status(e, s);
     check(
         s.burst_id == e.burst_id && s.entry == e.entry && s.profile == e.profile && s.page == e.page,
         $sformatf(

@@ -10,5 +10,6 @@ package bdg_tb_pkg;
   `include "bdg_tb_drivers.svh"
   `include "bdg_tb_regs.svh"
   `include "bdg_tb_rx_model.svh"
+  `include "bdg_tb_cover.svh"
   `include "bdg_tb_host.svh"
 endpackage

@@ -586,6 +586,19 @@ module bdg_dma_tb;
         host.stalled = '{0, 0};
         wait_drained();
       end
+      "dma_fill_status": begin
+        // 64-byte status records into a stalled 4 KB ring: 63 fit, because
+        // one 16-byte slot stays empty, and the 64th waits on the tail
+        configure(32'h2000, 32'h1000, 40'h01_0000_0000, 40'h02_0000_0000);
+        host.stalled = '{0, 1};
+        for (int i = 0; i < 80; i++) source.add(RING_STATUS, 4);
+        wait_cycles(6000);
+        env.check(source.pending.size() != 0, "source blocked while the host stalls");
+        env.check(ctl.head[1] == 32'd4032, $sformatf(
+                  "status head %0d with the ring full, expected 4032", ctl.head[1]));
+        host.stalled = '{0, 0};
+        wait_drained();
+      end
       "dma_dr4": begin
         // 8 KB ring with 2,208 bytes free, then two 2,080-byte records
         configure(32'h2000, 32'h1000, 40'h01_0000_0000, 40'h02_0000_0000);

@@ -4,3 +4,4 @@
 -f rtl/dma_chk.f
 dv/common/bdg_tb_axi_if.sv
 dv/dma/bdg_dma_tb.sv
+dv/dma/bdg_dma_cover.sv

@@ -3,3 +3,4 @@
 -f rtl/fe_chk.f
 dv/fe/bdg_fe_tb_pkg.sv
 dv/fe/tb_fe.sv
+dv/fe/bdg_fe_cover.sv

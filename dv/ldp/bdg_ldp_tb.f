@@ -7,3 +7,4 @@ dv/common/bdg_codes_pkg.sv
 dv/ldp/bdg_ldp_tb_if.sv
 dv/ldp/bdg_ldp_tb_pkg.sv
 dv/ldp/bdg_ldp_tb.sv
+dv/ldp/bdg_ldp_cover.sv

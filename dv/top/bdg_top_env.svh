@@ -969,6 +969,7 @@ class bdg_top_env;
     commit_schedule();
     enable();
     wait_records(bursts, s + 400_000 - iq_vif.time_now);
+    sb.plan_cover.capture_wrap(straddles);
   endtask
 
   // Page switch with page 0 bursts still in the chain. The header index 5 names a QPSK

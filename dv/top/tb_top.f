@@ -31,3 +31,4 @@ dv/common/bdg_codes_pkg.sv
 dv/common/bdg_tb_pkg.sv
 dv/top/bdg_top_pkg.sv
 dv/top/bdg_top_tb.sv
+dv/top/bdg_top_cover.sv
