@@ -57,6 +57,8 @@ layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spe
   LIB_FILES="$(2)" sta -no_init -exit syn/layout_timing.tcl > $(PNR_WORK)/layout_timing_$(1).log 2>&1 \
   || { tail -20 $(PNR_WORK)/layout_timing_$(1).log; exit 1; }
 
+COVERAGE_DIR := $(BUILD)/coverage
+
 .PHONY: all lint lint-verilator lint-slang test elab model formal coverage mutants clean synth pnr \
   gates equiv
 
@@ -72,8 +74,9 @@ lint-slang:
 	slang --quiet -f $(TOP_F) --top bdg_top
 	slang --quiet -f $(SIM_F) --top bdg_top
 
+# The Verilator models carry coverage, so that make coverage can reuse their data
 test:
-	BDG_SIM_HOOK=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --sim both --jobs $(JOBS)
+	BDG_SIM_HOOK=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --sim both --coverage --jobs $(JOBS)
 
 elab:
 	$(ELAB_CMD) --top bdg_top -f $(TOP_F)
@@ -84,10 +87,11 @@ model:
 formal:
 	$(MAKE) -C formal -j $(JOBS)
 
+# Runs each Verilator test whose coverage data from make test is missing, stale or failed
 coverage:
-	$(PYTHON) dv/run_tests.py --sim verilator --coverage --build $(BUILD)/coverage --jobs $(JOBS)
-	verilator_coverage --write-info $(BUILD)/coverage/rtl.info $$(find $(BUILD)/coverage/verilator -name coverage.dat)
-	$(PYTHON) scripts/coverage_report.py $(BUILD)/coverage/rtl.info
+	$(PYTHON) dv/run_tests.py --sim verilator --coverage --reuse --coverage-list $(COVERAGE_DIR)/data.list --jobs $(JOBS)
+	verilator_coverage --write-info $(COVERAGE_DIR)/rtl.info $$(cat $(COVERAGE_DIR)/data.list)
+	$(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR)/rtl.info --cover-data $(COVERAGE_DIR)/data.list
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

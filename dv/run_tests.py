@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import glob
 import hashlib
+import json
 import os
 import re
 import shlex
@@ -97,10 +98,12 @@ def list_sources(filelist, seen=None):
 
 
 COVERAGE = False
+REUSE = False
+KNOWN = {}
 
 
-def verilator_build(test, build, timeout):
-    """Build once per file list, top and source contents; tests that share them reuse the model."""
+def verilator_folder(test, build):
+    """Model folder named by file list, top and source contents; tests that share them share it."""
     digest = hashlib.sha1(f"{test.filelist}:{test.top}:{COVERAGE}".encode())
     # Included files are not named by the lists, so every source under rtl/ and dv/ counts
     sources = set([test.filelist] + list_sources(test.filelist))
@@ -112,7 +115,12 @@ def verilator_build(test, build, timeout):
         with open(os.path.join(ROOT, path), "rb") as handle:
             digest.update(path.encode() + handle.read())
     key = digest.hexdigest()[:12]
-    folder = os.path.join(build, "verilator", f"{test.top}_{key}")
+    return os.path.join(build, "verilator", f"{test.top}_{key}")
+
+
+def verilator_build(test, build, timeout):
+    """Build once per model folder."""
+    folder = verilator_folder(test, build)
     os.makedirs(folder, exist_ok=True)
     lock = os.path.join(folder, "lock")
     binary = os.path.join(folder, "obj", "V" + test.top)
@@ -164,6 +172,15 @@ def run_one(test, simulator, build, timeout):
         cmd = [hook, folder, test.filelist, test.top, str(test.seed)] + test.plusargs
         code, text, seconds = run(cmd, log, timeout)
     else:
+        # Coverage data of an earlier run of the same model and arguments is reused, along
+        # with its verdict, unless that run failed and the test is not a known issue
+        stamp = os.path.join(folder, "coverage.json")
+        identity = {"model": verilator_folder(test, build), "seed": test.seed, "plusargs": test.plusargs}
+        if COVERAGE and REUSE and os.path.exists(stamp) and os.path.exists(os.path.join(folder, "coverage.dat")):
+            with open(stamp) as handle:
+                recorded = json.load(handle)
+            if recorded["identity"] == identity and (recorded["ok"] or test.name in KNOWN):
+                return recorded["ok"], recorded["why"] + " (reused)", recorded["seconds"], log
         binary, code, text = verilator_build(test, build, timeout)
         if code != 0:
             with open(log, "w") as handle:
@@ -171,8 +188,16 @@ def run_one(test, simulator, build, timeout):
             return False, "Verilator build failed", 0.0, log
         cmd = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"] + test.plusargs
         if COVERAGE:
+            for name in ("coverage.dat", "coverage.json"):
+                if os.path.exists(os.path.join(folder, name)):
+                    os.remove(os.path.join(folder, name))
             cmd.append(f"+verilator+coverage+file+{os.path.join(folder, 'coverage.dat')}")
         code, text, seconds = run(cmd, log, timeout, cwd=folder)
+        ok, why = judge(code, text)
+        if COVERAGE:
+            with open(stamp, "w") as handle:
+                json.dump({"identity": identity, "ok": ok, "why": why, "seconds": seconds}, handle)
+        return ok, why, seconds, log
     ok, why = judge(code, text)
     return ok, why, seconds, log
 
@@ -185,10 +210,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
-    parser.add_argument("--coverage", action="store_true", help="Verilator models with line and branch coverage")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator models with line, branch and cover point coverage; "
+                        "with --sim verilator alone the command tests are left out")
+    parser.add_argument("--reuse", action="store_true",
+                        help="with --coverage, reuse the data of an earlier run of the same model and arguments")
+    parser.add_argument("--coverage-list", help="write the coverage data files of the selected tests here")
     args = parser.parse_args()
-    global COVERAGE
+    global COVERAGE, REUSE, KNOWN
     COVERAGE = args.coverage
+    REUSE = args.reuse
     args.build = os.path.abspath(args.build)
 
     tests = []
@@ -200,11 +231,12 @@ def main():
     if args.test:
         tests = [test for test in tests if test.name in args.test]
     known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
+    KNOWN = known
     simulators = ["sim", "verilator"] if args.sim == "both" else [args.sim]
 
     jobs = []
     for test in tests:
-        if test.kind == "command" and args.coverage:
+        if test.kind == "command" and args.coverage and args.sim == "verilator":
             continue
         for simulator in simulators if test.kind == "sim" else ["command"]:
             jobs.append((test, simulator))
@@ -235,6 +267,19 @@ def main():
                 state = "FAIL"
             print(f"{state:5} {label:50} {seconds:7.1f} s  {why}  {os.path.relpath(log, ROOT) if log != '-' else ''}",
                   flush=True)
+
+    if args.coverage_list:
+        files = []
+        for test, simulator in jobs:
+            if simulator == "verilator":
+                data = os.path.join(args.build, simulator, test.name, "coverage.dat")
+                if os.path.exists(data):
+                    files.append(data)
+                else:
+                    print(f"note: {test.name} [verilator] wrote no coverage data")
+        os.makedirs(os.path.dirname(os.path.abspath(args.coverage_list)), exist_ok=True)
+        with open(args.coverage_list, "w") as handle:
+            handle.write("".join(f"{path}\n" for path in files))
 
     for label in unexpected_passes:
         print(f"note: {label} passed but is listed in dv/known_issues.list")
