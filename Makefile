@@ -57,14 +57,16 @@ layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spe
   LIB_FILES="$(2)" sta -no_init -exit syn/layout_timing.tcl > $(PNR_WORK)/layout_timing_$(1).log 2>&1 \
   || { tail -20 $(PNR_WORK)/layout_timing_$(1).log; exit 1; }
 
+# Every SystemVerilog source under rtl/ and dv/, checked against Verible's formatting
+FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal coverage mutants clean synth pnr \
+.PHONY: all lint lint-verilator lint-slang lint-format test elab model formal coverage mutants clean synth pnr \
   gates equiv
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/bdg_lint.vlt -f $(TOP_F) --top-module bdg_top
@@ -73,6 +75,21 @@ lint-verilator:
 lint-slang:
 	slang --quiet -f $(TOP_F) --top bdg_top
 	slang --quiet -f $(SIM_F) --top bdg_top
+
+# A file fails when its formatted text differs or Verible reports anything, because
+# Verible echoes a file it cannot parse and still exits 0
+lint-format:
+	@mkdir -p $(BUILD)/format
+	@printf '%s\n' $(FORMAT_FILES) | xargs -P $(JOBS) -I{} sh -c \
+	  'out=$(BUILD)/format/$$(echo {} | tr / _); \
+	   verible-verilog-format {} > $$out.txt 2> $$out.err && test ! -s $$out.err && cmp -s {} $$out.txt \
+	   || echo {}' > $(BUILD)/format/differ.txt
+	@test -n "$(FORMAT_FILES)"
+	@if test -s $(BUILD)/format/differ.txt; then \
+	  echo "verible-verilog-format would change or cannot parse these files:"; \
+	  sort $(BUILD)/format/differ.txt | sed 's/^/  /'; exit 1; \
+	fi
+	@echo "verible-verilog-format: $(words $(FORMAT_FILES)) files formatted"
 
 # The Verilator models carry coverage, so that make coverage can reuse their data
 test:
