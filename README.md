@@ -52,10 +52,10 @@ irq <-------+-----+  registers, schedule, time counter, modcod and code tables
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang on each build
+make lint      # Verilator -Wall and slang on each build, Verible formatting
 make elab      # synthesis elaboration check
 make test      # every test under the simulator and Verilator
-make coverage  # line and branch coverage under Verilator
+make coverage  # line, branch and cover point coverage under Verilator
 make formal    # SymbiYosys proofs of the correctness invariants
 make mutants   # planted one-line faults against their tests
 ```
@@ -70,9 +70,11 @@ make gates                 # synthesized top: one top-level test, reset from X
 make equiv               # routed units proved equal to their RTL
 ```
 
-CI runs `bash .ci/run`, which installs its packages and calls `make lint`,
-`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`.
-A step may fail only if it is named in `dv/known_issues.list`.
+CI runs `bash .ci/run`, which installs its packages and runs two lanes side
+by side: `make test` and then `make coverage`, and `make lint`, `make elab`,
+`make formal` and `make mutants`. `make test` builds the Verilator models with
+coverage, so `make coverage` reruns only the tests whose data is missing or
+stale. A step may fail only if it is named in `dv/known_issues.list`.
 `tools/README.rst` says which tool runs each step.
 
 ## Results
