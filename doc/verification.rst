@@ -396,6 +396,13 @@ simulators, so the bursts also differ between them.
        seed
      - Every frame and status record, and the status, frame, opened,
        detected, CRC fail, parity fail and overrun counters
+   * - ``top_random_long``
+     - Six bursts as in ``top_random`` (``+table=long``, seed 21), which
+       take in turn the entries left out of its table: ``r12_k16384`` and
+       ``r23_k16384`` in BPSK and QPSK, ``r23_k4096`` and ``r45_k16384`` in
+       BPSK, one codeword each, with Es/N0 ranges of the same code rate and
+       modulation
+     - As ``top_random``
 
 Resets
 ------

@@ -18,7 +18,23 @@
     random_table.push_back(entry);
   endfunction
 
+  // With +table=long the bursts take the entries of the codes and modulations left out of the
+  // default table, because their bursts run to 35,000 symbols, in turn
+  bit random_in_turn;
+  int random_turn;
+
   function void random_table_fill();
+    string table_name;
+    if ($value$plusargs("table=%s", table_name) && table_name == "long") begin
+      random_in_turn = 1;
+      random_entry(2, 0, 1, 500, 800);
+      random_entry(2, 1, 1, 600, 850);
+      random_entry(5, 0, 1, 500, 800);
+      random_entry(5, 1, 1, 700, 900);
+      random_entry(4, 0, 1, 500, 800);
+      random_entry(8, 0, 1, 550, 800);
+      return;
+    end
     random_entry(0, 0, 2, 500, 800);
     random_entry(0, 1, 3, 600, 850);
     random_entry(3, 1, 2, 700, 900);
@@ -62,6 +78,7 @@
     tries = 0;
     do begin
       if (!b.randomize()) $fatal(1, "burst randomization failed");
+      if (random_in_turn) b.code_pick = random_turn % codes.size();
       code = codes[b.code_pick];
       total = longint'(prof.preamble_len + HEADER_SYMBOLS) +
           longint'(code.codewords) * longint'(UW_SYMBOLS + code.payload_symbols());
@@ -72,6 +89,7 @@
       tries++;
     end while (!ok && tries < 500);
     if (!ok) $fatal(1, "no burst met the random test's limits in %0d draws", tries);
+    random_turn++;
     b.arrival_half_symbols += 20;
     gen.build(b);
     return b;
