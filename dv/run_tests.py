@@ -241,9 +241,25 @@ def main():
         for simulator in simulators if test.kind == "sim" else ["command"]:
             jobs.append((test, simulator))
 
+    # Every Verilator model is built first, the top-level ones ahead, so that no worker waits on
+    # a build that has not started. The simulator and command jobs run while the builds finish,
+    # then the Verilator jobs, the longest of each kind first, so the run does not end on one.
+    def long_first(job):
+        test, simulator = job
+        longest = test.where.startswith("dv/top/") or test.kind == "command" or "target" in test.name
+        return (simulator == "verilator", not longest)
+
+    jobs.sort(key=long_first)
+    models = {}
+    for test, simulator in jobs:
+        if simulator == "verilator" and not (COVERAGE and REUSE):
+            models.setdefault((test.filelist, test.top), test)
+
     passed = failed = expected = 0
     unexpected_passes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test in models.values():
+            pool.submit(verilator_build, test, args.build, args.timeout)
         futures = {pool.submit(run_one, test, simulator, args.build, args.timeout): (test, simulator)
                    for test, simulator in jobs}
         for future in concurrent.futures.as_completed(futures):
