@@ -225,6 +225,8 @@ checked this way.
      - The preamble at the first and at the last hypothesis.
    * - acq_n1024_p8192
      - N = 1,024 with P = 8,192 at L = 8. P = 256 with N = 64 is in acq_seg_l8.
+   * - acq_n512
+     - N = 512, at P = 2,048 with L = 16 and L = 32.
    * - acq_noise_only
      - Windows with no preamble.
    * - acq_time

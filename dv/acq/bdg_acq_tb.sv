@@ -537,6 +537,12 @@ module bdg_acq_tb;
         check_time();
       end
 
+      // N = 512, the one FFT size no other test uses
+      "n512": begin
+        run_job(2048, 16, 9, 32, 100, 2000, 1, 45.0, -30.4, 0.0, 0, 0);
+        run_job(2048, 32, 9, 64, 200, 2000, 1, 90.0, 62.5, -3.0, 0, 0);
+      end
+
       "noise_only": begin
         run_job(1024, 16, 7, 64, 63, 3700, 0, 0.0, 0.0, 0.0, 0, 0);
         run_job(256, 8, 6, 32, 31, 3700, 0, 0.0, 0.0, 0.0, 0, 0);

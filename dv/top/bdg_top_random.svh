@@ -18,13 +18,15 @@
     random_table.push_back(entry);
   endfunction
 
-  // With +table=long the bursts take the entries of the codes and modulations left out of the
-  // default table, because their bursts run to 35,000 symbols, in turn
+  // With +in_turn the bursts take the table's entries in turn. +table=long takes in turn the
+  // codes and modulations left out of the default table, because their bursts run to 35,000
+  // symbols.
   bit random_in_turn;
   int random_turn;
 
   function void random_table_fill();
     string table_name;
+    random_in_turn = $test$plusargs("in_turn");
     if ($value$plusargs("table=%s", table_name) && table_name == "long") begin
       random_in_turn = 1;
       random_entry(2, 0, 1, 500, 800);
