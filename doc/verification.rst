@@ -396,6 +396,10 @@ simulators, so the bursts also differ between them.
        seed
      - Every frame and status record, and the status, frame, opened,
        detected, CRC fail, parity fail and overrun counters
+   * - ``top_random_in_turn``
+     - Twelve bursts as in ``top_random`` (``+in_turn``, seed 22), which take
+       the twelve entries of its table in turn, so that every one is decoded
+     - As ``top_random``
    * - ``top_random_long``
      - Six bursts as in ``top_random`` (``+table=long``, seed 21), which
        take in turn the entries left out of its table: ``r12_k16384`` and
@@ -720,6 +724,57 @@ what it writes under ``build/theory``. They are listed in
 
 These are checks of the model. The targets on the design are measured by the
 unit testbenches and the loop harness.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs two lanes side by side on a clean clone. One lane runs
+``make test`` and then ``make coverage``, the other ``make lint``,
+``make elab``, ``make formal`` and ``make mutants``. A lane stops at its
+first failing step. Every step writes its own log under ``build/ci``, the
+logs are printed in step order once both lanes are done, and CI fails when
+a step fails that ``dv/known_issues.list`` does not name.
+
+``make test`` builds every Verilator model first, the top-level ones ahead,
+because a test that waits on a build holds a worker, and then starts the
+longest tests first. Its Verilator models carry coverage, and each Verilator
+test leaves its coverage data and verdict beside its log. ``make coverage``
+reuses them for every test whose model and arguments are unchanged and whose
+run passed or is a listed known issue, and runs the others, so it also works
+alone.
+
+The step times below were measured one step at a time with ``JOBS=2`` on
+the 8-core development machine while other jobs kept its load average at 20
+to 36, so they are far longer than on an idle machine and do not add up to a
+CI time. The clean-clone time of ``.ci/run`` itself has not been measured
+here.
+
+.. list-table:: Step times with ``JOBS=2`` on a shared machine
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Note
+   * - ``make lint``
+     - 57 s
+     - 45 s of Verilator and slang, 12 s of Verible formatting
+   * - ``make elab``
+     - 3 s
+     -
+   * - ``make test``
+     - 3,941 s
+     - 241 jobs from cold. The two top-level Verilator models took 56
+       minutes to build, past the runner's 900-s limit, so a later test
+       finished each build, and the other 13 models 1 to 10 minutes each. The
+       four theory checks ended at once in this run, because the Python it
+       used had no SciPy, and took 524 s on their own with one job
+   * - ``make coverage`` after ``make test``
+     - 7 s
+     - all 118 Verilator tests reused
+   * - ``make formal``, ``make mutants``
+     - not measured
+     - unchanged by the two lanes
+
 
 Limitations
 -----------
