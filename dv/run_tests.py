@@ -136,7 +136,9 @@ def verilator_build(test, build, timeout):
                "-CFLAGS", "-O1", "--output-split", "20000"]
         if COVERAGE:
             cmd += ["--coverage-line", "--coverage-user"]
-        code, text, _ = run(cmd, os.path.join(folder, "build.log"), timeout)
+        # A build is allowed four times a test's limit, because on a loaded machine the top-level
+        # model's largest file alone took over 15 minutes, and a build cut off starts it again
+        code, text, _ = run(cmd, os.path.join(folder, "build.log"), 4 * timeout)
         if code == 0 and os.path.exists(binary):
             open(stamp, "w").close()
         return binary, code, text
