@@ -764,8 +764,9 @@ here.
    * - ``make test``
      - 3,941 s
      - 241 jobs from cold. The two top-level Verilator models took 56
-       minutes to build, past the runner's 900-s limit, so a later test
-       finished each build, and the other 13 models 1 to 10 minutes each. The
+       minutes to build, past the runner's 900-s limit at the time, so a
+       later test finished each build (builds now get four times a test's
+       limit), and the other 13 models 1 to 10 minutes each. The
        four theory checks ended at once in this run, because the Python it
        used had no SciPy, and took 524 s on their own with one job
    * - ``make coverage`` after ``make test``
