@@ -92,7 +92,7 @@ requirements' targets are unchanged; a missed one is listed in
 | Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.095 under Verilator (seed 11; hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
 | Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 979,137 measured symbols; a burst holds at most 992,305 symbols by its field widths, so 1e6 in one burst has not been shown (known issue) | `make test` (`loop_ramp_target`) |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
-| Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 66 of 73 cover points hit, 3 of the others listed as known issues and 4 left to acq_n512 and top_random_in_turn, which were added after that run | `make coverage` |
+| Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 66 of 73 cover points hit and 3 of the others listed as known issues; the FFT size 512 was then hit by the added acq_n512 under Verilator, and the three code and modulation pairs left are for the added top_random_in_turn, which has not run under Verilator | `make coverage` |
 | Clock | 425 MHz at the slow corner | every unit and the full design meet it in static timing after synthesis | `make synth` |
 | Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | all eleven units pass, ctl, acq and ldp at reduced sizes (`PNR_SMALL=1`); the top was not laid out | `make pnr` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | tim, pll, dmp and out proved equal; top_smoke and the reset check pass on the full-size netlist | `make equiv`, `make gates` |
