@@ -772,9 +772,12 @@ here.
    * - ``make coverage`` after ``make test``
      - 7 s
      - all 118 Verilator tests reused
-   * - ``make formal``, ``make mutants``
+   * - ``make formal``
+     - 517 s
+     - every proof passed
+   * - ``make mutants``
      - not measured
-     - unchanged by the two lanes
+     -
 
 
 Limitations
