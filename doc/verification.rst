@@ -757,13 +757,15 @@ here.
      - Note
    * - ``make lint``
      - 57 s
-     - 45 s of Verilator and slang, 12 s of Verible formatting
+     - 45 s of Verilator and slang, 12 s of Verible formatting, which named
+       six files that are not yet formatted
    * - ``make elab``
      - 3 s
      -
    * - ``make test``
      - 3,941 s
-     - 241 jobs from cold. The two top-level Verilator models took 56
+     - 241 jobs from cold, before acq_n512 and top_random_in_turn were
+       added. The two top-level Verilator models took 56
        minutes to build, past the runner's 900-s limit at the time, so a
        later test finished each build (builds now get four times a test's
        limit), and the other 13 models 1 to 10 minutes each. The
@@ -778,7 +780,6 @@ here.
    * - ``make mutants``
      - not measured
      -
-
 
 Limitations
 -----------
