@@ -53,10 +53,10 @@ irq <-------+-----+  registers, schedule, time counter, modcod and code tables
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang on each build
+make lint      # Verilator -Wall and slang on each build, Verible formatting
 make elab      # synthesis elaboration check
 make test      # every test under the simulator and Verilator
-make coverage  # line and branch coverage under Verilator
+make coverage  # line, branch and cover point coverage under Verilator
 make formal    # SymbiYosys proofs of the correctness invariants
 make mutants   # planted one-line faults against their tests
 ```
@@ -71,9 +71,11 @@ make gates                 # synthesized top: one top-level test, reset from X
 make equiv               # routed units proved equal to their RTL
 ```
 
-CI runs `bash .ci/run`, which installs its packages and calls `make lint`,
-`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`.
-A step may fail only if it is named in `dv/known_issues.list`.
+CI runs `bash .ci/run`, which installs its packages and runs two lanes side
+by side: `make test` and then `make coverage`, and `make lint`, `make elab`,
+`make formal` and `make mutants`. `make test` builds the Verilator models with
+coverage, so `make coverage` reruns only the tests whose data is missing or
+stale. A step may fail only if it is named in `dv/known_issues.list`.
 `tools/README.rst` says which tool runs each step.
 
 ## Results
@@ -92,7 +94,7 @@ requirements' targets are unchanged; a missed one is listed in
 | Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.095 under Verilator (seed 11; hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
 | Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness under both simulators; at the top level the capture ring holds about 65,000 symbols of a burst (known issue) | `make test` (`loop_ramp_target`) |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
-| Coverage | 90% of lines and branches | 99.0% of lines, 98.6% of branches | `make coverage` |
+| Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 66 of 73 cover points hit and 3 of the others listed as known issues; the FFT size 512 was then hit by the added acq_n512 under Verilator, and the three code and modulation pairs left are for the added top_random_in_turn, which has not run under Verilator | `make coverage` |
 | Clock | 425 MHz at the slow corner | every unit and the full design meet it in static timing after synthesis | `make synth` |
 | Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | all eleven units pass, ctl, acq and ldp at reduced sizes (`PNR_SMALL=1`); the top was not laid out | `make pnr` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | tim, pll, dmp and out proved equal; top_smoke and the reset check pass on the full-size netlist | `make equiv`, `make gates` |
