@@ -28,42 +28,42 @@ module bdg_top
     input  logic                   s_axil_awvalid,
     output logic                   s_axil_awready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  logic [2:0]             s_axil_awprot,
+    input  logic [            2:0] s_axil_awprot,
     input  logic                   s_axil_wvalid,
     output logic                   s_axil_wready,
     input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic [3:0]             s_axil_wstrb,
+    input  logic [            3:0] s_axil_wstrb,
     output logic                   s_axil_bvalid,
     input  logic                   s_axil_bready,
-    output logic [1:0]             s_axil_bresp,
+    output logic [            1:0] s_axil_bresp,
     input  logic                   s_axil_arvalid,
     output logic                   s_axil_arready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  logic [2:0]             s_axil_arprot,
+    input  logic [            2:0] s_axil_arprot,
     output logic                   s_axil_rvalid,
     input  logic                   s_axil_rready,
     output logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic [1:0]             s_axil_rresp,
+    output logic [            1:0] s_axil_rresp,
 
     // DMA write master
-    output logic [AXI_ID_W-1:0]       m_axi_awid,
+    output logic [      AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_WIDTH-1:0] m_axi_awaddr,
-    output logic [7:0]                m_axi_awlen,
-    output logic [2:0]                m_axi_awsize,
-    output logic [1:0]                m_axi_awburst,
+    output logic [               7:0] m_axi_awlen,
+    output logic [               2:0] m_axi_awsize,
+    output logic [               1:0] m_axi_awburst,
     output logic                      m_axi_awlock,
-    output logic [3:0]                m_axi_awcache,
-    output logic [2:0]                m_axi_awprot,
-    output logic [3:0]                m_axi_awqos,
+    output logic [               3:0] m_axi_awcache,
+    output logic [               2:0] m_axi_awprot,
+    output logic [               3:0] m_axi_awqos,
     output logic                      m_axi_awvalid,
     input  logic                      m_axi_awready,
-    output logic [AXI_DATA_W-1:0]     m_axi_wdata,
-    output logic [AXI_STRB_W-1:0]     m_axi_wstrb,
+    output logic [    AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [    AXI_STRB_W-1:0] m_axi_wstrb,
     output logic                      m_axi_wlast,
     output logic                      m_axi_wvalid,
     input  logic                      m_axi_wready,
-    input  logic [AXI_ID_W-1:0]       m_axi_bid,
-    input  logic [1:0]                m_axi_bresp,
+    input  logic [      AXI_ID_W-1:0] m_axi_bid,
+    input  logic [               1:0] m_axi_bresp,
     input  logic                      m_axi_bvalid,
     output logic                      m_axi_bready,
 
@@ -136,7 +136,7 @@ module bdg_top
       .rx_rst_n      (rx_rst_n),
       .fe_ctl        (fe_ctl),
       .win_desc      (win_desc),
-      .cfg(cfg_bus),
+      .cfg           (cfg_bus),
       .modcod_rd     (modcod_rd),
       .code_wr       (code_wr),
       .dma_ctl       (dma_ctl),
@@ -172,7 +172,7 @@ module bdg_top
       .clk  (clk),
       .rst_n(rx_rst_n),
       .ring (acq_port),
-      .cfg(cfg_bus),
+      .cfg  (cfg_bus),
       .evt  (evt)
   );
 
@@ -224,14 +224,14 @@ module bdg_top
       .MAX_COLS        (MAX_COLS),
       .CODE_TABLE_DEPTH(CODE_TABLE_DEPTH)
   ) u_ldp (
-      .clk    (clk),
-      .rst_n  (rx_rst_n),
-      .in_tok (llr_to_ldp),
-      .out_tok(ldp_to_out),
-      .bank   (ldp_bank),
+      .clk         (clk),
+      .rst_n       (rx_rst_n),
+      .in_tok      (llr_to_ldp),
+      .out_tok     (ldp_to_out),
+      .bank        (ldp_bank),
       .release_bank(ldp_release),
-      .code_wr(code_wr),
-      .cfg    (cfg_bus)
+      .code_wr     (code_wr),
+      .cfg         (cfg_bus)
   );
 
   bdg_out u_out (
@@ -241,7 +241,7 @@ module bdg_top
       .bank        (out_bank),
       .release_bank(out_release),
       .rec         (rec),
-      .cfg(cfg_bus),
+      .cfg         (cfg_bus),
       .evt         (evt)
   );
 
