@@ -437,6 +437,17 @@ simulators, so the bursts also differ between them.
        times while the replay releases words behind it (seeds 24 and 21, the
        second being the seed of ``top_long_burst``)
      - The same checks as ``top_long_burst``, with the overrun counter at 0
+   * - ``top_random_in_turn``
+     - Twelve bursts as in ``top_random`` (``+in_turn``, seed 22), which take
+       the twelve entries of its table in turn, so that every one is decoded
+     - As ``top_random``
+   * - ``top_random_long``
+     - Six bursts as in ``top_random`` (``+table=long``, seed 21), which
+       take in turn the entries left out of its table: ``r12_k16384`` and
+       ``r23_k16384`` in BPSK and QPSK, ``r23_k4096`` and ``r45_k16384`` in
+       BPSK, one codeword each, with Es/N0 ranges of the same code rate and
+       modulation
+     - As ``top_random``
 
 The long bursts use a symbol-rate error of at most 2 ppm, which drifts the
 model (it tracks no timing) by 0.11 symbol over 52,800 symbols. A window may
@@ -701,11 +712,125 @@ largest lag is 3,290 clocks inside the drain margin.
 Cover points
 ------------
 
-The scoreboard samples a covergroup on every status record: each flag
-(missed, configuration error, window cut, overrun, no detection, empty entry,
-truncated, slip), the frame count (none, each value up to 15, and 16 to
-63), frames with a failed CRC or parity, and a peak at hypothesis 0. Under
-Verilator they are read from the coverage data file (``--coverage-user``).
+Every cover point of the test plan is a covergroup bin, sampled where a
+testbench sees the event: in the host and scoreboard for records, at the
+top-level ports for resets and input gaps, and at a unit's ports where only
+that unit's tests reach the case. The covergroups sit in files of their own
+(``dv/common/bdg_tb_cover.svh`` and a ``bdg_<unit>_cover.sv`` bound into each
+testbench that samples one). Under Verilator the hits are read from each
+test's coverage data file (``--coverage-user``), where a bin is named
+``group.point.bin``. ``make coverage`` sums them over every Verilator test and
+fails on a bin that no test hits, unless ``dv/known_issues.list`` carries it
+as ``cover.group.point.bin`` with its reason. It also fails when a covergroup
+of ``dv/`` has no data at all, or a listed bin does not exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Cover point
+     - Sampled
+     - Hit when
+   * - ``bdg_frame_cg.code``, one bin per shipped code and modulation
+       (``bpsk_r12_k1024`` to ``qpsk_r45_k16384``)
+     - top, each frame record compared
+     - the frame decoded with CRC and parity ok, for each of the nine codes in
+       BPSK and in QPSK
+   * - ``bdg_frame_cg.iterations_at_cap``, ``bdg_frame_cg.early_termination``
+     - top, each frame record compared
+     - the frame took the iteration cap, or stopped below it with parity ok
+   * - ``bdg_status_cg.<flag>.set`` for ``missed``, ``config_err``,
+       ``win_cut``, ``overrun``, ``no_detect``, ``empty_entry``,
+       ``truncated`` and ``slip``
+     - top, each status record
+     - the flag is set
+   * - ``bdg_status_cg.frames``
+     - top, each status record
+     - no frame, one, and 2 to 63 frames
+   * - ``bdg_status_cg.crc_fail``, ``bdg_status_cg.parity_fail``
+     - top, each status record
+     - a frame of the burst failed its CRC or its parity check
+   * - ``bdg_status_cg.offset_bin_edge``
+     - top, each status record
+     - the burst's residual offset is within 0.01 bin of a half bin
+       (0.49 to 0.51 bin modulo one bin)
+   * - ``bdg_status_cg.offset_search_limit``
+     - top, each status record
+     - the offset lies in the outermost bin searched, at least the bin limit
+       less half a bin
+   * - ``bdg_capture_cg.burst_across_wrap``
+     - top, ``top_ring_wrap`` once its records are checked
+     - a window was stored across the end of the capture ring
+   * - ``bdg_top_reset_cg.rst_n_mid_traffic``
+     - top ports
+     - ``rst_n`` falls while the DMA port has a record in flight (AW or W
+       valid, or a response outstanding) and a sample was taken within 64
+       clocks
+   * - ``bdg_top_reset_cg.rst_n_first_clock_register``,
+       ``bdg_top_reset_cg.rst_n_first_clock_sample``
+     - top ports
+     - a register access or a sample is presented in the first clock with
+       ``rst_n`` high
+   * - ``bdg_top_reset_cg.rx_reset_mid_traffic``
+     - top ports
+     - ``s_axis_iq_tready`` falls with ``rst_n`` high (a receive reset)
+       within 64 clocks of a sample
+   * - ``bdg_top_reset_cg.rx_reset_first_clock_sample``
+     - top ports
+     - a sample is presented in the first clock of ``s_axis_iq_tready`` high
+       after a receive reset
+   * - ``bdg_top_reset_cg.dma_reset_mid_traffic``
+     - top ports
+     - a CTRL write with ``dma_reset`` is taken while the DMA port has a
+       record in flight
+   * - ``bdg_top_input_cg.valid_gap``
+     - top ports
+     - 16 clocks or more without a sample, then samples in four
+       back-to-back clocks
+   * - ``bdg_acq_cg.preamble_length`` (256, 8,192),
+       ``bdg_acq_cg.segment_length`` (8, 64), ``bdg_acq_cg.fft_size``
+       (64 to 1,024)
+     - acquisition unit, each result that is not a skip
+     - the window was searched with that setting
+   * - ``bdg_acq_cg.peak_first_hypothesis``,
+       ``bdg_acq_cg.peak_last_hypothesis``
+     - acquisition unit, each result that is not a skip
+     - a detection at hypothesis 0, or at 2W - 1
+   * - ``bdg_fe_cg.cic_ratio`` (1, 2,048)
+     - front-end unit, each run start
+     - the run decimates by R = 1, or by R = 2,048
+   * - ``bdg_ldp_cg.iterations_one``, ``bdg_ldp_cg.iterations_at_cap``,
+       ``bdg_ldp_cg.early_termination``
+     - decoder unit, each codeword token out
+     - one iteration, the cap, or parity ok below the cap
+   * - ``bdg_dmp_cg.header_index`` (0, 63), ``bdg_dmp_cg.empty_entry``
+     - demapper unit, modcod table reads
+     - the header decoded to index 0 or 63, or named an entry without the
+       valid bit
+   * - ``bdg_dma_cg.write_response`` (``okay``, ``slverr``, ``decerr``)
+     - DMA unit, each B handshake
+     - the response was seen
+   * - ``bdg_dma_cg.bursts_outstanding.eight``
+     - DMA unit, each AW handshake
+     - eight bursts are outstanding after it
+   * - ``bdg_dma_cg.frame_ring_wrap``, ``bdg_dma_cg.status_ring_wrap``
+     - DMA unit, each AW handshake
+     - the burst starts at a lower offset of its ring than the previous one
+   * - ``bdg_dma_cg.frame_tail_full``, ``bdg_dma_cg.status_tail_full``
+     - DMA unit
+     - a record's first beat has waited four clocks with nothing outstanding,
+       so the issue pointer equals the head, and its length exceeds the free
+       space before the host's tail
+   * - ``bdg_dma_cg.rst_n_first_clock_record``,
+       ``bdg_dma_cg.rx_reset_first_clock_record``,
+       ``bdg_dma_cg.dma_reset_first_clock_record``
+     - DMA unit
+     - a record beat is presented in the first clock after the reset (for the
+       DMA reset, the clock after ``reset_done``)
+
+The DMA reset has no first-clock point at the top level, because the
+specification gives no clock for the first AW after ``reset_done`` (see
+Resets above).
 
 Theory checks
 -------------
@@ -750,6 +875,62 @@ what it writes under ``build/theory``. They are listed in
 
 These are checks of the model. The targets on the design are measured by the
 unit testbenches and the loop harness.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs two lanes side by side on a clean clone. One lane runs
+``make test`` and then ``make coverage``, the other ``make lint``,
+``make elab``, ``make formal`` and ``make mutants``. A lane stops at its
+first failing step. Every step writes its own log under ``build/ci``, the
+logs are printed in step order once both lanes are done, and CI fails when
+a step fails that ``dv/known_issues.list`` does not name.
+
+``make test`` builds every Verilator model first, the top-level ones ahead,
+because a test that waits on a build holds a worker, and then starts the
+longest tests first. Its Verilator models carry coverage, and each Verilator
+test leaves its coverage data and verdict beside its log. ``make coverage``
+reuses them for every test whose model and arguments are unchanged and whose
+run passed or is a listed known issue, and runs the others, so it also works
+alone.
+
+The step times below were measured one step at a time with ``JOBS=2`` on
+the 8-core development machine while other jobs kept its load average at 20
+to 36, so they are far longer than on an idle machine and do not add up to a
+CI time. The clean-clone time of ``.ci/run`` itself has not been measured
+here.
+
+.. list-table:: Step times with ``JOBS=2`` on a shared machine
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Note
+   * - ``make lint``
+     - 57 s
+     - 45 s of Verilator and slang, 12 s of Verible formatting, which named
+       six files that are not yet formatted
+   * - ``make elab``
+     - 3 s
+     -
+   * - ``make test``
+     - 3,941 s
+     - 241 jobs from cold, before acq_n512 and top_random_in_turn were
+       added. The two top-level Verilator models took 56
+       minutes to build, past the runner's 900-s limit at the time, so a
+       later test finished each build (builds now get four times a test's
+       limit), and the other 13 models 1 to 10 minutes each. The
+       four theory checks ended at once in this run, because the Python it
+       used had no SciPy, and took 524 s on their own with one job
+   * - ``make coverage`` after ``make test``
+     - 7 s
+     - all 118 Verilator tests reused
+   * - ``make formal``
+     - 517 s
+     - every proof passed
+   * - ``make mutants``
+     - not measured
+     -
 
 Limitations
 -----------
