@@ -55,7 +55,32 @@ test`` does (exit 0, a ``TEST PASSED`` line with checks, no error):
   enough. ``GATES_RESET_CLOCKS`` sets another length.
 * ``top_smoke`` runs with the seed and plusargs of the top-level test list.
 
-Results of ``make gates`` at full size, with three threads:
+Results of ``make gates JOBS=3`` at full size on commit ``b2b0f17``, on a
+machine shared with other jobs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - Synthesis of ``bdg_top``
+     - 501,747 cells, 111,259 registers, 510,933 um², path report slack
+       +60.7 ps, estimate +332 ps
+     - about 470 s
+   * - Reset check, one clock of reset
+     - passed, 640 checks, all ten outputs known in each of the 64 clocks
+     - 14.7 s
+   * - ``top_smoke``
+     - passed, 75 checks
+     - 19.0 s
+   * - ``make gates`` in all
+     - passed
+     - 506 s
+
+The only RTL change from ``b2b0f17`` to the sign-off commit is the
+formatting of ``rtl/top/bdg_top.sv``. An earlier run, on a commit before
+the six-bit codeword count, with three threads on a quiet machine:
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +170,66 @@ An earlier trial with every X free had ended with no answer on the
 synthesized netlists of ``bdg_dma``, ``bdg_llr``, ``bdg_acq`` and
 ``bdg_ldp``. With X as don't-care, the synthesized ``bdg_dma`` was proved
 in 28 s.
+
+Results of ``make equiv`` on the sign-off commit, each unit against the
+layout that ``make pnr`` made of it for sign-off (see *Synthesis and
+timing*, section "Sign-off layouts"), with two or three threads on the
+shared machine. The units were run in small groups as their layouts ended,
+such as ``make equiv EQUIV_UNITS="dmp ctl" JOBS=3``, each on the branch as
+it stood then, whose RTL of that unit is the RTL of the sign-off commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells in the routed netlist
+     - X in the reference
+     - Result
+     - Proof
+     - Unit in all
+   * - bdg_ctl
+     - reduced (``CODE_TABLE_DEPTH=256``)
+     - 96,971
+     - don't-care
+     - equivalent
+     - 297 s
+     - 406 s
+   * - bdg_tim
+     - full
+     - 37,104
+     - don't-care
+     - equivalent
+     - 142 s
+     - 187 s
+   * - bdg_pll
+     - full
+     - 33,682
+     - don't-care
+     - equivalent
+     - 337 s
+     - 363 s
+   * - bdg_dmp
+     - full
+     - 33,363
+     - don't-care
+     - equivalent
+     - 147 s
+     - 194 s
+   * - bdg_out
+     - full
+     - 26,559
+     - don't-care
+     - equivalent
+     - 38 s
+     - 58 s
+   * - bdg_dma
+     - full
+     - 15,372
+     - don't-care
+     - equivalent
+     - 19 s
+     - 27 s
 
 Results of ``make equiv`` on commit ``c178bfa``, on layouts of that commit
 made by ``make pnr`` (``PNR_SMALL=1`` where the sizes column says reduced),
@@ -324,12 +409,12 @@ equivalent at ``out_link.desc[88]``, the ``res.locked`` bit (exit 1, 243 s).
 Not run
 -------
 
+* On the sign-off commit, ``bdg_fe``, ``bdg_cap``, ``bdg_acq``, ``bdg_llr``
+  and ``bdg_ldp`` were not proved, because their layouts or the proof did
+  not finish by the time of this commit.
 * On commit ``c178bfa``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and
   ``bdg_out`` were not laid out or proved again. Their last proofs are the
   earlier ones above.
-* ``bdg_pll`` has not been laid out again since its split into modules, and
-  ``make equiv`` has not been run on it since. The split is covered by
-  ``make equiv-rtl`` on synthesized netlists only.
 * The netlist simulation runs the synthesized netlist, not a routed one, and
   without timing. ``make gates`` runs ``top_smoke``, and only
   ``top_main_path`` besides it has run on the netlist. The other top-level

@@ -8,9 +8,10 @@ and smaller arrays stay flops. The constraints are in ``syn/bdg_top.sdc`` and
 the settings of the flow in ``syn/``; ``tools/README.rst`` names the tool that
 runs each step and lists the synthesis settings that were tried.
 
-Every figure below was measured on the tree as it stood when this page was
-written, with the acquisition and DMA units in the middle of edits, so the
-figures of those two units will move.
+Each table below says which commit or run its figures come from. The
+tables without one were measured before the six-bit codeword count, and the
+sign-off figures are those of "Sign-off layouts" and of the ``bdg_top`` row
+of "Size and setup timing".
 
 Synthesis settings
 ------------------
@@ -546,6 +547,92 @@ path at WC is now the input ``replay.desc_ready`` to ``release_word[1]``,
 again through the hold buffers of an input, so it is the first place to look
 if this unit misses after a change.
 
+Sign-off layouts
+----------------
+
+For sign-off every unit was laid out again by ``make pnr PNR_UNIT=<unit>
+JOBS=3`` (with ``PNR_SMALL=1`` for ``bdg_ctl``, ``bdg_acq`` and
+``bdg_ldp``), up to five at once on the shared machine. Each was laid out
+from the branch as it stood when its layout began, and the second column
+names that commit. The RTL of each unit did not change from there to the
+sign-off commit, and ``make equiv`` proved every one of these layouts
+against the RTL of the sign-off commit (see "Sign-off checks"). Cells are
+standard cells after layout, fill excluded, and the slacks are the worst
+by OpenSTA on the routed netlist with its parasitics. Every total negative
+slack was 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout from
+     - Cells after layout
+     - Router violations
+     - Setup (WC)
+     - Setup (BC)
+     - Hold (WC)
+     - Hold (BC)
+     - Result
+   * - bdg_ctl
+     - ``80e25b7``
+     - 100,569
+     - 0
+     - +277.2 ps
+     - +648.8 ps
+     - +62.7 ps
+     - +25.9 ps
+     - passed
+   * - bdg_tim
+     - ``25cab52``
+     - 38,608
+     - 0
+     - +374.5 ps
+     - +729.3 ps
+     - +50.3 ps
+     - +21.7 ps
+     - passed
+   * - bdg_pll
+     - ``25cab52``
+     - 34,976
+     - 0
+     - +459.3 ps
+     - +721.8 ps
+     - +37.0 ps
+     - +24.1 ps
+     - passed
+   * - bdg_dmp
+     - ``25cab52``
+     - 34,591
+     - 0
+     - +433.3 ps
+     - +714.7 ps
+     - +43.0 ps
+     - +22.4 ps
+     - passed
+   * - bdg_out
+     - ``80e25b7``
+     - 27,710
+     - 0
+     - +579.4 ps
+     - +797.6 ps
+     - +33.8 ps
+     - +21.2 ps
+     - passed
+   * - bdg_dma
+     - ``4499b9c``
+     - 19,784
+     - 0
+     - +188.8 ps
+     - +607.9 ps
+     - +51.0 ps
+     - +20.8 ps
+     - passed
+
+The hold repair of ``bdg_llr`` and ``bdg_ldp`` now aims at 10 ps
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because both had ended within
+5 ps of zero at BC with a repair aimed at zero. As for ``bdg_cap``, the
+margin changes what the repair aims at and no check.
+
 Macro placement
 ---------------
 
@@ -614,8 +701,10 @@ checks".
 Not run
 -------
 
+* The sign-off layouts of ``bdg_fe``, ``bdg_cap``, ``bdg_acq``, ``bdg_llr``
+  and ``bdg_ldp`` did not finish by the time of this commit.
 * Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
   top at reduced sizes.
-* Equivalence proofs of the routed ``bdg_ctl``, ``bdg_fe``, ``bdg_cap``,
-  ``bdg_acq``, ``bdg_llr``, ``bdg_ldp`` and ``bdg_dma`` (see "Sign-off
-  checks").
+* ``make synth SYNTH_UNIT=<unit>`` has not been run again for the unit rows
+  of "Size and setup timing", which were measured before the six-bit
+  codeword count.
