@@ -1,5 +1,7 @@
 // Binding of the replayed sample checker
-bind bdg_cap bdg_cap_fv_chk u_fv_chk (
+bind bdg_cap bdg_cap_fv_chk #(
+    .WINDOW_LEN_W(WINDOW_LEN_W)
+) u_fv_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .win_valid        (win.valid),

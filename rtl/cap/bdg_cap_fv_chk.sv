@@ -6,7 +6,9 @@
 // checker keeps a copy of every stored window sample it sees.
 module bdg_cap_fv_chk
   import bdg_pkg::*;
-(
+#(
+    parameter int WINDOW_LEN_W = 32
+) (
     input logic clk,
     input logic rst_n,
 
@@ -42,7 +44,7 @@ module bdg_cap_fv_chk
     input logic                           acq_rd_last
 );
 
-  localparam int INDEX_W = RING_INDEX_W + 2;
+  localparam int INDEX_W = WINDOW_LEN_W + 1;
   localparam logic signed [INDEX_W-1:0] INDEX_ONE = 1;
   localparam logic signed [INDEX_W-1:0] INDEX_LEAD = REPLAY_LEAD;
 
