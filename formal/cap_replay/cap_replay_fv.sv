@@ -9,7 +9,9 @@ module cap_replay_fv
 #(
     parameter int RING_SAMPLES = 8,
     parameter int QUEUE_DEPTH = 2,
-    parameter int MAX_WINDOW = 8,
+    // Windows of up to two laps of the ring, and indices that fit them
+    parameter int MAX_WINDOW = 16,
+    parameter int WINDOW_LEN_W = 5,
     parameter int TAG_WINDOW_W = 8,
     // Reads reach index 15 + 6
     parameter int WATCH_INDEX_W = 5,
@@ -59,7 +61,8 @@ module cap_replay_fv
 
   bdg_cap #(
       .RING_SAMPLES(RING_SAMPLES),
-      .QUEUE_DEPTH (QUEUE_DEPTH)
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .WINDOW_LEN_W(WINDOW_LEN_W)
   ) u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -271,6 +274,7 @@ module cap_replay_fv
   logic [TAG_WINDOW_W-1:0] replay_window;
   logic [2*SAMPLE_W-1:0] expected_beat;
   logic signed [RING_INDEX_W+1:0] preamble_start;
+  logic signed [RING_INDEX_W+1:0] replay_first_index;
 
   assign replay.ready = replay_ready;
   assign replay.desc_ready = replay_desc_ready;
@@ -285,6 +289,7 @@ module cap_replay_fv
     end else if (replay.desc_valid && replay.desc_ready) begin
       replay_on <= replay.desc.kind == DESC_START && !replay.desc.skip;
       replay_expected <= preamble_start;
+      replay_first_index <= preamble_start;
       replay_window <= window_of[replay.desc.burst_id[1:0]];
     end else if (replay.valid && replay.ready) begin
       replay_expected <= replay_expected + 1'b1;
@@ -399,11 +404,48 @@ module cap_replay_fv
     end
     // Windows of at most MAX_WINDOW samples
     assume (!(sample_now && window_index >= TAG_INDEX_W'(MAX_WINDOW - 1)));
+    // The preamble index is a window index
+    assume (res_index < RING_INDEX_W'(2 ** WINDOW_LEN_W));
+  end
+
+  // Release against the replay. The replay's next word is its pending RAM
+  // read, or else the word of its reader's next index, which is the window's
+  // first word during the lead-in. A release past it, or a write a lap past
+  // it, would overwrite a sample before its replay, and this is seen here
+  // before a beat comes out wrong.
+  localparam int RING_WORDS = RING_SAMPLES / RING_WORD_LANES;
+  localparam int WORD_W = $clog2(RING_WORDS) + 1;
+
+  logic replay_needs;
+  logic [WORD_W-1:0] replay_next_word;
+  logic [WORD_W-1:0] replay_next_ahead;
+  logic [WORD_W-1:0] writer_past_replay;
+
+  always_comb begin
+    replay_needs = u_dut.replay_ram_request || u_dut.u_replay_reader.active;
+    if (u_dut.replay_ram_request) begin
+      replay_next_word = u_dut.replay_ram_word;
+    end else if (u_dut.u_replay_reader.index < 0) begin
+      replay_next_word = u_dut.replay_first;
+    end else begin
+      replay_next_word = u_dut.replay_first +
+          WORD_W'(u_dut.u_replay_reader.index >>> $clog2(RING_WORD_LANES));
+    end
+    replay_next_ahead  = replay_next_word - u_dut.release_word;
+    writer_past_replay = u_dut.writer_ram_word - replay_next_word;
   end
 
   // The properties
   always_comb begin
     if (rst_n) begin
+      // Release and writes behind the replay's next word
+      if (replay_needs) begin
+        assert (replay_next_ahead <= WORD_W'(RING_WORDS));
+        if (u_dut.writer_ram_write) begin
+          assert (writer_past_replay < WORD_W'(RING_WORDS));
+        end
+      end
+
       // Replay beats: the next index of the burst's own window, or a zero lead-in
       if (replay.valid) begin
         assert (replay_on);
@@ -427,6 +469,19 @@ module cap_replay_fv
     end
   end
 
+  // The writer one lap into the burst being replayed, which needs the
+  // release to follow the replay's reads, because the replay started in the
+  // window's first word
+  logic [WORD_W-1:0] write_offset;
+  logic lap_write;
+
+  always_comb begin
+    write_offset = u_dut.writer_ram_word - u_dut.replay_first;
+    lap_write = u_dut.writer_ram_write && replay_on && window_open
+        && window_number - 1'b1 == replay_window && write_offset >= WORD_W'(RING_WORDS)
+        && replay_first_index < $signed((RING_INDEX_W + 2)'(RING_WORD_LANES));
+  end
+
   // Reachability
   always_comb begin
     if (rst_n) begin
@@ -437,6 +492,7 @@ module cap_replay_fv
       cover (watch_read && acq.rd_ready && !watch_seen && watch_closed);
       cover (read_push && read_count != '0 && read_beat);
       cover (empty_now && sow_now);
+      cover (lap_write);
       cover (replay.desc_valid && replay.desc.kind == DESC_START && replay.desc.acq.detect
              && replay.desc.skip);
     end
