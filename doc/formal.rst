@@ -18,14 +18,15 @@ and top-level tests check it in simulation (see Simulation counterparts).
 Results
 -------
 
-Times are wall-clock times of one ``make formal JOBS=2`` run on an 8-core
-machine shared with other work (load average 20 to 35 throughout), so two
-tasks ran side by side and each ran far slower than it would on an idle core.
-The whole target, covers and the nine planted faults included, took 1,369
-seconds (1,608 seconds of CPU time). ``make formal`` runs as many tasks at
-once as the machine has cores and starts the longest ones first, so on the
-8-core CI machine it takes about as long as the longest task, the DMA tail
-proof (517 seconds under this load).
+Times are wall-clock times of one ``make formal JOBS=4`` run on an 8-core
+machine shared with other work (load average 34 to 44 throughout, with
+another full formal run among that work), so four tasks ran side by side and
+each ran far slower than it would on an idle core. The whole target, covers
+and the ten planted faults included, took 677 seconds (1,651 seconds of CPU
+time). ``make formal`` runs as many tasks at once as the machine has cores
+and starts the longest ones first, so on the 8-core CI machine it takes about
+as long as the longest task, the output order proof (481 seconds under this
+load).
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +44,7 @@ proof (517 seconds under this load).
      - full DMA, records of 1 to 12 beats, rings of 256 and 128 bytes
      - smtbmc (yices)
      - unbounded (4-step induction)
-     - 3 s
+     - 2 s
      - proved
    * - ``wlast`` on the last beat of every burst and on no other, W only after
        its AW (``dma_wlast``)
@@ -51,7 +52,7 @@ proof (517 seconds under this load).
      - bursts of 1 to 16 beats, up to eight waiting
      - smtbmc (yices)
      - unbounded (3-step induction)
-     - 326 s
+     - 280 s
      - proved
    * - The DMA never passes the host's tail (``dma_tail``)
      - ``bdg_dma``
@@ -59,30 +60,31 @@ proof (517 seconds under this load).
        (crosses a 4 KB boundary), status ring 48 bytes
      - abc bmc3
      - 22 clocks
-     - 517 s
+     - 417 s
      - no failure within the bound
    * - Each LLR bank has exactly one owner (``llr_owner``)
      - ``bdg_llr``
      - three banks, up to three codewords of up to three column blocks
      - abc pdr
      - unbounded
-     - 26 s
+     - 22 s
      - proved
    * - Frames leave in burst order with exact counts (``out_order``)
      - ``bdg_out``
      - up to three CW tokens per burst, one to four information words
      - abc bmc3
      - 27 clocks
-     - 422 s
+     - 481 s
      - no failure within the bound
    * - No ring sample is overwritten before it is replayed, and none is
        replayed twice within a burst (``cap_replay``)
      - ``bdg_cap``
-     - ``RING_SAMPLES`` = 8, ``QUEUE_DEPTH`` = 2, windows of up to 8
-       samples, one watched sample for the acquisition reads
+     - ``RING_SAMPLES`` = 8, ``QUEUE_DEPTH`` = 2, ``WINDOW_LEN_W`` = 5,
+       windows of up to 16 samples (two laps of the ring), one watched
+       sample for the acquisition reads
      - abc bmc3
      - 18 clocks, 16 for the exact reads (``reads``)
-     - 355 s, 74 s
+     - 376 s, 112 s
      - no failure within the bound
 
 Every proof also has a cover task in the target (``<name>/cover``, smtbmc
@@ -98,7 +100,7 @@ covers and the clock at which each was first reached:
      - Time
    * - ``dma_axi``
      - three bursts outstanding with a fourth AW waiting (25)
-     - 77 s
+     - 73 s
    * - ``dma_wlast``
      - the last beat of a 4-beat burst with three bursts waiting (7), a last
        beat taken with the output FIFO full (7)
@@ -107,16 +109,16 @@ covers and the clock at which each was first reached:
      - a record waiting for the tail (12), a record that wraps round the
        end of the frame ring (14), a fit check with the tail ahead of the
        issue pointer (20)
-     - 117 s
+     - 103 s
    * - ``llr_owner``
      - one bank with each owner while the third fills (12), a bank decoded
        and waiting for the output unit (12), the output unit freeing bank 2
        (16), two banks with the output unit and one with the decoder (23)
-     - 14 s
+     - 13 s
    * - ``out_order``
      - the status record of the second burst (14), a status record counting
        one frame (21)
-     - 90 s
+     - 86 s
    * - ``cap_replay``
      - an empty window ended in the clock of the next ``sow`` (3), a
        detected burst sent with ``skip`` because its start lies past the
@@ -124,8 +126,10 @@ covers and the clock at which each was first reached:
        previous one still returns samples (10), the watched sample read as
        zero because its window ended before it came (10), the watched sample
        read back as stored (11), the watched sample read as zero after it
-       was dropped (14), the fourth sample of a window replayed (15)
-     - 31 s
+       was dropped (14), the writer writing the third word of the window
+       being replayed, one lap past a word that the replay has already read
+       (14), the fourth sample of a window replayed (15)
+     - 70 s
 
 No proof has found a fault in the RTL so far.
 
@@ -183,8 +187,8 @@ induction covers them.
      - ``wlast`` on a wrong beat, clock 4
    * - ``llr_owner_fill`` (``llr_owner/prove``)
      - ``bdg_llr_banks.sv``
-     - ``(state[fill_ptr] == BANK_FREE)`` to
-       ``(state[fill_ptr] != BANK_DECODING)`` in ``fill_free``
+     - ``(state_of(state, fill_ptr) == BANK_FREE)`` to
+       ``(state_of(state, fill_ptr) != BANK_DECODING)`` in ``fill_free``
      - the bank state disagrees with the owner tracked at the boundary,
        clock 25 (abc pdr's trace differs from run to run)
    * - ``out_order_count`` (``out_order/bmc``)
@@ -195,12 +199,17 @@ induction covers them.
    * - ``cap_replay_full`` (``cap_replay/bmc``)
      - ``bdg_cap_writer.sv``
      - ``word_free = !word_distance[WORD_W-1];`` to ``word_free = 1'b1;``
-     - a replay beat that is not the window's sample, clock 14
+     - a write a lap or more past the replay's next word, clock 10
    * - ``cap_replay_short`` (``cap_replay/reads``)
      - ``bdg_cap_writer.sv``
-     - ``write_count <= {1'b0, asm_lane};`` to
+     - ``write_count <= (LANE_W + 1)'(asm_lane);`` to
        ``write_count <= {1'b0, asm_lane - 2'd1};``
      - the last stored sample of a window read back as zero, clock 11
+   * - ``cap_replay_release`` (``cap_replay/bmc``)
+     - ``bdg_cap.sv``
+     - ``replay_read_next <= replay_ram_word + WORD_W'(1);`` to
+       ``replay_read_next <= replay_ram_word + WORD_W'(2);``
+     - the release word one word past the replay's next word, clock 12
 
 The last fault shortens the stored length of a window that ends in a partly
 filled word, so its last sample reads as zero and is never replayed. The
@@ -208,6 +217,17 @@ replay check cannot see it, because the replay stops at the stored end, and
 it is caught only by the exact check of the watched read (see Capture ring).
 The simulation checker catches it too (``read_sample_kept`` fails in
 ``cap_random`` and ``cap_touch``, run by hand on a copy).
+
+The fault ``cap_replay_release`` releases the word after the replay's next
+word as soon as the replay reads a word, so the writer may overwrite a word
+that the replay has not read yet. The release check of ``cap_replay``
+catches it as soon as the release word moves after the replay's first read
+(clock 12). A wrong beat would come only once the writer has filled that word
+with samples one lap on and the replay has read it, past the bound of 18
+clocks, and a bounded run with the beat check alone does not fail. Run by hand on a copy, the fault also fails
+every capture unit test in the simulator (``a_release_replay`` and
+``a_replay_in_region`` of ``bdg_cap_chk``, and in ``cap_long_overrun`` also
+``replay_sample_kept``).
 
 The proofs
 ----------
@@ -350,7 +370,7 @@ Control sends START descriptors with burst ids counting up and a free
 specification:
 
 * ``sow`` opens the oldest waiting window, at least one clock after its
-  descriptor was taken, and up to 7 more samples follow, gaps and all;
+  descriptor was taken, and up to 15 more samples follow, gaps and all;
 * the window closes with ``eow`` (with a free ``cut``) or with the next
   window's ``sow``, and in the clock of an ``eow`` a sample is either the
   next ``sow`` or outside every window;
@@ -366,17 +386,31 @@ the RAM from before a reset never matches a later tag.
 Acquisition takes one job at a time and may have up to four read requests in
 flight, each of one to seven samples from any start from 0 to 15. It returns
 its result once its reads are done, with a free detection and a free
-preamble index over the whole 17-bit range. The replay sink, the descriptor
-sink and burst done (with any burst id) are free. The real RAM model is
-used, two words of four samples, so the writer laps the ring within a few
-windows.
+preamble index from 0 to 31. The replay sink, the descriptor sink and burst
+done (with any burst id) are free. The real RAM model is used, two words of
+four samples, so the writer laps the ring within a few windows.
+
+The ring runs with ``WINDOW_LEN_W`` = 5, so sample indices and stored
+lengths have 5 bits and the preamble index is kept below 32. A window of 16
+samples is two laps of the ring, and it can be stored whole only when the
+release word follows the replay's reads (see Release in the capture ring's
+specification). A cover shows that this path is reached. In it the replay
+starts in the window's first word, so the release word stays there at START,
+and the writer still writes the window's third word (a whole lap on) while
+the burst replays (clock 14). Every beat that the replay then sends is still
+checked against its tag.
 
 The harness checks that every replay beat is the tag of the next index of the
 burst's own window, starting at the preamble index minus ``REPLAY_LEAD``, or
 zero before the window start, so a sample overwritten before its replay or
-sent twice shows up at once. It also checks that every acquisition read is
-the sample asked for or zero, in request order, with ``rd_last`` on the last
-sample of each request.
+sent twice shows up at once. Because such a beat comes only some clocks
+after the fault that causes it, the harness also checks the release itself.
+While the replay runs, its next word is its pending RAM read, or else the
+word of its reader's next index (the window's first word during the
+lead-in). The release word must never pass that word, and no word the writer
+writes may lie a lap or more past it. It also checks that every acquisition
+read is the sample asked for or zero, in request order, with ``rd_last`` on
+the last sample of each request.
 
 Zero is a legal read only past a window's stored end, so the reads are also
 checked exactly on one watched sample. Its window number and index (0 to 31,
@@ -461,6 +495,10 @@ the last column says otherwise.
      - acquisition requests only during its job, at most four in flight,
        and returns its result after its reads
      - the harness keeps four requests, and acquisition may always wait
+   * - ``cap_replay``
+     - the preamble index is below ``2 ** WINDOW_LEN_W`` (32)
+     - the index names a window sample, and the ring keeps sample indices
+       in ``WINDOW_LEN_W`` bits
 
 What is not proved
 ------------------
@@ -474,7 +512,10 @@ What is not proved
   unit reaches
   its first one-frame burst at clock 21. The capture ring of 8 samples
   overruns from clock 8 and is lapped within the bound, but only by the first
-  two or three windows. These bounds grow costly quickly (each clock more
+  two or three windows. The first write one lap into a window being replayed
+  comes at clock 14, so the bound holds only the first few words that the
+  release frees during a replay, and a beat replayed from such a word lies
+  at or past its end. These bounds grow costly quickly (each clock more
   roughly doubles the time), so deeper ones would not fit the target's time.
 * Unbounded attempts that gave no answer before they were stopped: abc pdr
   on the DMA tail harness (10 minutes), the induction of the DMA tail
@@ -532,7 +573,8 @@ top-level test:
        framing)
    * - ``cap_replay``
      - ``bdg_cap_fv_chk`` (``replay_inside_burst``, ``replay_sample_kept``,
-       ``read_requested``, ``read_last_flag``, ``read_sample_kept``)
+       ``read_requested``, ``read_last_flag``, ``read_sample_kept``) and
+       ``bdg_cap_chk`` (``a_release_replay``, ``a_writer_replay``)
 
 In simulation the status record's burst id is compared with the END token's,
 because the unit testbench sends END descriptors of its own. The checkers key
@@ -542,7 +584,9 @@ keeps each stored sample, removes it (and every later sample of its window)
 when ``evt.overrun`` reports it two clocks after it came in, and notes each
 window that ended or overran, following the window queue from the START
 descriptors on ``win_desc``. A read is the kept sample, or zero once the
-sample is gone or its window ended or overran.
+sample is gone or its window ended or overran. Its window indices have the
+ring's ``WINDOW_LEN_W`` bits plus a sign, so it follows every window that the
+ring can index.
 
 Running
 -------

@@ -96,7 +96,7 @@ requirements' targets are unchanged; a missed one is listed in
 | Clock | 425 MHz at the slow corner | every unit and the full design meet it in static timing after synthesis | `make synth` |
 | Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | all eleven units pass, ctl, acq and ldp at reduced sizes (`PNR_SMALL=1`); the top was not laid out | `make pnr` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | tim, pll, dmp and out proved equal; top_smoke and the reset check pass on the full-size netlist | `make equiv`, `make gates` |
-| Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay, record order and the tail pointer bounded at 18, 27 and 22 clocks, exact ring reads at 16; all 9 planted faults fail their proofs; 22.8 min with two jobs on a shared machine at load 20 to 35 | `make formal` |
+| Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay (windows of two ring laps, release checked against the replay), record order and the tail pointer bounded at 18, 27 and 22 clocks, exact ring reads at 16; all 10 planted faults fail their proofs; 11.3 min with four jobs on a shared machine at load 34 to 44 | `make formal` |
 | Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent by eqy, 2 waived; 4.9 min with six jobs | `make mutants` |
 
 The acquisition targets take Es/N0 as symbol energy over N0 at the block's
