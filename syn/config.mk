@@ -44,11 +44,12 @@ ifeq ($(BDG_UNIT),cap)
 export HOLD_SLACK_MARGIN = 20
 endif
 
-# LLR and decoder hold margin
-# Both units ended within 5 ps of zero hold slack at BC (+0.3 ps and
-# +4.9 ps) with a repair aimed at zero, so a small change could tip them
-# over. As for the capture unit, the margin only sets what the repair aims
-# at, and every check still times against zero.
-ifneq ($(filter $(BDG_UNIT),llr ldp),)
+# Decoder hold margin
+# The decoder ended at +4.9 ps of hold slack at BC with a repair aimed at
+# zero, so it aims at 10 ps. As for the capture unit, the margin only sets
+# what the repair aims at, and every check still times against zero. The
+# LLR unit has no margin, because with 10 ps its repair ran into the
+# router's limit on hold buffers and left hold misses at BC.
+ifeq ($(BDG_UNIT),ldp)
 export HOLD_SLACK_MARGIN = 10
 endif
