@@ -195,6 +195,27 @@ it stood then, whose RTL of that unit is the RTL of the sign-off commit.
      - equivalent
      - 297 s
      - 406 s
+   * - bdg_fe
+     - full
+     - 87,558
+     - free
+     - equivalent
+     - 180 s
+     - 215 s
+   * - bdg_cap
+     - full
+     - 73,831
+     - don't-care
+     - equivalent
+     - 75 s
+     - 93 s
+   * - bdg_acq
+     - reduced (``MAX_FFT=64``)
+     - 58,768
+     - don't-care
+     - equivalent
+     - 97 s
+     - 137 s
    * - bdg_tim
      - full
      - 37,104
@@ -216,6 +237,20 @@ it stood then, whose RTL of that unit is the RTL of the sign-off commit.
      - equivalent
      - 147 s
      - 194 s
+   * - bdg_llr
+     - full
+     - 93,493
+     - don't-care
+     - equivalent
+     - 27 s
+     - 38 s
+   * - bdg_ldp
+     - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
+     - 151,228
+     - don't-care
+     - equivalent
+     - 162 s
+     - 219 s
    * - bdg_out
      - full
      - 26,559
@@ -409,9 +444,6 @@ equivalent at ``out_link.desc[88]``, the ``res.locked`` bit (exit 1, 243 s).
 Not run
 -------
 
-* On the sign-off commit, ``bdg_fe``, ``bdg_cap``, ``bdg_acq``, ``bdg_llr``
-  and ``bdg_ldp`` were not proved, because their layouts or the proof did
-  not finish by the time of this commit.
 * On commit ``c178bfa``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and
   ``bdg_out`` were not laid out or proved again. Their last proofs are the
   earlier ones above.

@@ -165,7 +165,12 @@ Size and setup timing
 ---------------------
 
 Each unit alone by ``make synth SYNTH_UNIT=<unit>`` and the whole design by
-``make synth``. Slacks are the worst setup slack at the slow corner.
+``make synth``. Slacks are the worst setup slack at the slow corner. The
+``bdg_top`` row is ``make synth JOBS=3`` on commit ``4499b9c``, whose RTL
+is that of the sign-off commit (928 s on the shared machine). Its worst
+path in OpenSTA runs inside the timing unit's interpolator, from
+``u_tim.u_mid.mu_pipe[4][10]`` to ``u_tim.u_mid.s6_high_q[28]``. The unit
+rows were measured before the six-bit codeword count.
 
 .. list-table::
    :header-rows: 1
@@ -255,12 +260,12 @@ Each unit alone by ``make synth SYNTH_UNIT=<unit>`` and the whole design by
      - +243 ps
      - +439 ps
    * - bdg_top
-     - 495,685
-     - 110,648
-     - 510,389
+     - 501,747
+     - 111,259
+     - 510,933
      - +61 ps
-     - +304 ps
-     - +471 ps
+     - +332 ps
+     - +474 ps
 
 Of the top's area, 436,724 um² is macros: 80 ``fakeram7_2048x39``
 (268,309 um²), 34 ``fakeram7_256x256`` (93,564 um²) and 272
@@ -559,7 +564,9 @@ sign-off commit, and ``make equiv`` proved every one of these layouts
 against the RTL of the sign-off commit (see "Sign-off checks"). Cells are
 standard cells after layout, fill excluded, and the slacks are the worst
 by OpenSTA on the routed netlist with its parasitics. Every total negative
-slack was 0.
+slack was 0 but the hold totals of ``bdg_llr`` (-18,095 ps at WC), whose
+timing at BC by OpenSTA had not ended by the time of this page, so its
+hold figure at BC is that of the flow's final report.
 
 .. list-table::
    :header-rows: 1
@@ -581,6 +588,33 @@ slack was 0.
      - +648.8 ps
      - +62.7 ps
      - +25.9 ps
+     - passed
+   * - bdg_fe
+     - ``4499b9c``
+     - 90,764
+     - 0
+     - +598.6 ps
+     - +781.1 ps
+     - +43.4 ps
+     - +16.5 ps
+     - passed
+   * - bdg_cap
+     - ``4499b9c``
+     - 151,915
+     - 0
+     - +117.9 ps
+     - +629.2 ps
+     - +73.8 ps
+     - +26.3 ps
+     - passed
+   * - bdg_acq
+     - ``4499b9c``
+     - 68,292
+     - 0
+     - +380.3 ps
+     - +693.6 ps
+     - +62.9 ps
+     - +8.9 ps
      - passed
    * - bdg_tim
      - ``25cab52``
@@ -609,6 +643,24 @@ slack was 0.
      - +43.0 ps
      - +22.4 ps
      - passed
+   * - bdg_llr
+     - ``8290e85``
+     - 147,291
+     - 0
+     - +155.6 ps
+     - not timed
+     - -66.1 ps
+     - -68.1 ps (flow report)
+     - failed
+   * - bdg_ldp
+     - ``8290e85``
+     - 182,323
+     - 0
+     - +437.2 ps
+     - +736.7 ps
+     - +44.5 ps
+     - +15.3 ps
+     - passed
    * - bdg_out
      - ``80e25b7``
      - 27,710
@@ -628,10 +680,22 @@ slack was 0.
      - +20.8 ps
      - passed
 
-The hold repair of ``bdg_llr`` and ``bdg_ldp`` now aims at 10 ps
-(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because both had ended within
-5 ps of zero at BC with a repair aimed at zero. As for ``bdg_cap``, the
-margin changes what the repair aims at and no check.
+For these layouts the hold repair of ``bdg_llr`` and ``bdg_ldp`` aimed at
+10 ps (``HOLD_SLACK_MARGIN``), because both had ended within 5 ps of zero
+at BC with a repair aimed at zero. As for ``bdg_cap``, the margin changes
+what the repair aims at and no check. ``bdg_ldp`` passed with +15.3 ps of
+hold slack at BC. ``bdg_llr`` failed. After global routing its hold repair
+found 3,700 endpoints that missed hold and stopped at the repair's limit on
+inserted buffers (24,576), with misses left. The flow's final report gives
+a worst hold slack of -68.1 ps at BC, on the path from the input
+``in_link.desc[829]`` to the register ``end_desc[829]``, where the clock
+reaches the register 270 ps after the edge and the input may change 50 ps
+after it. The worst path between registers misses by 9.2 ps, from
+``u_banks.ram_wr_data[1504]`` to a bank macro's ``wdata_in[32]``. The
+layout at commit ``c178bfa``, without a margin, had passed with +0.3 ps
+after a repair of 21,313 buffers. The margin is therefore taken off
+``bdg_llr`` in ``syn/config.mk``, and the unit still has to be laid out
+again at the sign-off commit.
 
 Macro placement
 ---------------
@@ -701,8 +765,6 @@ checks".
 Not run
 -------
 
-* The sign-off layouts of ``bdg_fe``, ``bdg_cap``, ``bdg_acq``, ``bdg_llr``
-  and ``bdg_ldp`` did not finish by the time of this commit.
 * Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
   top at reduced sizes.
 * ``make synth SYNTH_UNIT=<unit>`` has not been run again for the unit rows

@@ -48,8 +48,8 @@ endif
 # The decoder ended at +4.9 ps of hold slack at BC with a repair aimed at
 # zero, so it aims at 10 ps. As for the capture unit, the margin only sets
 # what the repair aims at, and every check still times against zero. The
-# LLR unit has no margin, because with 10 ps its repair ran into the
-# router's limit on hold buffers and left hold misses at BC.
+# LLR unit has no margin, because with 10 ps its repair reached its limit
+# on hold buffers and left hold misses at BC.
 ifeq ($(BDG_UNIT),ldp)
 export HOLD_SLACK_MARGIN = 10
 endif
