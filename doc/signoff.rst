@@ -78,8 +78,10 @@ machine shared with other jobs:
      - passed
      - 506 s
 
-The only RTL change from ``b2b0f17`` to the sign-off commit is the
-formatting of ``rtl/top/bdg_top.sv``. An earlier run, on a commit before
+From ``b2b0f17`` to the sign-off commit the RTL changed only in the
+formatting of ``rtl/top/bdg_top.sv`` and in two formal checker files of the
+capture unit, which are not synthesized. ``make synth`` on ``4499b9c``
+built a netlist with the same cells, registers, area and slack. An earlier run, on a commit before
 the six-bit codeword count, with three threads on a quiet machine:
 
 .. list-table::
@@ -152,10 +154,11 @@ with 1,119 registers left without a partner. The proof does not check clock
 crossings. The design has one clock, and ``pps`` enters through the
 synchronizer wrapper.
 
-Where the reference holds no X, the netlist must agree for any value the
-RTL could give. Where the reference writer reports an X, the proof treats
-that X as don't-care, as synthesis does, and the netlist may give any
-value there. The result line of the unit then says ``golden_x dont_care``.
+Where the reference writer reports no X, the proof keeps any X free, so
+the netlist would have to agree with every value it could take. Where it
+reports one, the proof treats that X as don't-care, as synthesis does, and
+the netlist may give any value there. The result line of the unit then
+says ``golden_x dont_care``.
 Two kinds of X occur in our units:
 
 * A read of a tiled RAM past its last row of macros. The DMA buffer holds
@@ -171,6 +174,8 @@ synthesized netlists of ``bdg_dma``, ``bdg_llr``, ``bdg_acq`` and
 ``bdg_ldp``. With X as don't-care, the synthesized ``bdg_dma`` was proved
 in 28 s.
 
+The sign-off commit is the last merge of the main line into this branch
+(``8607bca``). Later commits change documents and layout settings only.
 Results of ``make equiv`` on the sign-off commit, each unit against the
 layout that ``make pnr`` made of it for sign-off (see *Synthesis and
 timing*, section "Sign-off layouts"), with two or three threads on the
@@ -265,6 +270,10 @@ it stood then, whose RTL of that unit is the RTL of the sign-off commit.
      - equivalent
      - 19 s
      - 27 s
+
+The routed ``bdg_llr`` proved here misses hold at BC (see *Synthesis and
+timing*, section "Sign-off layouts"), so it is not a sign-off layout, and
+the next layout of the unit has to be proved again.
 
 Results of ``make equiv`` on commit ``c178bfa``, on layouts of that commit
 made by ``make pnr`` (``PNR_SMALL=1`` where the sizes column says reduced),

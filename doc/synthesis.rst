@@ -560,7 +560,7 @@ JOBS=3`` (with ``PNR_SMALL=1`` for ``bdg_ctl``, ``bdg_acq`` and
 ``bdg_ldp``), up to five at once on the shared machine. Each was laid out
 from the branch as it stood when its layout began, and the second column
 names that commit. The RTL of each unit did not change from there to the
-sign-off commit, and ``make equiv`` proved every one of these layouts
+sign-off commit (``8607bca``, the last merge of the main line), and ``make equiv`` proved every one of these layouts
 against the RTL of the sign-off commit (see "Sign-off checks"). Cells are
 standard cells after layout, fill excluded, and the slacks are the worst
 by OpenSTA on the routed netlist with its parasitics. Every total negative
