@@ -458,5 +458,5 @@ Not run
   earlier ones above.
 * The netlist simulation runs the synthesized netlist, not a routed one, and
   without timing. ``make gates`` runs ``top_smoke``, and only
-  ``top_main_path`` besides it has run on the netlist. The other top-level
-  tests have not.
+  ``top_main_path`` besides it has run on a netlist, that of a commit before
+  the six-bit codeword count. The other top-level tests have not.

@@ -765,6 +765,7 @@ checks".
 Not run
 -------
 
+* A layout of ``bdg_llr`` at the sign-off commit without the hold margin.
 * Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
   top at reduced sizes.
 * ``make synth SYNTH_UNIT=<unit>`` has not been run again for the unit rows
