@@ -564,9 +564,8 @@ sign-off commit (``8607bca``, the last merge of the main line), and ``make equiv
 against the RTL of the sign-off commit (see "Sign-off checks"). Cells are
 standard cells after layout, fill excluded, and the slacks are the worst
 by OpenSTA on the routed netlist with its parasitics. Every total negative
-slack was 0 but the hold totals of ``bdg_llr`` (-18,095 ps at WC), whose
-timing at BC by OpenSTA had not ended by the time of this page, so its
-hold figure at BC is that of the flow's final report.
+slack was 0 but the hold totals of ``bdg_llr`` (-18,095 ps at WC and
+-23,315 ps at BC).
 
 .. list-table::
    :header-rows: 1
@@ -648,9 +647,9 @@ hold figure at BC is that of the flow's final report.
      - 147,291
      - 0
      - +155.6 ps
-     - not timed
+     - +566.9 ps
      - -66.1 ps
-     - -68.1 ps (flow report)
+     - -60.8 ps
      - failed
    * - bdg_ldp
      - ``8290e85``
@@ -686,8 +685,9 @@ at BC with a repair aimed at zero. As for ``bdg_cap``, the margin changes
 what the repair aims at and no check. ``bdg_ldp`` passed with +15.3 ps of
 hold slack at BC. ``bdg_llr`` failed. After global routing its hold repair
 found 3,700 endpoints that missed hold and stopped at the repair's limit on
-inserted buffers (24,576), with misses left. The flow's final report gives
-a worst hold slack of -68.1 ps at BC, on the path from the input
+inserted buffers (24,576), with misses left. OpenSTA gives -60.8 ps of
+hold slack at BC and -66.1 ps at WC, and the flow's final report -68.1 ps
+at BC, on the path from the input
 ``in_link.desc[829]`` to the register ``end_desc[829]``, where the clock
 reaches the register 270 ps after the edge and the input may change 50 ps
 after it. The worst path between registers misses by 9.2 ps, from
