@@ -560,9 +560,10 @@ JOBS=3`` (with ``PNR_SMALL=1`` for ``bdg_ctl``, ``bdg_acq`` and
 ``bdg_ldp``), up to five at once on the shared machine. Each was laid out
 from the branch as it stood when its layout began, and the second column
 names that commit. The RTL of each unit did not change from there to the
-sign-off commit (``8607bca``, the last merge of the main line), and ``make equiv`` proved every one of these layouts
-against the RTL of the sign-off commit (see "Sign-off checks"). Cells are
-standard cells after layout, fill excluded, and the slacks are the worst
+sign-off commit (``8607bca``, the last merge of the main line), and
+``make equiv`` proved every one of these layouts against the RTL of the
+sign-off commit (see "Sign-off checks"). Cells are standard cells after
+layout, fill excluded, and the slacks are the worst
 by OpenSTA on the routed netlist with its parasitics. Every total negative
 slack was 0 but the hold totals of ``bdg_llr`` (-18,095 ps at WC and
 -23,315 ps at BC).
@@ -685,12 +686,13 @@ at BC with a repair aimed at zero. As for ``bdg_cap``, the margin changes
 what the repair aims at and no check. ``bdg_ldp`` passed with +15.3 ps of
 hold slack at BC. ``bdg_llr`` failed. After global routing its hold repair
 found 3,700 endpoints that missed hold and stopped at the repair's limit on
-inserted buffers (24,576), with misses left. OpenSTA gives -60.8 ps of
-hold slack at BC and -66.1 ps at WC, and the flow's final report -68.1 ps
-at BC, on the path from the input
-``in_link.desc[829]`` to the register ``end_desc[829]``, where the clock
-reaches the register 270 ps after the edge and the input may change 50 ps
-after it. The worst path between registers misses by 9.2 ps, from
+inserted buffers (24,576), with misses left. At BC, OpenSTA gives -60.8 ps
+of hold slack and the flow's final report -68.1 ps, both on the path from
+the input ``in_link.desc[829]`` to the register ``end_desc[829]``, where
+the clock reaches the register 270 ps after the edge and the input may
+change 50 ps after it. At WC, OpenSTA gives -66.1 ps, from the input
+``ldp_bank.wr_data[57]`` to ``u_banks.ram_wr_data[1337]``. In the flow's
+report the worst path between registers misses by 9.2 ps at BC, from
 ``u_banks.ram_wr_data[1504]`` to a bank macro's ``wdata_in[32]``. The
 layout at commit ``c178bfa``, without a margin, had passed with +0.3 ps
 after a repair of 21,313 buffers. The margin is therefore taken off
