@@ -55,7 +55,34 @@ test`` does (exit 0, a ``TEST PASSED`` line with checks, no error):
   enough. ``GATES_RESET_CLOCKS`` sets another length.
 * ``top_smoke`` runs with the seed and plusargs of the top-level test list.
 
-Results of ``make gates`` at full size, with three threads:
+Results of ``make gates JOBS=3`` at full size on commit ``b2b0f17``, on a
+machine shared with other jobs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - Synthesis of ``bdg_top``
+     - 501,747 cells, 111,259 registers, 510,933 um², path report slack
+       +60.7 ps, estimate +332 ps
+     - about 470 s
+   * - Reset check, one clock of reset
+     - passed, 640 checks, all ten outputs known in each of the 64 clocks
+     - 14.7 s
+   * - ``top_smoke``
+     - passed, 75 checks
+     - 19.0 s
+   * - ``make gates`` in all
+     - passed
+     - 506 s
+
+From ``b2b0f17`` to the sign-off commit the RTL changed only in the
+formatting of ``rtl/top/bdg_top.sv`` and in two formal checker files of the
+capture unit, which are not synthesized. ``make synth`` on ``4499b9c``
+built a netlist with the same cells, registers, area and slack. An earlier run, on a commit before
+the six-bit codeword count, with three threads on a quiet machine:
 
 .. list-table::
    :header-rows: 1
@@ -105,25 +132,222 @@ Equivalence of the routed units
 
 ``make equiv`` proves every unit with a layout in the layout folder
 (``build/syn/pnr_<unit>``), and always tim, pll, dmp and out, against its
-RTL. For each unit it synthesizes the unit again to write the inner stages
-of synthesis, which guide the search but are not trusted. It then writes a
-reference of the RTL with the RAM macros as boxes, compared at their pins,
-and proves the routed netlist (``6_final.v``, with the clock tree and the
-buffers of repair and routing) against it. A unit without a routed netlist
-fails, as does a proof that ends with no answer or runs over
+RTL. ``make pnr`` records the sizes it laid the unit out at in
+``sizes.txt`` of that folder, and the proof uses the same sizes, so a unit
+laid out with ``PNR_SMALL=1`` is proved at ``SMALL_PARAMS``.
+``EQUIV_PARAMS`` overrides the record for every unit of the run, and a
+layout folder without a record fails.
+
+For each unit the target synthesizes the unit again to write the inner
+stages of synthesis, which guide the search but are not trusted. It then
+writes a reference of the RTL with the RAM macros as boxes, compared at
+their pins, and proves the routed netlist (``6_final.v``, with the clock
+tree and the buffers of repair and routing) against it. A unit without a
+routed netlist fails, as does a proof that ends with no answer or runs over
 ``EQUIV_BUDGET_S`` (1,800 s).
 
 The claim is one-way. Every power-up state of the netlist acts as some
-power-up state of the RTL, registers are matched by behaviour rather than one
-to one, and where the RTL holds an X the netlist must agree for any value of
-it. Registers cannot be paired one to one, because synthesis merges equal
-registers. A paired proof of ``bdg_tim`` ended with no answer, with 1,119
-registers left without a partner. The proof does not check clock crossings.
-The design has one clock, and ``pps`` enters through the synchronizer
-wrapper.
+power-up state of the RTL, and registers are matched by behaviour rather
+than one to one. Registers cannot be paired one to one, because synthesis
+merges equal registers. A paired proof of ``bdg_tim`` ended with no answer,
+with 1,119 registers left without a partner. The proof does not check clock
+crossings. The design has one clock, and ``pps`` enters through the
+synchronizer wrapper.
 
-Results of ``make equiv``, with three threads, on layouts made by ``make
-pnr`` just before:
+Where the reference writer reports no X, the proof keeps any X free, so
+the netlist would have to agree with every value it could take. Where it
+reports one, the proof treats that X as don't-care, as synthesis does, and
+the netlist may give any value there. The result line of the unit then
+says ``golden_x dont_care``.
+Two kinds of X occur in our units:
+
+* A read of a tiled RAM past its last row of macros. The DMA buffer holds
+  768 beats in six rows of 128, so its held row number has three bits and
+  reads X for rows 6 and 7, which the address never reaches but the
+  register can hold at power-up. The LLR banks and the acquisition
+  detector's buffer are tiled the same way.
+* A default of a case selection that the surrounding logic cannot reach,
+  which the reference keeps as a constant X.
+
+An earlier trial with every X free had ended with no answer on the
+synthesized netlists of ``bdg_dma``, ``bdg_llr``, ``bdg_acq`` and
+``bdg_ldp``. With X as don't-care, the synthesized ``bdg_dma`` was proved
+in 28 s.
+
+The sign-off commit is the last merge of the main line into this branch
+(``8607bca``). Later commits change documents and layout settings only.
+Results of ``make equiv`` on the sign-off commit, each unit against the
+layout that ``make pnr`` made of it for sign-off (see *Synthesis and
+timing*, section "Sign-off layouts"), with two or three threads on the
+shared machine. The units were run in small groups as their layouts ended,
+such as ``make equiv EQUIV_UNITS="dmp ctl" JOBS=3``, each on the branch as
+it stood then, whose RTL of that unit is the RTL of the sign-off commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells in the routed netlist
+     - X in the reference
+     - Result
+     - Proof
+     - Unit in all
+   * - bdg_ctl
+     - reduced (``CODE_TABLE_DEPTH=256``)
+     - 96,971
+     - don't-care
+     - equivalent
+     - 297 s
+     - 406 s
+   * - bdg_fe
+     - full
+     - 87,558
+     - free
+     - equivalent
+     - 180 s
+     - 215 s
+   * - bdg_cap
+     - full
+     - 73,831
+     - don't-care
+     - equivalent
+     - 75 s
+     - 93 s
+   * - bdg_acq
+     - reduced (``MAX_FFT=64``)
+     - 58,768
+     - don't-care
+     - equivalent
+     - 97 s
+     - 137 s
+   * - bdg_tim
+     - full
+     - 37,104
+     - don't-care
+     - equivalent
+     - 142 s
+     - 187 s
+   * - bdg_pll
+     - full
+     - 33,682
+     - don't-care
+     - equivalent
+     - 337 s
+     - 363 s
+   * - bdg_dmp
+     - full
+     - 33,363
+     - don't-care
+     - equivalent
+     - 147 s
+     - 194 s
+   * - bdg_llr
+     - full
+     - 93,493
+     - don't-care
+     - equivalent
+     - 27 s
+     - 38 s
+   * - bdg_ldp
+     - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
+     - 151,228
+     - don't-care
+     - equivalent
+     - 162 s
+     - 219 s
+   * - bdg_out
+     - full
+     - 26,559
+     - don't-care
+     - equivalent
+     - 38 s
+     - 58 s
+   * - bdg_dma
+     - full
+     - 15,372
+     - don't-care
+     - equivalent
+     - 19 s
+     - 27 s
+
+The routed ``bdg_llr`` proved here misses hold at BC (see *Synthesis and
+timing*, section "Sign-off layouts"), so it is not a sign-off layout, and
+the next layout of the unit has to be proved again.
+
+Results of ``make equiv`` on commit ``c178bfa``, on layouts of that commit
+made by ``make pnr`` (``PNR_SMALL=1`` where the sizes column says reduced),
+with two or three threads on a machine shared with other jobs, so the times
+are long. The first five units ran under ``make equiv EQUIV_UNITS=<unit>``.
+``bdg_cap`` and ``bdg_ctl`` ran the hook of ``make equiv`` with the
+arguments that the target gives, in an export of the branch whose RTL is
+that of ``c178bfa``, because the branch had taken later RTL by then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells in the routed netlist
+     - X in the reference
+     - Result
+     - Proof
+     - Unit in all
+   * - bdg_dma
+     - full
+     - 15,372
+     - don't-care
+     - equivalent
+     - 17 s
+     - 24 s
+   * - bdg_acq
+     - reduced (``MAX_FFT=64``)
+     - 58,668
+     - don't-care
+     - equivalent
+     - 277 s
+     - 391 s
+   * - bdg_llr
+     - full
+     - 89,953
+     - don't-care
+     - equivalent
+     - 263 s
+     - 356 s
+   * - bdg_ldp
+     - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
+     - 155,619
+     - don't-care
+     - equivalent
+     - 579 s
+     - 773 s
+   * - bdg_fe
+     - full
+     - 87,558
+     - free
+     - equivalent
+     - 779 s
+     - 978 s
+   * - bdg_cap
+     - full
+     - 66,472
+     - don't-care
+     - equivalent
+     - 218 s
+     - 288 s
+   * - bdg_ctl
+     - reduced (``CODE_TABLE_DEPTH=256``)
+     - 94,391
+     - don't-care
+     - equivalent
+     - 501 s
+     - 672 s
+
+The cells are the instances of ``6_final.v``, which holds no fill or tap
+cells.
+
+Earlier results, on commits before ``c178bfa`` (three threads, layouts made
+just before):
 
 .. list-table::
    :header-rows: 1
@@ -154,15 +378,13 @@ pnr`` just before:
      - 13 s
      - 17 s
 
-``make equiv`` took 158 s in all. The cells are the instances of
-``6_final.v``, without fill and tap cells. After a later change to the
-timing unit's midpoint rule, ``bdg_tim`` was laid out and proved again
-(``make pnr PNR_UNIT=tim`` then ``make equiv EQUIV_UNITS=tim``):
-equivalent, proof 17 s, 22 s in all.
+After a change to the timing unit's midpoint rule, ``bdg_tim`` was laid out
+and proved again (``make pnr PNR_UNIT=tim`` then ``make equiv
+EQUIV_UNITS=tim``): equivalent, proof 17 s, 22 s in all.
 
-The proof can fail, as these runs show. The first two ran the hook of ``make
-equiv`` on one netlist, and the second is a deliberate test bug on a copy
-of a routed netlist:
+The proof can fail, as these runs show. The first ran the hook of ``make
+equiv`` on a stale netlist, and the others are deliberate test bugs on
+copies of routed netlists, run with the job file of ``make equiv``:
 
 .. list-table::
    :header-rows: 1
@@ -174,6 +396,9 @@ of a routed netlist:
      - not equivalent at ``out_link.desc[89]`` (exit 1, 140 s)
    * - Copy of the routed ``bdg_out`` with one AND2 cell changed to OR2
      - not equivalent (exit 1, 48 s)
+   * - Copy of the routed ``bdg_dma`` (commit ``c178bfa``) with one AND2
+       cell changed to OR2, X as don't-care
+     - not equivalent at ``m_axi_awaddr[10]`` (exit 1, 170 s)
    * - ``make equiv EQUIV_UNITS=cap``, no layout of cap
      - failed, no routed netlist
 
@@ -228,17 +453,10 @@ equivalent at ``out_link.desc[88]``, the ``res.locked`` bit (exit 1, 243 s).
 Not run
 -------
 
-* ctl, fe, cap, acq, llr, ldp and dma now have passing layouts, but their
-  routed netlists have not been proved. A trial of the hook on their
-  synthesized netlists proved cap, fe and ctl and ended with no answer for
-  dma, llr, acq and ldp.
-* A layout made at reduced sizes is proved only if ``EQUIV_PARAMS`` gives
-  the same parameters, because the layout folder does not record them.
-  Otherwise the proof fails.
-* ``bdg_pll`` has not been laid out again since its split into modules, and
-  ``make equiv`` has not been run on it since. The split is covered by
-  ``make equiv-rtl`` on synthesized netlists only.
+* On commit ``c178bfa``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and
+  ``bdg_out`` were not laid out or proved again. Their last proofs are the
+  earlier ones above.
 * The netlist simulation runs the synthesized netlist, not a routed one, and
   without timing. ``make gates`` runs ``top_smoke``, and only
-  ``top_main_path`` besides it has run on the netlist. The other top-level
-  tests have not.
+  ``top_main_path`` besides it has run on a netlist, that of a commit before
+  the six-bit codeword count. The other top-level tests have not.

@@ -8,9 +8,10 @@ and smaller arrays stay flops. The constraints are in ``syn/bdg_top.sdc`` and
 the settings of the flow in ``syn/``; ``tools/README.rst`` names the tool that
 runs each step and lists the synthesis settings that were tried.
 
-Every figure below was measured on the tree as it stood when this page was
-written, with the acquisition and DMA units in the middle of edits, so the
-figures of those two units will move.
+Each table below says which commit or run its figures come from. The
+tables without one were measured before the six-bit codeword count, and the
+sign-off figures are those of "Sign-off layouts" and of the ``bdg_top`` row
+of "Size and setup timing".
 
 Synthesis settings
 ------------------
@@ -164,7 +165,12 @@ Size and setup timing
 ---------------------
 
 Each unit alone by ``make synth SYNTH_UNIT=<unit>`` and the whole design by
-``make synth``. Slacks are the worst setup slack at the slow corner.
+``make synth``. Slacks are the worst setup slack at the slow corner. The
+``bdg_top`` row is ``make synth JOBS=3`` on commit ``4499b9c``, whose RTL
+is that of the sign-off commit (928 s on the shared machine). Its worst
+path in OpenSTA runs inside the timing unit's interpolator, from
+``u_tim.u_mid.mu_pipe[4][10]`` to ``u_tim.u_mid.s6_high_q[28]``. The unit
+rows were measured before the six-bit codeword count.
 
 .. list-table::
    :header-rows: 1
@@ -254,12 +260,12 @@ Each unit alone by ``make synth SYNTH_UNIT=<unit>`` and the whole design by
      - +243 ps
      - +439 ps
    * - bdg_top
-     - 495,685
-     - 110,648
-     - 510,389
+     - 501,747
+     - 111,259
+     - 510,933
      - +61 ps
-     - +304 ps
-     - +471 ps
+     - +332 ps
+     - +474 ps
 
 Of the top's area, 436,724 um² is macros: 80 ``fakeram7_2048x39``
 (268,309 um²), 34 ``fakeram7_256x256`` (93,564 um²) and 272
@@ -516,6 +522,13 @@ Every total negative slack was 0.
      - +64.1 ps
      - +18.8 ps
 
+On commit ``c178bfa`` the seven units of the two tables above were laid out
+again by the same commands, with three jobs each and up to four layouts at
+once on a machine shared with other jobs. Every figure of both tables came
+out the same. The wall times grew with the load, from 3 min 29 s
+(``bdg_dma``) to 96 min (``bdg_llr``, most of it waiting for the processor),
+so they say nothing about the units.
+
 The reduced sizes leave three units over 40,000 cells: ``bdg_ctl`` (85,564
 against 86,601 at full size, because its modulation and code table barely
 depend on ``CODE_TABLE_DEPTH``), ``bdg_acq`` (46,601 against 70,371) and
@@ -538,6 +551,153 @@ changes nothing at the ports, and the layout passes with +58.4 ps. Its worst
 path at WC is now the input ``replay.desc_ready`` to ``release_word[1]``,
 again through the hold buffers of an input, so it is the first place to look
 if this unit misses after a change.
+
+Sign-off layouts
+----------------
+
+For sign-off every unit was laid out again by ``make pnr PNR_UNIT=<unit>
+JOBS=3`` (with ``PNR_SMALL=1`` for ``bdg_ctl``, ``bdg_acq`` and
+``bdg_ldp``), up to five at once on the shared machine. Each was laid out
+from the branch as it stood when its layout began, and the second column
+names that commit. The RTL of each unit did not change from there to the
+sign-off commit (``8607bca``, the last merge of the main line), and
+``make equiv`` proved every one of these layouts against the RTL of the
+sign-off commit (see "Sign-off checks"). Cells are standard cells after
+layout, fill excluded, and the slacks are the worst
+by OpenSTA on the routed netlist with its parasitics. Every total negative
+slack was 0 but the hold totals of ``bdg_llr`` (-18,095 ps at WC and
+-23,315 ps at BC).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout from
+     - Cells after layout
+     - Router violations
+     - Setup (WC)
+     - Setup (BC)
+     - Hold (WC)
+     - Hold (BC)
+     - Result
+   * - bdg_ctl
+     - ``80e25b7``
+     - 100,569
+     - 0
+     - +277.2 ps
+     - +648.8 ps
+     - +62.7 ps
+     - +25.9 ps
+     - passed
+   * - bdg_fe
+     - ``4499b9c``
+     - 90,764
+     - 0
+     - +598.6 ps
+     - +781.1 ps
+     - +43.4 ps
+     - +16.5 ps
+     - passed
+   * - bdg_cap
+     - ``4499b9c``
+     - 151,915
+     - 0
+     - +117.9 ps
+     - +629.2 ps
+     - +73.8 ps
+     - +26.3 ps
+     - passed
+   * - bdg_acq
+     - ``4499b9c``
+     - 68,292
+     - 0
+     - +380.3 ps
+     - +693.6 ps
+     - +62.9 ps
+     - +8.9 ps
+     - passed
+   * - bdg_tim
+     - ``25cab52``
+     - 38,608
+     - 0
+     - +374.5 ps
+     - +729.3 ps
+     - +50.3 ps
+     - +21.7 ps
+     - passed
+   * - bdg_pll
+     - ``25cab52``
+     - 34,976
+     - 0
+     - +459.3 ps
+     - +721.8 ps
+     - +37.0 ps
+     - +24.1 ps
+     - passed
+   * - bdg_dmp
+     - ``25cab52``
+     - 34,591
+     - 0
+     - +433.3 ps
+     - +714.7 ps
+     - +43.0 ps
+     - +22.4 ps
+     - passed
+   * - bdg_llr
+     - ``8290e85``
+     - 147,291
+     - 0
+     - +155.6 ps
+     - +566.9 ps
+     - -66.1 ps
+     - -60.8 ps
+     - failed
+   * - bdg_ldp
+     - ``8290e85``
+     - 182,323
+     - 0
+     - +437.2 ps
+     - +736.7 ps
+     - +44.5 ps
+     - +15.3 ps
+     - passed
+   * - bdg_out
+     - ``80e25b7``
+     - 27,710
+     - 0
+     - +579.4 ps
+     - +797.6 ps
+     - +33.8 ps
+     - +21.2 ps
+     - passed
+   * - bdg_dma
+     - ``4499b9c``
+     - 19,784
+     - 0
+     - +188.8 ps
+     - +607.9 ps
+     - +51.0 ps
+     - +20.8 ps
+     - passed
+
+For these layouts the hold repair of ``bdg_llr`` and ``bdg_ldp`` aimed at
+10 ps (``HOLD_SLACK_MARGIN``), because both had ended within 5 ps of zero
+at BC with a repair aimed at zero. As for ``bdg_cap``, the margin changes
+what the repair aims at and no check. ``bdg_ldp`` passed with +15.3 ps of
+hold slack at BC. ``bdg_llr`` failed. After global routing its hold repair
+found 3,700 endpoints that missed hold and stopped at the repair's limit on
+inserted buffers (24,576), with misses left. At BC, OpenSTA gives -60.8 ps
+of hold slack and the flow's final report -68.1 ps, both on the path from
+the input ``in_link.desc[829]`` to the register ``end_desc[829]``, where
+the clock reaches the register 270 ps after the edge and the input may
+change 50 ps after it. At WC, OpenSTA gives -66.1 ps, from the input
+``ldp_bank.wr_data[57]`` to ``u_banks.ram_wr_data[1337]``. In the flow's
+report the worst path between registers misses by 9.2 ps at BC, from
+``u_banks.ram_wr_data[1504]`` to a bank macro's ``wdata_in[32]``. The
+layout at commit ``c178bfa``, without a margin, had passed with +0.3 ps
+after a repair of 21,313 buffers. The margin is therefore taken off
+``bdg_llr`` in ``syn/config.mk``, and the unit still has to be laid out
+again at the sign-off commit.
 
 Macro placement
 ---------------
@@ -607,8 +767,9 @@ checks".
 Not run
 -------
 
+* A layout of ``bdg_llr`` at the sign-off commit without the hold margin.
 * Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
   top at reduced sizes.
-* Equivalence proofs of the routed ``bdg_ctl``, ``bdg_fe``, ``bdg_cap``,
-  ``bdg_acq``, ``bdg_llr``, ``bdg_ldp`` and ``bdg_dma`` (see "Sign-off
-  checks").
+* ``make synth SYNTH_UNIT=<unit>`` has not been run again for the unit rows
+  of "Size and setup timing", which were measured before the six-bit
+  codeword count.
