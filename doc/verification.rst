@@ -894,43 +894,49 @@ reuses them for every test whose model and arguments are unchanged and whose
 run passed or is a listed known issue, and runs the others, so it also works
 alone.
 
-The step times below were measured one step at a time with ``JOBS=2`` on
-the 8-core development machine while other jobs kept its load average at 20
-to 36, so they are far longer than on an idle machine and do not add up to a
-CI time. The clean-clone time of ``.ci/run`` itself has not been measured
-here.
+A clean clone of the release, run as ``bash .ci/run`` with an empty home
+folder and ``CI=true`` on the 8-core development machine, passed in 1,895 s
+(31.6 minutes). A layout of one unit ran on the same machine for the whole
+time, so an idle machine is somewhat faster. The requirements aim at half an
+hour, which this run missed by 95 s. Each lane's steps took:
 
-.. list-table:: Step times with ``JOBS=2`` on a shared machine
+.. list-table:: Clean-clone ``.ci/run`` of the release, 8 cores, shared with one layout run
    :header-rows: 1
 
-   * - Step
+   * - Lane
+     - Step
      - Time
      - Note
-   * - ``make lint``
-     - 57 s
-     - 45 s of Verilator and slang, 12 s of Verible formatting, which named
-       six files that are not yet formatted
-   * - ``make elab``
-     - 3 s
+   * - tests
+     - ``make test``
+     - 1,865 s
+     - 273 runs passed, 2 failed as listed known issues; the 17 Verilator
+       models with coverage are built first
+   * - tests
+     - ``make coverage``
+     - 10 s
+     - every Verilator test's data reused, 71 of 73 cover points hit and
+       the other 2 listed
+   * - checks
+     - ``make lint``
+     - 62 s
+     - Verilator, slang and the Verible format check
+   * - checks
+     - ``make elab``
+     - 4 s
      -
-   * - ``make test``
-     - 3,941 s
-     - 241 jobs from cold, before acq_n512 and top_random_in_turn were
-       added. The two top-level Verilator models took 56
-       minutes to build, past the runner's 900-s limit at the time, so a
-       later test finished each build (builds now get four times a test's
-       limit), and the other 13 models 1 to 10 minutes each. The
-       four theory checks ended at once in this run, because the Python it
-       used had no SciPy, and took 524 s on their own with one job
-   * - ``make coverage`` after ``make test``
-     - 7 s
-     - all 118 Verilator tests reused
-   * - ``make formal``
-     - 517 s
-     - every proof passed
-   * - ``make mutants``
-     - not measured
-     -
+   * - checks
+     - ``make formal``
+     - 1,030 s
+     - 13 tasks and 10 planted faults, alongside ``make test``
+   * - checks
+     - ``make mutants``
+     - 598 s
+     - 32 rows and 2 equivalence proofs with four jobs
+
+Before this change CI ran the two simulators' tests and then every Verilator
+test again for coverage, one step after another, and took 40 minutes on a
+clean clone.
 
 Limitations
 -----------
