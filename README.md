@@ -8,6 +8,11 @@ and carrier, decodes accumulate-repeat-jagged-accumulate LDPC codewords with a
 64-lane layered decoder, and writes frame and status records into two host
 rings over AXI4. Everything runs on one 425 MHz clock.
 
+This is release 1.0. Every feature of the specification is in, and the
+results below come from the release's runs. `dv/known_issues.list` lists the
+verification gaps and test-stimulus faults that remain, and
+`doc/signoff.rst` says what was run for the release and what was not.
+
 ```
             +----+   +-----+  replay  +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+
 s_axis_iq ->| fe |-->| cap |--------->| tim |-->| pll |-->| dmp |-->| llr |<->| ldp |-->| out |-->| dma |--> m_axi
@@ -91,15 +96,15 @@ requirements' targets are unchanged; a missed one is listed in
 | Acquisition detection | at least 95% at Es/N0 -10 dB, P = 1,024 | 200 of 200 under both simulators | `make test` (`acq_detect_target`) |
 | Acquisition frequency error | RMS under 0.25 bin | 0.107 bin under the simulator, 0.104 bin under Verilator | `make test` (`acq_detect_target`) |
 | False alarms | at most 1% on noise-only windows | 0 of 200 under the simulator, 1 of 200 under Verilator | `make test` (`acq_false_alarm_target`) |
-| Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.095 under Verilator (seed 11; hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
-| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness under both simulators; at the top level the capture ring holds about 65,000 symbols of a burst (known issue) | `make test` (`loop_ramp_target`) |
+| Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.094 under Verilator (seed 11; earlier hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
+| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness, under both simulators (RMS phase error 1.098 and 1.100 of the prediction); the capture ring carries windows longer than itself (top_long_burst_ring8k), but no 1e6-symbol burst was run at the top level (known issue) | `make test` (`loop_ramp_target`) |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
-| Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 66 of 73 cover points hit and 3 of the others listed as known issues; the FFT size 512 was then hit by the added acq_n512 under Verilator, and the three code and modulation pairs left are for the added top_random_in_turn, which has not run under Verilator | `make coverage` |
+| Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 71 of 73 cover points hit, the other 2 (a slip and a window cut in a status record) listed as known issues | `make coverage` |
 | Clock | 425 MHz at the slow corner | the full design meets it in static timing after synthesis, +474 ps in OpenSTA and +61 ps in the path report at the sign-off RTL | `make synth` |
 | Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | at the sign-off RTL ten units pass, ctl, acq and ldp at reduced sizes (`PNR_SMALL=1`); llr misses hold by 61 ps at BC and 66 ps at WC (known issue); the top was not laid out | `make pnr` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | all eleven routed units proved equal to the sign-off RTL; top_smoke and the reset check pass on the full-size netlist | `make equiv`, `make gates` |
-| Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay (windows of two ring laps, release checked against the replay), record order and the tail pointer bounded at 18, 27 and 22 clocks, exact ring reads at 16; all 10 planted faults fail their proofs; 11.3 min with four jobs on a shared machine at load 34 to 44 | `make formal` |
-| Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent by eqy, 2 waived; 4.9 min with six jobs | `make mutants` |
+| Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay (windows of two ring laps, release checked against the replay), record order and the tail pointer bounded at 18, 27 and 22 clocks, exact ring reads at 16; all 10 planted faults fail their proofs; 17.2 min in the release's CI run, alongside `make test` | `make formal` |
+| Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 32 rows: 26 killed, 2 proved equivalent by eqy, 2 waived, 1 does not build, 1 line gone; 10.0 min with four jobs in the release's CI run | `make mutants` |
 
 The acquisition targets take Es/N0 as symbol energy over N0 at the block's
 input. Their stimulus is shaped with root-raised-cosine pulses and passed
