@@ -273,7 +273,8 @@ it stood then, whose RTL of that unit is the RTL of the sign-off commit.
 
 The routed ``bdg_llr`` proved here misses hold at BC (see *Synthesis and
 timing*, section "Sign-off layouts"), so it is not a sign-off layout, and
-the next layout of the unit has to be proved again.
+the next layout of the unit has to be proved again. The second layout of
+``bdg_llr`` at commit ``30ea5b6`` also misses hold and was not proved.
 
 Results of ``make equiv`` on commit ``c178bfa``, on layouts of that commit
 made by ``make pnr`` (``PNR_SMALL=1`` where the sizes column says reduced),
@@ -460,3 +461,28 @@ Not run
   without timing. ``make gates`` runs ``top_smoke``, and only
   ``top_main_path`` besides it has run on a netlist, that of a commit before
   the six-bit codeword count. The other top-level tests have not.
+
+Release 1.0
+-----------
+
+The release's RTL is that of commit ``f01e754``. Later commits change only
+documents, the known-issues list and the layout and equivalence targets of
+the Makefile. For the release we ran:
+
+* ``bash .ci/run`` on a clean clone of ``f01e754`` with an empty home folder
+  (lint, elab, test, coverage, formal and mutants), which passed in 1,895 s.
+* ``make synth`` of the full design and ``make gates`` (the reset check
+  from X and ``top_smoke`` on the synthesized top).
+* ``make pnr`` of all eleven units, ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp``
+  at reduced sizes. Ten pass. ``bdg_llr`` misses hold in two attempts
+  (known issue ``pnr_llr_hold``).
+* ``make equiv`` of every routed unit, all eleven proved equal to the
+  release's RTL, ``bdg_llr`` on its first layout of that RTL.
+* ``make equiv-rtl UNIT=pll``, which proves the split carrier unit equal to
+  the unit before the split.
+
+We did not run the layout of the top, of ``bdg_ctl``, ``bdg_acq`` and
+``bdg_ldp`` at full size, a simulation of a routed netlist or of any netlist
+with timing, top-level tests other than ``top_smoke`` on the release's
+netlist, or ``make model`` on the decoder pipeline model (the ring and bank
+model was run after the change to the capture ring's release).

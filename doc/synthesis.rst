@@ -696,8 +696,23 @@ report the worst path between registers misses by 9.2 ps at BC, from
 ``u_banks.ram_wr_data[1504]`` to a bank macro's ``wdata_in[32]``. The
 layout at commit ``c178bfa``, without a margin, had passed with +0.3 ps
 after a repair of 21,313 buffers. The margin is therefore taken off
-``bdg_llr`` in ``syn/config.mk``, and the unit still has to be laid out
-again at the sign-off commit.
+``bdg_llr`` in ``syn/config.mk``.
+
+A second layout of ``bdg_llr`` at the sign-off RTL (commit ``30ea5b6``,
+``make pnr PNR_UNIT=llr JOBS=4``), with the repair aimed at zero, failed in
+the same way. After global routing the hold repair found 3,096 endpoints
+that missed hold and stopped at its limit of 24,576 buffers. Routing ended
+with no violation and no unrouted net, and setup slack is +155.8 ps at WC
+and +529.0 ps at BC, but hold slack is -62.6 ps at WC (total -7,122 ps) and
+-54.5 ps at BC (total -10,726 ps) in OpenSTA, and -62.8 ps in the flow's
+final report. The misses are on paths from the unit's wide input ports
+(the descriptor and the decoder's bank write data) into registers, where
+the propagated clock arrives some 270 ps after the edge and the port's
+minimum input delay is 50 ps. After two attempts this is listed as a miss (``pnr_llr_hold``),
+with -54.5 ps at BC as the best figure. A fix needs either a larger buffer
+allowance for the repair, a shorter clock tree for the unit, or port
+budgets that count the clock latency, which the shared SDC does not yet
+give.
 
 Macro placement
 ---------------
@@ -767,7 +782,6 @@ checks".
 Not run
 -------
 
-* A layout of ``bdg_llr`` at the sign-off commit without the hold margin.
 * Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
   top at reduced sizes.
 * ``make synth SYNTH_UNIT=<unit>`` has not been run again for the unit rows
