@@ -36,6 +36,11 @@ package bdg_pkg;
   localparam int PEAK_HYP_W = 11;
   localparam int SLIPS_W = 8;
 
+  // Residual-carrier PM: subcarrier cycles per symbol, 1 to 16
+  localparam int SC_CYCLES_W = 5;
+  localparam int SC_CYCLES_MAX = 16;
+  localparam int PM_CHIPS_MAX = 8192;
+
   // Code geometry limits of the table format
   localparam int MAX_LIFT = 16;
   localparam int LIFT_W = 5;
@@ -158,12 +163,24 @@ package bdg_pkg;
     logic [7:0] llr_scale;
   } bdg_dmp_prof_t;
 
+  typedef enum logic {
+    CARRIER_PSK = 1'b0,
+    CARRIER_PM  = 1'b1
+  } bdg_carrier_e;
+
+  // Carrier mode; sc_cycles is N, the subcarrier cycles per symbol (PM only)
+  typedef struct packed {
+    bdg_carrier_e           mode;
+    logic [SC_CYCLES_W-1:0] sc_cycles;
+  } bdg_carrier_prof_t;
+
   // The part of a profile that travels with the burst
   typedef struct packed {
     bdg_acq_prof_t acq;
     bdg_tim_prof_t tim;
     bdg_pll_prof_t pll;
     bdg_dmp_prof_t dmp;
+    bdg_carrier_prof_t carrier;
     logic [31:0]   sample_period;
   } bdg_rx_prof_t;
 
@@ -202,6 +219,7 @@ package bdg_pkg;
   } bdg_desc_kind_e;
 
   typedef struct packed {
+    logic pm_qpsk;
     logic missed;
     logic config_err;
     logic win_cut;
@@ -347,7 +365,9 @@ package bdg_pkg;
 
   // Status record word 0x04: the burst's flags and its frame counts
   typedef struct packed {
-    logic [REC_WORD_W-3*CW_INDEX_W-11:0] reserved;
+    logic [REC_WORD_W-3*CW_INDEX_W-13:0] reserved;
+    bdg_carrier_e                        carrier;
+    logic                                pm_qpsk;
     logic [CW_INDEX_W-1:0]               frames_parity_ok;
     logic [CW_INDEX_W-1:0]               frames_crc_ok;
     logic [CW_INDEX_W-1:0]               frames;
@@ -496,6 +516,7 @@ package bdg_pkg;
   localparam int PROF_PLL_TRK_K3 = 'h40;
   localparam int PROF_PLL_MODE = 'h44;
   localparam int PROF_DMP = 'h48;
+  localparam int PROF_CARRIER = 'h4C;
   localparam int PROF_FIR_TAPS = 'h80;
 
   // Interrupt status bits
