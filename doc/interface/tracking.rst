@@ -324,6 +324,228 @@ Note that a value of 128 fails about two tests in five at -3 dB with perfect
 tracking, so "half" is not a safe choice at low Es/N0. An unlocked loop gives
 a ratio near 0 on average.
 
+Residual-carrier PM mode
+------------------------
+
+A burst whose START has ``prof.carrier.mode`` = PM arrives at the carrier
+unit as chips, one beat per subcarrier half-cycle, with beat 0 on the first
+preamble chip. N is ``prof.carrier.sc_cycles`` and a symbol is 2N chips. The
+unit derotates every chip with its own NCO phase and adds the chips of each
+symbol twice, once for the carrier arm and once for the data arm. The loop
+tracks the residual carrier on the carrier arm, and the data arm, turned back
+by 90 degrees, leaves as the symbol. Everything else in this chapter holds
+in symbols: the burst layout, the wait for the header result after symbol
+P + 127, the unique words and the payload of each codeword, the dropping of
+symbols after the last payload symbol and the END fields. The header result
+from the demapper is the same as in PSK. The sections below give what
+differs.
+
+The unit takes one chip at most every two clocks, and it sustains that rate
+at every N.
+
+Arms and output symbol
+~~~~~~~~~~~~~~~~~~~~~~
+
+For a symbol of L chips (L = 2N except for the regrouped symbols below), with
+derotated chips y_0 to y_L-1 counted from the symbol's first chip::
+
+    C = y_0 + y_1 + ... + y_L-1                    carrier arm
+    D = y_0 - y_1 + ... + (-1)^(L-1) y_L-1         data arm
+
+The sums are exact. Both arms are scaled to the 16-bit rails by the shift s,
+with an arithmetic right shift and saturation on each rail::
+
+    a = sat16(C >> s)        b = sat16(D >> s)
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - 1
+     - 2
+     - 3 and 4
+     - 5 to 8
+     - 9 to 16
+   * - s
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+
+When the symbol's half-turn flag (below) is set, both a and b are negated,
+with -32,768 becoming 32,767. The output symbol is b turned by -90
+degrees::
+
+    out.i = b_q        out.q = -b_i
+
+again with -32,768 becoming 32,767. With the loop locked, C lies on the
+positive real axis and D on the imaginary axis, so the output symbol carries
+the bit on ``out.i`` as a BPSK symbol does in PSK. Its amplitude is 2N / 2^s
+(0.56 to 1) times the data arm's amplitude per chip, so at N = 8 a data arm
+of 2,000 per chip leaves as 2,000 and at N = 3 as 1,500. One symbol leaves
+per symbol, in the same ``bdg_symbol_t`` stream as in PSK.
+
+Residual-carrier detector
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector works on the carrier arm a, in phase and not squared, so its
+output is Im(a), the sine of the carrier phase error times |a|:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbols
+     - e
+     - Gain per radian
+   * - preamble (k < P)
+     - sgn(a_i) a_q
+     - |a|
+   * - header, unique words, payload
+     - a_q
+     - |a|
+
+With a carrier amplitude A_c per chip, |a| is about 2N A_c / 2^s. Over the
+preamble the sign of a_i is taken out, because the NCO can sit half a turn
+off until the grouping search below has decided (an odd grouping offset puts
+the acquisition phase on the wrong side), and the plain a_q would hold that
+point on its unstable null. From the header on the NCO is right, and the
+detector has a single stable point. The carrier arm does not depend on the
+data, so the detector runs over the unique words as well. ``dd_mode`` and
+the header's ``qpsk`` are not used.
+
+Loop filter and NCO
+~~~~~~~~~~~~~~~~~~~
+
+The NCO steps once per chip, and the loop filter is updated once per symbol,
+at the first chip of the next symbol. The accumulators are those of PSK, but
+F is in cycles per chip x 2^48 and R in cycles per chip per symbol x 2^48.
+At the start of the burst::
+
+    theta_0 = (acq.phase - 16384 mod 2^16) x 2^32
+    F_0     = acq.freq x 2^16         (acq.freq is cycles per chip x 2^32)
+    R_0     = 0
+
+The 16,384 is the quarter turn from the data arm's phase, which acquisition
+measures, back to the carrier. For every chip n >= 1, when chip n is the
+first chip of symbol k (k >= 1)::
+
+    theta_n = theta_n-1 + F + g1(e') + rot x 2^46
+    F       = F + R + g2(e')
+    R       = R + g3(e')
+
+with e' = e_k-8 (0 for k < 8), the gain set of symbol k-8 and rot the
+rotation carried by symbol k-8 (below). For any other chip,
+theta_n = theta_n-1 + F. Chip n is derotated with theta_n. The loop delay is
+thus 8 symbols, as in PSK, and a chip that needs an error not yet computed
+waits at the input. ``res.pll_freq`` is F >> 16 after the last chip, in
+cycles per chip x 2^32 like ``acq.freq``.
+
+Because F advances the phase 2N times per symbol, the gains are programmed
+with that factor taken out of G2 and G3::
+
+    k1 = G1 x 2^32 / (2 pi Kd)
+    k2 = G2 x 2^32 / (2 pi Kd 2N)
+    k3 = G3 x 2^32 / (2 pi Kd 2N)
+
+For example, at N = 8 the values of k2 and k3 are 1/16 of those that PSK
+would use for the same G and Kd. The preamble and tracking gain sets apply as
+in PSK.
+
+Chip grouping
+~~~~~~~~~~~~~
+
+The unit's grouping starts with symbol k on chips 2Nk to 2Nk + 2N - 1.
+Acquisition can place the burst a chip or two off, because the chip
+pattern's correlation at an offset of r chips is (-1)^r (1 - |r| / 2N),
+which at N = 16 is 0.97 one chip off. At the acquisition point it picks such
+a cell in a few percent of bursts. The data arm then changes sign for an odd
+r and loses |r| / 2N of its amplitude. A timing slip of one chip in the
+payload has a worse effect. At N = 1 it gives D = -(d(k) + d(k+1)), which is
+0 for half the symbols, and a unique-word correlation would only flip the
+sign and leave the boundary wrong for the rest of the burst. The unit
+therefore searches the grouping, over the preamble and again at every
+unique word.
+
+For a symbol k of the current grouping whose first chip is b, the data arm
+at offset r is::
+
+    D_r(k) = y_b+r - y_b+r+1 + ... - y_b+r+2N-1,        d_r(k) = sat16(D_r(k) >> s)
+
+on the same derotated chips as the arms. A search correlates d_r(k) with the
+known bits u_k (+1 for bit 0, -1 for bit 1) over its symbols and takes the
+metric of each offset::
+
+    M_r = sum of u_k d_r(k)        Q_r = |Re(M_r)| + |Im(M_r)|
+
+M_r is kept exactly (30 bits per rail). The chosen offset is the one with
+the largest Q_r, a tie going to the earlier in the order 0, -1, +1, -2, +2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Search
+     - Symbols correlated
+     - Offsets
+     - Regrouped symbol
+   * - preamble
+     - preamble symbols 1 to P - 3, preamble bits
+     - -2 to +2 (N >= 2), -1 to +1 (N = 1)
+     - preamble symbol P - 1
+   * - each unique word
+     - unique-word symbols 0 to 61, unique-word bits
+     - -1 to +1
+     - unique-word symbol 63
+
+At N = 1 an offset of two chips is a whole symbol, so the preamble search
+stops at one chip. The regrouped symbol is 2N + r chips long, so every later
+symbol starts r chips later than before. For r > 0 the r chips are added to
+the regrouped symbol, which in effect drops them, and for r < 0 the
+regrouped symbol is |r| chips short, which in effect inserts |r| chips ahead
+of the next symbol. Its arms are formed over its L chips with the rules
+above. For example, at N = 16 with the burst one chip later than acquisition
+placed it, the preamble search picks +1, preamble symbol P - 1 is 33 chips
+long, and the header starts on chip 32P + 1. The unit takes no chip of a
+regrouped symbol until its search has decided. That costs a few clocks and
+keeps the result independent of the replay rate.
+
+The preamble search also sets the carrier's half-turn seed. When the chosen
+offset is odd, acquisition's data-arm phase was measured half a turn off, so
+symbol P - 1 carries rot = 2 (a half turn) to the loop, which reaches the NCO
+at the first chip of symbol P + 7. The half-turn flag is set on symbols
+P - 1 to P + 6, which were derotated before the NCO took the turn, so every
+symbol from P - 1 on leaves as if the NCO had been seeded right. For an even
+offset, and in every other case, rot is 0 and the flag is clear. The
+preamble search is not a slip.
+
+A unique-word search with a nonzero offset counts one slip (``res.slips``
+saturates at 255) and sets ``flags.slip``. It needs no carrier correction,
+because the carrier arm does not depend on the grouping, and no quarter-turn
+correction of PSK is made in PM.
+
+Lock detector
+~~~~~~~~~~~~~
+
+The lock test uses the carrier arm a (after the half-turn flag) with u = +1
+over the same windows as in PSK, the last 64 preamble symbols and every
+unique word::
+
+    C_w = sum of a        E = sum of |a_i| + |a_q|
+
+For the preamble window proj = |Re(C_w)|, because the half turn is not known
+until the end of the preamble, and for a unique word proj = Re(C_w). The
+unit is locked when 256 x proj >= ``lock_threshold`` x E, and ``res.locked``
+is the result of the last test. The level table for PSK applies with Es
+replaced by the carrier arm's energy per symbol.
+
+END of a PM burst
+~~~~~~~~~~~~~~~~~
+
+END carries ``res.locked`` (the last lock test on the carrier arm),
+``res.slips`` (the unique-word regroupings), ``res.pll_freq`` (cycles per
+chip) and ``flags.slip``. Chips after the last payload symbol are dropped,
+and so are the chips of a symbol that END cuts short.
+
 Loop harness
 ------------
 
