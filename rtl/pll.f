@@ -6,4 +6,6 @@ rtl/pll/bdg_pll_detector.sv
 rtl/pll/bdg_pll_nco.sv
 rtl/pll/bdg_pll_corr.sv
 rtl/pll/bdg_pll_lock.sv
+rtl/pll/bdg_pll_arms.sv
+rtl/pll/bdg_pll_group.sv
 rtl/pll/bdg_pll.sv

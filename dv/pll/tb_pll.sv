@@ -399,6 +399,160 @@ module tb_pll;
     burst_id++;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // PM bursts: chips of a residual carrier and a data arm on the subcarrier
+  // ---------------------------------------------------------------------------
+
+  int sc_n;  // subcarrier cycles per symbol
+  real mod_index;  // radians
+  int lead;  // chips of the burst ahead of acquisition's chip 0 (negative: behind)
+  int slip_symbol;  // symbol whose first chip is dropped or repeated, -1 for none
+  int slip_dir;  // -1 drops a chip, +1 repeats one
+  int pm_bits[$];
+
+  function automatic int pm_shift(int n);
+    int s = 0;
+    while ((1 << s) < 2 * n) s++;
+    return s;
+  endfunction
+
+  function automatic void generate_pm_burst();
+    logic [23:0] lfsr = cfg_value.pre_seed;
+    real sigma = AMPLITUDE / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0)));
+    real chips_i[$];
+    real chips_q[$];
+    real ph;
+    int bit_value;
+    ref_i.delete();
+    ref_q.delete();
+    in_i.delete();
+    in_q.delete();
+    pm_bits.delete();
+    total = preamble_len + HEADER_SYMBOLS + (abort_burst ? 0 : codewords * (UW_SYMBOLS + pay_symbols));
+
+    // Baseband chips of the data arm, as sent
+    for (int k = 0; k < total + 6; k++) begin
+      int j = k - preamble_len - HEADER_SYMBOLS;
+      int pos = (j >= 0) ? j % (UW_SYMBOLS + pay_symbols) : -1;
+      if (k < preamble_len) begin
+        bit_value = lfsr[0] ? -1 : 1;
+        lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+      end else if (j >= 0 && k < total && pos < UW_SYMBOLS) begin
+        bit_value = cfg_value.unique_word[pos] ? -1 : 1;
+      end else begin
+        bit_value = ($urandom() & 1) ? -1 : 1;
+      end
+      pm_bits.push_back(bit_value);
+      for (int c = 0; c < 2 * sc_n; c++) begin
+        if (k == slip_symbol && c == 0 && slip_dir < 0) continue;
+        chips_i.push_back(real'(bit_value * ((c % 2) ? -1 : 1)));
+        if (k == slip_symbol && c == 0 && slip_dir > 0)
+          chips_i.push_back(real'(bit_value * ((c % 2) ? -1 : 1)));
+      end
+    end
+
+    // Acquisition's chip 0 is lead chips before the burst
+    for (int n = 0; n < lead; n++) chips_i.push_front(($urandom() & 1) ? -1.0 : 1.0);
+    for (int n = 0; n < -lead; n++) void'(chips_i.pop_front());
+
+    // Residual carrier and data arm in quadrature, carrier phase per chip
+    for (int n = 0; n < chips_i.size(); n++) begin
+      real c_re = AMPLITUDE * $cos(mod_index);
+      real c_im = AMPLITUDE * $sin(mod_index) * chips_i[n];
+      ph = 2.0 * PI * (phase0 + freq * n + 0.5 * doppler_rate * n * n);
+      in_i.push_back(sat16(c_re * $cos(ph) - c_im * $sin(ph) + sigma * gauss()));
+      in_q.push_back(sat16(c_re * $sin(ph) + c_im * $cos(ph) + sigma * gauss()));
+    end
+  endfunction
+
+  // Third-order gains in PM: frequency and rate terms step once per symbol
+  // on a per-chip frequency, so they are divided by the chips per symbol
+  function automatic void pm_loop_gains(real bn, real kd, int n, output bdg_gain_t k1,
+                                        output bdg_gain_t k2, output bdg_gain_t k3);
+    real wn = bn / 0.7845;
+    real scale = (2.0 ** 32) / (2.0 * PI * kd);
+    k1 = gain_of(2.4 * wn * scale);
+    k2 = gain_of(2.4 * wn * wn * scale / (2.0 * n));
+    k3 = gain_of(wn * wn * wn * scale / (2.0 * n));
+  endfunction
+
+  function automatic void pm_profile(real bn_pre, real bn_trk);
+    bdg_gain_t k1, k2, k3;
+    real kd = AMPLITUDE * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    start_desc.prof.carrier.mode = CARRIER_PM;
+    start_desc.prof.carrier.sc_cycles = SC_CYCLES_W'(sc_n);
+    pm_loop_gains(bn_pre, kd, sc_n, k1, k2, k3);
+    start_desc.prof.pll.pre_k1 = k1;
+    start_desc.prof.pll.pre_k2 = k2;
+    start_desc.prof.pll.pre_k3 = '0;
+    pm_loop_gains(bn_trk, kd, sc_n, k1, k2, k3);
+    start_desc.prof.pll.trk_k1 = k1;
+    start_desc.prof.pll.trk_k2 = k2;
+    start_desc.prof.pll.trk_k3 = k3;
+    // Acquisition reports the data arm's phase on its own chip grid, half a
+    // turn off for an odd lead, and the frequency per chip
+    start_desc.acq.freq = 32'($rtoi((freq + 0.00002) * (2.0 ** 32)));
+    start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + 0.5 * (lead & 1) + 0.02) * 65536.0));
+  endfunction
+
+  // Every symbol from check_from on, except those in [skip_from, skip_to),
+  // must carry its bit on the in-phase rail at the expected amplitude
+  task automatic pm_run_and_check(string label, int check_from, int skip_from, int skip_to,
+                                  int exp_slips);
+    real amp_model = AMPLITUDE * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    real sum_amp = 0.0;
+    real err;
+    real worst = 0.0;
+    real freq_error;
+    int  counted = 0;
+    int  wrong = 0;
+    out_i.delete();
+    out_q.delete();
+    generate_pm_burst();
+    starts = 0;
+    ends   = 0;
+    drive_burst();
+    while (ends == 0) drive_tick();
+    check(starts == 1, {label, ": one START"});
+    check(out_i.size() == total, $sformatf(
+          "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
+    for (int k = check_from; k < out_i.size() && k < total; k++) begin
+      if (k >= skip_from && k < skip_to) continue;
+      err = $atan2(out_q[k] * pm_bits[k], out_i[k] * pm_bits[k]) * 180.0 / PI;
+      if (err < 0.0) err = -err;
+      if (err > worst) worst = err;
+      if (err > 30.0) wrong++;
+      sum_amp += out_i[k] * pm_bits[k];
+      counted++;
+      checks++;
+    end
+    if (wrong != 0)
+      fail($sformatf(
+           "%s: %0d of %0d symbols beyond 30 degrees (worst %.1f)", label, wrong, counted, worst));
+    sum_amp = sum_amp / (counted > 0 ? counted : 1);
+    check(sum_amp > 0.9 * amp_model && sum_amp < 1.1 * amp_model, $sformatf(
+          "%s: mean amplitude %.0f, model %.0f", label, sum_amp, amp_model));
+    check(int'(end_seen_desc.res.slips) == exp_slips, $sformatf(
+          "%s: slips %0d expected %0d", label, end_seen_desc.res.slips, exp_slips));
+    check(end_seen_desc.flags.slip == (exp_slips != 0), {label, ": slip flag"});
+    check(end_seen_desc.res.locked == 1'b1, {label, ": locked"});
+    check(end_seen_desc.res.tim_rate == 32'sd77, {label, ": END fields of other units kept"});
+    freq_error = real'(end_seen_desc.res.pll_freq) - freq * (2.0 ** 32);
+    check(freq_error < 2.0e-5 * (2.0 ** 32) && freq_error > -2.0e-5 * (2.0 ** 32), $sformatf(
+          "%s: frequency %0d per chip, true %0d",
+          label,
+          end_seen_desc.res.pll_freq,
+          $rtoi(
+              freq * (2.0 ** 32)
+          )
+          ));
+    $display(
+        "%s: worst %.1f degrees over %0d symbols, amplitude %.0f (model %.0f), slips %0d, locked %0d, freq %0d (true %0d)",
+        label, worst, counted, sum_amp, amp_model, end_seen_desc.res.slips,
+        end_seen_desc.res.locked, end_seen_desc.res.pll_freq, $rtoi(freq * (2.0 ** 32)));
+    burst_id++;
+  endtask
+
   // Reference pass and its comparison
   real free_i[$];
   real free_q[$];
@@ -453,6 +607,12 @@ module tb_pll;
     end
   endtask
 
+  int pm_sizes[3] = '{1, 8, 16};
+  int pm_lead_sizes[5] = '{16, 16, 8, 1, 2};
+  int pm_leads[5] = '{1, -2, 2, -1, 1};
+  int pm_slip_sizes[4] = '{1, 1, 2, 2};
+  int pm_slip_dirs[4] = '{-1, 1, 1, -1};
+
   initial begin
     bdg_gain_t k1, k2, k3;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "track";
@@ -478,6 +638,11 @@ module tb_pll;
     doppler_rate = 0.0;
     esn0_db = 20.0;
     jump_at = -1;
+    sc_n = 1;
+    mod_index = 1.0;
+    lead = 0;
+    slip_symbol = -1;
+    slip_dir = 0;
     rst_n = 1'b0;
     repeat (5) drive_tick();
     rst_n = 1'b1;
@@ -499,6 +664,78 @@ module tb_pll;
     start_desc.acq.phase = 16'($rtoi((phase0 + 0.03) * 65536.0));
 
     case (test_name)
+      "pm_track": begin
+        // One burst each at N = 1, 8 and 16, the last with input gaps and
+        // output stalls
+        int header;
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00021;
+        lead = 0;
+        slip_symbol = -1;
+        foreach (pm_sizes[i]) begin
+          sc_n = pm_sizes[i];
+          preamble_len = (sc_n == 16) ? 256 : 300;
+          header = preamble_len + HEADER_SYMBOLS;
+          start_desc.prof.acq.preamble_len = 14'(preamble_len);
+          if (i == 2) begin
+            valid_pct = 60;
+            ready_pct = 60;
+          end
+          pm_profile(0.02, 0.005);
+          in_count = 0;
+          pm_run_and_check($sformatf("pm track N=%0d", sc_n), header, 0, 0, 0);
+          if (i == 0) begin
+            // One chip every two clocks, with a short wait at each search
+            check(in_last - in_first <= 2 * (in_count - 1) + hdr_delay + 40 * (codewords + 2),
+                  $sformatf("pm throughput: %0d chips over %0d clocks", in_count, in_last - in_first
+                  ));
+            $display("pm throughput: %0d chips over %0d clocks", in_count, in_last - in_first);
+          end
+        end
+      end
+      "pm_group": begin
+        // Acquisition one or two chips off: the preamble search regroups, and
+        // an odd offset turns the carrier by half a turn
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = -0.00013;
+        slip_symbol = -1;
+        foreach (pm_leads[i]) begin
+          sc_n = pm_lead_sizes[i];
+          lead = pm_leads[i];
+          preamble_len = 256;
+          start_desc.prof.acq.preamble_len = 14'(preamble_len);
+          pm_profile(0.02, 0.005);
+          pm_run_and_check($sformatf("pm group N=%0d lead %0d", sc_n, lead),
+                           preamble_len + HEADER_SYMBOLS, 0, 0, 0);
+        end
+      end
+      "pm_slip": begin
+        // One chip dropped or repeated in codeword 0's payload: the next
+        // unique word regroups, counts a slip, and codeword 1 comes out right
+        int payload0;
+        qpsk = 1'b0;
+        mod_index = 0.9;
+        freq = 0.00017;
+        lead = 0;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        payload0 = preamble_len + HEADER_SYMBOLS + UW_SYMBOLS;
+        // At N = 1 the slipped unique word's own lock window holds the data
+        // arm on the carrier arm, which lowers its level ratio to about
+        // cos(m) / (cos(m) + sin(m) / 2) = 0.61 at m = 0.9
+        start_desc.prof.pll.lock_threshold = 8'd120;
+        foreach (pm_slip_sizes[i]) begin
+          sc_n = pm_slip_sizes[i];
+          slip_dir = pm_slip_dirs[i];
+          slip_symbol = payload0 + pay_symbols / 2;
+          pm_profile(0.02, 0.005);
+          pm_run_and_check($sformatf("pm slip N=%0d %s", sc_n, slip_dir < 0 ? "drop" : "repeat"),
+                           preamble_len + HEADER_SYMBOLS, slip_symbol,
+                           payload0 + pay_symbols + UW_SYMBOLS, 1);
+        end
+      end
       "slip": begin
         // A 90 degree jump in codeword 1's payload: counted at unique word 2,
         // and every symbol of codeword 2 comes out right

@@ -3,7 +3,9 @@
 // any replay rate. Each unique word is correlated against its pattern, and the
 // nearest quarter turn is added to the NCO and to every later symbol. This
 // level takes the symbols and descriptors of a burst, waits for the header
-// result, and corrects the ambiguity in the output buffer.
+// result, and corrects the ambiguity in the output buffer. In PM mode the
+// input is chips, and the symbol-rate stages take the carrier and data arms
+// of each symbol in place of the derotated symbol.
 module bdg_pll
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -72,6 +74,28 @@ module bdg_pll
   logic taking;
   assign taking = (state == RUN) || (state == TRACK);
 
+  // PM mode settings of the burst
+  logic pm;
+  logic [CHIP_POS_W-1:0] two_n;
+  logic [SCALE_W-1:0] arm_scale;
+  logic reach_one;
+  assign pm = start_desc.prof.carrier.mode == CARRIER_PM;
+  assign two_n = {start_desc.prof.carrier.sc_cycles, 1'b0};
+  assign reach_one = start_desc.prof.carrier.sc_cycles == SC_CYCLES_W'(1);
+  always_comb begin
+    if (start_desc.prof.carrier.sc_cycles <= SC_CYCLES_W'(1)) arm_scale = SCALE_W'(1);
+    else if (start_desc.prof.carrier.sc_cycles <= SC_CYCLES_W'(2)) arm_scale = SCALE_W'(2);
+    else if (start_desc.prof.carrier.sc_cycles <= SC_CYCLES_W'(4)) arm_scale = SCALE_W'(3);
+    else if (start_desc.prof.carrier.sc_cycles <= SC_CYCLES_W'(8)) arm_scale = SCALE_W'(4);
+    else arm_scale = SCALE_W'(5);
+  end
+
+  // A regrouped symbol waits for its search
+  logic regroup_next;
+  logic group_decided;
+  logic regroup_hold;
+  assign regroup_hold = pm && regroup_next && !group_decided;
+
   logic data_fire;
   logic desc_fire;
   assign data_fire = in_link.valid && in_link.ready;
@@ -84,7 +108,7 @@ module bdg_pll
       case (state)
         IDLE: in_link.desc_ready = 1'b1;
         RUN, TRACK: begin
-          in_link.ready = !end_seen && room && update_open;
+          in_link.ready = !end_seen && room && update_open && !regroup_hold;
           in_link.desc_ready = !end_seen;
         end
         WAIT_HDR: in_link.desc_ready = !end_seen;
@@ -110,8 +134,10 @@ module bdg_pll
   // ---------------------------------------------------------------------------
 
   side_t side_in;
-  logic  last_header;
-  logic  last_payload;
+  logic last_header;
+  logic last_payload;
+  logic signed [OFFSET_W-1:0] group_offset;
+  logic [QUARTER_W-1:0] pm_measured;
 
   bdg_pll_layout u_layout (
       .clk                   (clk),
@@ -120,6 +146,8 @@ module bdg_pll
       .pre_seed              (cfg.cfg.pre_seed),
       .pre_poly              (cfg.cfg.pre_poly),
       .unique_word           (cfg.cfg.unique_word),
+      .pm                    (pm),
+      .two_n                 (two_n),
       .start                 (start),
       .fixed_part            (state == RUN),
       .accept                (accept),
@@ -127,10 +155,13 @@ module bdg_pll
       .header_qpsk           (hdr.qpsk),
       .header_codewords      (hdr.codewords),
       .header_payload_symbols(hdr.payload_symbols),
+      .group_offset          (group_offset),
+      .pm_measured           (pm_measured),
       .nco_quarters          (nco_quarters),
       .side_in               (side_in),
       .last_header           (last_header),
-      .last_payload          (last_payload)
+      .last_payload          (last_payload),
+      .regroup_next          (regroup_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -175,6 +206,65 @@ module bdg_pll
   );
 
   // ---------------------------------------------------------------------------
+  // PM arms and chip grouping
+  // ---------------------------------------------------------------------------
+
+  logic arm_valid;
+  logic signed [SYMBOL_W-1:0] carrier_i;
+  logic signed [SYMBOL_W-1:0] carrier_q;
+  logic signed [SYMBOL_W-1:0] arm_out_i;
+  logic signed [SYMBOL_W-1:0] arm_out_q;
+  side_t arm_side;
+  logic arms_busy;
+  logic group_slip;
+  logic group_busy;
+
+  bdg_pll_arms u_arms (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (start),
+      .scale    (arm_scale),
+      .z_valid  (z_valid && pm),
+      .z_i      (z_i),
+      .z_q      (z_q),
+      .z_side   (z_side),
+      .arm_valid(arm_valid),
+      .carrier_i(carrier_i),
+      .carrier_q(carrier_q),
+      .out_i    (arm_out_i),
+      .out_q    (arm_out_q),
+      .arm_side (arm_side),
+      .busy     (arms_busy)
+  );
+
+  bdg_pll_group u_group (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (start),
+      .scale    (arm_scale),
+      .reach_one(reach_one),
+      .z_valid  (z_valid && pm),
+      .z_i      (z_i),
+      .z_q      (z_q),
+      .z_side   (z_side),
+      .decided  (group_decided),
+      .offset   (group_offset),
+      .measured (pm_measured),
+      .slip     (group_slip),
+      .busy     (group_busy)
+  );
+
+  // Symbol-rate stages take the derotated symbol, or the carrier arm in PM
+  logic sym_valid;
+  logic signed [SYMBOL_W-1:0] sym_i;
+  logic signed [SYMBOL_W-1:0] sym_q;
+  side_t sym_side;
+  assign sym_valid = pm ? arm_valid : z_valid;
+  assign sym_i = pm ? carrier_i : z_i;
+  assign sym_q = pm ? carrier_q : z_q;
+  assign sym_side = pm ? arm_side : z_side;
+
+  // ---------------------------------------------------------------------------
   // Unique-word correlator, lock and slips
   // ---------------------------------------------------------------------------
 
@@ -192,10 +282,11 @@ module bdg_pll
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (start),
-      .z_valid  (z_valid),
-      .z_i      (z_i),
-      .z_q      (z_q),
-      .z_side   (z_side),
+      .pm       (pm),
+      .z_valid  (sym_valid),
+      .z_i      (sym_i),
+      .z_q      (sym_q),
+      .z_side   (sym_side),
       .decide   (decide),
       .decide_uw(decide_uw),
       .rot_now  (rot_now),
@@ -214,6 +305,7 @@ module bdg_pll
       .rot_now       (rot_now),
       .lock_proj     (lock_proj),
       .level         (level),
+      .regroup_slip  (group_slip),
       .locked        (locked),
       .slips         (slips),
       .busy          (lock_busy)
@@ -237,24 +329,30 @@ module bdg_pll
       .trk_k2     (start_desc.prof.pll.trk_k2),
       .trk_k3     (start_desc.prof.pll.trk_k3),
       .dd_mode    (start_desc.prof.pll.dd_mode),
-      .z_valid    (z_valid),
-      .z_i        (z_i),
-      .z_q        (z_q),
-      .z_side     (z_side),
+      .z_valid    (sym_valid),
+      .z_i        (sym_i),
+      .z_q        (sym_q),
+      .z_side     (sym_side),
       .rot_now    (rot_now),
       .error_valid(error_valid),
       .loop_error (loop_error),
       .busy       (detector_busy)
   );
 
+  // The acquisition phase is the data arm's in PM, a quarter turn ahead
+  logic [15:0] start_phase;
+  assign start_phase = (in_link.desc.prof.carrier.mode == CARRIER_PM)
+      ? in_link.desc.acq.phase - 16'h4000 : in_link.desc.acq.phase;
+
   bdg_pll_nco u_nco (
       .clk         (clk),
       .rst_n       (rst_n),
       .idle        (state == IDLE),
       .start       (start),
-      .start_phase (in_link.desc.acq.phase),
+      .start_phase (start_phase),
       .start_freq  (in_link.desc.acq.freq),
       .accept      (accept),
+      .accept_last (accept && side_in.chip_last),
       .error_valid (error_valid),
       .loop_error  (loop_error),
       .theta       (theta),
@@ -284,27 +382,31 @@ module bdg_pll
   logic [QUARTER_W-1:0] out_rot;
   always_comb begin
     out_rot = measured - z_side.tag;
-    case (out_rot)
-      2'd0: begin
-        corrected.i = z_i;
-        corrected.q = z_q;
-      end
-      2'd1: begin
-        corrected.i = z_q;
-        corrected.q = negate(z_i);
-      end
-      2'd2: begin
-        corrected.i = negate(z_i);
-        corrected.q = negate(z_q);
-      end
-      default: begin
-        corrected.i = negate(z_q);
-        corrected.q = z_i;
-      end
-    endcase
+    if (pm) begin
+      corrected.i = arm_out_i;
+      corrected.q = arm_out_q;
+    end else
+      case (out_rot)
+        2'd0: begin
+          corrected.i = z_i;
+          corrected.q = z_q;
+        end
+        2'd1: begin
+          corrected.i = z_q;
+          corrected.q = negate(z_i);
+        end
+        2'd2: begin
+          corrected.i = negate(z_i);
+          corrected.q = negate(z_q);
+        end
+        default: begin
+          corrected.i = negate(z_q);
+          corrected.q = z_i;
+        end
+      endcase
   end
 
-  assign fifo_push = z_valid;
+  assign fifo_push = sym_valid;
   assign fifo_pop = out_link.valid && out_link.ready;
   assign out_link.valid = rst_n && (fifo_count != '0);
   assign out_link.data = (out_link.DATA_W)'(fifo[fifo_rd]);
@@ -324,7 +426,7 @@ module bdg_pll
       end
       if (fifo_pop) fifo_rd <= fifo_rd + FIFO_PTR_W'(1);
       fifo_count <= fifo_count + (FIFO_PTR_W + 1)'(fifo_push) - (FIFO_PTR_W + 1)'(fifo_pop);
-      inflight   <= inflight + INFLIGHT_W'(accept) - INFLIGHT_W'(fifo_push);
+      inflight   <= inflight + INFLIGHT_W'(accept && side_in.chip_last) - INFLIGHT_W'(fifo_push);
     end
   end
 
@@ -334,7 +436,7 @@ module bdg_pll
 
   logic drained;
   assign drained = inflight == '0 && fifo_count == '0 && !z_valid && !decide && !lock_busy
-      && !taken_valid && !detector_busy && update_done;
+      && !taken_valid && !detector_busy && update_done && !arms_busy && !group_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -2,7 +2,9 @@
 // last 64 preamble symbols and over every unique word it sums the derotated
 // symbols times the known bits, and the level |z_i| + |z_q|. After a unique
 // word the nearest quarter turn of the sum is the rotation, which is added
-// to the measured ambiguity of the burst.
+// to the measured ambiguity of the burst. In PM mode the sums run over the
+// carrier arm, no quarter turn is taken, and the preamble window is tested
+// on the magnitude of its in-phase sum.
 module bdg_pll_corr
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -10,6 +12,7 @@ module bdg_pll_corr
     input logic clk,
     input logic rst_n,
     input logic start,
+    input logic pm,
 
     // Derotated symbol
     input logic                       z_valid,
@@ -50,7 +53,9 @@ module bdg_pll_corr
   always_comb begin
     rot_now   = 2'd0;
     lock_proj = corr_i;
-    if (decide_uw) begin
+    if (pm) begin
+      lock_proj = (decide_uw || !corr_i[CORR_W-1]) ? corr_i : -corr_i;
+    end else if (decide_uw) begin
       if (!decide_qpsk || mag_i >= mag_q) begin
         rot_now   = corr_i[CORR_W-1] ? 2'd2 : 2'd0;
         lock_proj = corr_i[CORR_W-1] ? -corr_i : corr_i;

@@ -2,7 +2,9 @@
 // symbol gives one detector output, data-aided, decision-directed or Costas by
 // its kind and the profile, and the three gain products that the loop filter
 // shifts and adds. The multiplies are split into byte-wide halves over seven
-// stages, and the unique-word rotation rides along to the loop filter.
+// stages, and the unique-word rotation rides along to the loop filter. In PM
+// mode the input is the carrier arm of a symbol, and the detector is its
+// quadrature rail, with the in-phase sign taken out over the preamble.
 module bdg_pll_detector
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -118,19 +120,23 @@ module bdg_pll_detector
   logic signed [2*ERR_W+1:0] error_select;
   always_comb begin
     error_select = '0;
-    case (d7_side.kind)
-      KIND_PRE: error_select = (2 * ERR_W + 2)'(d7_da);
-      KIND_UW:  error_select = '0;
-      default: begin
-        if (d7_side.qpsk) begin
-          if (dd_mode) error_select = (2 * ERR_W + 2)'(d7_dd_qpsk);
-          else error_select = -(d7_costas_qpsk >>> 14);
-        end else begin
-          if (dd_mode) error_select = (2 * ERR_W + 2)'(d7_dd_bpsk);
-          else error_select = (2 * ERR_W + 2)'(d7_costas_bpsk);
+    if (d7_side.pm) begin
+      if (d7_side.kind == KIND_PRE) error_select = (2 * ERR_W + 2)'(d7_dd_bpsk);
+      else error_select = (2 * ERR_W + 2)'(d7_da);
+    end else
+      case (d7_side.kind)
+        KIND_PRE: error_select = (2 * ERR_W + 2)'(d7_da);
+        KIND_UW:  error_select = '0;
+        default: begin
+          if (d7_side.qpsk) begin
+            if (dd_mode) error_select = (2 * ERR_W + 2)'(d7_dd_qpsk);
+            else error_select = -(d7_costas_qpsk >>> 14);
+          end else begin
+            if (dd_mode) error_select = (2 * ERR_W + 2)'(d7_dd_bpsk);
+            else error_select = (2 * ERR_W + 2)'(d7_costas_bpsk);
+          end
         end
-      end
-    endcase
+      endcase
   end
 
   bdg_gain_t gain_set[GAINS];
@@ -215,7 +221,8 @@ module bdg_pll_detector
       // The quarter-turn decision of a unique word lands with its last symbol
       d5_valid <= d4_valid;
       d5_side <= d4_side;
-      d5_rot <= (d4_side.corr_last && d4_side.corr_uw) ? rot_now : QUARTER_W'(0);
+      if (d4_side.pm) d5_rot <= d4_side.rot;
+      else d5_rot <= (d4_side.corr_last && d4_side.corr_uw) ? rot_now : QUARTER_W'(0);
       d5_iq <= ((2 * SYMBOL_W)'(d4_iq_high) <<< 8) + (2 * SYMBOL_W)'(d4_iq_low);
       d5_diff <= (DIFF_W'(d4_ii_high) <<< 8) + DIFF_W'(d4_ii_low) - (DIFF_W'(d4_qq_high) <<< 8)
           - DIFF_W'(d4_qq_low);

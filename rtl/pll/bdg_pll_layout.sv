@@ -1,7 +1,10 @@
 // Burst layout of the carrier loop. It counts the symbols taken through the
 // preamble and header, and after the header result through each codeword's
 // unique word and payload, and tags every symbol with its kind, its known
-// preamble or unique-word bit and the marks of the correlation windows.
+// preamble or unique-word bit and the marks of the correlation windows. In
+// PM mode it also counts the chips of each symbol, marks the symbols of the
+// grouping searches, and lengthens or shortens the regrouped symbol by the
+// chosen offset.
 module bdg_pll_layout
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -14,6 +17,8 @@ module bdg_pll_layout
     input logic [    LFSR_W-1:0] pre_seed,
     input logic [    LFSR_W-1:0] pre_poly,
     input logic [UW_SYMBOLS-1:0] unique_word,
+    input logic                  pm,
+    input logic [CHIP_POS_W-1:0] two_n,
 
     // Burst progress
     input logic start,
@@ -26,11 +31,16 @@ module bdg_pll_layout
     input logic [CW_INDEX_W-1:0] header_codewords,
     input logic [     PAY_W-1:0] header_payload_symbols,
 
+    // Grouping search result
+    input logic signed [ OFFSET_W-1:0] group_offset,
+    input logic        [QUARTER_W-1:0] pm_measured,
+
     // Symbol being taken
     input  logic  [QUARTER_W-1:0] nco_quarters,
     output side_t                 side_in,
     output logic                  last_header,
-    output logic                  last_payload
+    output logic                  last_payload,
+    output logic                  regroup_next
 );
 
   logic [PRE_W-1:0] pre_count;
@@ -41,12 +51,45 @@ module bdg_pll_layout
   logic [PAY_W-1:0] pay_left;
   logic [PAY_W-1:0] pay_symbols;
   logic burst_qpsk;
+  logic [CHIP_POS_W-1:0] chip_pos;
+
+  // Chips of the symbol being taken
+  logic pre_regroup;
+  logic uw_regroup;
+  logic regroup_symbol;
+  logic [CHIP_POS_W:0] symbol_chips;
+  logic chip_last;
+  assign pre_regroup = fixed_part && (pre_count == preamble_len - PRE_W'(1));
+  assign uw_regroup = !fixed_part && (uw_left == UW_COUNT_W'(1));
+  assign regroup_symbol = pm && (pre_regroup || uw_regroup);
+  assign symbol_chips = (CHIP_POS_W + 1)'(two_n)
+      + (regroup_symbol ? (CHIP_POS_W + 1)'(group_offset) : '0);
+  assign chip_last = !pm || ((CHIP_POS_W + 1)'(chip_pos) == symbol_chips - (CHIP_POS_W + 1)'(1));
+  assign regroup_next = regroup_symbol && (chip_pos == '0);
+
+  // Search symbols: preamble 1 to P-3, unique word 0 to 61
+  logic pre_search;
+  logic uw_search;
+  assign pre_search = fixed_part && (pre_count != '0) && (pre_count <= preamble_len - PRE_W'(3));
+  assign uw_search  = !fixed_part && (uw_left >= UW_COUNT_W'(3));
 
   // Symbol classification
   always_comb begin
     side_in = '0;
     side_in.tag = nco_quarters;
     side_in.qpsk = burst_qpsk;
+    if (pm) begin
+      side_in.pm = 1'b1;
+      side_in.chip_first = (chip_pos == '0);
+      side_in.chip_odd = chip_pos[0];
+      side_in.flip = (pm_measured - nco_quarters) == 2'd2;
+      side_in.rot = pre_regroup ? pm_measured : QUARTER_W'(0);
+      side_in.search = pre_search || uw_search;
+      side_in.search_last = (pre_search && (pre_count == preamble_len - PRE_W'(3)))
+          || (uw_search && (uw_left == UW_COUNT_W'(3)));
+      side_in.search_uw = uw_search;
+    end
+    side_in.chip_last = chip_last;
     if (fixed_part && pre_count != preamble_len) begin
       side_in.kind = KIND_PRE;
       side_in.known = lfsr[0];
@@ -68,8 +111,10 @@ module bdg_pll_layout
     end
   end
 
-  assign last_header = (pre_count == preamble_len) && (hdr_count == HDR_COUNT_W'(HEADER_SYMBOLS - 1));
-  assign last_payload = (uw_left == '0) && (pay_left == PAY_W'(1)) && (cw_left == CW_INDEX_W'(1));
+  assign last_header = (pre_count == preamble_len) && (hdr_count == HDR_COUNT_W'(HEADER_SYMBOLS - 1))
+      && chip_last;
+  assign last_payload = (uw_left == '0) && (pay_left == PAY_W'(1)) && (cw_left == CW_INDEX_W'(1))
+      && chip_last;
 
   // Counters
   always_ff @(posedge clk) begin
@@ -82,6 +127,7 @@ module bdg_pll_layout
       pay_left <= '0;
       pay_symbols <= '0;
       burst_qpsk <= 1'b0;
+      chip_pos <= '0;
     end else if (start) begin
       pre_count <= '0;
       hdr_count <= '0;
@@ -90,13 +136,17 @@ module bdg_pll_layout
       uw_left <= '0;
       pay_left <= '0;
       burst_qpsk <= 1'b0;
+      chip_pos <= '0;
     end else if (header_load) begin
       burst_qpsk <= header_qpsk;
       cw_left <= header_codewords;
       uw_left <= UW_COUNT_W'(UW_SYMBOLS);
       pay_left <= header_payload_symbols;
       pay_symbols <= header_payload_symbols;
+    end else if (accept && !chip_last) begin
+      chip_pos <= chip_pos + CHIP_POS_W'(1);
     end else if (accept) begin
+      chip_pos <= '0;
       if (fixed_part) begin
         if (pre_count != preamble_len) begin
           pre_count <= pre_count + PRE_W'(1);

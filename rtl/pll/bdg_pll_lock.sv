@@ -1,6 +1,7 @@
 // Lock and cycle-slip detection of the carrier loop. Every correlation window
 // is tested as 256 x proj >= lock_threshold x level, over three clocks, and
-// every unique word with a nonzero rotation counts one slip.
+// every unique word with a nonzero rotation counts one slip, as does every
+// regrouping at a unique word in PM mode.
 module bdg_pll_lock
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -17,6 +18,7 @@ module bdg_pll_lock
     input logic        [QUARTER_W-1:0] rot_now,
     input logic signed [   CORR_W-1:0] lock_proj,
     input logic        [  LEVEL_W-1:0] level,
+    input logic                        regroup_slip,
 
     output logic               locked,
     output logic [SLIPS_W-1:0] slips,
@@ -32,6 +34,9 @@ module bdg_pll_lock
 
   assign busy = lock_pending || lock_sum;
 
+  logic slip_now;
+  assign slip_now = (decide && decide_uw && rot_now != 2'd0) || regroup_slip;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slips <= '0;
@@ -44,7 +49,6 @@ module bdg_pll_lock
       locked <= 1'b0;
     end else begin
       if (decide) begin
-        if (decide_uw && rot_now != 2'd0 && slips != '1) slips <= slips + SLIPS_W'(1);
         lock_high  <= lock_threshold * level[LEVEL_W-1:LEVEL_W/2];
         lock_low   <= lock_threshold * level[LEVEL_W/2-1:0];
         lock_value <= lock_proj;
@@ -59,6 +63,7 @@ module bdg_pll_lock
         locked <= !lock_value[CORR_W-1] && ((32'(lock_value) <<< 8) >= 32'(lock_limit));
       end
       lock_pending <= decide;
+      if (slip_now && slips != '1) slips <= slips + SLIPS_W'(1);
 
       if (start) begin
         slips  <= '0;

@@ -3,6 +3,8 @@
 // the terms of the phase, frequency and rate accumulators. The accumulators
 // add their low halves in the clock after a symbol is taken and their high
 // halves in the next, so the phase of a symbol is final one clock after it.
+// In PM mode every chip steps the phase by the frequency, and only the first
+// chip of a symbol takes the loop terms and updates frequency and rate.
 module bdg_pll_nco
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -18,6 +20,7 @@ module bdg_pll_nco
 
     // Symbols taken and detector outputs
     input logic      accept,
+    input logic      accept_last,
     input logic      error_valid,
     input loop_err_t loop_error,
 
@@ -43,6 +46,7 @@ module bdg_pll_nco
 
   upd_state_e upd_state;
   logic [DELAY_COUNT_W-1:0] accepted;
+  logic step_symbol;
 
   // A symbol can be taken while the high halves are added
   assign update_open = (upd_state == UPD_READY || upd_state == UPD_HIGH);
@@ -75,7 +79,7 @@ module bdg_pll_nco
 
   logic need_error;
   logic low_step;
-  assign need_error = (accepted == DELAY_COUNT_W'(LOOP_DELAY));
+  assign need_error = (accepted == DELAY_COUNT_W'(LOOP_DELAY)) && step_symbol;
   assign low_step   = (upd_state == UPD_LOW) && (!need_error || head_valid);
   assign head_free  = !head_valid || (low_step && need_error);
   assign queue_pop  = head_free && (queue_count != '0);
@@ -164,17 +168,20 @@ module bdg_pll_nco
       high_term3 <= '0;
       nco_quarters <= '0;
       accepted <= '0;
+      step_symbol <= 1'b0;
     end else begin
       // Update between symbols, low halves first
       case (upd_state)
         UPD_LOW: begin
           if (low_step) begin
             theta[HALF_W-1:0] <= low_theta[HALF_W-1:0];
-            freq[HALF_W-1:0] <= low_freq[HALF_W-1:0];
-            rate[HALF_W-1:0] <= low_rate[HALF_W-1:0];
             carry_theta <= low_theta[HALF_W+1:HALF_W];
-            carry_freq <= low_freq[HALF_W+1:HALF_W];
-            carry_rate <= low_rate[HALF_W];
+            if (step_symbol) begin
+              freq[HALF_W-1:0] <= low_freq[HALF_W-1:0];
+              rate[HALF_W-1:0] <= low_rate[HALF_W-1:0];
+              carry_freq <= low_freq[HALF_W+1:HALF_W];
+              carry_rate <= low_rate[HALF_W];
+            end
             high_term1 <= term1[ACC_W-1:HALF_W];
             high_term2 <= term2[ACC_W-1:HALF_W];
             high_term3 <= term3[ACC_W-1:HALF_W];
@@ -185,9 +192,11 @@ module bdg_pll_nco
         UPD_HIGH: begin
           theta[ACC_W-1:HALF_W] <= theta[ACC_W-1:HALF_W] + freq[ACC_W-1:HALF_W] + high_term1
               + HALF_W'(carry_theta);
-          freq[ACC_W-1:HALF_W] <= freq[ACC_W-1:HALF_W] + rate[ACC_W-1:HALF_W] + high_term2
-              + HALF_W'(carry_freq);
-          rate[ACC_W-1:HALF_W] <= rate[ACC_W-1:HALF_W] + high_term3 + HALF_W'(carry_rate);
+          if (step_symbol) begin
+            freq[ACC_W-1:HALF_W] <= freq[ACC_W-1:HALF_W] + rate[ACC_W-1:HALF_W] + high_term2
+                + HALF_W'(carry_freq);
+            rate[ACC_W-1:HALF_W] <= rate[ACC_W-1:HALF_W] + high_term3 + HALF_W'(carry_rate);
+          end
           upd_state <= UPD_READY;
         end
         default: ;
@@ -201,9 +210,12 @@ module bdg_pll_nco
         rate <= '0;
         nco_quarters <= '0;
         accepted <= '0;
+        step_symbol <= 1'b0;
       end else if (accept) begin
-        upd_state <= UPD_LOW;
-        if (accepted != DELAY_COUNT_W'(LOOP_DELAY)) accepted <= accepted + DELAY_COUNT_W'(1);
+        upd_state   <= UPD_LOW;
+        step_symbol <= accept_last;
+        if (accept_last && accepted != DELAY_COUNT_W'(LOOP_DELAY))
+          accepted <= accepted + DELAY_COUNT_W'(1);
       end
     end
   end

@@ -28,6 +28,15 @@ package bdg_pll_pkg;
   localparam int UW_COUNT_W = 7;
   localparam int PAY_W = 16;
 
+  // PM mode: chips per symbol, grouping offsets and their correlations
+  localparam int CHIP_POS_W = 6;
+  localparam int OFFSET_W = 3;
+  localparam int OFFSETS = 5;
+  localparam int REACH = 2;
+  localparam int ARM_W = SYMBOL_W + 6;
+  localparam int SCALE_W = 3;
+  localparam int METRIC_W = 30;
+
   typedef enum logic [1:0] {
     KIND_PRE,
     KIND_HDR,
@@ -45,6 +54,15 @@ package bdg_pll_pkg;
     logic                 corr_first;
     logic                 corr_last;
     logic                 corr_uw;
+    logic                 pm;
+    logic                 chip_first;
+    logic                 chip_last;
+    logic                 chip_odd;
+    logic                 flip;
+    logic [QUARTER_W-1:0] rot;
+    logic                 search;
+    logic                 search_last;
+    logic                 search_uw;
   } side_t;
 
   // Unshifted gain products of one symbol, and its unique-word rotation

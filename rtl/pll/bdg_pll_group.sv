@@ -1,0 +1,282 @@
+// Chip-grouping search of the carrier loop in PM mode. Over the marked
+// preamble or unique-word symbols it forms the data arm at chip offsets -2 to
+// +2 from a short chip history, two chips behind the input, and correlates
+// each with the known bits. After the last marked symbol it picks the offset
+// with the largest |Re| + |Im| and hands it to the burst layout, which
+// regroups the next-but-one symbol. The preamble's choice also sets the
+// carrier's half turn, and a nonzero choice at a unique word is a slip.
+module bdg_pll_group
+  import bdg_pkg::*;
+  import bdg_pll_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               start,
+    input logic [SCALE_W-1:0] scale,
+    input logic               reach_one,
+
+    // Derotated chip
+    input logic                       z_valid,
+    input logic signed [SYMBOL_W-1:0] z_i,
+    input logic signed [SYMBOL_W-1:0] z_q,
+    input side_t                      z_side,
+
+    output logic                        decided,
+    output logic signed [ OFFSET_W-1:0] offset,
+    output logic        [QUARTER_W-1:0] measured,
+    output logic                        slip,
+    output logic                        busy
+);
+
+  localparam int HISTORY = 2 * REACH;
+  localparam int SCAN_W = 3;
+  localparam int Q_W = METRIC_W + 1;
+
+  function automatic logic signed [SYMBOL_W-1:0] scale_arm(logic signed [ARM_W-1:0] value,
+                                                           logic [SCALE_W-1:0] shift);
+    logic signed [ARM_W-1:0] shifted;
+    shifted = value >>> shift;
+    if (shifted > ARM_W'(32767)) return 16'sd32767;
+    if (shifted < -ARM_W'(32768)) return -16'sd32768;
+    return SYMBOL_W'(shifted);
+  endfunction
+
+  function automatic logic [Q_W-1:0] magnitude(logic signed [METRIC_W-1:0] value);
+    return value[METRIC_W-1] ? Q_W'(-value) : Q_W'(value);
+  endfunction
+
+  // Scan order 0, -1, +1, -2, +2 as offsets and as slots (offset + 2)
+  function automatic logic signed [OFFSET_W-1:0] scan_offset(logic [SCAN_W-1:0] index);
+    case (index)
+      3'd0: return 3'sd0;
+      3'd1: return -3'sd1;
+      3'd2: return 3'sd1;
+      3'd3: return -3'sd2;
+      default: return 3'sd2;
+    endcase
+  endfunction
+
+  // Chip history, the sides two chips deep
+  logic signed [SYMBOL_W-1:0] hist_i[HISTORY];
+  logic signed [SYMBOL_W-1:0] hist_q[HISTORY];
+  side_t side_hist[2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The chip side is carried whole, and only its chip and search marks are read
+  side_t control;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign control = side_hist[1];
+
+  logic signed [SYMBOL_W-1:0] tap_i[OFFSETS];
+  logic signed [SYMBOL_W-1:0] tap_q[OFFSETS];
+  always_comb begin
+    tap_i[OFFSETS-1] = z_i;
+    tap_q[OFFSETS-1] = z_q;
+    for (int j = 0; j < OFFSETS - 1; j++) begin
+      tap_i[j] = hist_i[HISTORY-1-j];
+      tap_q[j] = hist_q[HISTORY-1-j];
+    end
+  end
+
+  logic signed [ARM_W-1:0] arm_i[OFFSETS];
+  logic signed [ARM_W-1:0] arm_q[OFFSETS];
+  logic closed;
+  logic closed_known;
+  logic closed_last;
+  logic closed_uw;
+
+  logic corr_valid;
+  logic corr_known;
+  logic corr_last;
+  logic corr_uw;
+  logic signed [SYMBOL_W-1:0] corr_d_i[OFFSETS];
+  logic signed [SYMBOL_W-1:0] corr_d_q[OFFSETS];
+
+  logic signed [METRIC_W-1:0] metric_i[OFFSETS];
+  logic signed [METRIC_W-1:0] metric_q[OFFSETS];
+
+  // Scan of the offsets
+  logic scanning;
+  logic scan_uw;
+  logic [SCAN_W-1:0] scan_index;
+  logic [SCAN_W-1:0] scan_count;
+  logic [SCAN_W-1:0] slot;
+  assign slot = SCAN_W'(scan_offset(scan_index) + 3'sd2);
+
+  logic abs_valid;
+  logic abs_first;
+  logic abs_last;
+  logic signed [OFFSET_W-1:0] abs_offset;
+  logic [Q_W-1:0] abs_i;
+  logic [Q_W-1:0] abs_q;
+
+  logic sum_valid;
+  logic sum_first;
+  logic sum_last;
+  logic signed [OFFSET_W-1:0] sum_offset;
+  logic [Q_W-1:0] sum_q;
+
+  logic [Q_W-1:0] best;
+  logic signed [OFFSET_W-1:0] best_offset;
+  logic better;
+  logic signed [OFFSET_W-1:0] chosen;
+  assign better = sum_first || (sum_q > best);
+  assign chosen = better ? sum_offset : best_offset;
+
+  assign busy   = closed || corr_valid || scanning || abs_valid || sum_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int h = 0; h < HISTORY; h++) begin
+        hist_i[h] <= '0;
+        hist_q[h] <= '0;
+      end
+      side_hist[0] <= '0;
+      side_hist[1] <= '0;
+      for (int j = 0; j < OFFSETS; j++) begin
+        arm_i[j] <= '0;
+        arm_q[j] <= '0;
+        corr_d_i[j] <= '0;
+        corr_d_q[j] <= '0;
+        metric_i[j] <= '0;
+        metric_q[j] <= '0;
+      end
+      closed <= 1'b0;
+      closed_known <= 1'b0;
+      closed_last <= 1'b0;
+      closed_uw <= 1'b0;
+      corr_valid <= 1'b0;
+      corr_known <= 1'b0;
+      corr_last <= 1'b0;
+      corr_uw <= 1'b0;
+      scanning <= 1'b0;
+      scan_uw <= 1'b0;
+      scan_index <= '0;
+      scan_count <= '0;
+      abs_valid <= 1'b0;
+      abs_first <= 1'b0;
+      abs_last <= 1'b0;
+      abs_offset <= '0;
+      abs_i <= '0;
+      abs_q <= '0;
+      sum_valid <= 1'b0;
+      sum_first <= 1'b0;
+      sum_last <= 1'b0;
+      sum_offset <= '0;
+      sum_q <= '0;
+      best <= '0;
+      best_offset <= '0;
+      decided <= 1'b0;
+      offset <= '0;
+      measured <= '0;
+      slip <= 1'b0;
+    end else if (start) begin
+      side_hist[0] <= '0;
+      side_hist[1] <= '0;
+      for (int j = 0; j < OFFSETS; j++) begin
+        metric_i[j] <= '0;
+        metric_q[j] <= '0;
+      end
+      closed <= 1'b0;
+      corr_valid <= 1'b0;
+      scanning <= 1'b0;
+      abs_valid <= 1'b0;
+      sum_valid <= 1'b0;
+      decided <= 1'b0;
+      offset <= '0;
+      measured <= '0;
+      slip <= 1'b0;
+    end else begin
+      // History and data arms at every offset
+      closed <= 1'b0;
+      if (z_valid) begin
+        hist_i[0] <= z_i;
+        hist_q[0] <= z_q;
+        for (int h = 1; h < HISTORY; h++) begin
+          hist_i[h] <= hist_i[h-1];
+          hist_q[h] <= hist_q[h-1];
+        end
+        side_hist[0] <= z_side;
+        side_hist[1] <= side_hist[0];
+        if (control.search) begin
+          for (int j = 0; j < OFFSETS; j++) begin
+            if (control.chip_first) begin
+              arm_i[j] <= control.chip_odd ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]);
+              arm_q[j] <= control.chip_odd ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]);
+            end else begin
+              arm_i[j] <= arm_i[j] + (control.chip_odd ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]));
+              arm_q[j] <= arm_q[j] + (control.chip_odd ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]));
+            end
+          end
+          closed <= control.chip_last;
+          closed_known <= control.known;
+          closed_last <= control.search_last;
+          closed_uw <= control.search_uw;
+        end
+      end
+
+      // Scaled arms
+      corr_valid <= closed;
+      corr_known <= closed_known;
+      corr_last  <= closed_last;
+      corr_uw    <= closed_uw;
+      for (int j = 0; j < OFFSETS; j++) begin
+        corr_d_i[j] <= scale_arm(arm_i[j], scale);
+        corr_d_q[j] <= scale_arm(arm_q[j], scale);
+      end
+
+      // Correlations with the known bits, a new search clearing the last choice
+      if (corr_valid) begin
+        decided <= 1'b0;
+        for (int j = 0; j < OFFSETS; j++) begin
+          metric_i[j] <= metric_i[j]
+              + (corr_known ? -METRIC_W'(corr_d_i[j]) : METRIC_W'(corr_d_i[j]));
+          metric_q[j] <= metric_q[j]
+              + (corr_known ? -METRIC_W'(corr_d_q[j]) : METRIC_W'(corr_d_q[j]));
+        end
+      end
+
+      // Scan: magnitudes, their sum, the comparison
+      if (corr_valid && corr_last) begin
+        scanning <= 1'b1;
+        scan_uw <= corr_uw;
+        scan_index <= '0;
+        scan_count <= (corr_uw || reach_one) ? SCAN_W'(3) : SCAN_W'(OFFSETS);
+      end else if (scanning) begin
+        scan_index <= scan_index + SCAN_W'(1);
+        if (scan_index == scan_count - SCAN_W'(1)) scanning <= 1'b0;
+      end
+
+      abs_valid  <= scanning;
+      abs_first  <= scan_index == '0;
+      abs_last   <= scan_index == scan_count - SCAN_W'(1);
+      abs_offset <= scan_offset(scan_index);
+      abs_i      <= magnitude(metric_i[slot]);
+      abs_q      <= magnitude(metric_q[slot]);
+
+      sum_valid  <= abs_valid;
+      sum_first  <= abs_first;
+      sum_last   <= abs_last;
+      sum_offset <= abs_offset;
+      sum_q      <= abs_i + abs_q;
+
+      slip       <= 1'b0;
+      if (sum_valid) begin
+        if (better) begin
+          best <= sum_q;
+          best_offset <= sum_offset;
+        end
+        if (sum_last) begin
+          decided <= 1'b1;
+          offset  <= chosen;
+          if (scan_uw) slip <= chosen != '0;
+          else measured <= {chosen[0], 1'b0};
+          for (int j = 0; j < OFFSETS; j++) begin
+            metric_i[j] <= '0;
+            metric_q[j] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
