@@ -22,5 +22,17 @@ bind bdg_pll bdg_pll_chk #(
     .queue_count   (queue_count),
     .fifo_count    (fifo_count),
     .fifo_push     (fifo_push),
-    .fifo_pop      (fifo_pop)
+    .fifo_pop      (fifo_pop),
+    .start         (start),
+    .pm            (pm),
+    .two_n         (two_n),
+    .reach_one     (reach_one),
+    .accept        (accept),
+    .chip_last     (side_in.chip_last),
+    .regroup_next  (regroup_next),
+    .group_decided (group_decided),
+    .group_offset  (group_offset),
+    .pm_measured   (pm_measured),
+    .measured      (measured),
+    .group_slip    (group_slip)
 );

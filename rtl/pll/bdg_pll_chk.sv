@@ -24,7 +24,21 @@ module bdg_pll_chk
     input logic        [$clog2(QUEUE_DEPTH):0] queue_count,
     input logic        [ $clog2(FIFO_DEPTH):0] fifo_count,
     input logic                                fifo_push,
-    input logic                                fifo_pop
+    input logic                                fifo_pop,
+
+    // PM mode
+    input logic              start,
+    input logic              pm,
+    input logic        [5:0] two_n,
+    input logic              reach_one,
+    input logic              accept,
+    input logic              chip_last,
+    input logic              regroup_next,
+    input logic              group_decided,
+    input logic signed [2:0] group_offset,
+    input logic        [1:0] pm_measured,
+    input logic        [1:0] measured,
+    input logic              group_slip
 );
 
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
@@ -61,5 +75,42 @@ module bdg_pll_chk
     !(fifo_push && !fifo_pop && fifo_count == FIFO_COUNT_W'(FIFO_DEPTH)));
   a_fifo_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(fifo_pop && fifo_count == '0));
+
+  // PM chip counting, one symbol of 2N chips or a regrouped one of 2N + offset
+  logic [6:0] chips_taken;
+  logic symbol_regrouped;
+  logic [6:0] symbol_chips;
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      chips_taken <= '0;
+      symbol_regrouped <= 1'b0;
+    end else if (accept) begin
+      if (chips_taken == '0) symbol_regrouped <= regroup_next;
+      chips_taken <= chip_last ? '0 : chips_taken + 7'd1;
+    end
+  end
+  assign symbol_chips = 7'(two_n) + ((chips_taken == '0 ? regroup_next : symbol_regrouped)
+      ? 7'(group_offset) : 7'd0);
+
+  a_psk_symbol_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !pm && accept |-> chip_last);
+  a_pm_symbol_chips :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pm && accept && chip_last |-> chips_taken + 7'd1 == symbol_chips);
+  a_pm_regroup_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pm && accept && regroup_next |-> group_decided);
+  a_pm_offset_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_decided |-> group_offset >= -3'sd2 && group_offset <= 3'sd2);
+  a_pm_offset_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_decided && reach_one |-> group_offset >= -3'sd1 && group_offset <= 3'sd1);
+  a_pm_half_turn_only :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_measured[0] == 1'b0);
+  a_pm_no_quarter_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) pm |-> measured == 2'd0);
+  a_pm_slip_in_pm :
+  assert property (@(posedge clk) disable iff (!rst_n) group_slip |-> pm);
 
 endmodule
