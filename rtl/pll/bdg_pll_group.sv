@@ -45,7 +45,7 @@ module bdg_pll_group
     return value[METRIC_W-1] ? Q_W'(-value) : Q_W'(value);
   endfunction
 
-  // Scan order 0, -1, +1, -2, +2 as offsets and as slots (offset + 2)
+  // Scan order 0, -1, +1, -2, +2, the slots holding offsets -2 to +2
   function automatic logic signed [OFFSET_W-1:0] scan_offset(logic [SCAN_W-1:0] index);
     case (index)
       3'd0: return 3'sd0;
@@ -99,8 +99,32 @@ module bdg_pll_group
   logic scan_uw;
   logic [SCAN_W-1:0] scan_index;
   logic [SCAN_W-1:0] scan_count;
-  logic [SCAN_W-1:0] slot;
-  assign slot = SCAN_W'(scan_offset(scan_index) + 3'sd2);
+  logic signed [METRIC_W-1:0] scan_metric_i;
+  logic signed [METRIC_W-1:0] scan_metric_q;
+  always_comb begin
+    case (scan_index)
+      3'd0: begin
+        scan_metric_i = metric_i[2];
+        scan_metric_q = metric_q[2];
+      end
+      3'd1: begin
+        scan_metric_i = metric_i[1];
+        scan_metric_q = metric_q[1];
+      end
+      3'd2: begin
+        scan_metric_i = metric_i[3];
+        scan_metric_q = metric_q[3];
+      end
+      3'd3: begin
+        scan_metric_i = metric_i[0];
+        scan_metric_q = metric_q[0];
+      end
+      default: begin
+        scan_metric_i = metric_i[4];
+        scan_metric_q = metric_q[4];
+      end
+    endcase
+  end
 
   logic abs_valid;
   logic abs_first;
@@ -250,8 +274,8 @@ module bdg_pll_group
       abs_first  <= scan_index == '0;
       abs_last   <= scan_index == scan_count - SCAN_W'(1);
       abs_offset <= scan_offset(scan_index);
-      abs_i      <= magnitude(metric_i[slot]);
-      abs_q      <= magnitude(metric_q[slot]);
+      abs_i      <= magnitude(scan_metric_i);
+      abs_q      <= magnitude(scan_metric_q);
 
       sum_valid  <= abs_valid;
       sum_first  <= abs_first;
