@@ -498,7 +498,7 @@ module tb_pll;
   // Every symbol from check_from on, except those in [skip_from, skip_to),
   // must carry its bit on the in-phase rail at the expected amplitude
   task automatic pm_run_and_check(string label, int check_from, int skip_from, int skip_to,
-                                  int exp_slips);
+                                  int exp_slips, bit same_burst = 1'b0);
     real amp_model = AMPLITUDE * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
     real sum_amp = 0.0;
     real err;
@@ -508,7 +508,7 @@ module tb_pll;
     int  wrong = 0;
     out_i.delete();
     out_q.delete();
-    generate_pm_burst();
+    if (!same_burst) generate_pm_burst();
     starts = 0;
     ends   = 0;
     drive_burst();
@@ -735,6 +735,65 @@ module tb_pll;
                            preamble_len + HEADER_SYMBOLS, slip_symbol,
                            payload0 + pay_symbols + UW_SYMBOLS, 1);
         end
+      end
+      "pm_backpressure": begin
+        // A PM burst with a regrouped preamble and a chip slip, first at full
+        // rate and then against the stall plans, must give the same symbols
+        int payload0;
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00011;
+        sc_n = 2;
+        lead = 1;
+        slip_dir = -1;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        payload0 = preamble_len + HEADER_SYMBOLS + UW_SYMBOLS;
+        slip_symbol = payload0 + pay_symbols / 2;
+        pm_profile(0.02, 0.005);
+        stall_pattern = 1'b0;
+        ready_pct = 100;
+        pm_run_and_check("pm free", preamble_len + HEADER_SYMBOLS, slip_symbol,
+                         payload0 + pay_symbols + UW_SYMBOLS, 1);
+        keep_free_run();
+        stall_pattern = 1'b1;
+        valid_pct = 70;
+        pulse_trains = 0;
+        longest_wait = 0;
+        refused_in_stall = 0;
+        pm_run_and_check("pm stalled", preamble_len + HEADER_SYMBOLS, slip_symbol,
+                         payload0 + pay_symbols + UW_SYMBOLS, 1, 1'b1);
+        stall_pattern = 1'b0;
+        compare_with_free_run("pm stalled");
+        check(longest_wait >= 1000, $sformatf(
+              "pm stalled: longest output stall with data waiting %0d clocks", longest_wait));
+        check(refused_in_stall > 0, "pm stalled: input never held during an output stall");
+      end
+      "pm_reset": begin
+        // Reset in the middle of a PM burst's preamble search, then a PM
+        // burst from the first cycle after it
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00011;
+        sc_n = 4;
+        lead = -1;
+        slip_symbol = -1;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.02, 0.005);
+        generate_pm_burst();
+        fork
+          drive_burst();
+          repeat (2 * 2 * sc_n * (preamble_len - 4)) drive_tick();
+        join_any
+        disable fork;
+        rst_n = 1'b0;
+        in_link.valid = 1'b0;
+        in_link.desc_valid = 1'b0;
+        repeat (3) drive_tick();
+        burst_id++;
+        rst_n = 1'b1;
+        pm_run_and_check("pm after reset", preamble_len + HEADER_SYMBOLS, 0, 0, 0);
       end
       "slip": begin
         // A 90 degree jump in codeword 1's payload: counted at unique word 2,
