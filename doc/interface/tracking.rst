@@ -341,7 +341,7 @@ from the demapper is the same as in PSK. The sections below give what
 differs.
 
 The unit takes one chip at most every two clocks, and it sustains that rate
-at every N.
+at every N, apart from the short waits for the grouping searches below.
 
 Arms and output symbol
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -506,8 +506,10 @@ of the next symbol. Its arms are formed over its L chips with the rules
 above. For example, at N = 16 with the burst one chip later than acquisition
 placed it, the preamble search picks +1, preamble symbol P - 1 is 33 chips
 long, and the header starts on chip 32P + 1. The unit takes no chip of a
-regrouped symbol until its search has decided. That costs a few clocks and
-keeps the result independent of the replay rate.
+regrouped symbol until its search has decided. The search decides about 20
+clocks after the last chip it needs is taken, so the wait is at most that
+long and only at small N, and the result does not depend on the replay
+rate.
 
 The preamble search also sets the carrier's half-turn seed. When the chosen
 offset is odd, acquisition's data-arm phase was measured half a turn off, so
