@@ -495,8 +495,9 @@ module tb_pll;
     start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + 0.5 * (lead & 1) + 0.02) * 65536.0));
   endfunction
 
-  // Every symbol from check_from on, except those in [skip_from, skip_to),
-  // must carry its bit on the in-phase rail at the expected amplitude
+  // Every symbol from check_from on (the header onward in the callers), except
+  // those in [skip_from, skip_to), must carry its bit on the in-phase rail at
+  // the expected amplitude
   task automatic pm_run_and_check(string label, int check_from, int skip_from, int skip_to,
                                   int exp_slips, bit same_burst = 1'b0);
     real amp_model = AMPLITUDE * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
@@ -667,7 +668,6 @@ module tb_pll;
       "pm_track": begin
         // One burst each at N = 1, 8 and 16, the last with input gaps and
         // output stalls
-        int header;
         qpsk = 1'b0;
         mod_index = 1.0;
         freq = 0.00021;
@@ -676,7 +676,6 @@ module tb_pll;
         foreach (pm_sizes[i]) begin
           sc_n = pm_sizes[i];
           preamble_len = (sc_n == 16) ? 256 : 300;
-          header = preamble_len + HEADER_SYMBOLS;
           start_desc.prof.acq.preamble_len = 14'(preamble_len);
           if (i == 2) begin
             valid_pct = 60;
@@ -684,7 +683,7 @@ module tb_pll;
           end
           pm_profile(0.02, 0.005);
           in_count = 0;
-          pm_run_and_check($sformatf("pm track N=%0d", sc_n), header, 0, 0, 0);
+          pm_run_and_check($sformatf("pm track N=%0d", sc_n), preamble_len, 0, 0, 0);
           if (i == 0) begin
             // One chip every two clocks, with a short wait at each search
             check(in_last - in_first <= 2 * (in_count - 1) + hdr_delay + 40 * (codewords + 2),
@@ -707,8 +706,7 @@ module tb_pll;
           preamble_len = 256;
           start_desc.prof.acq.preamble_len = 14'(preamble_len);
           pm_profile(0.02, 0.005);
-          pm_run_and_check($sformatf("pm group N=%0d lead %0d", sc_n, lead),
-                           preamble_len + HEADER_SYMBOLS, 0, 0, 0);
+          pm_run_and_check($sformatf("pm group N=%0d lead %0d", sc_n, lead), preamble_len, 0, 0, 0);
         end
       end
       "pm_slip": begin
@@ -732,8 +730,7 @@ module tb_pll;
           slip_symbol = payload0 + pay_symbols / 2;
           pm_profile(0.02, 0.005);
           pm_run_and_check($sformatf("pm slip N=%0d %s", sc_n, slip_dir < 0 ? "drop" : "repeat"),
-                           preamble_len + HEADER_SYMBOLS, slip_symbol,
-                           payload0 + pay_symbols + UW_SYMBOLS, 1);
+                           preamble_len, slip_symbol, payload0 + pay_symbols + UW_SYMBOLS, 1);
         end
       end
       "pm_backpressure": begin
@@ -753,15 +750,15 @@ module tb_pll;
         pm_profile(0.02, 0.005);
         stall_pattern = 1'b0;
         ready_pct = 100;
-        pm_run_and_check("pm free", preamble_len + HEADER_SYMBOLS, slip_symbol,
-                         payload0 + pay_symbols + UW_SYMBOLS, 1);
+        pm_run_and_check("pm free", preamble_len, slip_symbol, payload0 + pay_symbols + UW_SYMBOLS,
+                         1);
         keep_free_run();
         stall_pattern = 1'b1;
         valid_pct = 70;
         pulse_trains = 0;
         longest_wait = 0;
         refused_in_stall = 0;
-        pm_run_and_check("pm stalled", preamble_len + HEADER_SYMBOLS, slip_symbol,
+        pm_run_and_check("pm stalled", preamble_len, slip_symbol,
                          payload0 + pay_symbols + UW_SYMBOLS, 1, 1'b1);
         stall_pattern = 1'b0;
         compare_with_free_run("pm stalled");
@@ -793,7 +790,7 @@ module tb_pll;
         repeat (3) drive_tick();
         burst_id++;
         rst_n = 1'b1;
-        pm_run_and_check("pm after reset", preamble_len + HEADER_SYMBOLS, 0, 0, 0);
+        pm_run_and_check("pm after reset", preamble_len, 0, 0, 0);
       end
       "slip": begin
         // A 90 degree jump in codeword 1's payload: counted at unique word 2,
