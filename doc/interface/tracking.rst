@@ -258,8 +258,8 @@ frequency and rate, and the unit forms the correlation and the level::
     E = sum over the 64 symbols of |z_i| + |z_q|
 
 The rotation q (multiples of 90 degrees) is, for a QPSK burst, 0 when
-|C_i| >= |C_q| and C_i >= 0, 2 when |C_i| >= |C_q| and C_i < 0, 1 when
-|C_q| > |C_i| and C_q > 0, and 3 otherwise. For a BPSK burst it is 0 when
+abs(C_i) >= abs(C_q) and C_i >= 0, 2 when abs(C_i) >= abs(C_q) and C_i < 0,
+1 when abs(C_q) > abs(C_i) and C_q > 0, and 3 otherwise. For a BPSK burst it is 0 when
 C_i >= 0, else 2. The rotation is added to the NCO (rot of 90 degrees x q,
 applied at the update of the symbol 8 after the unique word's last), and
 every later symbol is multiplied by j^-q. The symbols derotated before the
@@ -390,7 +390,7 @@ Residual-carrier detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The detector works on the carrier arm a, in phase and not squared, so its
-output is Im(a), the sine of the carrier phase error times |a|:
+output is Im(a), the sine of the carrier phase error times abs(a):
 
 .. list-table::
    :header-rows: 1
@@ -400,12 +400,12 @@ output is Im(a), the sine of the carrier phase error times |a|:
      - Gain per radian
    * - preamble (k < P)
      - sgn(a_i) a_q
-     - |a|
+     - abs(a)
    * - header, unique words, payload
      - a_q
-     - |a|
+     - abs(a)
 
-With a carrier amplitude A_c per chip, |a| is about 2N A_c / 2^s. Over the
+With a carrier amplitude A_c per chip, abs(a) is about 2N A_c / 2^s. Over the
 preamble the sign of a_i is taken out, because the NCO can sit half a turn
 off until the grouping search below has decided (an odd grouping offset puts
 the acquisition phase on the wrong side), and the plain a_q would hold that
@@ -457,10 +457,10 @@ Chip grouping
 
 The unit's grouping starts with symbol k on chips 2Nk to 2Nk + 2N - 1.
 Acquisition can place the burst a chip or two off, because the chip
-pattern's correlation at an offset of r chips is (-1)^r (1 - |r| / 2N),
+pattern's correlation at an offset of r chips is (-1)^r (1 - abs(r) / 2N),
 which at N = 16 is 0.97 one chip off. At the acquisition point it picks such
 a cell in a few percent of bursts. The data arm then changes sign for an odd
-r and loses |r| / 2N of its amplitude. A timing slip of one chip in the
+r and loses abs(r) / 2N of its amplitude. A timing slip of one chip in the
 payload has a worse effect. At N = 1 it gives D = -(d(k) + d(k+1)), which is
 0 for half the symbols, and a unique-word correlation would only flip the
 sign and leave the boundary wrong for the rest of the burst. The unit
@@ -470,7 +470,8 @@ unique word.
 For a symbol k of the current grouping whose first chip is b, the data arm
 at offset r is::
 
-    D_r(k) = y_b+r - y_b+r+1 + ... - y_b+r+2N-1,        d_r(k) = sat16(D_r(k) >> s)
+    D_r(k) = y_b+r - y_b+r+1 + ... - y_b+r+2N-1
+    d_r(k) = sat16(D_r(k) >> s)
 
 on the same derotated chips as the arms. A search correlates d_r(k) with the
 known bits u_k (+1 for bit 0, -1 for bit 1) over its symbols and takes the
@@ -501,9 +502,9 @@ At N = 1 an offset of two chips is a whole symbol, so the preamble search
 stops at one chip. The regrouped symbol is 2N + r chips long, so every later
 symbol starts r chips later than before. For r > 0 the r chips are added to
 the regrouped symbol, which in effect drops them, and for r < 0 the
-regrouped symbol is |r| chips short, which in effect inserts |r| chips ahead
-of the next symbol. Its arms are formed over its L chips with the rules
-above. For example, at N = 16 with the burst one chip later than acquisition
+regrouped symbol is abs(r) chips short, which in effect inserts abs(r)
+chips ahead of the next symbol. Its arms are formed over its L chips with
+the rules above. For example, at N = 16 with the burst one chip later than acquisition
 placed it, the preamble search picks +1, preamble symbol P - 1 is 33 chips
 long, and the header starts on chip 32P + 1. The unit takes no chip of a
 regrouped symbol until its search has decided. The search decides about 20
@@ -534,7 +535,7 @@ unique word::
 
     C_w = sum of a        E = sum of |a_i| + |a_q|
 
-For the preamble window proj = |Re(C_w)|, because the half turn is not known
+For the preamble window proj = abs(Re(C_w)), because the half turn is not known
 until the end of the preamble, and for a unique word proj = Re(C_w). The
 unit is locked when 256 x proj >= ``lock_threshold`` x E, and ``res.locked``
 is the result of the last test. The level table for PSK applies with Es
