@@ -259,8 +259,8 @@ frequency and rate, and the unit forms the correlation and the level::
 
 The rotation q (multiples of 90 degrees) is, for a QPSK burst, 0 when
 abs(C_i) >= abs(C_q) and C_i >= 0, 2 when abs(C_i) >= abs(C_q) and C_i < 0,
-1 when abs(C_q) > abs(C_i) and C_q > 0, and 3 otherwise. For a BPSK burst it is 0 when
-C_i >= 0, else 2. The rotation is added to the NCO (rot of 90 degrees x q,
+1 when abs(C_q) > abs(C_i) and C_q > 0, and 3 otherwise. For a BPSK burst
+it is 0 when C_i >= 0, else 2. The rotation is added to the NCO (rot of 90 degrees x q,
 applied at the update of the symbol 8 after the unique word's last), and
 every later symbol is multiplied by j^-q. The symbols derotated before the
 NCO took the correction get the same quarter-turn at the output, so every
@@ -504,9 +504,9 @@ symbol starts r chips later than before. For r > 0 the r chips are added to
 the regrouped symbol, which in effect drops them, and for r < 0 the
 regrouped symbol is abs(r) chips short, which in effect inserts abs(r)
 chips ahead of the next symbol. Its arms are formed over its L chips with
-the rules above. For example, at N = 16 with the burst one chip later than acquisition
-placed it, the preamble search picks +1, preamble symbol P - 1 is 33 chips
-long, and the header starts on chip 32P + 1. The unit takes no chip of a
+the rules above. For example, at N = 16 with the burst one chip later than
+acquisition placed it, the preamble search picks +1, preamble symbol P - 1
+is 33 chips long, and the header starts on chip 32P + 1. The unit takes no chip of a
 regrouped symbol until its search has decided. The search decides about 20
 clocks after the last chip it needs is taken, so the wait is at most that
 long and only at small N, and the result does not depend on the replay
