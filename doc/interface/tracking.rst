@@ -258,15 +258,15 @@ frequency and rate, and the unit forms the correlation and the level::
     E = sum over the 64 symbols of |z_i| + |z_q|
 
 The rotation q (multiples of 90 degrees) is, for a QPSK burst, 0 when
-abs(C_i) >= abs(C_q) and C_i >= 0, 2 when abs(C_i) >= abs(C_q) and C_i < 0,
-1 when abs(C_q) > abs(C_i) and C_q > 0, and 3 otherwise. For a BPSK burst
-it is 0 when C_i >= 0, else 2. The rotation is added to the NCO (rot of 90 degrees x q,
-applied at the update of the symbol 8 after the unique word's last), and
+abs(C_i) >= abs(C_q) and C_i >= 0, 2 when abs(C_i) >= abs(C_q) and C_i < 0, 1
+when abs(C_q) > abs(C_i) and C_q > 0, and 3 otherwise. For a BPSK burst it is
+0 when C_i >= 0, else 2. The rotation is added to the NCO (rot of 90 degrees
+x q, applied at the update of the symbol 8 after the unique word's last), and
 every later symbol is multiplied by j^-q. The symbols derotated before the
 NCO took the correction get the same quarter-turn at the output, so every
-symbol after the unique word leaves corrected. The unique word's own
-symbols leave uncorrected. A nonzero q counts one slip (``res.slips``
-saturates at 255) and sets ``flags.slip``.
+symbol after the unique word leaves corrected. The unique word's own symbols
+leave uncorrected. A nonzero q counts one slip (``res.slips`` saturates at
+255) and sets ``flags.slip``.
 
 Lock detector
 -------------
@@ -501,16 +501,15 @@ the largest Q_r, a tie going to the earlier in the order 0, -1, +1, -2, +2.
 At N = 1 an offset of two chips is a whole symbol, so the preamble search
 stops at one chip. The regrouped symbol is 2N + r chips long, so every later
 symbol starts r chips later than before. For r > 0 the r chips are added to
-the regrouped symbol, which in effect drops them, and for r < 0 the
-regrouped symbol is abs(r) chips short, which in effect inserts abs(r)
-chips ahead of the next symbol. Its arms are formed over its L chips with
-the rules above. For example, at N = 16 with the burst one chip later than
-acquisition placed it, the preamble search picks +1, preamble symbol P - 1
-is 33 chips long, and the header starts on chip 32P + 1. The unit takes no chip of a
-regrouped symbol until its search has decided. The search decides about 20
-clocks after the last chip it needs is taken, so the wait is at most that
-long and only at small N, and the result does not depend on the replay
-rate.
+the regrouped symbol, which in effect drops them, and for r < 0 the regrouped
+symbol is abs(r) chips short, which in effect inserts abs(r) chips ahead of
+the next symbol. Its arms are formed over its L chips with the rules above.
+For example, at N = 16 with the burst one chip later than acquisition placed
+it, the preamble search picks +1, preamble symbol P - 1 is 33 chips long, and
+the header starts on chip 32P + 1. The unit takes no chip of a regrouped
+symbol until its search has decided. The search decides about 20 clocks after
+the last chip it needs is taken, so the wait is at most that long and only at
+small N, and the result does not depend on the replay rate.
 
 The preamble search also sets the carrier's half-turn seed. When the chosen
 offset is odd, acquisition's data-arm phase was measured half a turn off, so
