@@ -9,7 +9,9 @@ from segment-major to lane-major order in a banked RAM, each lane's sums go
 through one streaming FFT, and a single-pass detector keeps the largest cell,
 its neighbours and the sum of all cells. At the end we run a CFAR test,
 interpolate the peak in timing and frequency and return the job's descriptor
-with the ``acq`` fields filled.
+with the ``acq`` fields filled. In residual-carrier PM mode the same search
+runs over chips (subcarrier half-cycles) instead of symbols, as the section
+on PM mode describes.
 
 Everything in this section is exact integer arithmetic. A model that follows
 it reproduces every field of the result bit for bit.
@@ -86,6 +88,14 @@ The settings come from ``job_desc.prof`` and are latched with the job.
      - F
      - Unsigned, cycles per symbol times 2^32 per bin, that is
        2^32 / (N L) rounded as software likes.
+   * - ``carrier.mode``
+     -
+     - ``CARRIER_PSK`` or ``CARRIER_PM``. PM mode is described in its own
+       section below.
+   * - ``carrier.sc_cycles``
+     - Nsc
+     - Subcarrier cycles per symbol in PM mode, 1 to 16. Values outside are
+       clamped to this range. Not used in PSK mode.
    * - ``sample_period``
      -
      - Clocks per sample, unsigned Q16.16.
@@ -281,6 +291,287 @@ vectoring CORDIC with 21-bit signed x and y and a 16-bit angle z::
 with A[i] = round(65536 atan(2^-i) / (2 pi)): 8192, 4836, 2555, 1297, 651,
 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0. The angle is within 24 units
 (0.13 degree) of the exact angle whenever abs(Y.i) + abs(Y.q) is at least 64.
+
+Residual-carrier PM mode
+------------------------
+
+In PM mode (``carrier.mode`` = ``CARRIER_PM``) the burst phase-modulates a
+residual carrier with the symbols on a square-wave subcarrier of Nsc cycles
+per symbol. A chip is one subcarrier half-cycle, so a symbol of value d
+(+1 or -1) is 2 Nsc chips and chip c of it carries d (-1)^c on the data arm.
+The front end delivers 2 samples per chip, and we run the PSK search
+unchanged with chips in place of symbols. Only three things change: the
+lanes correlate against the chip pattern, the detector tests pairs of
+adjacent hypotheses, and the fine timing comes from an arctangent instead of
+a parabola.
+
+Chips
+~~~~~
+
+The preamble of P symbols is Pc chips, with::
+
+    Pc = min(2 Nsc P, 8192)
+
+The control unit's profile check refuses a PM profile with 2 Nsc P above
+8,192 or with ceil(Pc / L) above the FFT size, so the clamp never acts on a
+valid profile. The settings L and W and the bin spacing are in chips: a
+segment is L chips, the window is W chips, hypothesis h still means that the
+first preamble chip is at window sample h (half-chip steps), and F is cycles
+per chip times 2^32 per bin, that is 2^32 / (N L).
+
+Chip k of the preamble, for k from 0 to Pc - 1, has the sign::
+
+    p(k) = c(floor(k / (2 Nsc))) XOR (k mod 2)
+
+where c(n) is preamble bit n from the preamble LFSR as in PSK mode, so the
+LFSR steps once every 2 Nsc chips. Bit 0 means +1 and bit 1 means -1. The
+segment sums, the corner turn and the FFT are exactly as in PSK mode with P
+replaced by Pc and c(n) by p(k): Nseg = ceil(Pc / L), and every pass issues
+one request of 2 Pc + 64 samples at 64 p.
+
+The chip pattern sums to zero over every pair of chips of one symbol, so the
+residual carrier does not reach the detector. This holds exactly for every
+segment when L is even, so profiles should use an even L. With an odd L a
+small part of the carrier leaks into each segment sum.
+
+Pair cells
+~~~~~~~~~~
+
+Through the subcarrier's fundamental, the correlation of the data arm against
+the chip pattern goes as cos(pi t) for a timing error of t chips, so two
+hypotheses half a chip apart are in quadrature. A single cell at a
+quarter-chip error holds only half the energy (3 dB lost), but the sum of the
+magnitudes of two adjacent cells is the same for any error. The detector
+therefore works on pair cells::
+
+    M2(h, b) = min(2^36 - 1, M(h, b) + M(h + 1, b))
+
+for h from 0 to 2W - 2, where M is the cell magnitude of PSK mode. The clamp
+only acts when all four rails of both cells are at -131,072.
+
+The detector keeps the previous hypothesis's FFT output, magnitude and
+value, in a one-frame buffer. The pair cell of h is formed while hypothesis
+h + 1 streams past, also when h + 1 is the first lane of the next pass.
+Hypothesis 0 forms no pair cell of its own.
+
+Detector and CFAR test
+~~~~~~~~~~~~~~~~~~~~~~
+
+The rules of the Detector section hold with M2 in place of M and with 2W - 1
+pair cells on the timing axis:
+
+* A pair cell (h, b) is searched when abs(bs) <= B. The peak (h0, b0) is the
+  searched pair cell with the largest M2. On a tie the first in delivery
+  order wins, which is the smallest h and then the smallest bitrev_m(b).
+* C = (2W - 1) x min(N, 2B + 1), and S is the sum of M2 over the searched
+  pair cells.
+* The neighbours of the peak are the pair cells (h0 - 1, b0), (h0 + 1, b0),
+  (h0, (b0 - 1) mod N) and (h0, (b0 + 1) mod N). A timing neighbour is
+  missing at h = 0 and h = 2W - 2, and a frequency neighbour beyond the bin
+  limit. E is M2 of the peak plus its four neighbours, missing ones at 0.
+* The burst is detected when 256 x C x M2(peak) > alpha x (S - E).
+
+Note that the timing neighbours overlap the peak, since pair cell h0 - 1
+holds M(h0, b0) too. This is intended: E then removes every cell that
+carries the peak hypotheses from the noise sum. The frequency fraction
+frac_f is the parabola of the Interpolation section on M2 values of the
+frequency neighbours. The timing parabola is not used.
+
+Chip timing
+~~~~~~~~~~~
+
+Both cells of a pair have the same magnitude when the true timing lies half
+way between them, and more generally the magnitudes of the two neighbours of
+any cell are equal for every timing error (cos^2 and sin^2 of the same angle
+on both sides). A parabola through magnitudes therefore always gives a
+fraction of 0. We use the signed values instead. With Y(h, b) the FFT output
+of PSK mode, the centre cell is the larger cell of the peak pair::
+
+    hc = h0      if M(h0, b0) >= M(h0 + 1, b0)
+    hc = h0 + 1  otherwise
+
+    c0 = Y(hc, b0)
+    cm = Y(hc - 1, b0)      (0 when hc = 0)
+    cp = Y(hc + 1, b0)      (0 when hc = 2W - 1)
+
+For a timing error of t chips, cm - cp = 2 A sin(pi t) and c0 = A cos(pi t),
+so t = atan(Re((cm - cp) c0*) / (2 abs(c0)^2)) / pi. The cell at hc is late
+by t chips when t > 0, so the first chip lies at sample hc - 2t. In exact
+integer arithmetic::
+
+    y = (cm.i - cp.i) x c0.i + (cm.q - cp.q) x c0.q
+    x = 2 (c0.i^2 + c0.q^2)
+    k = the smallest k >= 0 with  x >> k < 2^17  and  -2^17 <= y >> k < 2^17
+    z = the CORDIC of the Results section on (x >> k, y >> k), bits 15 to 0
+        read as a signed number
+    r = (z + 32) >> 6,  or r = 0 when x = 0
+    pos = min(2^19 - 1, max(0, 256 hc - r))
+
+The shifts are arithmetic. Because x >= 0, the CORDIC takes no half-turn
+and z is 65536 atan(y / x) / (2 pi) within the CORDIC's error, so r is
+512 t, the timing error in 1/256 sample. The CORDIC is the one stated
+under Results and a model reproduces r bit for bit with it. A model that
+uses a floating-point arctangent instead gets r within one unit of
+512 atan(y / x) / pi whenever (x >> k) + abs(y >> k) >= 64, which every k
+above 0 meets. No step divides.
+
+Results in PM mode
+~~~~~~~~~~~~~~~~~~
+
+Results are in chip units and fill the fields of the Results section as
+follows. Everything not listed is as in PSK mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value in PM mode
+   * - ``acq.detect``
+     - The CFAR test on pair cells.
+   * - ``acq.index``, ``acq.index_frac``
+     - pos >> 8 and pos mod 256, with pos from Chip timing. The window
+       sample of the first preamble chip and its fraction in 1/256 sample.
+   * - ``acq.freq``
+     - (fbin x F) >> 8 as in PSK mode, with frac_f from the pair cells.
+       Cycles per chip times 2^32.
+   * - ``acq.phase``
+     - The CORDIC angle of c0, the data arm's phase at hypothesis hc. It is
+       not corrected for timing or frequency.
+   * - ``acq.amplitude``
+     - min(65535, floor(sqrt(M2(peak)))), the data arm's amplitude.
+   * - ``acq.peak``
+     - min(2^32 - 1, M2(peak)).
+   * - ``acq.noise``
+     - min(2^32 - 1, floor((S - E) / C)) over pair cells.
+   * - ``acq.peak_bin``
+     - b0.
+   * - ``acq.peak_hyp``
+     - h0, the first hypothesis of the peak pair, in half-chip steps.
+   * - ``acq.arrival_time``
+     - ``win_time`` + ((pos x ``sample_period``) >> 24), modulo 2^64.
+
+Every field is bit-exact. The phase of c0 flips by 180 degrees when the
+peak lies a whole chip off, because the chip pattern's correlation at an
+offset of r chips goes as (-1)^r (1 - r / (2 Nsc)). For large Nsc the peak
+can land one or two chips off at low SNR, and the carrier unit finds the
+symbol boundary itself by searching the chip grouping over the preamble.
+
+Acquisition time in PM mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The formula of the Acquisition time section holds with P replaced by Pc and
+with two more clocks: one in set-up to form Pc, and one per pass for the
+pair stage of the detector::
+
+    T = 115 + sum over passes p of (T_wait,p + 2Pc + 64 + 65 N + 60)
+
+The chip timing runs beside the divisions of the final arithmetic and adds
+nothing to it. The first pass runs at the writer's pace. With fs the sample
+rate, 4 Nsc times the symbol rate, the writer delivers a sample every
+425 MHz / fs clocks, and the first pass takes about (2 Pc + 64) x 425 MHz / fs
+clocks in place of 2 Pc + 64.
+
+For example Nsc = 8, P = 512 (Pc = 8,192), L = 16, N = 512 and W = 256 chips
+take 8 passes of 16,448 samples and 32,768 FFT points, 49,788 clocks each
+with no ring wait. At 1 Msym/s the front end delivers 32 Msps, one sample
+every 13.28 clocks, so the first pass waits about 202,000 clocks for its
+samples (218,450 clocks in all) and the whole search takes about 600,400
+clocks (1.41 ms). About 45,200 samples enter the ring in that time.
+
+Supported PM combinations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Any profile that passes the control unit's check is supported. The table
+gives the acquisition time of some, with no ring wait and with the first
+pass at the writer's pace, and the samples that enter the ring during the
+search. These must fit in the ring beside the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nsc
+     - P
+     - Pc
+     - L
+     - N
+     - W
+     - T with no ring wait
+     - Symbol rate
+     - T with the first pass at the writer's pace
+     - Samples written during T
+   * - 1
+     - 1,024
+     - 2,048
+     - 32
+     - 64
+     - 64
+     - 16,875
+     - 1 Msym/s
+     - about 454,700 (1.07 ms)
+     - about 4,300
+   * - 2
+     - 1,024
+     - 4,096
+     - 32
+     - 128
+     - 64
+     - 33,387
+     - 1 Msym/s
+     - about 463,700 (1.09 ms)
+     - about 8,700
+   * - 4
+     - 1,024
+     - 8,192
+     - 16
+     - 512
+     - 64
+     - 99,691
+     - 1 Msym/s
+     - about 520,100 (1.22 ms)
+     - about 19,600
+   * - 4
+     - 1,024
+     - 8,192
+     - 16
+     - 512
+     - 64
+     - 99,691
+     - 6.25 Msym/s (100 Msps)
+     - about 153,100 (0.36 ms)
+     - about 36,000
+   * - 8
+     - 512
+     - 8,192
+     - 16
+     - 512
+     - 256
+     - 398,419
+     - 1 Msym/s
+     - about 600,400 (1.41 ms)
+     - about 45,200
+   * - 16
+     - 256
+     - 8,192
+     - 32
+     - 256
+     - 256
+     - 265,299
+     - 1 Msym/s
+     - about 358,100 (0.84 ms)
+     - about 53,900
+   * - 16
+     - 256
+     - 8,192
+     - 32
+     - 256
+     - 256
+     - 265,299
+     - 1.5625 Msym/s (100 Msps)
+     - about 318,800 (0.75 ms)
+     - about 75,000
+
+The chip rate is at most 50 Mchip/s (100 Msps), the top symbol rate of PSK
+mode, so the front end and the ring see no higher rates than in PSK mode.
 
 Skipped jobs
 ------------
