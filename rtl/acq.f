@@ -10,6 +10,8 @@ rtl/acq/bdg_acq_twiddle.sv
 rtl/acq/bdg_acq_fft.sv
 rtl/acq/bdg_acq_lanes.sv
 rtl/acq/bdg_acq_turn.sv
+rtl/acq/bdg_acq_mag.sv
 rtl/acq/bdg_acq_det.sv
+rtl/acq/bdg_acq_chip.sv
 rtl/acq/bdg_acq_post.sv
 rtl/acq/bdg_acq.sv

@@ -5,6 +5,8 @@
 // closes its last candidate, the post unit works out the result, and the
 // descriptor goes back to the ring with the acq fields filled. A job with
 // skip set is not searched and comes back in the next clock with acq clear.
+// In PM mode the same search runs over chips, with one more set-up clock to
+// form the chip count.
 module bdg_acq
   import bdg_pkg::*;
 #(
@@ -41,7 +43,8 @@ module bdg_acq
     ACQ_FFT_FLUSH,
     ACQ_FINISH,
     ACQ_POST,
-    ACQ_RESULT
+    ACQ_RESULT,
+    ACQ_CHIPS
   } acq_state_e;
 
   acq_state_e                    state;
@@ -57,6 +60,16 @@ module bdg_acq
   logic       [      MAX_LOG2:0] fft_size;
   logic       [      MAX_LOG2:0] seg_count;
   logic       [RING_INDEX_W-1:0] region;
+
+  // PM mode: subcarrier cycles and the preamble in chips
+  localparam int SC_MAX = 16;
+  localparam int CHIPS_W = PREAMBLE_LEN_W;
+
+  logic                   pm_mode;
+  logic [SC_CYCLES_W-1:0] sc_cycles;
+  logic [    CHIPS_W-1:0] chips;
+  logic [    CHIPS_W-1:0] pattern_len;
+  logic [           19:0] chips_full;
 
   always_comb begin
     seg_len = job.prof.acq.seg_len;
@@ -80,8 +93,28 @@ module bdg_acq
   end
 
   assign preamble_len = job.prof.acq.preamble_len;
+  assign pm_mode = job.prof.carrier.mode == CARRIER_PM;
+
+  always_comb begin
+    sc_cycles = job.prof.carrier.sc_cycles;
+    if (sc_cycles == '0) begin
+      sc_cycles = SC_CYCLES_W'(1);
+    end else if (sc_cycles > SC_CYCLES_W'(SC_MAX)) begin
+      sc_cycles = SC_CYCLES_W'(SC_MAX);
+    end
+  end
+
+  assign chips_full = {19'(preamble_len) * 19'(sc_cycles), 1'b0};
+
+  always_ff @(posedge clk) begin
+    if (state == ACQ_CHIPS) begin
+      chips <= (chips_full > 20'(PM_CHIPS_MAX)) ? CHIPS_W'(PM_CHIPS_MAX) : CHIPS_W'(chips_full);
+    end
+  end
+
+  assign pattern_len = pm_mode ? chips : preamble_len;
   assign fft_size = (MAX_LOG2 + 1)'(1) << fft_log2;
-  assign region = {2'b00, preamble_len, 1'b0} + RING_INDEX_W'(LANES);
+  assign region = {2'b00, pattern_len, 1'b0} + RING_INDEX_W'(LANES);
 
   // Segment count, ceil(P / L), by a short division at job start
   logic        setup_first;
@@ -101,7 +134,7 @@ module bdg_acq
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (seg_start),
-      .dividend(15'(preamble_len) + 15'(seg_len) - 15'd1),
+      .dividend(15'(pattern_len) + 15'(seg_len) - 15'd1),
       .divisor (seg_len),
       .done    (seg_done),
       .quotient(seg_quotient)
@@ -155,11 +188,15 @@ module bdg_acq
         ACQ_IDLE: begin
           if (ring.job_valid && ring.job_desc.skip) begin
             state <= ACQ_RESULT;
+          end else if (ring.job_valid && ring.job_desc.prof.carrier.mode == CARRIER_PM) begin
+            state       <= ACQ_CHIPS;
+            setup_first <= 1'b1;
           end else if (ring.job_valid) begin
             state       <= ACQ_SETUP;
             setup_first <= 1'b1;
           end
         end
+        ACQ_CHIPS:    state <= ACQ_SETUP;
         ACQ_SETUP: begin
           setup_first <= 1'b0;
           pass        <= '0;
@@ -217,7 +254,7 @@ module bdg_acq
             state <= ACQ_IDLE;
           end
         end
-        default: state <= ACQ_IDLE;
+        default:      state <= ACQ_IDLE;
       endcase
     end
   end
@@ -288,9 +325,11 @@ module bdg_acq
       .clk         (clk),
       .rst_n       (rst_n),
       .pass_start  (state == ACQ_REQUEST),
+      .pm_mode     (pm_mode),
+      .sc_cycles   (sc_cycles),
       .pre_poly    (pre_poly),
       .pre_seed    (pre_seed),
-      .preamble_len(preamble_len),
+      .preamble_len(pattern_len),
       .seg_len     (seg_len),
       .seg_count   (seg_count),
       .in_valid    (sample_take),
@@ -335,6 +374,16 @@ module bdg_acq
   );
 
   // Detector
+  logic                       mag_busy;
+  logic                       peak_busy;
+  logic                       cell_valid;
+  logic                       cell_end;
+  logic        [MAX_LOG2-1:0] cell_bin;
+  logic                       cell_searched;
+  logic        [   MAG_W-1:0] cell_mag;
+  logic        [  WORD_W-1:0] cell_data;
+  logic        [  WORD_W-1:0] cell_data_late;
+  logic                       cell_early_larger;
   logic        [   MAG_W-1:0] peak_mag;
   logic        [   HYP_W-1:0] peak_hyp;
   logic        [MAX_LOG2-1:0] peak_bin;
@@ -346,6 +395,36 @@ module bdg_acq
   logic        [   MAG_W-1:0] freq_next;
   logic        [   SUM_W-1:0] cell_sum;
   logic        [ CELLS_W-1:0] cell_count;
+  logic        [   HYP_W-1:0] chip_hyp;
+  logic        [  WORD_W-1:0] chip_centre;
+  logic        [  WORD_W-1:0] chip_early;
+  logic        [  WORD_W-1:0] chip_late;
+
+  assign det_busy = mag_busy || peak_busy;
+
+  bdg_acq_mag #(
+      .MAX_LOG2(MAX_LOG2),
+      .RAIL_W  (RAIL_W),
+      .MAG_W   (MAG_W)
+  ) u_mag (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (seg_start),
+      .pm_mode          (pm_mode),
+      .fft_log2         (fft_log2),
+      .bin_limit        (job.prof.acq.bin_limit),
+      .in_valid         (fft_valid),
+      .in_data          (fft_out),
+      .cell_valid       (cell_valid),
+      .cell_end         (cell_end),
+      .cell_bin         (cell_bin),
+      .cell_searched    (cell_searched),
+      .cell_mag         (cell_mag),
+      .cell_data        (cell_data),
+      .cell_data_late   (cell_data_late),
+      .cell_early_larger(cell_early_larger),
+      .busy             (mag_busy)
+  );
 
   bdg_acq_det #(
       .MAX_LOG2(MAX_LOG2),
@@ -355,27 +434,38 @@ module bdg_acq
       .SUM_W   (SUM_W),
       .CELLS_W (CELLS_W)
   ) u_det (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (seg_start),
-      .fft_log2  (fft_log2),
-      .bin_limit (job.prof.acq.bin_limit),
-      .in_valid  (fft_valid),
-      .in_data   (fft_out),
-      .finish    (state == ACQ_FINISH),
-      .done      (det_done),
-      .busy      (det_busy),
-      .peak_mag  (peak_mag),
-      .peak_hyp  (peak_hyp),
-      .peak_bin  (peak_bin),
-      .peak_re   (peak_re),
-      .peak_im   (peak_im),
-      .time_prev (time_prev),
-      .time_next (time_next),
-      .freq_prev (freq_prev),
-      .freq_next (freq_next),
-      .cell_sum  (cell_sum),
-      .cell_count(cell_count)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (seg_start),
+      .fft_log2         (fft_log2),
+      .bin_limit        (job.prof.acq.bin_limit),
+      .pm_mode          (pm_mode),
+      .cell_valid       (cell_valid),
+      .cell_end         (cell_end),
+      .cell_bin         (cell_bin),
+      .cell_searched    (cell_searched),
+      .cell_mag         (cell_mag),
+      .cell_data        (cell_data),
+      .cell_data_late   (cell_data_late),
+      .cell_early_larger(cell_early_larger),
+      .finish           (state == ACQ_FINISH),
+      .done             (det_done),
+      .busy             (peak_busy),
+      .peak_mag         (peak_mag),
+      .peak_hyp         (peak_hyp),
+      .peak_bin         (peak_bin),
+      .peak_re          (peak_re),
+      .peak_im          (peak_im),
+      .time_prev        (time_prev),
+      .time_next        (time_next),
+      .freq_prev        (freq_prev),
+      .freq_next        (freq_next),
+      .cell_sum         (cell_sum),
+      .cell_count       (cell_count),
+      .chip_hyp         (chip_hyp),
+      .chip_centre      (chip_centre),
+      .chip_early       (chip_early),
+      .chip_late        (chip_late)
   );
 
   // Result arithmetic
@@ -392,6 +482,7 @@ module bdg_acq
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (state == ACQ_FINISH && det_done),
+      .pm_mode      (pm_mode),
       .fft_log2     (fft_log2),
       .cfar_alpha   (job.prof.acq.cfar_alpha),
       .freq_scale   (job.prof.acq.freq_scale),
@@ -408,6 +499,10 @@ module bdg_acq
       .freq_next    (freq_next),
       .cell_sum     (cell_sum),
       .cell_count   (cell_count),
+      .chip_hyp     (chip_hyp),
+      .chip_centre  (chip_centre),
+      .chip_early   (chip_early),
+      .chip_late    (chip_late),
       .done         (post_done),
       .detect       (post_detect),
       .index        (result.index),

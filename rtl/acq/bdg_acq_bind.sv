@@ -25,7 +25,7 @@ bind bdg_acq bdg_acq_chk #(
     .bank_we(bank_we),
     .feed_read(feed_read),
     .feed_bank(feed_lane[5:4]),
-    .frame_end(u_det.v3 && u_det.end3),
+    .frame_end(u_det.cell_valid && u_det.cell_end),
     .reads_idle(u_det.read_state == 3'd0),
     .det_busy(det_busy),
     .buffer_rd_en(u_det.u_buffer.rd_en),

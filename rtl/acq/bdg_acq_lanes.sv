@@ -3,7 +3,8 @@
 // symbols, so lane 2i + parity reads entry i for the sample in hand. Lanes
 // that close a segment in the same clock are 2L apart, so each bank of 16
 // lanes sees at most one close per clock. The last segment of every lane is
-// written after the stream by a 16-clock drain.
+// written after the stream by a 16-clock drain. In PM mode an entry is a
+// chip, and the pattern is the symbol's bit flipped on every odd chip.
 module bdg_acq_lanes
   import bdg_pkg::*;
 #(
@@ -13,6 +14,8 @@ module bdg_acq_lanes
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   pass_start,
+    input  logic                                   pm_mode,
+    input  logic        [       4:0]               sc_cycles,
     input  logic        [      23:0]               pre_poly,
     input  logic        [      23:0]               pre_seed,
     input  logic        [      13:0]               preamble_len,
@@ -42,9 +45,11 @@ module bdg_acq_lanes
     logic [SEG_W-1:0] segment;
   } symbol_t;
 
-  // Symbol generator
+  // Symbol generator, one entry per chip in PM mode
   logic    [     23:0] lfsr;
   logic    [     13:0] symbol_count;
+  logic    [      5:0] chip;
+  logic                symbol_end;
   logic    [      6:0] seg_pos;
   logic    [SEG_W-1:0] segment;
   logic                parity;
@@ -54,9 +59,10 @@ module bdg_acq_lanes
 
   assign seg_end = seg_pos == seg_len - 7'd1;
   assign next_symbol.valid = symbol_count < preamble_len;
-  assign next_symbol.negate = lfsr[0];
+  assign next_symbol.negate = lfsr[0] ^ (pm_mode && chip[0]);
   assign next_symbol.close = seg_end && ((MAX_LOG2 + 1)'(segment) != seg_count - 1'b1);
   assign next_symbol.segment = segment;
+  assign symbol_end = !pm_mode || (chip == {sc_cycles - 5'd1, 1'b1});
 
   always_ff @(posedge clk) begin
     if (!rst_n || pass_start) begin
@@ -64,6 +70,7 @@ module bdg_acq_lanes
       symbol_count <= '0;
       seg_pos      <= '0;
       segment      <= '0;
+      chip         <= '0;
       parity       <= 1'b0;
       for (int i = 0; i < SYMBOLS; i++) begin
         symbols[i] <= '0;
@@ -76,7 +83,10 @@ module bdg_acq_lanes
           symbols[i] <= symbols[i-1];
         end
         if (next_symbol.valid) begin
-          lfsr         <= (lfsr >> 1) ^ (lfsr[0] ? pre_poly : 24'd0);
+          if (symbol_end) begin
+            lfsr <= (lfsr >> 1) ^ (lfsr[0] ? pre_poly : 24'd0);
+          end
+          chip         <= symbol_end ? '0 : chip + 1'b1;
           symbol_count <= symbol_count + 1'b1;
           seg_pos      <= seg_end ? '0 : seg_pos + 1'b1;
           segment      <= seg_end ? segment + 1'b1 : segment;

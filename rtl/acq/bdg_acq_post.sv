@@ -1,6 +1,8 @@
 // End-of-job arithmetic: neighbourhood sum, CFAR test, parabolic fractions,
 // frequency, time tag, amplitude and phase. Everything is sequential, since
-// it runs once per burst, and no add in one clock is wider than 40 bits.
+// it runs once per burst, and no add in one clock is wider than 40 bits. In
+// PM mode the position comes from the chip timing unit instead of the timing
+// parabola, and it is ready before the divisions are.
 module bdg_acq_post #(
     parameter int MAX_LOG2 = 10,
     parameter int RAIL_W = 18,
@@ -12,6 +14,7 @@ module bdg_acq_post #(
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       start,
+    input  logic                       pm_mode,
     input  logic        [         3:0] fft_log2,
     input  logic        [        15:0] cfar_alpha,
     input  logic        [        31:0] freq_scale,
@@ -28,6 +31,10 @@ module bdg_acq_post #(
     input  logic        [   MAG_W-1:0] freq_next,
     input  logic        [   SUM_W-1:0] cell_sum,
     input  logic        [ CELLS_W-1:0] cell_count,
+    input  logic        [   HYP_W-1:0] chip_hyp,
+    input  logic        [2*RAIL_W-1:0] chip_centre,
+    input  logic        [2*RAIL_W-1:0] chip_early,
+    input  logic        [2*RAIL_W-1:0] chip_late,
     output logic                       done,
     output logic                       detect,
     output logic        [        16:0] index,
@@ -297,7 +304,26 @@ module bdg_acq_post #(
     end
   end
 
-  assign pos  = {peak_hyp, 8'd0} + POS_W'(frac_t);
+  // Chip timing
+  logic             chip_done;
+  logic [POS_W-1:0] chip_pos;
+
+  bdg_acq_chip #(
+      .RAIL_W(RAIL_W),
+      .HYP_W (HYP_W)
+  ) u_chip (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (start && pm_mode),
+      .hyp   (chip_hyp),
+      .centre(chip_centre),
+      .early (chip_early),
+      .late  (chip_late),
+      .done  (chip_done),
+      .pos   (chip_pos)
+  );
+
+  assign pos  = pm_mode ? chip_pos : {peak_hyp, 8'd0} + POS_W'(frac_t);
   assign fbin = FBIN_W'($signed({signed_bin, 8'd0})) + FBIN_W'(frac_f);
 
   bdg_acq_mul #(
@@ -353,7 +379,7 @@ module bdg_acq_post #(
         POST_NOISE:    state <= POST_FRACTION;
         POST_FRACTION: state <= POST_SCALE;
         POST_SCALE: begin
-          if (div_t_done && div_f_done) begin
+          if (div_t_done && div_f_done && (chip_done || !pm_mode)) begin
             state        <= POST_WAIT;
             time_started <= 1'b0;
           end
