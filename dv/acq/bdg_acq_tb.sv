@@ -68,6 +68,7 @@ module bdg_acq_tb;
     desc.kind = DESC_START;
     desc.skip = 1'b0;
     desc.acq = '0;
+    desc.prof.carrier = '0;
     desc.prof.acq.preamble_len = 14'(preamble_len);
     desc.prof.acq.seg_len = 7'(seg_len);
     desc.prof.acq.fft_log2 = 4'(fft_log2);
