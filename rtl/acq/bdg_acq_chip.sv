@@ -80,8 +80,8 @@ module bdg_acq_chip #(
   logic [4:0] step;
   logic       fits;
 
-  assign fits = (x >> (ANGLE_IN_W - 1)) == '0 && ((y >>> (ANGLE_IN_W - 1)) == '0
-      || (y >>> (ANGLE_IN_W - 1)) == '1);
+  assign fits = !(|x[X_W-1:ANGLE_IN_W-1]) &&
+      ((&y[Y_W-1:ANGLE_IN_W-1]) || !(|y[Y_W-1:ANGLE_IN_W-1]));
 
   always_ff @(posedge clk) begin
     if (state == CHIP_SUM) begin
