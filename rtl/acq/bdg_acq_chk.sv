@@ -35,6 +35,20 @@ module bdg_acq_chk
     input logic                                 buffer_wr_en,
     input logic        [    MAX_LOG2+1:0]       buffer_wr_addr,
 
+    // PM mode
+    input logic                pm_mode,
+    input logic [         4:0] sc_cycles,
+    input logic [         5:0] lane_chip,
+    input logic                hold_rd_en,
+    input logic [MAX_LOG2-1:0] hold_rd_addr,
+    input logic                hold_wr_en,
+    input logic [MAX_LOG2-1:0] hold_wr_addr,
+    input logic                pair_valid,
+    input logic                angle_start,
+    input logic                angle_fits,
+    input logic                divisions_done,
+    input logic                chip_done,
+
     // Delay lines of the first six FFT stages, which every size has
     input logic [5:0]             delay_en,
     input logic [5:0]             delay_ram,
@@ -151,5 +165,35 @@ module bdg_acq_chk
   a_buffer_wr :
   assert property (@(posedge clk) disable iff (!rst_n)
     buffer_wr_en |-> int'(buffer_wr_addr) < BUFFER_DEPTH);
+
+  // PM: the chip counter stays inside one symbol of 2 Nsc chips while streaming
+  a_pm_chip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pm_mode && rd_ready |-> lane_chip <= {sc_cycles - 5'd1, 1'b1});
+
+  // PM: every request fits the chip limit, 2 x 8,192 + 64 samples
+  a_pm_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pm_mode && req_valid |-> int'(req_count) <= 2 * PM_CHIPS_MAX + 64);
+
+  // PSK forms no pair cells and leaves the hold buffer alone
+  a_psk_no_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pm_mode |-> !pair_valid && !hold_rd_en && !hold_wr_en);
+
+  // The hold buffer reads a bin before it is overwritten, never in the same clock
+  a_hold_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_rd_en && hold_wr_en |-> hold_rd_addr != hold_wr_addr);
+
+  // The normalized values fit the CORDIC when it starts
+  a_chip_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) angle_start |-> angle_fits);
+
+  // Chip timing ends before the divisions, so PM adds no clock to the final arithmetic
+  a_chip_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_mode && $rose(
+      divisions_done
+  ) |-> chip_done);
 
 endmodule
