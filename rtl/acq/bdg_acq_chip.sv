@@ -46,6 +46,11 @@ module bdg_acq_chip #(
   // Differences and products
   logic signed [  RAIL_W-1:0] centre_re;
   logic signed [  RAIL_W-1:0] centre_im;
+  logic signed [  RAIL_W-1:0] early_re;
+  logic signed [  RAIL_W-1:0] early_im;
+  logic signed [  RAIL_W-1:0] late_re;
+  logic signed [  RAIL_W-1:0] late_im;
+  logic        [   HYP_W-1:0] centre_hyp;
   logic signed [  DIFF_W-1:0] diff_re;
   logic signed [  DIFF_W-1:0] diff_im;
   logic signed [  PROD_W-1:0] cross_re;
@@ -58,15 +63,16 @@ module bdg_acq_chip #(
 
   assign centre_re = $signed(centre[RAIL_W-1:0]);
   assign centre_im = $signed(centre[2*RAIL_W-1:RAIL_W]);
+  assign early_re  = $signed(early[RAIL_W-1:0]);
+  assign early_im  = $signed(early[2*RAIL_W-1:RAIL_W]);
+  assign late_re   = $signed(late[RAIL_W-1:0]);
+  assign late_im   = $signed(late[2*RAIL_W-1:RAIL_W]);
 
   always_ff @(posedge clk) begin
     if (state == CHIP_DIFF) begin
-      diff_re <= DIFF_W'($signed(early[RAIL_W-1:0])) - DIFF_W'($signed(late[RAIL_W-1:0]));
-      diff_im <= DIFF_W'($signed(
-          early[2*RAIL_W-1:RAIL_W]
-      )) - DIFF_W'($signed(
-          late[2*RAIL_W-1:RAIL_W]
-      ));
+      centre_hyp <= hyp;
+      diff_re    <= DIFF_W'(early_re) - DIFF_W'(late_re);
+      diff_im    <= DIFF_W'(early_im) - DIFF_W'(late_im);
     end
     if (state == CHIP_PRODUCT) begin
       cross_re  <= PROD_W'(diff_re) * PROD_W'(centre_re);
@@ -118,7 +124,7 @@ module bdg_acq_chip #(
   logic signed [WIDE_W-1:0] wide;
 
   assign shift = x_zero ? '0 : 11'(($signed(angle) + 17'sd32) >>> 6);
-  assign wide  = $signed({2'b00, hyp, 8'd0}) - WIDE_W'(shift);
+  assign wide  = $signed({2'b00, centre_hyp, 8'd0}) - WIDE_W'(shift);
 
   always_ff @(posedge clk) begin
     if (state == CHIP_POSITION) begin
