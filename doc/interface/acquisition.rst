@@ -482,9 +482,10 @@ Supported PM combinations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Any profile that passes the control unit's check is supported. The table
-gives the acquisition time of some, with no ring wait and with the first
-pass at the writer's pace, and the samples that enter the ring during the
-search. These must fit in the ring beside the window.
+gives the acquisition time of some, worked out from the formula above, with
+no ring wait and with the first pass at the writer's pace, and the samples
+that enter the ring during the search. These must fit in the ring beside the
+window.
 
 .. list-table::
    :header-rows: 1
