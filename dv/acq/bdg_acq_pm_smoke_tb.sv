@@ -195,6 +195,13 @@ module bdg_acq_pm_smoke_tb;
   int stream_left;
   int stream_index;
 
+  function automatic bdg_sample_t window_sample(int index);
+    bdg_sample_t sample;
+    sample.i = 12'(window_i[index]);
+    sample.q = 12'(window_q[index]);
+    return sample;
+  endfunction
+
   always @(posedge tb.clk) begin
     if (!tb.rst_n) begin
       stream_left   <= 0;
@@ -205,8 +212,7 @@ module bdg_acq_pm_smoke_tb;
         stream_left <= int'(ring.req_count);
         stream_index <= int'(ring.req_start);
         ring.rd_valid <= 1'b1;
-        ring.rd_sample.i <= 12'(window_i[int'(ring.req_start)]);
-        ring.rd_sample.q <= 12'(window_q[int'(ring.req_start)]);
+        ring.rd_sample <= window_sample(int'(ring.req_start));
         ring.rd_last <= ring.req_count == 1;
       end else if (ring.rd_valid && ring.rd_ready) begin
         if (stream_left == 1) begin
@@ -216,8 +222,7 @@ module bdg_acq_pm_smoke_tb;
         end else begin
           stream_left <= stream_left - 1;
           stream_index <= stream_index + 1;
-          ring.rd_sample.i <= 12'(window_i[stream_index+1]);
-          ring.rd_sample.q <= 12'(window_q[stream_index+1]);
+          ring.rd_sample <= window_sample(stream_index + 1);
           ring.rd_last <= stream_left == 2;
         end
       end
@@ -274,7 +279,8 @@ module bdg_acq_pm_smoke_tb;
   endtask
 
   task automatic run_case(int nsc, int preamble_len, int seg_len, int fft_log2, int win_sym,
-                          int bin_limit, real start, real freq_bins);
+                          int bin_limit, real start, real freq_bins, real amplitude = 600.0,
+                          int sc_field = -1);
     bdg_desc_t desc;
     bdg_desc_t want;
     bdg_desc_t seen;
@@ -295,7 +301,8 @@ module bdg_acq_pm_smoke_tb;
     chip_count = 2 * nsc * preamble_len;
     length = 64 * passes + 2 * chip_count + 64;
     freq_chip = freq_bins / real'(fft_size * seg_len);
-    make_window(nsc, preamble_len, length, start, freq_chip, 600.0, 20.0);
+    make_window(nsc, preamble_len, length, start, freq_chip, amplitude,
+                (amplitude > 0.0) ? 20.0 : 0.0);
 
     for (int b = 0; b < $bits(bdg_desc_t); b += 32) raw[b+:32] = 32'(rng.next());
     desc = raw;
@@ -303,7 +310,7 @@ module bdg_acq_pm_smoke_tb;
     desc.skip = 1'b0;
     desc.acq = '0;
     desc.prof.carrier.mode = CARRIER_PM;
-    desc.prof.carrier.sc_cycles = 5'(nsc);
+    desc.prof.carrier.sc_cycles = 5'((sc_field < 0) ? nsc : sc_field);
     desc.prof.acq.preamble_len = 14'(preamble_len);
     desc.prof.acq.seg_len = 7'(seg_len);
     desc.prof.acq.fft_log2 = 4'(fft_log2);
@@ -343,14 +350,19 @@ module bdg_acq_pm_smoke_tb;
 
     // Plausibility against the stimulus
     estimate = real'(seen.acq.index) + real'(seen.acq.index_frac) / 256.0;
-    freq_estimate = real'($signed(seen.acq.freq)) / 4294967296.0;
-    check(seen.acq.detect, "not detected");
-    check(estimate - start < 0.25 && start - estimate < 0.25, $sformatf(
-          "start %0.3f samples, stimulus %0.3f", estimate, start));
-    check(
-        (freq_estimate - freq_chip) * real'(fft_size * seg_len) < 0.5 &&
-              (freq_chip - freq_estimate) * real'(fft_size * seg_len) < 0.5,
-        $sformatf("frequency %g cycles per chip, stimulus %g", freq_estimate, freq_chip));
+    if (amplitude == 0.0) begin
+      check(!seen.acq.detect && seen.acq.index == 0 && seen.acq.index_frac == 0,
+            "an empty window gave a detection or a position");
+    end else begin
+      freq_estimate = real'($signed(seen.acq.freq)) / 4294967296.0;
+      check(seen.acq.detect, "not detected");
+      check(estimate - start < 0.25 && start - estimate < 0.25, $sformatf(
+            "start %0.3f samples, stimulus %0.3f", estimate, start));
+      check(
+          (freq_estimate - freq_chip) * real'(fft_size * seg_len) < 0.5 &&
+                (freq_chip - freq_estimate) * real'(fft_size * seg_len) < 0.5,
+          $sformatf("frequency %g cycles per chip, stimulus %g", freq_estimate, freq_chip));
+    end
     $display("acq pm: Nsc=%0d P=%0d L=%0d N=%0d W=%0d start %0.3f found %0.3f, %0d clocks", nsc,
              preamble_len, seg_len, fft_size, win_sym, start, estimate, clocks);
 
@@ -378,6 +390,12 @@ module bdg_acq_pm_smoke_tb;
     run_case(4, 256, 32, 6, 64, 31, 63.5, 1.2);
     run_case(16, 256, 64, 7, 32, 40, 10.8, 10.45);
     run_case(8, 256, 64, 6, 64, 31, 0.1, -2.5);
+
+    // Last hypothesis, subcarrier field clamped from 0 and from 20, and an empty window
+    run_case(2, 256, 16, 6, 32, 20, 62.8, 0.0);
+    run_case(1, 256, 16, 6, 32, 20, 30.6, 4.0, 600.0, 0);
+    run_case(16, 256, 64, 7, 32, 40, 5.2, -3.0, 600.0, 20);
+    run_case(4, 256, 32, 6, 32, 31, 10.0, 0.0, 0.0);
 
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
