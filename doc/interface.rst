@@ -6,7 +6,18 @@ captures scheduled windows into a ring, finds each burst's preamble, tracks
 timing and carrier, decodes the LDPC codewords and writes one frame record per
 codeword and one status record per burst into two rings in host memory.
 Everything runs on one clock, ``clk``, at 425 MHz, and the sample rate is
-carried by the input valid. This document is what a verification engineer
+carried by the input valid.
+
+Each receive profile chooses a carrier mode. The PSK mode receives
+suppressed-carrier BPSK and QPSK bursts. The PM mode receives
+residual-carrier PCM/PSK/PM bursts, in which BPSK symbols ride on a
+square-wave subcarrier of 1 to 16 cycles per symbol. In that mode the chain
+runs on subcarrier half-cycles (chips) as if they were BPSK symbols through
+the ring, acquisition and the timing loop, which is thereby the subcarrier
+loop, and the carrier unit tracks the residual carrier and combines the chips
+of each symbol. Bursts of both modes can be mixed on one schedule, and every
+burst rule, record and error outcome is the same for both, except where a
+page says otherwise. This document is what a verification engineer
 needs to build a model of the block without reading its RTL: the ports, the
 registers, the air format, the record formats, the ring protocol, the decoder
 arithmetic and every error outcome.

@@ -1,8 +1,10 @@
 Burst format
 ============
 
-A burst is a run of symbols at one symbol rate, shaped with root-raised-cosine
-pulses and sent in this order:
+A burst is a run of symbols at one symbol rate, sent in the order below. In
+the PSK carrier mode, which is the default, the symbols are shaped with
+root-raised-cosine pulses. In the PM carrier mode they ride on a subcarrier,
+as the last section of this chapter describes.
 
 .. list-table::
    :header-rows: 1
@@ -98,3 +100,49 @@ byte) to 8n + 7. The CRC is zlib's ``crc32`` of the payload bytes, stored
 little-endian in the last four bytes of the block. The transmitter XORs bit n
 of the block with output bit n of the derandomizer LFSR before encoding, and
 the receiver does the same after decoding.
+
+Residual-carrier PM
+-------------------
+
+A profile whose carrier mode is PM (profile word CARRIER) receives
+residual-carrier PCM/PSK/PM bursts instead of suppressed-carrier PSK. The
+fields, their lengths in symbols and their bits are the same as above, and
+only the way a symbol goes on the air changes. The BPSK symbol stream d(t)
+(NRZ-L, rectangular, +1 or -1) multiplies a square-wave subcarrier s(t) of N
+cycles per symbol, and the product phase-modulates the carrier with index m
+(0.2 to 1.4 rad)::
+
+    exp(j m d s) = cos(m) + j sin(m) d s
+
+The signal is therefore a residual carrier of power cos^2(m) and a data arm
+of power sin^2(m), 90 degrees ahead of the carrier. N is an integer from 1 to
+16 (N = 1 is Bi-phase-L), and every symbol starts at a rising subcarrier
+edge.
+
+We call one subcarrier half-cycle a chip. A symbol is 2N chips, and chip c of
+a symbol (c from 0 to 2N - 1) carries d (-1)^c on the data arm. Chips are
+counted from the first preamble chip, so the preamble of P symbols is 2NP
+chips, and preamble chip n carries a(floor(n / 2N)) (-1)^n, where a(k) is
+preamble symbol k from the LFSR. For example, with N = 2 the preamble
+symbols +1, -1 give the chips +1, -1, +1, -1, -1, +1, -1, +1.
+
+The header and the unique words are sent the same way, so every symbol of a
+PM burst is BPSK. A PM burst whose header selects a modcod entry with
+``qpsk`` set cannot be received, and the demapper ends it without frames.
+
+The chain runs at two samples per chip, which is four per subcarrier cycle,
+so the front end's FIR is loaded with a filter that passes the residual
+carrier and the subcarrier's fundamental and rejects the third and higher
+harmonics. The fundamental carries 8/pi^2 of the data arm's power, so the
+receiver gives up 10 log10(pi^2 / 8) = 0.91 dB against a matched filter for
+the square wave. We accept this loss because it keeps the ring, acquisition
+and the timing loop at two samples per chip. Keeping the third harmonic as
+well would need four samples per chip, doubling ring use and acquisition
+time, to win back 0.46 dB. PM figures are therefore given against the
+fundamental's share of the symbol energy::
+
+    Es_f / N0 = (8 / pi^2) sin^2(m) Es / N0
+
+Seen through the fundamental, the data arm is a sinusoid at a quarter of the
+sample rate, and its correlation with the chip pattern falls as cos(pi t)
+for a timing offset of t chips.

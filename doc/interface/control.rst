@@ -60,8 +60,8 @@ In its head clock the entry's words are copied, together with the group delay
 ``G`` and the validity of its profile. With start ``S``, length ``N`` and
 ``T0`` the counter in the head clock:
 
-* if the profile is not valid, or N is below 4, the entry is a configuration
-  error;
+* if the profile is not valid (with the PM rules when its carrier mode is
+  PM), or N is below 4, the entry is a configuration error;
 * otherwise, if S < T0 + 8, the entry is missed;
 * otherwise its window is scheduled.
 
@@ -141,7 +141,8 @@ holds:
      - missed or config_err, all others clear
    * - prof
      - the profile's ``bdg_rx_prof_t`` fields, read when the descriptor was
-       formed
+       formed, ``carrier`` (the carrier mode and the subcarrier cycles per
+       symbol) among them
    * - acq, modcod_index, modcod, res
      - 0
 

@@ -52,6 +52,18 @@ unit:
      - ``abort_burst``
      - ``skip`` set, ``modcod_index`` = h
      - ``empty_entry``
+   * - ``valid`` = 1 and ``qpsk`` = 1 in a PM burst
+     - ``abort_burst``
+     - ``skip`` set, ``modcod_index`` = h
+     - ``pm_qpsk``
+
+A burst is a PM burst when ``prof.carrier.mode`` of its START is PM. Its
+symbols reach the demapper one per symbol, in the same format as in PSK,
+because the carrier unit has already combined the chips, so everything on
+this page counts symbols. A PM burst is always BPSK, and a QPSK entry in one
+is aborted exactly like an empty entry, except that it sets ``pm_qpsk``
+instead of ``empty_entry``. The header result of an aborted burst carries
+``codewords`` = 0.
 
 After an abort the demapper sends burst done and drops every symbol until
 END. A header result is sent only when all 128 header symbols arrived. If END
@@ -131,6 +143,8 @@ Outputs on END
      - header decision margin as above
    * - ``flags.empty_entry``
      - the header named an entry with ``valid`` = 0
+   * - ``flags.pm_qpsk``
+     - the header of a PM burst named a valid entry with ``qpsk`` = 1
    * - ``flags.truncated``
      - END came before the last symbol
 

@@ -130,7 +130,8 @@ Status record
 
 Each burst gets one 64-byte status record after its last frame record, built
 from the burst's END descriptor, also for a burst with no frames (missed,
-configuration error, no detection, empty modcod entry).
+configuration error, no detection, empty modcod entry, QPSK entry in a PM
+burst).
 
 .. list-table:: Status record
    :header-rows: 1
@@ -216,6 +217,14 @@ configuration error, no detection, empty modcod entry).
      - 27:22
      - frames parity ok
      - frame records of this burst with parity ok set
+   * -
+     - 28
+     - QPSK in PM
+     - ``flags.pm_qpsk``, the header of a PM burst pointed at a QPSK entry
+   * -
+     - 29
+     - carrier mode
+     - ``prof.carrier.mode`` of the burst, 1 for PM
    * - 0x08
      - 15:0
      - status sequence

@@ -544,6 +544,10 @@ that uses it is at the head.
    * - +0x48
      - DMP
      - [3:0] m2m4_log2, [15:8] llr_scale
+   * - +0x4C
+     - CARRIER
+     - [0] carrier mode (0 PSK, 1 PM), [12:8] sc_cycles N, the subcarrier
+       cycles per symbol (PM only)
    * - +0x80 + 4 k
      - FIR_TAP k
      - [17:0] FIR coefficient k (k from 0 to 16, ``fir_taps[k]``), two's
@@ -552,6 +556,19 @@ that uses it is at the head.
 A profile is valid when all of these hold: P is 256 to 8,192, L is 8 to 64,
 fft_log2 is 6 to 10, L x 2^fft_log2 is at least P, W is a multiple of 32
 from 32 to 1,024, and cic_ratio is 1 to 2,048.
+
+CARRIER resets to 0, the PSK mode, so software that never writes it gets the
+suppressed-carrier receiver, and the value of N is then ignored. In the PM
+mode acquisition works in chips, so L and W count chips and the preamble is
+2NP chips long. A PM profile is valid when the rules above hold and also:
+
+* N is 1 to 16;
+* 2NP is at most 8,192 chips;
+* L x 2^fft_log2 is at least 2NP.
+
+For example N = 8 and P = 512 give 8,192 chips, which L = 16 with a 512-point
+FFT covers. The same profile with N = 16 is not valid, and an entry that uses
+it ends as a configuration error.
 
 Modcod table
 ------------

@@ -122,6 +122,37 @@ A START can be accepted as soon as the previous END has been sent. Every
 burst starts from the seeded NCO and loop state above, and no detector
 output or loop state of the previous burst reaches it.
 
+Residual-carrier mode
+~~~~~~~~~~~~~~~~~~~~~
+
+In a PM burst (``prof.carrier.mode`` = PM in the START) the unit times chips,
+so it is the subcarrier loop. Everything above holds with chip in place of
+symbol: the replay delivers two samples per chip, t0 is the first preamble
+chip, one on-time sample leaves per chip, P_k is the chip period in samples,
+the loop delay is 8 chips and ``res.tim_rate`` is the chip period minus 2
+samples. The unit counts chips from the first preamble chip, and output j is
+chip j of the burst. It does not group chips into symbols, which the carrier
+unit does.
+
+Only the data-aided part of the detector changes. The preamble is 2NP chips
+(N = ``prof.carrier.sc_cycles``), and preamble chip k has the known value
+a_k = a(floor(k / 2N)) (-1)^k, with a(m) the preamble symbols from the LFSR.
+For k < 2NP the detector output e_k is forced to 0 when a_k equals a_k-1. A
+chip boundary inside a symbol is always a transition, and a symbol boundary
+(k = 2Nm) is one when preamble symbols m and m-1 are equal. For example with
+N = 1 and preamble symbols +1, +1, -1 the chips are +1, -1, +1, -1, -1, +1,
+so e_1 to e_3 are used, e_4 is forced to 0 and e_5 is used. From chip 2NP on
+the detector is the plain Gardner product as in PSK.
+
+Through the front end's fundamental filter the data arm is a sinusoid of one
+cycle per two chips. For a timing error of tau samples the mean detector
+output at a transition is then about A^2 sin(pi tau) / 2^12, which is a gain
+of pi A^2 / 2^12 per sample, where A is the data arm's on-time chip amplitude
+on the 16-bit rails. This is about five times the PSK figure, so the timing
+gains of a PM profile are about a fifth of those for the same loop bandwidth
+in chips. The residual carrier is the same from chip to chip and 90 degrees from
+the data arm, so it adds nothing to the mean detector output.
+
 Carrier unit
 ------------
 
