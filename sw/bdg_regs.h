@@ -150,6 +150,7 @@
 #define BDG_PROF_PLL_TRK_K3     0x40u
 #define BDG_PROF_PLL_MODE       0x44u
 #define BDG_PROF_DMP            0x48u
+#define BDG_PROF_CARRIER        0x4Cu
 #define BDG_PROF_FIR_TAP(k)     (0x80u + 4u * (k))
 #define BDG_PROF_FIR_TAPS       17u
 
@@ -187,6 +188,12 @@
 #define BDG_DMP_M2M4_LOG2_MASK      0x0000000Fu
 #define BDG_DMP_LLR_SCALE_SHIFT     8
 #define BDG_DMP_LLR_SCALE_MASK      0x0000FF00u
+#define BDG_CARRIER_PM              (1u << 0)
+#define BDG_CARRIER_SC_CYCLES_SHIFT 8
+#define BDG_CARRIER_SC_CYCLES_MASK  0x00001F00u
+#define BDG_CARRIER_SC_CYCLES_MIN   1u
+#define BDG_CARRIER_SC_CYCLES_MAX   16u
+#define BDG_PM_CHIPS_MAX            8192u
 #define BDG_FIR_TAP_MASK            0x0003FFFFu
 
 /* Modcod table: page p, entry i, word w */
@@ -283,6 +290,8 @@
 #define BDG_STATUS_REC_FRAMES_CRC_OK_MASK  0x003F0000u
 #define BDG_STATUS_REC_FRAMES_PARITY_OK_SHIFT 22
 #define BDG_STATUS_REC_FRAMES_PARITY_OK_MASK  0x0FC00000u
+#define BDG_STATUS_REC_PM_QPSK         (1u << 28)
+#define BDG_STATUS_REC_CARRIER_PM      (1u << 29)
 #define BDG_STATUS_REC_SEQ_MARGIN       0x08u
 #define BDG_STATUS_REC_SEQUENCE_SHIFT   0
 #define BDG_STATUS_REC_SEQUENCE_MASK    0x0000FFFFu

@@ -499,7 +499,9 @@ module bdg_ctl_tb;
   // A valid profile with the given group delay; its fields are also kept for
   // the descriptor check
   task automatic set_profile(int p, int group_delay, int preamble = 1024, int seg = 16,
-                             int fft_log2 = 7, int win = 64, int ratio = 4);
+                             int fft_log2 = 7, int win = 64, int ratio = 4, int carrier = 0,
+                             int cycles = 0);
+    bit pm_ok;
     bdg_rx_prof_t rx;
     rx = '0;
     rx.acq.preamble_len = 14'(preamble);
@@ -514,6 +516,8 @@ module bdg_ctl_tb;
     rx.pll.lock_threshold = 8'(p + 1);
     rx.dmp.llr_scale = 8'(40 + p);
     rx.sample_period = 32'h0004_8000;
+    rx.carrier.mode = bdg_carrier_e'(carrier);
+    rx.carrier.sc_cycles = 5'(cycles);
     wr(prof_addr(p, PROF_FE_CIC), 32'(ratio) | (32'd5 << 16));
     wr(prof_addr(p, PROF_SAMPLE_PERIOD), rx.sample_period);
     wr(prof_addr(p, PROF_GROUP_DELAY), 32'(group_delay));
@@ -525,11 +529,15 @@ module bdg_ctl_tb;
     wr(prof_addr(p, PROF_PLL_TRK_K3), 32'(rx.pll.trk_k3.mant) | (32'(rx.pll.trk_k3.shift) << 16));
     wr(prof_addr(p, PROF_PLL_MODE), 32'(rx.pll.lock_threshold) << 8);
     wr(prof_addr(p, PROF_DMP), 32'(rx.dmp.llr_scale) << 8);
+    wr(prof_addr(p, PROF_CARRIER), 32'(carrier) | (32'(cycles) << 8));
     prof_rx[p] = rx;
     prof_cic[p] = 12'(ratio);
+    pm_ok = cycles >= 1 && cycles <= 16 && 2 * cycles * preamble <= 8192
+        && (seg << fft_log2) >= 2 * cycles * preamble;
     prof_ok[p] = preamble >= 256 && preamble <= 8192 && seg >= 8 && seg <= 64
         && fft_log2 >= 6 && fft_log2 <= 10 && (seg << fft_log2) >= preamble
-        && win % 32 == 0 && win >= 32 && win <= 1024 && ratio >= 1 && ratio <= 2048;
+        && win % 32 == 0 && win >= 32 && win <= 1024 && ratio >= 1 && ratio <= 2048
+        && (carrier == 0 || pm_ok);
   endtask
 
   task automatic write_entry(int slot, sched_entry_t e);
@@ -661,6 +669,7 @@ module bdg_ctl_tb;
       "rx_reset": test_rx_reset();
       "dma": test_dma();
       "config": test_config();
+      "pm_config": test_pm_config();
       "tables": test_tables();
       "reset": test_reset();
       default: check(0, {"unknown test ", test_name});

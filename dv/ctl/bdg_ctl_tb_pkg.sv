@@ -63,6 +63,7 @@ package bdg_ctl_tb_pkg;
         'h40,
         'h44,
         'h48,
+        'h4C,
         'h80,
         'h84,
         'h88,
@@ -115,6 +116,7 @@ package bdg_ctl_tb_pkg;
         'h20: return 32'hFFFFFFFF;
         'h44: return 32'h0000FF01;
         'h48: return 32'h0000FF0F;
+        'h4C: return 32'h00001F01;
         default: return 0;
       endcase
     endfunction

@@ -63,7 +63,7 @@ int unmapped[] = '{
     'h0418,
     'h041C,
     'h05F8,
-    'h084C,
+    'h0850,
     'h087C,
     'h08C4,
     'h08FC,
@@ -815,6 +815,58 @@ task automatic test_config();
     list.delete();
     base = now_time() + 800;
     list.push_back('{base, cases[c][5], c, c, c % 4});
+    rd(REG_SCHED_CONS, cons);
+    run_schedule(list, cons);
+  end
+endtask
+
+// The carrier word and each PM validity rule, one entry per profile
+task automatic test_pm_config();
+  sched_entry_t list[$];
+  longint unsigned base;
+  bit [31:0] value;
+  // preamble, seg, fft_log2, carrier, cycles
+  int cases[][5] = '{
+      '{1024, 16, 7, 1, 0},
+      '{256, 16, 9, 1, 1},
+      '{256, 16, 9, 1, 16},
+      '{256, 64, 10, 1, 17},
+      '{256, 64, 10, 1, 31},
+      '{512, 16, 9, 1, 8},
+      '{520, 64, 10, 1, 8},
+      '{1024, 16, 9, 1, 4},
+      '{1024, 15, 9, 1, 4},
+      '{1024, 8, 10, 1, 4},
+      '{1024, 16, 8, 1, 4},
+      '{255, 64, 10, 1, 1},
+      '{4096, 64, 7, 1, 1},
+      '{4097, 64, 10, 1, 1},
+      '{1024, 16, 7, 0, 0},
+      '{1024, 16, 7, 0, 31},
+      '{1024, 16, 7, 0, 16},
+      '{2048, 16, 7, 0, 8},
+      '{2048, 16, 7, 1, 8},
+      '{300, 16, 6, 1, 2},
+      '{300, 19, 6, 1, 2}
+  };
+
+  // Reset value, field mask and byte strobes
+  for (int p = 0; p < PROFILES; p++) rd_check(prof_addr(p, PROF_CARRIER), 0);
+  wr(prof_addr(1, PROF_CARRIER), 32'hFFFF_FFFF);
+  rd_check(prof_addr(1, PROF_CARRIER), 32'h0000_1F01);
+  wr(prof_addr(1, PROF_CARRIER), 32'h0000_0000, 4'h2);
+  rd_check(prof_addr(1, PROF_CARRIER), 32'h0000_0001);
+  wr(prof_addr(1, PROF_CARRIER), 32'h0000_0500, 4'h2);
+  rd(prof_addr(1, PROF_CARRIER), value);
+  check_eq(value, 32'h0000_0501, "carrier word after a strobed write");
+
+  set_ctrl(1, 0);
+  foreach (cases[c]) begin
+    bit [31:0] cons;
+    set_profile(c % 4, 5, cases[c][0], cases[c][1], cases[c][2], 64, 4, cases[c][3], cases[c][4]);
+    list.delete();
+    base = now_time() + 800;
+    list.push_back('{base, 100, c, c, c % 4});
     rd(REG_SCHED_CONS, cons);
     run_schedule(list, cons);
   end

@@ -96,6 +96,23 @@ module bdg_ctl_chk
   a_cut_with_start :
   assert property (@(posedge clk) disable iff (!rst_n) fe_close_cut |-> fe_start && !fe_close);
 
+  // A window opens for a PM profile only within the PM limits
+  int pm_cycles;
+  int pm_chips;
+  int pm_geometry;
+  assign pm_cycles = int'(desc.prof.carrier.sc_cycles);
+  assign pm_chips = 2 * pm_cycles * int'(desc.prof.acq.preamble_len);
+  assign pm_geometry = int'(desc.prof.acq.seg_len) << desc.prof.acq.fft_log2;
+
+  a_pm_window_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc.skip && desc.prof.carrier.mode == CARRIER_PM |->
+      pm_cycles >= SC_CYCLES_MIN && pm_cycles <= SC_CYCLES_MAX
+      && pm_chips <= PM_CHIPS_MAX && pm_geometry >= pm_chips);
+  a_start_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> !(desc.flags.config_err && desc.flags.missed) && !desc.flags.pm_qpsk);
+
   // Code table request held until taken
   a_code_held :
   assert property (@(posedge clk) disable iff (!rst_n)

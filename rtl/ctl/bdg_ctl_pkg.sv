@@ -138,6 +138,8 @@ package bdg_ctl_pkg;
   localparam int PF_LOCK_THRESHOLD = 8;
   localparam int PF_M2M4_LOG2 = 0;
   localparam int PF_LLR_SCALE = 8;
+  localparam int PF_CARRIER_MODE = 0;
+  localparam int PF_SC_CYCLES = 8;
 
   // Limits of a valid profile
   localparam int PREAMBLE_MIN = 256;
@@ -149,6 +151,7 @@ package bdg_ctl_pkg;
   localparam int WIN_STEP = 32;
   localparam int WIN_MAX = 1024;
   localparam int CIC_RATIO_MAX = 2048;
+  localparam int SC_CYCLES_MIN = 1;
 
   // Code table word packing
   localparam int CIRC_SHIFT_MOD = 0;
@@ -180,7 +183,7 @@ package bdg_ctl_pkg;
     logic [PROF_OFFSET_W-1:0] offset;
     offset = PROF_OFFSET_W'(word_address(addr));
     return addr >= REG_PROF_BASE && addr < PROF_END
-        && (offset <= PROF_OFFSET_W'(PROF_DMP)
+        && (offset <= PROF_OFFSET_W'(PROF_CARRIER)
         || (offset >= PROF_OFFSET_W'(PROF_FIR_TAPS) && offset < PROF_OFFSET_W'(PROF_FIR_END)));
   endfunction
 

@@ -115,6 +115,10 @@ module bdg_ctl_tables
         value[PF_M2M4_LOG2+:$bits(prof.rx.dmp.m2m4_log2)] = prof.rx.dmp.m2m4_log2;
         value[PF_LLR_SCALE+:$bits(prof.rx.dmp.llr_scale)] = prof.rx.dmp.llr_scale;
       end
+      PROF_WORD_W'(PROF_CARRIER / 4): begin
+        value[PF_CARRIER_MODE] = prof.rx.carrier.mode;
+        value[PF_SC_CYCLES+:SC_CYCLES_W] = prof.rx.carrier.sc_cycles;
+      end
       default: begin
         for (int k = 0; k < FIR_HALF_TAPS; k++) begin
           if (word >= PROF_WORD_W'(PROF_FIR_TAPS / 4) && tap == TAP_INDEX_W'(k)) begin
@@ -175,6 +179,10 @@ module bdg_ctl_tables
         next.rx.dmp.m2m4_log2 = value[PF_M2M4_LOG2+:$bits(next.rx.dmp.m2m4_log2)];
         next.rx.dmp.llr_scale = value[PF_LLR_SCALE+:$bits(next.rx.dmp.llr_scale)];
       end
+      PROF_WORD_W'(PROF_CARRIER / 4): begin
+        next.rx.carrier.mode = bdg_carrier_e'(value[PF_CARRIER_MODE]);
+        next.rx.carrier.sc_cycles = value[PF_SC_CYCLES+:SC_CYCLES_W];
+      end
       default: begin
         for (int k = 0; k < FIR_HALF_TAPS; k++) begin
           if (word >= PROF_WORD_W'(PROF_FIR_TAPS / 4) && tap == TAP_INDEX_W'(k)) begin
@@ -189,23 +197,33 @@ module bdg_ctl_tables
   // Limits of a usable profile, the group delay takes no part
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic prof_valid(input bdg_prof_t prof);
-    int preamble;
-    int seg;
-    int fft_log2;
-    int win;
-    int ratio;
+    int   preamble;
+    int   seg;
+    int   fft_log2;
+    int   win;
+    int   ratio;
+    int   cycles;
+    int   chips;
+    logic psk_ok;
+    logic pm_ok;
     preamble = int'(prof.rx.acq.preamble_len);
     seg = int'(prof.rx.acq.seg_len);
     fft_log2 = int'(prof.rx.acq.fft_log2);
     win = int'(prof.rx.acq.win_sym);
     ratio = int'(prof.fe.cic_ratio);
-    return preamble >= PREAMBLE_MIN && preamble <= PREAMBLE_MAX
+    cycles = int'(prof.rx.carrier.sc_cycles);
+    chips = 2 * cycles * preamble;
+    psk_ok = preamble >= PREAMBLE_MIN && preamble <= PREAMBLE_MAX
         && seg >= SEG_MIN && seg <= SEG_MAX
         && fft_log2 >= FFT_LOG2_MIN && fft_log2 <= FFT_LOG2_MAX
         && (seg << fft_log2) >= preamble
-        && prof.rx.acq.win_sym[$clog2(
-        WIN_STEP
-    )-1:0] == '0 && win >= WIN_STEP && win <= WIN_MAX && ratio >= 1 && ratio <= CIC_RATIO_MAX;
+        && prof.rx.acq.win_sym[$clog2(WIN_STEP)-1:0] == '0 && win >= WIN_STEP && win <= WIN_MAX &&
+        ratio >= 1 && ratio <= CIC_RATIO_MAX;
+
+    // PM counts the preamble in chips
+    pm_ok = cycles >= SC_CYCLES_MIN && cycles <= SC_CYCLES_MAX
+        && chips <= PM_CHIPS_MAX && (seg << fft_log2) >= chips;
+    return psk_ok && (prof.rx.carrier.mode == CARRIER_PSK || pm_ok);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
