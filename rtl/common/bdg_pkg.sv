@@ -181,7 +181,7 @@ package bdg_pkg;
     bdg_pll_prof_t pll;
     bdg_dmp_prof_t dmp;
     bdg_carrier_prof_t carrier;
-    logic [31:0]   sample_period;
+    logic [31:0] sample_period;
   } bdg_rx_prof_t;
 
   // ---------------------------------------------------------------------------
