@@ -40,6 +40,8 @@ package dmp_tb_pkg;
     int index;
     logic page;
     logic skip;
+    bit pm;
+    int sc_cycles;
     bdg_modcod_t entry;
     int m2m4_log2;
     int llr_scale;
@@ -62,6 +64,7 @@ package dmp_tb_pkg;
     int exp_snr_pay;
     bit exp_truncated;
     bit exp_abort;
+    bit exp_pm_qpsk;
     bit exp_hdr_sent;
     bit exp_done;
 
@@ -195,15 +198,17 @@ package dmp_tb_pkg;
     b.exp_llr.delete();
     decode_header(b, received, b.exp_index, b.exp_margin);
     b.exp_hdr_sent = (received >= b.preamble_len + HEADER_SYMBOLS);
-    b.exp_abort = !table_entry.valid;
-    codewords = table_entry.valid ? int'(table_entry.codewords) : 0;
+    // A PM burst is BPSK, so a QPSK entry ends it like an empty one
+    b.exp_pm_qpsk = b.pm && table_entry.valid && table_entry.qpsk;
+    b.exp_abort = !table_entry.valid || b.exp_pm_qpsk;
+    codewords = b.exp_abort ? 0 : int'(table_entry.codewords);
     qpsk = table_entry.qpsk;
     pay_symbols = qpsk ? ntx / 2 : ntx;
     b.exp_ntx = ntx;
     b.exp_payload_symbols = pay_symbols;
     total = b.preamble_len + HEADER_SYMBOLS + codewords * (UW_SYMBOLS + pay_symbols);
-    b.exp_truncated = table_entry.valid && codewords > 0 && received < total;
-    if (!table_entry.valid && received < b.preamble_len + HEADER_SYMBOLS) b.exp_truncated = 1;
+    b.exp_truncated = !b.exp_abort && codewords > 0 && received < total;
+    if (b.exp_abort && received < b.preamble_len + HEADER_SYMBOLS) b.exp_truncated = 1;
     b.exp_done = 1;
 
     // Preamble estimate

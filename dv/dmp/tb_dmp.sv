@@ -113,6 +113,8 @@ module tb_dmp;
     d.prof.acq.preamble_len = 14'(b.preamble_len);
     d.prof.dmp.m2m4_log2 = 4'(b.m2m4_log2);
     d.prof.dmp.llr_scale = 8'(b.llr_scale);
+    d.prof.carrier.mode = b.pm ? CARRIER_PM : CARRIER_PSK;
+    d.prof.carrier.sc_cycles = 5'(b.sc_cycles);
     d.res.tim_rate = 32'sd1234;
     in_link.desc = d;
     in_link.desc_valid = 1'b1;
@@ -195,6 +197,7 @@ module tb_dmp;
             fail($sformatf("header result not expected, burst %0d", cur.burst_id));
           check_int("hdr burst id", cur.burst_id, hdr.burst_id);
           check_int("hdr abort", cur.exp_abort, hdr.abort_burst);
+          if (cur.exp_abort) check_int("hdr codewords of an abort", 0, hdr.codewords);
           if (!cur.exp_abort) begin
             check_int("hdr qpsk", cur.entry.qpsk, hdr.qpsk);
             check_int("hdr codewords", cur.entry.codewords, hdr.codewords);
@@ -243,11 +246,15 @@ module tb_dmp;
                       2 + cur.exp_snr_pre / 100);
             check_int("snr_pay", cur.exp_snr_pay, out_link.desc.res.snr_pay,
                       2 + cur.exp_snr_pay / 100);
-            check_int("empty flag", cur.exp_abort, out_link.desc.flags.empty_entry);
+            check_int("empty flag", cur.exp_abort && !cur.exp_pm_qpsk,
+                      out_link.desc.flags.empty_entry);
+            check_int("QPSK in PM flag", cur.exp_pm_qpsk, out_link.desc.flags.pm_qpsk);
+            check_int("END carrier mode kept", cur.pm, out_link.desc.prof.carrier.mode);
             check_int("truncated flag", cur.exp_truncated, out_link.desc.flags.truncated);
             check_int("burst done count", 1, done_count);
             check_int("header result count", cur.exp_hdr_sent, hdr_count);
           end else begin
+            check_int("QPSK in PM flag (skip)", 0, out_link.desc.flags.pm_qpsk);
             check_int("burst done count (skip)", 0, done_count);
           end
           done_count = 0;
@@ -295,6 +302,8 @@ module tb_dmp;
     b.esn0_db = esn0_db;
     b.keep_symbols = -1;
     b.header_forced = 1'b0;
+    b.pm = 1'b0;
+    b.sc_cycles = 0;
     return b;
   endfunction
 
@@ -421,6 +430,44 @@ module tb_dmp;
         b.entry = table_mem[b.page][b.index];
         drive_q.push_back(b);
         run_burst(new_burst(9, 10.0));
+      end
+      "pm_qpsk": begin
+        // QPSK and BPSK entries in PM bursts, with PSK bursts and an empty
+        // entry among them, and a PM QPSK burst cut in its header
+        int pm_entries[6] = '{7, 8, 9, 10, 11, 12};
+        foreach (pm_entries[t]) begin
+          for (int p = 0; p < 2; p++) begin
+            table_mem[p][pm_entries[t]].valid = 1'b1;
+            table_mem[p][pm_entries[t]].qpsk  = 1'(t % 2);
+          end
+        end
+        for (int t = 0; t < 6; t++) begin
+          b = new_burst(pm_entries[t], 10.0);
+          b.pm = 1'b1;
+          b.sc_cycles = 1 + 3 * t;
+          run_burst(b);
+          run_burst(new_burst(pm_entries[t], 10.0));
+        end
+        b = new_burst(13, 10.0);
+        table_mem[b.page][13].valid = 1'b0;
+        b.pm = 1'b1;
+        b.sc_cycles = 8;
+        run_burst(b);
+        b = new_burst(8, 20.0);
+        b.pm = 1'b1;
+        b.sc_cycles = 2;
+        b.keep_symbols = b.preamble_len + 100;
+        run_burst(b);
+        b = new_burst(11, 10.0);
+        b.pm = 1'b1;
+        b.sc_cycles = 16;
+        b.skip = 1'b1;
+        b.entry = table_mem[b.page][b.index];
+        drive_q.push_back(b);
+        b = new_burst(7, 10.0);
+        b.pm = 1'b1;
+        b.sc_cycles = 1;
+        run_burst(b);
       end
       "truncated": begin
         // END in the payload, in the header and in the preamble

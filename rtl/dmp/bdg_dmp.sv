@@ -84,6 +84,7 @@ module bdg_dmp
   logic [NTX_W-1:0] ntx;
   logic [PAY_W-1:0] pay_symbols;
   logic abort;
+  logic pm_qpsk;
   logic no_codewords;
 
   // Handshake flags
@@ -239,6 +240,7 @@ module bdg_dmp
       ntx <= '0;
       pay_symbols <= '0;
       abort <= 1'b0;
+      pm_qpsk <= 1'b0;
       no_codewords <= 1'b0;
       hdr_pending <= 1'b0;
       start_pending <= 1'b0;
@@ -279,6 +281,7 @@ module bdg_dmp
               pay_left <= '0;
               llr_left <= '0;
               abort <= 1'b0;
+              pm_qpsk <= 1'b0;
               no_codewords <= 1'b0;
               done_sent <= 1'b0;
               truncated <= 1'b0;
@@ -344,7 +347,9 @@ module bdg_dmp
         end
 
         SIZE: begin
-          abort <= !entry.valid;
+          // A PM burst carries BPSK only
+          pm_qpsk <= entry.valid && entry.qpsk && start_desc.prof.carrier.mode == CARRIER_PM;
+          abort <= !entry.valid || (entry.qpsk && start_desc.prof.carrier.mode == CARRIER_PM);
           no_codewords <= entry.valid && (entry.codewords == '0);
           ntx <= (NTX_W'(entry.cols) - NTX_W'(punct_count)) * NTX_W'(entry.lift_m) * NTX_W'(LANES);
           hdr_pending <= hdr_complete;
@@ -434,7 +439,8 @@ module bdg_dmp
             end_desc.res.snr_pre <= snr_pre;
             end_desc.res.snr_pay <= snr_pay;
             end_desc.res.hdr_margin <= hdr_margin;
-            end_desc.flags.empty_entry <= end_desc.flags.empty_entry | abort;
+            end_desc.flags.empty_entry <= end_desc.flags.empty_entry | (abort && !pm_qpsk);
+            end_desc.flags.pm_qpsk <= end_desc.flags.pm_qpsk | pm_qpsk;
             end_desc.flags.truncated <= end_desc.flags.truncated | truncated;
             end_desc.modcod_index <= modcod_index;
             end_desc.modcod <= entry;
@@ -485,7 +491,7 @@ module bdg_dmp
   assign hdr.burst_id = burst_id;
   assign hdr.abort_burst = abort;
   assign hdr.qpsk = entry.qpsk;
-  assign hdr.codewords = entry.valid ? entry.codewords : '0;
+  assign hdr.codewords = abort ? '0 : entry.codewords;
   assign hdr.payload_symbols = entry.qpsk ? PAY_W'(ntx >> 1) : PAY_W'(ntx);
 
   assign done.valid = rst_n && done_pending;

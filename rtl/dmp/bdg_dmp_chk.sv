@@ -72,6 +72,17 @@ module bdg_dmp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(in_valid && in_ready && in_desc_valid && in_desc_ready));
 
+  // A PM burst never reaches the LLR unit with a QPSK entry
+  a_pm_start_bpsk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_desc_valid && out_desc.kind == DESC_START && !out_desc.skip
+        && out_desc.prof.carrier.mode == CARRIER_PM |-> !out_desc.modcod.qpsk);
+  a_pm_qpsk_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_desc_valid && out_desc.flags.pm_qpsk |->
+        out_desc.kind == DESC_END && out_desc.prof.carrier.mode == CARRIER_PM
+        && !out_desc.flags.empty_entry);
+
   // One block snapshot at a time
   a_snapshot_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(snap_arrive && snap_pending));
