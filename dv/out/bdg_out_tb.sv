@@ -134,7 +134,9 @@ class out_model;
     record.page  = desc.page;
     put32(record.bytes, 0, word0(desc, 8'h5A));
     put32(record.bytes, 4, {
-          4'b0,
+          2'b0,
+          desc.prof.carrier.mode == bdg_pkg::CARRIER_PM,
+          desc.flags.pm_qpsk,
           6'(parity_ok),
           6'(crc_ok),
           6'(frames),
@@ -284,7 +286,7 @@ module bdg_out_tb;
     desc.profile = 2'(rng.next());
     desc.page = 1'(rng.next());
     desc.win_time = rng.next();
-    desc.flags = 8'(rng.next());
+    desc.flags = 9'(rng.next());
     desc.acq.detect = 1'(rng.next());
     desc.acq.index = 17'(rng.next());
     desc.acq.index_frac = 8'(rng.next());
@@ -309,6 +311,8 @@ module bdg_out_tb;
     desc.res.snr_pre = 16'(rng.next());
     desc.res.snr_pay = 16'(rng.next());
     desc.res.hdr_margin = 16'(rng.next());
+    desc.prof.carrier.mode = bdg_carrier_e'(rng.next() & 1);
+    desc.prof.carrier.sc_cycles = 5'(rng.next());
     return desc;
   endfunction
 
@@ -602,6 +606,21 @@ module bdg_out_tb;
         max_lift = 1;
         max_cols = 2;
         for (int b = 0; b < 3; b++) add_burst(rng.range(16, 63), rng.range(1, 2), 1);
+        wait_drained();
+      end
+      "out_pm": begin
+        // PM and PSK bursts, and PM bursts ended by a QPSK entry with no frames
+        out_token_t token;
+        for (int b = 0; b < 12; b++) begin
+          add_burst((b % 3 == 0) ? 0 : 1 + b % 2, 2, 1);
+          token = tokens.pop_back();
+          token.desc.flags = '0;
+          token.desc.flags.pm_qpsk = (b % 3 == 0) && (b % 2 == 1);
+          token.desc.flags.empty_entry = (b % 3 == 0) && (b % 2 == 0);
+          token.desc.prof.carrier.mode = bdg_carrier_e'(b % 2);
+          token.desc.prof.carrier.sc_cycles = 5'(1 + b);
+          tokens.push_back(token);
+        end
         wait_drained();
       end
       "out_reset": begin

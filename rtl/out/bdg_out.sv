@@ -475,6 +475,8 @@ module bdg_out
       status_rec.id.profile <= tok.desc.profile;
       status_rec.id.entry <= tok.desc.entry;
       status_rec.id.burst_id <= tok.desc.burst_id;
+      status_rec.info.carrier <= tok.desc.prof.carrier.mode;
+      status_rec.info.pm_qpsk <= tok.desc.flags.pm_qpsk;
       status_rec.info.frames_parity_ok <= frames_parity_ok;
       status_rec.info.frames_crc_ok <= frames_crc_ok;
       status_rec.info.frames <= frames_count;
