@@ -30,7 +30,6 @@ module bdg_tim
   localparam int FIFO_DEPTH = 16;
   localparam int FIFO_PTR_W = 4;
   localparam int FIFO_RESERVE = 8;
-  localparam int PRE_W = 14;
   localparam int ENGINE_LATENCY = 7;
   localparam int SHORT_W = 31;
   localparam logic signed [SHORT_W-1:0] KI_LIMIT = 31'sd268435456;
@@ -211,12 +210,7 @@ module bdg_tim
   // Gardner detector
   // ---------------------------------------------------------------------------
 
-  logic [PRE_W-1:0] preamble_len;
-  assign preamble_len = start_desc.prof.acq.preamble_len;
-
-  logic [PRE_W:0] det_count;
-  logic [23:0] det_lfsr;
-  logic det_prev_bit;
+  logic pattern_gate;
   logic signed [SYMBOL_W-1:0] prev_i;
   logic signed [SYMBOL_W-1:0] prev_q;
   logic signed [SYMBOL_W-1:0] held_mid_i;
@@ -264,15 +258,20 @@ module bdg_tim
   assign ki_gain = start_desc.prof.tim.ki;
   assign kp_gain = start_desc.prof.tim.kp;
 
-  // Known transition: the preamble bit of this symbol differs from the last
-  logic in_pre;
-  assign in_pre = (det_count < (PRE_W + 1)'(preamble_len));
+  bdg_tim_pattern u_pattern (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (state == IDLE),
+      .step        (ontime_valid),
+      .pre_seed    (cfg.cfg.pre_seed),
+      .pre_poly    (cfg.cfg.pre_poly),
+      .preamble_len(start_desc.prof.acq.preamble_len),
+      .carrier     (start_desc.prof.carrier),
+      .gate        (pattern_gate)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      det_count <= '0;
-      det_lfsr <= '0;
-      det_prev_bit <= 1'b0;
       prev_i <= '0;
       prev_q <= '0;
       held_mid_i <= '0;
@@ -305,25 +304,15 @@ module bdg_tim
       g6_kp <= '0;
     end else begin
       g1_valid <= 1'b0;
-      if (state == IDLE) begin
-        det_count <= '0;
-        det_lfsr <= cfg.cfg.pre_seed;
-        det_prev_bit <= 1'b0;
-      end else if (ontime_valid) begin
-        // Symbol 0 has no predecessor and gives a zero error
+      if (state != IDLE && ontime_valid) begin
         g1_valid <= 1'b1;
-        g1_gate <= (det_count != '0) && (!in_pre || (det_lfsr[0] != det_prev_bit));
+        g1_gate <= pattern_gate;
         g1_diff_i <= (SYMBOL_W + 1)'(ontime_i) - (SYMBOL_W + 1)'(prev_i);
         g1_diff_q <= (SYMBOL_W + 1)'(ontime_q) - (SYMBOL_W + 1)'(prev_q);
         g1_mid_i <= (mid_valid && mid_late) ? mid_i : held_mid_i;
         g1_mid_q <= (mid_valid && mid_late) ? mid_q : held_mid_q;
         prev_i <= ontime_i;
         prev_q <= ontime_q;
-        det_count <= (det_count == '1) ? det_count : det_count + (PRE_W + 1)'(1);
-        if (in_pre) begin
-          det_prev_bit <= det_lfsr[0];
-          det_lfsr <= (det_lfsr >> 1) ^ (det_lfsr[0] ? cfg.cfg.pre_poly : 24'd0);
-        end
       end
       // The midpoint after symbol k arrives no earlier than symbol k
       if (mid_valid) begin

@@ -1,4 +1,4 @@
-// Checker binding for the timing unit
+// Checker bindings for the timing unit
 bind bdg_tim bdg_tim_chk u_tim_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -27,4 +27,16 @@ bind bdg_tim bdg_tim_chk u_tim_chk (
     .head_valid    (head_valid),
     .periods_made  (periods_made),
     .integrator    (integrator)
+);
+
+bind bdg_tim_pattern bdg_tim_pattern_chk u_pattern_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (clear),
+    .pm        (pm),
+    .in_pre    (in_pre),
+    .phase     (phase),
+    .last_phase(last_phase),
+    .first     (count == '0),
+    .gate      (gate)
 );
