@@ -205,3 +205,74 @@ these cases no sample was overwritten before its replay, none was replayed
 twice, acquisition read no released word, nothing waited for ever, and the
 overrun pulses summed to the END counts. The 1,024-sample example of Capture
 ring, Release, was recomputed and holds.
+Residual-carrier PM
+-------------------
+
+The plan for residual-carrier PCM/PM reception was reviewed in the same way
+before its design work, by a reviewer with only the requirements and the
+plan, who looked for faults in ordinary operation, at limits and mode
+changes, and against the budgets. The plan was changed for every finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PM-1
+     - The chip pattern correlates as (-1)^r (1 - r/2N) at an offset of r
+       chips, so at N = 16 and P = 256 acquisition picks the cell one chip
+       off in about 7% of bursts near threshold. The data arm then changes
+       sign, the carrier seed lands on the residual detector's unstable
+       null, and an inverted header decodes to another modcod index.
+     - serious
+     - The carrier unit searches the chip grouping over the preamble at
+       neighbouring offsets, regroups before the header and sets the
+       carrier's half turn from the chosen offset's correlation. The
+       acquisition check counts a grouping that stays wrong as a miss.
+     - ``pll_pm_group``; ``top_pm_off_grid`` (one and two chips off at N =
+       16); ``acq_pm_detect_target``
+   * - PM-2
+     - After a timing slip of one chip at N = 1 the data arm is -(d(k) +
+       d(k+1)), zero for half the symbols. The unique word only flips the
+       sign, the grouping stays a chip off, and every later codeword fails
+       with lock reported.
+     - serious
+     - At every unique word the carrier unit forms the data arm at offsets of
+       -1, 0 and +1 chips, regroups to the best and counts a slip.
+     - ``pll_pm_slip`` (N = 1 and 2); ``top_pm_chip_slip``
+   * - PM-3
+     - At two samples per chip only the subcarrier's fundamental passes the
+       front end, which carries 8/pi^2 of the data arm's power, so the
+       receiver sits 0.91 dB below Es sin^2(m)/N0 and a 0.5 dB
+       implementation-loss check against that could not be met.
+     - serious
+     - The loss is accepted and stated, because keeping the third harmonic
+       would double ring use and acquisition time for 0.46 dB. Every PM
+       figure is referenced to Es_f/N0 = (8/pi^2) sin^2(m) Es/N0.
+     - ``loop_pm_snr_target``
+   * - PM-4
+     - Through the fundamental the correlation goes as cos(pi t) for a timing
+       offset of t chips, so a quarter-chip offset costs 3 dB at half-chip
+       steps, and the two timing neighbours always have equal magnitude, so
+       magnitude interpolation returns a fraction of zero.
+     - serious
+     - Detection tests the sum of two adjacent half-chip cells' magnitudes
+       squared, with one lane's FFT output held, across passes too. The
+       fraction comes from the signed neighbours by an arctangent.
+     - ``acq_pm_sweep_n1``, ``acq_pm_sweep_n4``, ``acq_pm_sweep_n16``
+       (offsets in sixteenths of a chip); ``acq_pm_pass_boundary``;
+       ``acq_pm_smoke``
+   * - PM-5
+     - The loop check compared an RMS error with a variance (0.0034 against
+       0.059 rad), and the acquisition budget left out the first pass at the
+       writer's pace (about 600,000 clocks and 45,000 ring samples in the
+       example, not 30,000 samples).
+     - minor
+     - The check uses the square root. The acquisition time formula and the
+       table of supported PM combinations include the writer's pace.
+     - ``loop_pm_jitter_target``; ``theory_pm_loop``; ``acq_pm_time``
+
