@@ -280,7 +280,7 @@ module bdg_acq_pm_smoke_tb;
 
   task automatic run_case(int nsc, int preamble_len, int seg_len, int fft_log2, int win_sym,
                           int bin_limit, real start, real freq_bins, real amplitude = 600.0,
-                          int sc_field = -1);
+                          int sc_field = -1, real noise_sigma = 20.0, bit plausible = 1);
     bdg_desc_t desc;
     bdg_desc_t want;
     bdg_desc_t seen;
@@ -302,7 +302,7 @@ module bdg_acq_pm_smoke_tb;
     length = 64 * passes + 2 * chip_count + 64;
     freq_chip = freq_bins / real'(fft_size * seg_len);
     make_window(nsc, preamble_len, length, start, freq_chip, amplitude,
-                (amplitude > 0.0) ? 20.0 : 0.0);
+                (amplitude > 0.0) ? noise_sigma : 0.0);
 
     for (int b = 0; b < $bits(bdg_desc_t); b += 32) raw[b+:32] = 32'(rng.next());
     desc = raw;
@@ -350,10 +350,10 @@ module bdg_acq_pm_smoke_tb;
 
     // Plausibility against the stimulus
     estimate = real'(seen.acq.index) + real'(seen.acq.index_frac) / 256.0;
-    if (amplitude == 0.0) begin
+    if (plausible && amplitude == 0.0) begin
       check(!seen.acq.detect && seen.acq.index == 0 && seen.acq.index_frac == 0,
             "an empty window gave a detection or a position");
-    end else begin
+    end else if (plausible) begin
       freq_estimate = real'($signed(seen.acq.freq)) / 4294967296.0;
       check(seen.acq.detect, "not detected");
       check(estimate - start < 0.25 && start - estimate < 0.25, $sformatf(
@@ -396,6 +396,24 @@ module bdg_acq_pm_smoke_tb;
     run_case(1, 256, 16, 6, 32, 20, 30.6, 4.0, 600.0, 0);
     run_case(16, 256, 64, 7, 32, 40, 5.2, -3.0, 600.0, 20);
     run_case(4, 256, 32, 6, 32, 31, 10.0, 0.0, 0.0);
+
+    // Random geometry near the detection limit, exact results only
+    for (int trial = 0; trial < 12; trial++) begin
+      int nsc;
+      int seg_len;
+      int fft_log2;
+      int win_sym;
+      int sizes[6];
+      sizes = '{1, 2, 3, 5, 8, 16};
+      nsc = sizes[rng.range(0, 5)];
+      fft_log2 = rng.range(6, 7);
+      seg_len = rng.range(8, 64);
+      while ((2 * nsc * 256 + seg_len - 1) / seg_len > (1 << fft_log2)) seg_len++;
+      win_sym = 32 * rng.range(1, 2);
+      run_case(nsc, 256, seg_len, fft_log2, win_sym, rng.range(4, 31), rng.uniform_range(
+               0.0, real'(2 * win_sym - 1)), rng.uniform_range(-3.0, 3.0), 60.0, -1,
+               rng.uniform_range(150.0, 400.0), 0);
+    end
 
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
