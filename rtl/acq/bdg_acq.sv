@@ -64,12 +64,13 @@ module bdg_acq
   // PM mode: subcarrier cycles and the preamble in chips
   localparam int SC_MAX = 16;
   localparam int CHIPS_W = PREAMBLE_LEN_W;
+  localparam int PRODUCT_W = PREAMBLE_LEN_W + SC_CYCLES_W;
 
   logic                   pm_mode;
   logic [SC_CYCLES_W-1:0] sc_cycles;
   logic [    CHIPS_W-1:0] chips;
   logic [    CHIPS_W-1:0] pattern_len;
-  logic [           19:0] chips_full;
+  logic [    PRODUCT_W:0] chips_full;
 
   always_comb begin
     seg_len = job.prof.acq.seg_len;
@@ -104,11 +105,12 @@ module bdg_acq
     end
   end
 
-  assign chips_full = {19'(preamble_len) * 19'(sc_cycles), 1'b0};
+  assign chips_full = {PRODUCT_W'(preamble_len) * PRODUCT_W'(sc_cycles), 1'b0};
 
   always_ff @(posedge clk) begin
     if (state == ACQ_CHIPS) begin
-      chips <= (chips_full > 20'(PM_CHIPS_MAX)) ? CHIPS_W'(PM_CHIPS_MAX) : CHIPS_W'(chips_full);
+      chips <= (chips_full > (PRODUCT_W + 1)'(PM_CHIPS_MAX)) ?
+          CHIPS_W'(PM_CHIPS_MAX) : CHIPS_W'(chips_full);
     end
   end
 
