@@ -459,9 +459,9 @@ symbol boundary itself by searching the chip grouping over the preamble.
 Acquisition time in PM mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The formula of the Acquisition time section holds with P replaced by Pc and
-with two more clocks: one in set-up to form Pc, and one per pass for the
-pair stage of the detector::
+The formula of the Acquisition time section holds with P replaced by Pc,
+one more clock in set-up to form Pc and one more clock per pass for the pair
+stage of the detector::
 
     T = 115 + sum over passes p of (T_wait,p + 2Pc + 64 + 65 N + 60)
 
