@@ -407,12 +407,14 @@ output is Im(a), the sine of the carrier phase error times abs(a):
 
 With a carrier amplitude A_c per chip, abs(a) is about 2N A_c / 2^s. Over the
 preamble the sign of a_i is taken out, because the NCO can sit half a turn
-off until the grouping search below has decided (an odd grouping offset puts
-the acquisition phase on the wrong side), and the plain a_q would hold that
-point on its unstable null. From the header on the NCO is right, and the
-detector has a single stable point. The carrier arm does not depend on the
-data, so the detector runs over the unique words as well. ``dd_mode`` and
-the header's ``qpsk`` are not used.
+off until the preamble search below has decided, and the plain a_q would
+hold that point on its unstable null. Two things put it there. An odd
+grouping offset puts acquisition's phase on the wrong side, and a seed more
+than a quarter turn out (acquisition's phase is not corrected for the
+frequency fraction) lets the loop pull in to the far stable point. From the
+header on the NCO is right, and the detector has a single stable point. The
+carrier arm does not depend on the data, so the detector runs over the
+unique words as well. ``dd_mode`` and the header's ``qpsk`` are not used.
 
 Loop filter and NCO
 ~~~~~~~~~~~~~~~~~~~
@@ -473,14 +475,28 @@ at offset r is::
     D_r(k) = y_b+r - y_b+r+1 + ... - y_b+r+2N-1
     d_r(k) = sat16(D_r(k) >> s)
 
-on the same derotated chips as the arms. A search correlates d_r(k) with the
-known bits u_k (+1 for bit 0, -1 for bit 1) over its symbols and takes the
-metric of each offset::
+on the same derotated chips as the arms. A search turns d_r(k) by -90
+degrees, as the output symbol is turned, and correlates it with the known
+bits u_k (+1 for bit 0, -1 for bit 1) over its symbols::
 
-    M_r = sum of u_k d_r(k)        Q_r = |Re(M_r)| + |Im(M_r)|
+    M_r = sum of u_k t_r(k)        t_r(k) = Im(d_r(k)) - j Re(d_r(k))
 
-M_r is kept exactly (30 bits per rail). The chosen offset is the one with
-the largest Q_r, a tie going to the earlier in the order 0, -1, +1, -2, +2.
+M_r is kept exactly (30 bits per rail). Each offset gets a score Q_r, which
+the preamble search and the unique-word search form differently:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Search
+     - Q_r
+   * - preamble
+     - abs(Re(M_r)) + abs(Im(M_r))
+   * - each unique word
+     - Re(M_r), signed
+
+The chosen offset is the one with the largest Q_r, a tie going to the
+earlier in the order 0, -1, +1, -2, +2. The preamble search cannot use the
+sign, because the NCO can still be half a turn off.
 
 .. list-table::
    :header-rows: 1
@@ -511,19 +527,34 @@ symbol until its search has decided. The search decides about 20 clocks after
 the last chip it needs is taken, so the wait is at most that long and only at
 small N, and the result does not depend on the replay rate.
 
-The preamble search also sets the carrier's half-turn seed. When the chosen
-offset is odd, acquisition's data-arm phase was measured half a turn off, so
-symbol P - 1 carries rot = 2 (a half turn) to the loop, which reaches the NCO
-at the first chip of symbol P + 7. The half-turn flag is set on symbols
-P - 1 to P + 6, which were derotated before the NCO took the turn, so every
-symbol from P - 1 on leaves as if the NCO had been seeded right. For an even
-offset, and in every other case, rot is 0 and the flag is clear. The
-preamble search is not a slip.
+The preamble search also sets the carrier's half turn. When Re(M_r) of the
+chosen offset is negative, the NCO sits half a turn off, so symbol P - 1
+carries rot = 2 (a half turn) to the loop, which reaches the NCO at the
+first chip of symbol P + 7. The half-turn flag is set on symbols P - 1 to
+P + 6, which were derotated before the NCO took the turn, so every symbol
+from P - 1 on leaves as if the NCO had been seeded right. When Re(M_r) is
+zero or positive, and in every other case, rot is 0 and the flag is clear.
+Both causes of a half turn show in this sign. For example, with the burst
+one chip later than acquisition placed it, acquisition's phase is half a
+turn off, the loop holds that point, and Re(M_r) at r = +1 is negative. If
+the loop then pulls in to the far stable point as well, the two half turns
+cancel and Re(M_r) at r = +1 is positive. The preamble search is not a slip.
 
-A unique-word search with a nonzero offset counts one slip (``res.slips``
-saturates at 255) and sets ``flags.slip``. It needs no carrier correction,
-because the carrier arm does not depend on the grouping, and no quarter-turn
-correction of PSK is made in PM.
+From the header on, the residual carrier fixes the NCO phase without
+ambiguity, so the unit makes no quarter-turn or half-turn correction at a
+unique word in PM, and the unique-word search uses the sign. With the right
+grouping Re(M_0) is about +62 times the symbol amplitude. An odd offset
+negates the data arm, and Re(M_r) at r = -1 and +1 is about -(1 - 1/2N)
+times that. An offset of -1 or +1 is therefore chosen only when the chips
+have moved, where by magnitude alone the two would score within 1/2N of
+offset 0. A unique-word
+search with a nonzero offset counts one slip (``res.slips`` saturates at
+255) and sets ``flags.slip``. It needs no carrier correction, because the
+carrier arm does not depend on the grouping. Note that a carrier half a turn
+off at a unique word (a wrong half turn at the preamble, before the loop
+has left the unstable point) negates every score. The search then picks an
+odd offset and counts a slip, and the unique word's lock test fails,
+because Re(C_w) is negative.
 
 Lock detector
 ~~~~~~~~~~~~~
