@@ -1,10 +1,12 @@
 // Chip-grouping search of the carrier loop in PM mode. Over the marked
 // preamble or unique-word symbols it forms the data arm at chip offsets -2 to
 // +2 from a short chip history, two chips behind the input, and correlates
-// each with the known bits. After the last marked symbol it picks the offset
-// with the largest |Re| + |Im| and hands it to the burst layout, which
-// regroups the next-but-one symbol. The preamble's choice also sets the
-// carrier's half turn, and a nonzero choice at a unique word is a slip.
+// each with the known bits. After the last marked symbol it picks the best
+// offset, by |Re| + |Im| over the preamble and by the signed real part of the
+// turned data arm at a unique word, and hands it to the burst layout, which
+// regroups the next-but-one symbol. The sign of the preamble's chosen
+// correlation sets the carrier's half turn, and a nonzero choice at a unique
+// word is a slip.
 module bdg_pll_group
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -31,6 +33,7 @@ module bdg_pll_group
   localparam int HISTORY = 2 * REACH;
   localparam int SCAN_W = 3;
   localparam int Q_W = METRIC_W + 1;
+  localparam int SCORE_W = METRIC_W + 2;
 
   function automatic logic signed [SYMBOL_W-1:0] scale_arm(logic signed [ARM_W-1:0] value,
                                                            logic [SCALE_W-1:0] shift);
@@ -132,21 +135,27 @@ module bdg_pll_group
   logic signed [OFFSET_W-1:0] abs_offset;
   logic [Q_W-1:0] abs_i;
   logic [Q_W-1:0] abs_q;
+  // The real part of the turned data arm is the quadrature rail of the metric
+  logic signed [METRIC_W-1:0] abs_real;
 
   logic sum_valid;
   logic sum_first;
   logic sum_last;
   logic signed [OFFSET_W-1:0] sum_offset;
-  logic [Q_W-1:0] sum_q;
+  logic signed [SCORE_W-1:0] sum_score;
+  logic sum_negative;
 
-  logic [Q_W-1:0] best;
+  logic signed [SCORE_W-1:0] best;
   logic signed [OFFSET_W-1:0] best_offset;
+  logic best_negative;
   logic better;
   logic signed [OFFSET_W-1:0] chosen;
-  assign better = sum_first || (sum_q > best);
+  logic chosen_negative;
+  assign better = sum_first || (sum_score > best);
   assign chosen = better ? sum_offset : best_offset;
+  assign chosen_negative = better ? sum_negative : best_negative;
 
-  assign busy   = closed || corr_valid || scanning || abs_valid || sum_valid;
+  assign busy = closed || corr_valid || scanning || abs_valid || sum_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -182,13 +191,16 @@ module bdg_pll_group
       abs_offset <= '0;
       abs_i <= '0;
       abs_q <= '0;
+      abs_real <= '0;
       sum_valid <= 1'b0;
       sum_first <= 1'b0;
       sum_last <= 1'b0;
       sum_offset <= '0;
-      sum_q <= '0;
+      sum_score <= '0;
+      sum_negative <= 1'b0;
       best <= '0;
       best_offset <= '0;
+      best_negative <= 1'b0;
       decided <= 1'b0;
       offset <= '0;
       measured <= '0;
@@ -259,7 +271,7 @@ module bdg_pll_group
         end
       end
 
-      // Scan: magnitudes, their sum, the comparison
+      // Scan: magnitudes, the score, the comparison
       if (corr_valid && corr_last) begin
         scanning <= 1'b1;
         scan_uw <= corr_uw;
@@ -270,30 +282,33 @@ module bdg_pll_group
         if (scan_index == scan_count - SCAN_W'(1)) scanning <= 1'b0;
       end
 
-      abs_valid  <= scanning;
-      abs_first  <= scan_index == '0;
-      abs_last   <= scan_index == scan_count - SCAN_W'(1);
-      abs_offset <= scan_offset(scan_index);
-      abs_i      <= magnitude(scan_metric_i);
-      abs_q      <= magnitude(scan_metric_q);
+      abs_valid    <= scanning;
+      abs_first    <= scan_index == '0;
+      abs_last     <= scan_index == scan_count - SCAN_W'(1);
+      abs_offset   <= scan_offset(scan_index);
+      abs_i        <= magnitude(scan_metric_i);
+      abs_q        <= magnitude(scan_metric_q);
+      abs_real     <= scan_metric_q;
 
-      sum_valid  <= abs_valid;
-      sum_first  <= abs_first;
-      sum_last   <= abs_last;
-      sum_offset <= abs_offset;
-      sum_q      <= abs_i + abs_q;
+      sum_valid    <= abs_valid;
+      sum_first    <= abs_first;
+      sum_last     <= abs_last;
+      sum_offset   <= abs_offset;
+      sum_score    <= scan_uw ? SCORE_W'(abs_real) : SCORE_W'({1'b0, abs_i + abs_q});
+      sum_negative <= abs_real[METRIC_W-1];
 
-      slip       <= 1'b0;
+      slip         <= 1'b0;
       if (sum_valid) begin
         if (better) begin
-          best <= sum_q;
+          best <= sum_score;
           best_offset <= sum_offset;
+          best_negative <= sum_negative;
         end
         if (sum_last) begin
           decided <= 1'b1;
           offset  <= chosen;
           if (scan_uw) slip <= chosen != '0;
-          else measured <= {chosen[0], 1'b0};
+          else measured <= {chosen_negative, 1'b0};
           for (int j = 0; j < OFFSETS; j++) begin
             metric_i[j] <= '0;
             metric_q[j] <= '0;
