@@ -408,6 +408,8 @@ module tb_pll;
   int lead;  // chips of the burst ahead of acquisition's chip 0 (negative: behind)
   int slip_symbol;  // symbol whose first chip is dropped or repeated, -1 for none
   int slip_dir;  // -1 drops a chip, +1 repeats one
+  real seed_error = 0.02;  // acquisition's phase error, cycles
+  real chip_amplitude = AMPLITUDE;
   int pm_bits[$];
 
   function automatic int pm_shift(int n);
@@ -418,7 +420,7 @@ module tb_pll;
 
   function automatic void generate_pm_burst();
     logic [23:0] lfsr = cfg_value.pre_seed;
-    real sigma = AMPLITUDE / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0)));
+    real sigma = chip_amplitude / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0)));
     real chips_i[$];
     real chips_q[$];
     real ph;
@@ -457,8 +459,8 @@ module tb_pll;
 
     // Residual carrier and data arm in quadrature, carrier phase per chip
     for (int n = 0; n < chips_i.size(); n++) begin
-      real c_re = AMPLITUDE * $cos(mod_index);
-      real c_im = AMPLITUDE * $sin(mod_index) * chips_i[n];
+      real c_re = chip_amplitude * $cos(mod_index);
+      real c_im = chip_amplitude * $sin(mod_index) * chips_i[n];
       ph = 2.0 * PI * (phase0 + freq * n + 0.5 * doppler_rate * n * n);
       in_i.push_back(sat16(c_re * $cos(ph) - c_im * $sin(ph) + sigma * gauss()));
       in_q.push_back(sat16(c_re * $sin(ph) + c_im * $cos(ph) + sigma * gauss()));
@@ -478,7 +480,7 @@ module tb_pll;
 
   function automatic void pm_profile(real bn_pre, real bn_trk);
     bdg_gain_t k1, k2, k3;
-    real kd = AMPLITUDE * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    real kd = chip_amplitude * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
     start_desc.prof.carrier.mode = CARRIER_PM;
     start_desc.prof.carrier.sc_cycles = SC_CYCLES_W'(sc_n);
     pm_loop_gains(bn_pre, kd, sc_n, k1, k2, k3);
@@ -492,7 +494,7 @@ module tb_pll;
     // Acquisition reports the data arm's phase on its own chip grid, half a
     // turn off for an odd lead, and the frequency per chip
     start_desc.acq.freq = 32'($rtoi((freq + 0.00002) * (2.0 ** 32)));
-    start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + 0.5 * (lead & 1) + 0.02) * 65536.0));
+    start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + 0.5 * (lead & 1) + seed_error) * 65536.0));
   endfunction
 
   // Every symbol from check_from on (the header onward in the callers), except
@@ -500,7 +502,7 @@ module tb_pll;
   // the expected amplitude
   task automatic pm_run_and_check(string label, int check_from, int skip_from, int skip_to,
                                   int exp_slips, bit same_burst = 1'b0);
-    real amp_model = AMPLITUDE * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    real amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
     real sum_amp = 0.0;
     real err;
     real worst = 0.0;
@@ -551,6 +553,42 @@ module tb_pll;
         "%s: worst %.1f degrees over %0d symbols, amplitude %.0f (model %.0f), slips %0d, locked %0d, freq %0d (true %0d)",
         label, worst, counted, sum_amp, amp_model, end_seen_desc.res.slips,
         end_seen_desc.res.locked, end_seen_desc.res.pll_freq, $rtoi(freq * (2.0 ** 32)));
+    burst_id++;
+  endtask
+
+  // A PM burst near threshold: every symbol from the header on is taken as a
+  // hard decision, and the errors must stay near those of the noise alone
+  task automatic pm_run_and_count(string label, int exp_slips);
+    real esn0_symbol = 2.0 * sc_n * $sin(mod_index) ** 2 * (10.0 ** (esn0_db / 10.0));
+    real expected = 0.0;
+    int  counted = 0;
+    int  wrong = 0;
+    out_i.delete();
+    out_q.delete();
+    generate_pm_burst();
+    starts = 0;
+    ends   = 0;
+    drive_burst();
+    while (ends == 0) drive_tick();
+    check(starts == 1, {label, ": one START"});
+    check(out_i.size() == total, $sformatf(
+          "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
+    for (int k = preamble_len; k < out_i.size() && k < total; k++) begin
+      if (out_i[k] * pm_bits[k] <= 0.0) wrong++;
+      counted++;
+      checks++;
+    end
+    // Bit error rate of BPSK, 0.5 erfc(sqrt(Es/N0)), by its upper bound
+    expected = counted * $exp(-esn0_symbol) / (2.0 * $sqrt(PI * esn0_symbol));
+    check(real'(wrong) < 1.5 * expected + 20.0, $sformatf(
+          "%s: %0d of %0d symbols wrong, noise alone about %.0f", label, wrong, counted, expected));
+    check(int'(end_seen_desc.res.slips) == exp_slips, $sformatf(
+          "%s: slips %0d expected %0d", label, end_seen_desc.res.slips, exp_slips));
+    check(end_seen_desc.flags.slip == (exp_slips != 0), {label, ": slip flag"});
+    $display(
+        "%s: %0d of %0d symbols wrong (noise alone about %.0f, Es/N0 %.1f dB), slips %0d, locked %0d",
+        label, wrong, counted, expected, 10.0 * $log10(esn0_symbol), end_seen_desc.res.slips,
+        end_seen_desc.res.locked);
     burst_id++;
   endtask
 
@@ -612,6 +650,8 @@ module tb_pll;
   int pm_lead_sizes[5] = '{16, 16, 8, 1, 2};
   int pm_leads[5] = '{1, -2, 2, -1, 1};
   int pm_slip_sizes[4] = '{1, 1, 2, 2};
+  int pm_turn_sizes[3] = '{8, 8, 2};
+  int pm_turn_leads[3] = '{0, 1, -1};
   int pm_slip_dirs[4] = '{-1, 1, 1, -1};
 
   initial begin
@@ -708,6 +748,47 @@ module tb_pll;
           pm_profile(0.02, 0.005);
           pm_run_and_check($sformatf("pm group N=%0d lead %0d", sc_n, lead), preamble_len, 0, 0, 0);
         end
+      end
+      "pm_half_turn": begin
+        // Acquisition's phase 0.35 cycles out, so the preamble loop pulls in
+        // to the far stable point. With an even lead the NCO ends the
+        // preamble half a turn off, and with an odd lead the two half turns
+        // cancel. The header must come out right either way.
+        qpsk = 1'b0;
+        mod_index = 0.93;
+        freq = 0.00019;
+        slip_symbol = -1;
+        seed_error = 0.35;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        foreach (pm_turn_sizes[i]) begin
+          sc_n = pm_turn_sizes[i];
+          lead = pm_turn_leads[i];
+          pm_profile(0.02, 0.005);
+          pm_run_and_check($sformatf("pm half turn N=%0d lead %0d", sc_n, lead), preamble_len, 0, 0,
+                           0);
+        end
+      end
+      "pm_uw_search_noise": begin
+        // Forty unique words at N = 16 and a data-arm Es/N0 of 3 dB per
+        // symbol, with the chips on acquisition's grid. Offsets of one chip
+        // score within 1/32 of the right one by magnitude, so only the signed
+        // score keeps every unique word from regrouping.
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00007;
+        sc_n = 16;
+        lead = 0;
+        slip_symbol = -1;
+        codewords = 40;
+        pay_symbols = 16;
+        // A lower level keeps the noise of -10.5 dB per chip off the rails
+        chip_amplitude = 2000.0;
+        esn0_db = 3.0 - 10.0 * $log10(2.0 * sc_n * $sin(mod_index) ** 2);
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.02, 0.005);
+        pm_run_and_count("pm unique words at 3 dB", 0);
       end
       "pm_slip": begin
         // One chip dropped or repeated in codeword 0's payload: the next
