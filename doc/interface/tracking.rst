@@ -466,7 +466,7 @@ r and loses abs(r) / 2N of its amplitude. A timing slip of one chip in the
 payload has a worse effect. At N = 1 it gives D = -(d(k) + d(k+1)), which is
 0 for half the symbols, and a unique-word correlation would only flip the
 sign and leave the boundary wrong for the rest of the burst. The unit
-therefore searches the grouping, over the preamble and again at every
+therefore searches the grouping, twice over the preamble and again at every
 unique word.
 
 For a symbol k of the current grouping whose first chip is b, the data arm
@@ -495,8 +495,8 @@ the preamble search and the unique-word search form differently:
      - Re(M_r), signed
 
 The chosen offset is the one with the largest Q_r, a tie going to the
-earlier in the order 0, -1, +1, -2, +2. The preamble search cannot use the
-sign, because the NCO can still be half a turn off.
+earlier in the order 0, -1, +1, -2, +2. The preamble searches cannot use the
+sign, because the NCO can still be half a turn off. With P2 = floor(P / 2):
 
 .. list-table::
    :header-rows: 1
@@ -505,40 +505,62 @@ sign, because the NCO can still be half a turn off.
      - Symbols correlated
      - Offsets
      - Regrouped symbol
-   * - preamble
-     - preamble symbols 1 to P - 3, preamble bits
+   * - first half of the preamble
+     - preamble symbols 1 to P2 - 3, preamble bits
      - -2 to +2 (N >= 2), -1 to +1 (N = 1)
+     - preamble symbol P2 - 1
+   * - whole preamble
+     - preamble symbols 1 to P2 - 3 and P2 + 1 to P - 3, preamble bits
+     - as the first half, and within its reach of acquisition's grouping
      - preamble symbol P - 1
    * - each unique word
      - unique-word symbols 0 to 61, unique-word bits
      - -1 to +1
      - unique-word symbol 63
 
-At N = 1 an offset of two chips is a whole symbol, so the preamble search
-stops at one chip. The regrouped symbol is 2N + r chips long, so every later
+At N = 1 an offset of two chips is a whole symbol, so the preamble searches
+stop at one chip. The regrouped symbol is 2N + r chips long, so every later
 symbol starts r chips later than before. For r > 0 the r chips are added to
 the regrouped symbol, which in effect drops them, and for r < 0 the regrouped
 symbol is abs(r) chips short, which in effect inserts abs(r) chips ahead of
 the next symbol. Its arms are formed over its L chips with the rules above.
 For example, at N = 16 with the burst one chip later than acquisition placed
-it, the preamble search picks +1, preamble symbol P - 1 is 33 chips long, and
-the header starts on chip 32P + 1. The unit takes no chip of a regrouped
-symbol until its search has decided. The search decides about 20 clocks after
-the last chip it needs is taken, so the wait is at most that long and only at
-small N, and the result does not depend on the replay rate.
+it, the first preamble search picks +1, preamble symbol P2 - 1 is 33 chips
+long, and the header starts on chip 32P + 1. The unit takes no chip of a
+regrouped symbol until its search has decided. The search decides about 20
+clocks after the last chip it needs is taken, so the wait is at most that
+long and only at small N, and the result does not depend on the replay rate.
 
-The preamble search also sets the carrier's half turn. When Re(M_r) of the
-chosen offset is negative, the NCO sits half a turn off, so symbol P - 1
-carries rot = 2 (a half turn) to the loop, which reaches the NCO at the
-first chip of symbol P + 7. The half-turn flag is set on symbols P - 1 to
-P + 6, which were derotated before the NCO took the turn, so every symbol
-from P - 1 on leaves as if the NCO had been seeded right. When Re(M_r) is
-zero or positive, and in every other case, rot is 0 and the flag is clear.
-Both causes of a half turn show in this sign. For example, with the burst
-one chip later than acquisition placed it, acquisition's phase is half a
-turn off, the loop holds that point, and Re(M_r) at r = +1 is negative. If
-the loop then pulls in to the far stable point as well, the two half turns
-cancel and Re(M_r) at r = +1 is positive. The preamble search is not a slip.
+The preamble is searched twice so that its second half, over which the
+demapper estimates the preamble SNR, already leaves on the right grouping,
+while the grouping of the header and payload still rests on the whole
+preamble. The first search regroups symbol P2 - 1 by its choice r1 and sets
+no half turn. The second search forms M_r on the new grouping over symbols
+P2 + 1 to P - 3 and adds the first search's correlation at the same chip
+position, which was at offset r + r1 of acquisition's grouping::
+
+    W_r = M_r (symbols P2 + 1 to P - 3) + M_r+r1 (symbols 1 to P2 - 3)
+
+It takes only the offsets r whose total r + r1 also lies within the first
+search's offsets, scores them by Q_r = abs(Re(W_r)) + abs(Im(W_r)), and
+chooses as above. In the example above the second search weighs r = -2 to +1
+(totals -1 to +2) and keeps r = 0. Had noise made the first search pick 0,
+the second would see the whole preamble peak at r = +1 and regroup symbol
+P - 1 by one chip.
+
+The whole-preamble search also sets the carrier's half turn. When Re(W_r) of
+the chosen offset is negative, the NCO sits half a turn off, so symbol P - 1
+carries rot = 2 (a half turn) to the loop, which reaches the NCO at the first
+chip of symbol P + 7. The half-turn flag is set on symbols P - 1 to P + 6,
+which were derotated before the NCO took the turn, so every symbol from P - 1
+on leaves as if the NCO had been seeded right. When Re(W_r) is zero or
+positive, and in every other case, rot is 0 and the flag is clear. Both
+causes of a half turn show in this sign. For example, with the burst one chip
+later than acquisition placed it, acquisition's phase is half a turn off, the
+loop holds that point, and Re(W_r) at the total offset +1 is negative. If the
+loop then pulls in to the far stable point as well, the two half turns cancel
+and the sign is positive. The symbols ahead of P - 1 can leave half a turn
+off. Neither preamble search is a slip.
 
 From the header on, the residual carrier fixes the NCO phase without
 ambiguity, so the unit makes no quarter-turn or half-turn correction at a
