@@ -4,9 +4,10 @@
 // each with the known bits. After the last marked symbol it picks the best
 // offset, by |Re| + |Im| over the preamble and by the signed real part of the
 // turned data arm at a unique word, and hands it to the burst layout, which
-// regroups the next-but-one symbol. The sign of the preamble's chosen
-// correlation sets the carrier's half turn, and a nonzero choice at a unique
-// word is a slip.
+// regroups the next-but-one symbol. The preamble is searched at its middle and
+// again at its end, where the first half's sums are carried over to the new
+// grouping. The sign of the final preamble correlation sets the carrier's
+// half turn, and a nonzero choice at a unique word is a slip.
 module bdg_pll_group
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -85,46 +86,67 @@ module bdg_pll_group
   logic closed;
   logic closed_known;
   logic closed_last;
+  logic closed_half;
   logic closed_uw;
 
   logic corr_valid;
   logic corr_known;
   logic corr_last;
+  logic corr_half;
   logic corr_uw;
   logic signed [SYMBOL_W-1:0] corr_d_i[OFFSETS];
   logic signed [SYMBOL_W-1:0] corr_d_q[OFFSETS];
 
+  // Correlations, and the offsets that the final preamble search may choose
   logic signed [METRIC_W-1:0] metric_i[OFFSETS];
   logic signed [METRIC_W-1:0] metric_q[OFFSETS];
+  logic [OFFSETS-1:0] candidate;
+
+  // First half's sums moved to the new grouping
+  logic shifting;
+  logic [OFFSETS-1:0] shift_candidate;
+  always_comb begin
+    for (int j = 0; j < OFFSETS; j++) begin
+      if (reach_one) shift_candidate[j] = (j + 32'(offset) >= 1) && (j + 32'(offset) < OFFSETS - 1);
+      else shift_candidate[j] = (j + 32'(offset) >= 0) && (j + 32'(offset) < OFFSETS);
+    end
+  end
 
   // Scan of the offsets
   logic scanning;
+  logic scan_half;
   logic scan_uw;
   logic [SCAN_W-1:0] scan_index;
   logic [SCAN_W-1:0] scan_count;
   logic signed [METRIC_W-1:0] scan_metric_i;
   logic signed [METRIC_W-1:0] scan_metric_q;
+  logic scan_candidate;
   always_comb begin
     case (scan_index)
       3'd0: begin
-        scan_metric_i = metric_i[2];
-        scan_metric_q = metric_q[2];
+        scan_metric_i  = metric_i[2];
+        scan_metric_q  = metric_q[2];
+        scan_candidate = candidate[2];
       end
       3'd1: begin
-        scan_metric_i = metric_i[1];
-        scan_metric_q = metric_q[1];
+        scan_metric_i  = metric_i[1];
+        scan_metric_q  = metric_q[1];
+        scan_candidate = candidate[1];
       end
       3'd2: begin
-        scan_metric_i = metric_i[3];
-        scan_metric_q = metric_q[3];
+        scan_metric_i  = metric_i[3];
+        scan_metric_q  = metric_q[3];
+        scan_candidate = candidate[3];
       end
       3'd3: begin
-        scan_metric_i = metric_i[0];
-        scan_metric_q = metric_q[0];
+        scan_metric_i  = metric_i[0];
+        scan_metric_q  = metric_q[0];
+        scan_candidate = candidate[0];
       end
       default: begin
-        scan_metric_i = metric_i[4];
-        scan_metric_q = metric_q[4];
+        scan_metric_i  = metric_i[4];
+        scan_metric_q  = metric_q[4];
+        scan_candidate = candidate[4];
       end
     endcase
   end
@@ -132,6 +154,7 @@ module bdg_pll_group
   logic abs_valid;
   logic abs_first;
   logic abs_last;
+  logic abs_candidate;
   logic signed [OFFSET_W-1:0] abs_offset;
   logic [Q_W-1:0] abs_i;
   logic [Q_W-1:0] abs_q;
@@ -141,6 +164,7 @@ module bdg_pll_group
   logic sum_valid;
   logic sum_first;
   logic sum_last;
+  logic sum_candidate;
   logic signed [OFFSET_W-1:0] sum_offset;
   logic signed [SCORE_W-1:0] sum_score;
   logic sum_negative;
@@ -151,11 +175,11 @@ module bdg_pll_group
   logic better;
   logic signed [OFFSET_W-1:0] chosen;
   logic chosen_negative;
-  assign better = sum_first || (sum_score > best);
+  assign better = sum_first || (sum_candidate && sum_score > best);
   assign chosen = better ? sum_offset : best_offset;
   assign chosen_negative = better ? sum_negative : best_negative;
 
-  assign busy = closed || corr_valid || scanning || abs_valid || sum_valid;
+  assign busy = closed || corr_valid || scanning || abs_valid || sum_valid || shifting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,18 +200,24 @@ module bdg_pll_group
       closed <= 1'b0;
       closed_known <= 1'b0;
       closed_last <= 1'b0;
+      closed_half <= 1'b0;
       closed_uw <= 1'b0;
       corr_valid <= 1'b0;
       corr_known <= 1'b0;
       corr_last <= 1'b0;
+      corr_half <= 1'b0;
       corr_uw <= 1'b0;
+      candidate <= '1;
+      shifting <= 1'b0;
       scanning <= 1'b0;
+      scan_half <= 1'b0;
       scan_uw <= 1'b0;
       scan_index <= '0;
       scan_count <= '0;
       abs_valid <= 1'b0;
       abs_first <= 1'b0;
       abs_last <= 1'b0;
+      abs_candidate <= 1'b0;
       abs_offset <= '0;
       abs_i <= '0;
       abs_q <= '0;
@@ -195,6 +225,7 @@ module bdg_pll_group
       sum_valid <= 1'b0;
       sum_first <= 1'b0;
       sum_last <= 1'b0;
+      sum_candidate <= 1'b0;
       sum_offset <= '0;
       sum_score <= '0;
       sum_negative <= 1'b0;
@@ -212,6 +243,8 @@ module bdg_pll_group
         metric_i[j] <= '0;
         metric_q[j] <= '0;
       end
+      candidate <= '1;
+      shifting <= 1'b0;
       closed <= 1'b0;
       corr_valid <= 1'b0;
       scanning <= 1'b0;
@@ -246,6 +279,7 @@ module bdg_pll_group
           closed <= control.chip_last;
           closed_known <= control.known;
           closed_last <= control.search_last;
+          closed_half <= control.search_half;
           closed_uw <= control.search_uw;
         end
       end
@@ -254,6 +288,7 @@ module bdg_pll_group
       corr_valid <= closed;
       corr_known <= closed_known;
       corr_last  <= closed_last;
+      corr_half  <= closed_half;
       corr_uw    <= closed_uw;
       for (int j = 0; j < OFFSETS; j++) begin
         corr_d_i[j] <= scale_arm(arm_i[j], scale);
@@ -274,6 +309,7 @@ module bdg_pll_group
       // Scan: magnitudes, the score, the comparison
       if (corr_valid && corr_last) begin
         scanning <= 1'b1;
+        scan_half <= corr_half;
         scan_uw <= corr_uw;
         scan_index <= '0;
         scan_count <= (corr_uw || reach_one) ? SCAN_W'(3) : SCAN_W'(OFFSETS);
@@ -282,22 +318,24 @@ module bdg_pll_group
         if (scan_index == scan_count - SCAN_W'(1)) scanning <= 1'b0;
       end
 
-      abs_valid    <= scanning;
-      abs_first    <= scan_index == '0;
-      abs_last     <= scan_index == scan_count - SCAN_W'(1);
-      abs_offset   <= scan_offset(scan_index);
-      abs_i        <= magnitude(scan_metric_i);
-      abs_q        <= magnitude(scan_metric_q);
-      abs_real     <= scan_metric_q;
+      abs_valid     <= scanning;
+      abs_first     <= scan_index == '0;
+      abs_last      <= scan_index == scan_count - SCAN_W'(1);
+      abs_candidate <= scan_candidate;
+      abs_offset    <= scan_offset(scan_index);
+      abs_i         <= magnitude(scan_metric_i);
+      abs_q         <= magnitude(scan_metric_q);
+      abs_real      <= scan_metric_q;
 
-      sum_valid    <= abs_valid;
-      sum_first    <= abs_first;
-      sum_last     <= abs_last;
-      sum_offset   <= abs_offset;
-      sum_score    <= scan_uw ? SCORE_W'(abs_real) : SCORE_W'({1'b0, abs_i + abs_q});
-      sum_negative <= abs_real[METRIC_W-1];
+      sum_valid     <= abs_valid;
+      sum_first     <= abs_first;
+      sum_last      <= abs_last;
+      sum_candidate <= abs_candidate;
+      sum_offset    <= abs_offset;
+      sum_score     <= scan_uw ? SCORE_W'(abs_real) : SCORE_W'({1'b0, abs_i + abs_q});
+      sum_negative  <= abs_real[METRIC_W-1];
 
-      slip         <= 1'b0;
+      slip          <= 1'b0;
       if (sum_valid) begin
         if (better) begin
           best <= sum_score;
@@ -308,11 +346,25 @@ module bdg_pll_group
           decided <= 1'b1;
           offset  <= chosen;
           if (scan_uw) slip <= chosen != '0;
-          else measured <= {chosen_negative, 1'b0};
-          for (int j = 0; j < OFFSETS; j++) begin
-            metric_i[j] <= '0;
-            metric_q[j] <= '0;
+          else if (!scan_half) measured <= {chosen_negative, 1'b0};
+          if (!scan_half) begin
+            candidate <= '1;
+            for (int j = 0; j < OFFSETS; j++) begin
+              metric_i[j] <= '0;
+              metric_q[j] <= '0;
+            end
           end
+        end
+      end
+
+      // The middle search keeps its sums, a clock later, at the offsets of the
+      // new grouping. No chip of the second half reaches them before then.
+      shifting <= sum_valid && sum_last && scan_half;
+      if (shifting) begin
+        candidate <= shift_candidate;
+        for (int j = 0; j < OFFSETS; j++) begin
+          metric_i[j] <= shift_candidate[j] ? metric_i[j+32'(offset)] : '0;
+          metric_q[j] <= shift_candidate[j] ? metric_q[j+32'(offset)] : '0;
         end
       end
     end

@@ -53,25 +53,31 @@ module bdg_pll_layout
   logic burst_qpsk;
   logic [CHIP_POS_W-1:0] chip_pos;
 
-  // Chips of the symbol being taken
+  // Chips of the symbol being taken, the preamble regrouped at P2-1 and P-1
+  logic [PRE_W-1:0] half_len;
+  logic half_regroup;
   logic pre_regroup;
   logic uw_regroup;
   logic regroup_symbol;
   logic [CHIP_POS_W:0] symbol_chips;
   logic chip_last;
+  assign half_len = preamble_len >> 1;
+  assign half_regroup = fixed_part && (pre_count == half_len - PRE_W'(1));
   assign pre_regroup = fixed_part && (pre_count == preamble_len - PRE_W'(1));
   assign uw_regroup = !fixed_part && (uw_left == UW_COUNT_W'(1));
-  assign regroup_symbol = pm && (pre_regroup || uw_regroup);
+  assign regroup_symbol = pm && (half_regroup || pre_regroup || uw_regroup);
   assign symbol_chips = (CHIP_POS_W + 1)'(two_n)
       + (regroup_symbol ? (CHIP_POS_W + 1)'(group_offset) : '0);
   assign chip_last = !pm || ((CHIP_POS_W + 1)'(chip_pos) == symbol_chips - (CHIP_POS_W + 1)'(1));
   assign regroup_next = regroup_symbol && (chip_pos == '0);
 
-  // Search symbols: preamble 1 to P-3, unique word 0 to 61
-  logic pre_search;
+  // Search symbols: preamble 1 to P2-3 and P2+1 to P-3, unique word 0 to 61
+  logic first_search;
+  logic second_search;
   logic uw_search;
-  assign pre_search = fixed_part && (pre_count != '0) && (pre_count <= preamble_len - PRE_W'(3));
-  assign uw_search  = !fixed_part && (uw_left >= UW_COUNT_W'(3));
+  assign first_search = fixed_part && (pre_count != '0) && (pre_count <= half_len - PRE_W'(3));
+  assign second_search = fixed_part && (pre_count > half_len) && (pre_count <= preamble_len - PRE_W'(3));
+  assign uw_search = !fixed_part && (uw_left >= UW_COUNT_W'(3));
 
   // Symbol classification
   always_comb begin
@@ -84,9 +90,11 @@ module bdg_pll_layout
       side_in.chip_odd = chip_pos[0];
       side_in.flip = (pm_measured - nco_quarters) == 2'd2;
       side_in.rot = pre_regroup ? pm_measured : QUARTER_W'(0);
-      side_in.search = pre_search || uw_search;
-      side_in.search_last = (pre_search && (pre_count == preamble_len - PRE_W'(3)))
+      side_in.search = first_search || second_search || uw_search;
+      side_in.search_last = (first_search && (pre_count == half_len - PRE_W'(3)))
+          || (second_search && (pre_count == preamble_len - PRE_W'(3)))
           || (uw_search && (uw_left == UW_COUNT_W'(3)));
+      side_in.search_half = first_search;
       side_in.search_uw = uw_search;
     end
     side_in.chip_last = chip_last;

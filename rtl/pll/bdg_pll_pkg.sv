@@ -62,6 +62,7 @@ package bdg_pll_pkg;
     logic [QUARTER_W-1:0] rot;
     logic                 search;
     logic                 search_last;
+    logic                 search_half;
     logic                 search_uw;
   } side_t;
 
