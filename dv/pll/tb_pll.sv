@@ -410,6 +410,7 @@ module tb_pll;
   int slip_dir;  // -1 drops a chip, +1 repeats one
   real seed_error = 0.02;  // acquisition's phase error, cycles
   real chip_amplitude = AMPLITUDE;
+  int scramble_from = -1;  // preamble symbols from here on carry random bits
   int pm_bits[$];
 
   function automatic int pm_shift(int n);
@@ -439,6 +440,7 @@ module tb_pll;
       if (k < preamble_len) begin
         bit_value = lfsr[0] ? -1 : 1;
         lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+        if (scramble_from >= 0 && k >= scramble_from) bit_value = ($urandom() & 1) ? -1 : 1;
       end else if (j >= 0 && k < total && pos < UW_SYMBOLS) begin
         bit_value = cfg_value.unique_word[pos] ? -1 : 1;
       end else begin
@@ -592,6 +594,33 @@ module tb_pll;
     burst_id++;
   endtask
 
+  // Second half of the preamble, symbols P2 to P-2: each on its own chips, so
+  // at full amplitude up to the noise, with one sign against the bits (the
+  // half turn comes only at P-1)
+  task automatic check_preamble_second_half(string label);
+    real amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    real sigma = chip_amplitude / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0)));
+    real noise = sigma * $sqrt(2.0 * sc_n) / (2.0 ** pm_shift(sc_n));
+    real margin = (5.0 * noise > 0.1 * amp_model) ? 5.0 * noise : 0.1 * amp_model;
+    real sign = (out_i[preamble_len/2] * pm_bits[preamble_len/2] < 0.0) ? -1.0 : 1.0;
+    real level;
+    int  off = 0;
+    for (int k = preamble_len / 2; k < preamble_len - 1; k++) begin
+      level = sign * out_i[k] * pm_bits[k];
+      checks++;
+      if (level < amp_model - margin || level > amp_model + margin) off++;
+    end
+    if (off != 0)
+      fail($sformatf(
+           "%s: %0d of %0d symbols of the preamble's second half beyond %.0f +- %.0f",
+           label,
+           off,
+           preamble_len - 1 - preamble_len / 2,
+           amp_model,
+           margin
+           ));
+  endtask
+
   // Reference pass and its comparison
   real free_i[$];
   real free_q[$];
@@ -651,6 +680,10 @@ module tb_pll;
   int pm_leads[5] = '{1, -2, 2, -1, 1};
   int pm_slip_sizes[4] = '{1, 1, 2, 2};
   int pm_turn_sizes[3] = '{8, 8, 2};
+  int pm_half_sizes[4] = '{1, 2, 8, 16};
+  int pm_half_leads[4] = '{1, -1, 2, -2};
+  int pm_whole_sizes[3] = '{8, 16, 2};
+  int pm_whole_leads[3] = '{1, -2, -1};
   int pm_turn_leads[3] = '{0, 1, -1};
   int pm_slip_dirs[4] = '{-1, 1, 1, -1};
 
@@ -767,6 +800,44 @@ module tb_pll;
           pm_profile(0.02, 0.005);
           pm_run_and_check($sformatf("pm half turn N=%0d lead %0d", sc_n, lead), preamble_len, 0, 0,
                            0);
+        end
+      end
+      "pm_preamble_grouping": begin
+        // Acquisition one or two chips off: the middle search regroups, so
+        // the second half of the preamble leaves on its own chips
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00009;
+        slip_symbol = -1;
+        preamble_len = 258;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        foreach (pm_half_sizes[i]) begin
+          string label;
+          sc_n  = pm_half_sizes[i];
+          lead  = pm_half_leads[i];
+          label = $sformatf("pm preamble N=%0d lead %0d", sc_n, lead);
+          pm_profile(0.02, 0.005);
+          pm_run_and_check(label, preamble_len, 0, 0, 0);
+          check_preamble_second_half(label);
+        end
+      end
+      "pm_whole_preamble": begin
+        // Random bits in place of the preamble's second half, so only the
+        // first half's correlations, carried into the final search, can keep
+        // the grouping and give the half turn
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00013;
+        slip_symbol = -1;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        scramble_from = preamble_len / 2 + 1;
+        foreach (pm_whole_sizes[i]) begin
+          sc_n = pm_whole_sizes[i];
+          lead = pm_whole_leads[i];
+          pm_profile(0.02, 0.005);
+          pm_run_and_check($sformatf("pm whole preamble N=%0d lead %0d", sc_n, lead), preamble_len,
+                           0, 0, 0);
         end
       end
       "pm_uw_search_noise": begin
