@@ -363,8 +363,14 @@ module bdg_pll_group
       if (shifting) begin
         candidate <= shift_candidate;
         for (int j = 0; j < OFFSETS; j++) begin
-          metric_i[j] <= shift_candidate[j] ? metric_i[j+32'(offset)] : '0;
-          metric_q[j] <= shift_candidate[j] ? metric_q[j+32'(offset)] : '0;
+          metric_i[j] <= '0;
+          metric_q[j] <= '0;
+          for (int k = 0; k < OFFSETS; k++) begin
+            if (shift_candidate[j] && k == j + 32'(offset)) begin
+              metric_i[j] <= metric_i[k];
+              metric_q[j] <= metric_q[k];
+            end
+          end
         end
       end
     end
