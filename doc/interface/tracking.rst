@@ -438,12 +438,14 @@ output is Im(a), the sine of the carrier phase error times abs(a):
 
 With a carrier amplitude A_c per chip, abs(a) is about 2N A_c / 2^s. Over the
 preamble the sign of a_i is taken out, because the NCO can sit half a turn
-off until the grouping search below has decided (an odd grouping offset puts
-the acquisition phase on the wrong side), and the plain a_q would hold that
-point on its unstable null. From the header on the NCO is right, and the
-detector has a single stable point. The carrier arm does not depend on the
-data, so the detector runs over the unique words as well. ``dd_mode`` and
-the header's ``qpsk`` are not used.
+off until the preamble search below has decided, and the plain a_q would
+hold that point on its unstable null. Two things put it there. An odd
+grouping offset puts acquisition's phase on the wrong side, and a seed more
+than a quarter turn out (acquisition's phase is not corrected for the
+frequency fraction) lets the loop pull in to the far stable point. From the
+header on the NCO is right, and the detector has a single stable point. The
+carrier arm does not depend on the data, so the detector runs over the
+unique words as well. ``dd_mode`` and the header's ``qpsk`` are not used.
 
 Loop filter and NCO
 ~~~~~~~~~~~~~~~~~~~
@@ -495,7 +497,7 @@ r and loses abs(r) / 2N of its amplitude. A timing slip of one chip in the
 payload has a worse effect. At N = 1 it gives D = -(d(k) + d(k+1)), which is
 0 for half the symbols, and a unique-word correlation would only flip the
 sign and leave the boundary wrong for the rest of the burst. The unit
-therefore searches the grouping, over the preamble and again at every
+therefore searches the grouping, twice over the preamble and again at every
 unique word.
 
 For a symbol k of the current grouping whose first chip is b, the data arm
@@ -504,14 +506,28 @@ at offset r is::
     D_r(k) = y_b+r - y_b+r+1 + ... - y_b+r+2N-1
     d_r(k) = sat16(D_r(k) >> s)
 
-on the same derotated chips as the arms. A search correlates d_r(k) with the
-known bits u_k (+1 for bit 0, -1 for bit 1) over its symbols and takes the
-metric of each offset::
+on the same derotated chips as the arms. A search turns d_r(k) by -90
+degrees, as the output symbol is turned, and correlates it with the known
+bits u_k (+1 for bit 0, -1 for bit 1) over its symbols::
 
-    M_r = sum of u_k d_r(k)        Q_r = |Re(M_r)| + |Im(M_r)|
+    M_r = sum of u_k t_r(k)        t_r(k) = Im(d_r(k)) - j Re(d_r(k))
 
-M_r is kept exactly (30 bits per rail). The chosen offset is the one with
-the largest Q_r, a tie going to the earlier in the order 0, -1, +1, -2, +2.
+M_r is kept exactly (30 bits per rail). Each offset gets a score Q_r, which
+the preamble search and the unique-word search form differently:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Search
+     - Q_r
+   * - preamble
+     - abs(Re(M_r)) + abs(Im(M_r))
+   * - each unique word
+     - Re(M_r), signed
+
+The chosen offset is the one with the largest Q_r, a tie going to the
+earlier in the order 0, -1, +1, -2, +2. The preamble searches cannot use the
+sign, because the NCO can still be half a turn off. With P2 = floor(P / 2):
 
 .. list-table::
    :header-rows: 1
@@ -520,41 +536,78 @@ the largest Q_r, a tie going to the earlier in the order 0, -1, +1, -2, +2.
      - Symbols correlated
      - Offsets
      - Regrouped symbol
-   * - preamble
-     - preamble symbols 1 to P - 3, preamble bits
+   * - first half of the preamble
+     - preamble symbols 1 to P2 - 3, preamble bits
      - -2 to +2 (N >= 2), -1 to +1 (N = 1)
+     - preamble symbol P2 - 1
+   * - whole preamble
+     - preamble symbols 1 to P2 - 3 and P2 + 1 to P - 3, preamble bits
+     - as the first half, and within its reach of acquisition's grouping
      - preamble symbol P - 1
    * - each unique word
      - unique-word symbols 0 to 61, unique-word bits
      - -1 to +1
      - unique-word symbol 63
 
-At N = 1 an offset of two chips is a whole symbol, so the preamble search
-stops at one chip. The regrouped symbol is 2N + r chips long, so every later
+At N = 1 an offset of two chips is a whole symbol, so the preamble searches
+stop at one chip. The regrouped symbol is 2N + r chips long, so every later
 symbol starts r chips later than before. For r > 0 the r chips are added to
 the regrouped symbol, which in effect drops them, and for r < 0 the regrouped
 symbol is abs(r) chips short, which in effect inserts abs(r) chips ahead of
 the next symbol. Its arms are formed over its L chips with the rules above.
 For example, at N = 16 with the burst one chip later than acquisition placed
-it, the preamble search picks +1, preamble symbol P - 1 is 33 chips long, and
-the header starts on chip 32P + 1. The unit takes no chip of a regrouped
-symbol until its search has decided. The search decides about 20 clocks after
-the last chip it needs is taken, so the wait is at most that long and only at
-small N, and the result does not depend on the replay rate.
+it, the first preamble search picks +1, preamble symbol P2 - 1 is 33 chips
+long, and the header starts on chip 32P + 1. The unit takes no chip of a
+regrouped symbol until its search has decided. The search decides about 20
+clocks after the last chip it needs is taken, so the wait is at most that
+long and only at small N, and the result does not depend on the replay rate.
 
-The preamble search also sets the carrier's half-turn seed. When the chosen
-offset is odd, acquisition's data-arm phase was measured half a turn off, so
-symbol P - 1 carries rot = 2 (a half turn) to the loop, which reaches the NCO
-at the first chip of symbol P + 7. The half-turn flag is set on symbols
-P - 1 to P + 6, which were derotated before the NCO took the turn, so every
-symbol from P - 1 on leaves as if the NCO had been seeded right. For an even
-offset, and in every other case, rot is 0 and the flag is clear. The
-preamble search is not a slip.
+The preamble is searched twice so that its second half, over which the
+demapper estimates the preamble SNR, already leaves on the right grouping,
+while the grouping of the header and payload still rests on the whole
+preamble. The first search regroups symbol P2 - 1 by its choice r1 and sets
+no half turn. The second search forms M_r on the new grouping over symbols
+P2 + 1 to P - 3 and adds the first search's correlation at the same chip
+position, which was at offset r + r1 of acquisition's grouping::
 
-A unique-word search with a nonzero offset counts one slip (``res.slips``
-saturates at 255) and sets ``flags.slip``. It needs no carrier correction,
-because the carrier arm does not depend on the grouping, and no quarter-turn
-correction of PSK is made in PM.
+    W_r = M_r (symbols P2 + 1 to P - 3) + M_r+r1 (symbols 1 to P2 - 3)
+
+It takes only the offsets r whose total r + r1 also lies within the first
+search's offsets, scores them by Q_r = abs(Re(W_r)) + abs(Im(W_r)), and
+chooses as above. In the example above the second search weighs r = -2 to +1
+(totals -1 to +2) and keeps r = 0. Had noise made the first search pick 0,
+the second would see the whole preamble peak at r = +1 and regroup symbol
+P - 1 by one chip.
+
+The whole-preamble search also sets the carrier's half turn. When Re(W_r) of
+the chosen offset is negative, the NCO sits half a turn off, so symbol P - 1
+carries rot = 2 (a half turn) to the loop, which reaches the NCO at the first
+chip of symbol P + 7. The half-turn flag is set on symbols P - 1 to P + 6,
+which were derotated before the NCO took the turn, so every symbol from P - 1
+on leaves as if the NCO had been seeded right. When Re(W_r) is zero or
+positive, and in every other case, rot is 0 and the flag is clear. Both
+causes of a half turn show in this sign. For example, with the burst one chip
+later than acquisition placed it, acquisition's phase is half a turn off, the
+loop holds that point, and Re(W_r) at the total offset +1 is negative. If the
+loop then pulls in to the far stable point as well, the two half turns cancel
+and the sign is positive. The symbols ahead of P - 1 can leave half a turn
+off. Neither preamble search is a slip.
+
+From the header on, the residual carrier fixes the NCO phase without
+ambiguity, so the unit makes no quarter-turn or half-turn correction at a
+unique word in PM, and the unique-word search uses the sign. With the right
+grouping Re(M_0) is about +62 times the symbol amplitude. An odd offset
+negates the data arm, and Re(M_r) at r = -1 and +1 is about -(1 - 1/2N)
+times that. An offset of -1 or +1 is therefore chosen only when the chips
+have moved, where by magnitude alone the two would score within 1/2N of
+offset 0. A unique-word
+search with a nonzero offset counts one slip (``res.slips`` saturates at
+255) and sets ``flags.slip``. It needs no carrier correction, because the
+carrier arm does not depend on the grouping. Note that a carrier half a turn
+off at a unique word (a wrong half turn at the preamble, before the loop
+has left the unstable point) negates every score. The search then picks an
+odd offset and counts a slip, and the unique word's lock test fails,
+because Re(C_w) is negative.
 
 Lock detector
 ~~~~~~~~~~~~~
