@@ -58,6 +58,8 @@ module tb_cap;
   int acq_ready_percent = 70;
   int replay_ready_percent = 70;
   bit replay_stall = 0;
+  bit start_hold = 0;
+  int hold_at = 1 << 30;
   int replaying = -1;
   int done_queue[$];
 
@@ -145,9 +147,9 @@ module tb_cap;
         continue;
       end
       for (int i = 0; i < burst.length && !abort; i++) begin
-        while (!chance(
+        while ((i >= hold_at || !chance(
             burst.valid_percent
-        )) begin
+        )) && !abort) begin
           win_clock(0, 0, i > 0, burst.id, '0, eow_pending, cut_pending);
           eow_pending = 0;
         end
@@ -258,7 +260,9 @@ module tb_cap;
     bit stopped = 0;
     bit one_more = 0;
     while (replay_order < plan.size() && !abort) begin
-      replay.desc_ready <= !replay_stall && chance(replay_ready_percent);
+      replay.desc_ready <= !replay_stall && !(start_hold && !in_burst) && chance(
+          replay_ready_percent
+      );
       replay.ready <= !replay_stall && chance(replay_ready_percent);
       @(posedge clk);
       if (replay.valid && replay.ready) begin
@@ -609,6 +613,135 @@ module tb_cap;
         check(end_overruns == 1, $sformatf("%0d windows overran, expected 1", end_overruns));
         check(windows[0].beats == 291 && windows[2].beats == 291, $sformatf(
               "short windows replayed %0d and %0d beats", windows[0].beats, windows[2].beats));
+      end
+      "margin_start_inside", "margin_start_outside": begin
+        // One window of three ring laps after reset, so it starts at word 0 with the release
+        // word there. The writer stops at a set count and the replay's START is held until
+        // it has. Inside: two words free at START, and S in word 1 so that START releases
+        // one word. Outside: the ring filled before START, so the next three samples find
+        // no free word, and S in word 0 so that START releases nothing.
+        cap_burst burst;
+        bit in_margin;
+        int target;
+        int stored;
+        in_margin = scenario == "margin_start_inside";
+        burst = new_burst(0);
+        burst.length = 3 * RING_SAMPLES;
+        burst.valid_percent = 50;
+        burst.gap = 2;
+        burst.index = REPLAY_LEAD + (in_margin ? 5 : 1);
+        replay_ready_percent = 100;
+        target = in_margin ? RING_SAMPLES - 8 : RING_SAMPLES + 3;
+        hold_at = target;
+        start_hold = 1;
+        fork
+          run_plan();
+          begin
+            while (windows[0].sent != target) @(posedge clk);
+            repeat (100) @(posedge clk);
+            check(evt_samples == (in_margin ? 0 : 3), $sformatf(
+                  "%0d samples dropped with %0d sent before START, expected %0d",
+                  evt_samples,
+                  target,
+                  in_margin ? 0 : 3
+                  ));
+            start_hold = 0;
+            while (replaying != 0) @(posedge clk);
+
+            // The writer waits a little longer, so the replay reads before the ring fills
+            repeat (20) @(posedge clk);
+            hold_at = 1 << 30;
+          end
+        join
+        stored = burst.index - REPLAY_LEAD + windows[0].beats;
+        if (in_margin) begin
+          check(!windows[0].end_overrun && stored == burst.length, $sformatf(
+                "window stored %0d of %0d samples, overrun %0d",
+                stored,
+                burst.length,
+                windows[0].end_overrun
+                ));
+        end else begin
+          check(windows[0].end_overrun && stored == RING_SAMPLES, $sformatf(
+                "window stored %0d samples, overrun %0d, expected %0d and an overrun",
+                stored,
+                windows[0].end_overrun,
+                RING_SAMPLES
+                ));
+          check(windows[0].end_overrun_count >= 3 && windows[0].end_overrun_count == evt_samples,
+                $sformatf(
+                "END counts %0d dropped samples, events %0d",
+                windows[0].end_overrun_count,
+                evt_samples
+                ));
+        end
+      end
+      "margin_mid_inside", "margin_mid_outside": begin
+        // One window of four ring laps. About a lap in, the replay stalls with a beat
+        // presented, so it has read that beat's word w. The writer then goes on to
+        // 4 (w + 1) + RING_SAMPLES - 9 samples (inside, nine short of a ring beyond the words
+        // read) or + 3 (outside, three samples past the last word the release allows).
+        cap_burst burst;
+        bit in_margin;
+        int presented;
+        int limit;
+        int target;
+        int stored;
+        in_margin = scenario == "margin_mid_inside";
+        burst = new_burst(0);
+        burst.length = 4 * RING_SAMPLES;
+        burst.valid_percent = 50;
+        burst.gap = 2;
+        burst.index = REPLAY_LEAD + 6;
+        replay_ready_percent = 100;
+        fork
+          run_plan();
+          begin
+            while (windows[0].sent < RING_SAMPLES + 101 || replaying != 0) @(posedge clk);
+            replay_stall = 1;
+            do @(posedge clk); while (!(replay.valid && !replay.ready));
+            repeat (10) @(posedge clk);
+            presented = burst.index - REPLAY_LEAD + windows[0].beats;
+            limit = 4 * (presented / 4 + 1) + RING_SAMPLES;
+            target = in_margin ? limit - 9 : limit + 3;
+            check(windows[0].sent < target, $sformatf(
+                  "writer at %0d, past the target %0d", windows[0].sent, target));
+            hold_at = target;
+            while (windows[0].sent != target) @(posedge clk);
+            repeat (100) @(posedge clk);
+            check(evt_samples == (in_margin ? 0 : 3), $sformatf(
+                  "%0d samples dropped with beat %0d presented and %0d sent, expected %0d",
+                  evt_samples,
+                  presented,
+                  target,
+                  in_margin ? 0 : 3
+                  ));
+            replay_stall = 0;
+            hold_at = 1 << 30;
+          end
+        join
+        stored = burst.index - REPLAY_LEAD + windows[0].beats;
+        if (in_margin) begin
+          check(!windows[0].end_overrun && stored == burst.length, $sformatf(
+                "window stored %0d of %0d samples, overrun %0d",
+                stored,
+                burst.length,
+                windows[0].end_overrun
+                ));
+        end else begin
+          check(windows[0].end_overrun && stored == limit, $sformatf(
+                "window stored %0d samples, overrun %0d, expected %0d and an overrun",
+                stored,
+                windows[0].end_overrun,
+                limit
+                ));
+          check(windows[0].end_overrun_count >= 3 && windows[0].end_overrun_count == evt_samples,
+                $sformatf(
+                "END counts %0d dropped samples, events %0d",
+                windows[0].end_overrun_count,
+                evt_samples
+                ));
+        end
       end
       "reset": begin
         make_random_plan(14, 0);
