@@ -73,8 +73,8 @@ layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spe
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab model formal coverage mutants clean synth pnr \
-  gates equiv equiv-rtl
+.PHONY: all lint lint-verilator lint-slang lint-format test test-long elab model formal coverage mutants clean \
+  synth pnr gates equiv equiv-rtl
 
 all: lint test elab
 
@@ -106,6 +106,10 @@ lint-format:
 # The Verilator models carry coverage, so that make coverage can reuse their data
 test:
 	BDG_SIM_HOOK=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --sim both --coverage --jobs $(JOBS)
+
+# Top-level tests too long for CI, under Verilator alone, one at a time
+test-long:
+	$(PYTHON) dv/run_tests.py --list dv/top/tests_long.list --sim verilator --jobs 1 --timeout 14400
 
 elab:
 	$(ELAB_CMD) --top bdg_top -f $(TOP_F)

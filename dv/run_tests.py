@@ -208,6 +208,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", action="append", help="only the lists of these folders under dv/")
     parser.add_argument("--test", action="append", help="only these tests")
+    parser.add_argument("--list", action="append",
+                        help="run these test lists instead of dv/*/tests.list")
     parser.add_argument("--sim", default="both", choices=["sim", "verilator", "both"])
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -225,7 +227,9 @@ def main():
     args.build = os.path.abspath(args.build)
 
     tests = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.list"))):
+    lists = [os.path.join(ROOT, path) for path in args.list] if args.list else \
+        sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.list")))
+    for path in lists:
         unit = os.path.basename(os.path.dirname(path))
         if args.unit and unit not in args.unit:
             continue
