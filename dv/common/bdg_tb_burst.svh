@@ -99,6 +99,10 @@ class bdg_burst;
   real symbol_period;
   real esn0_db;
 
+  // Carrier phase step on the air from phase_step_time (clocks) on, for cycle slip tests
+  real phase_step_time = 0.0;
+  real phase_step_cycles = 0.0;
+
   // Symbols and frames
   real sym_re[];
   real sym_im[];
@@ -264,6 +268,8 @@ class bdg_burst_gen;
       elapsed = t - real'(b.win_start);
       phase = 2.0 * bdg_dsp::pi() *
           (b.phase0 + b.true_freq * elapsed + 0.5 * b.true_rate * elapsed * elapsed);
+      if (b.phase_step_cycles != 0.0 && t >= b.phase_step_time)
+        phase += 2.0 * bdg_dsp::pi() * b.phase_step_cycles;
       re[n] = b.amplitude * (sum_re * $cos(phase) - sum_im * $sin(phase));
       im[n] = b.amplitude * (sum_re * $sin(phase) + sum_im * $cos(phase));
     end

@@ -81,6 +81,10 @@ class bdg_expect;
   bit model_crc_ok[$];
   int iter_cap = 25;
 
+  // Cycle slips the status record must count, and its truncated flag
+  int expect_slips = 0;
+  bit truncated = 0;
+
   // Model results
   real model_index;
   bit model_detect;
@@ -90,6 +94,10 @@ class bdg_expect;
   real expected_arrival;
   real model_snr_db;
   bit [5:0] model_header;
+  int model_slips;
+
+  // The model decodes with zero LLRs from this burst symbol on (-1 for none)
+  int erase_from = -1;
 endclass
 
 class bdg_scoreboard;
@@ -387,12 +395,13 @@ class bdg_scoreboard;
             "%s: empty entry %0d, expected %0d", who, s.flags.empty_entry, e.empty_entry));
       check(s.flags.win_cut == e.win_cut || e.win_cut_any, $sformatf(
             "%s: window cut %0d, expected %0d", who, s.flags.win_cut, e.win_cut));
-      check(!s.flags.overrun && !s.flags.truncated && s.dropped == 0, $sformatf(
-            "%s: overrun %0d truncated %0d dropped %0d, expected none",
+      check(!s.flags.overrun && s.flags.truncated == e.truncated && s.dropped == 0, $sformatf(
+            "%s: overrun %0d truncated %0d dropped %0d, expected truncated %0d only",
             who,
             s.flags.overrun,
             s.flags.truncated,
-            s.dropped
+            s.dropped,
+            e.truncated
             ));
     end
     // A skipped burst carries acq all zero, so the offset is 0 - win_time modulo 2^32
@@ -510,8 +519,15 @@ class bdg_scoreboard;
             e.burst.esn0_db,
             snr_tol_db
             ));
-      check(s.locked && s.slips == 0 && !s.flags.slip, $sformatf(
-            "%s: locked %0d slips %0d, expected locked without slips", who, s.locked, s.slips));
+      check(s.locked && s.slips == e.expect_slips && s.flags.slip == (e.expect_slips != 0),
+            $sformatf(
+            "%s: locked %0d slips %0d slip flag %0d, expected locked with %0d slips",
+            who,
+            s.locked,
+            s.slips,
+            s.flags.slip,
+            e.expect_slips
+            ));
     end
   endfunction
 

@@ -368,6 +368,7 @@ class bdg_top_env;
             uw_re);
     void'(trk.snr_known(known_re, known_im, prof.preamble_len / 2, prof.preamble_len));
     e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
+    e.model_slips  = trk.slips;
 
     // Header, bit-exact decision on the model's soft symbols
     foreach (header[i]) header[i] = 0.0;
@@ -390,6 +391,10 @@ class bdg_top_env;
         llr[2*s]   = trk.llr6(trk.sym_re[at+s], gain);
         llr[2*s+1] = trk.llr6(trk.sym_im[at+s], gain);
       end else llr[s] = trk.llr6(trk.sym_re[at+s], gain);
+      if (e.erase_from >= 0)
+        for (int s = 0; s < b.code.payload_symbols(); s++)
+        if (at + s >= e.erase_from)
+          for (int j = 0; j < b.code.bits_per_symbol(); j++) llr[b.code.bits_per_symbol()*s+j] = 0;
       at += b.code.payload_symbols();
       b.code.decode_air(llr, e.iter_cap, 12, randomized, iterations, parity_ok);
       errors = 0;
@@ -464,6 +469,8 @@ class bdg_top_env;
       "top_dma_reset_mid_traffic": test_dma_reset_mid_traffic();
       "top_random": test_random();
       "top_long_burst": test_long_burst();
+      "top_burst_1e6_symbols": test_burst_1e6_symbols();
+      "top_status_slip", "top_status_win_cut": test_status_corner(name);
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1197,5 +1204,7 @@ class bdg_top_env;
   `include "bdg_top_acq_corners.svh"
   `include "bdg_top_resets.svh"
   `include "bdg_top_random.svh"
+  `include "bdg_top_long.svh"
+  `include "bdg_top_status_corners.svh"
 
 endclass
