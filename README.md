@@ -74,6 +74,7 @@ make synth                 # synthesis and static timing of the full design
 make pnr PNR_UNIT=dma      # layout of one unit (PNR_SMALL=1 for reduced sizes)
 make gates                 # synthesized top: one top-level test, reset from X
 make equiv               # routed units proved equal to their RTL
+make test-long             # the 1e6-symbol burst at the top level, under Verilator
 ```
 
 CI runs `bash .ci/run`, which installs its packages and runs two lanes side
@@ -97,9 +98,9 @@ requirements' targets are unchanged; a missed one is listed in
 | Acquisition frequency error | RMS under 0.25 bin | 0.107 bin under the simulator, 0.104 bin under Verilator | `make test` (`acq_detect_target`) |
 | False alarms | at most 1% on noise-only windows | 0 of 200 under the simulator, 1 of 200 under Verilator | `make test` (`acq_false_alarm_target`) |
 | Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.094 under Verilator (seed 11; earlier hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
-| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness, under both simulators (RMS phase error 1.098 and 1.100 of the prediction); the capture ring carries windows longer than itself (top_long_burst_ring8k), but no 1e6-symbol burst was run at the top level (known issue) | `make test` (`loop_ramp_target`) |
+| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness, under both simulators (RMS phase error 1.098 and 1.100 of the prediction); at the top level the same burst at Es/N0 2 dB, with the residual carrier ramping from 0.0014 to 0.103 cycles per symbol, crossed the whole block under Verilator with no slip, locked, all 31 frames with parity and CRC ok as the model predicts and no overrun, status record read at clock 17,373,961 after 26 minutes on a shared machine | `make test` (`loop_ramp_target`), `make test-long` (`top_burst_1e6_symbols`) |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
-| Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 71 of 73 cover points hit, the other 2 (a slip and a window cut in a status record) listed as known issues | `make coverage` |
+| Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 71 of 73 cover points hit in the release's run; the other 2 (a slip and a window cut in a status record) are hit by top_status_slip and top_status_win_cut under Verilator, in those tests' own coverage data, and the whole of `make coverage` has not been rerun since | `make coverage` |
 | Clock | 425 MHz at the slow corner | the full design meets it in static timing after synthesis, +474 ps in OpenSTA and +61 ps in the path report at the sign-off RTL | `make synth` |
 | Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | at the sign-off RTL ten units pass, ctl, acq and ldp at reduced sizes (`PNR_SMALL=1`); llr misses hold after two attempts, best -54.5 ps at BC and -62.6 ps at WC, with every net routed and setup met (known issue `pnr_llr_hold`); the top was not laid out | `make pnr` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | all eleven routed units proved equal to the sign-off RTL; top_smoke and the reset check pass on the full-size netlist | `make equiv`, `make gates` |
