@@ -8,7 +8,7 @@ R2. The last column names the test or run that covers each case.
 
 The capture ring's release was later changed to follow the replay word by
 word, so that a window can be longer than the ring. A review of that change
-added the case marked L, whose fix is in the specification.
+added the cases marked L, whose fixes are in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -190,6 +190,26 @@ added the case marked L, whose fix is in the specification.
        release's two clocks and a port wait at one sample per clock.
      - none yet: no test starts a replay within two words of a full ring
        (listed as ``cap_long_window_start_margin``)
+   * - L-2
+     - A 1,024-sample ring, a 4,096-sample window from word 0, and the timing
+       loop stalling with beat 1,117 (word 279) presented while the front end
+       sends 2,147 samples. Release said that the word after the last one read
+       holds the replay's next sample, so the release word would stay at 280
+       and samples from 2,144 on would be dropped. The replay in fact reads up
+       to four words into its buffer before their samples are sent, so the
+       release word reaches 283 and nothing is dropped before sample 2,156. A
+       testbench or an integrator that sizes a stall from the text gets the
+       drops wrong by up to 16 samples.
+     - minor
+     - Fixed in the specification. Release now gives the replay's buffer of
+       four words, when it reads, and the release word for a presented beat
+       ``b``, at most ``F + floor((b + 1) / 4) + 4``. Windows longer than the
+       ring counts a sample in the buffer as read. The read-ahead breaks no
+       invariant, because a word is released only after it has been copied
+       into the buffer, each word is still read once, and the release word
+       still moves only forward.
+     - ``cap_margin_mid_outside``, ``cap_margin_mid_inside``; the release
+       check of ``cap_replay``, which is made against the replay's next read
 
 The same change was worked at rings of 8 and 16 samples and windows of 1 to
 40 samples through the following cases, and no other fault was found: the

@@ -218,15 +218,55 @@ Entries with ``skip`` set have no window, and their START and END leave the
 release word where it is.
 
 The replay reads the stored words of its window in order, each exactly once,
-and keeps a word's samples in its own buffer until they are sent. The word
-after the last one read is therefore the word that holds the next sample the
-replay still needs. The release word reaches it two clocks after the read is
-granted and never passes it, so the writer never writes a word that the replay
-still needs. As an example, take a 1,024-sample ring (256 words), a window
-that starts at word 0 and ``S = 12``. At START the release word becomes 3.
-Once the replay has read word 3 it becomes 4, once it has read word 4 it
-becomes 5, and so on. Sample 1,040 (word 260) can be stored once the release
-word is 5, that is once the replay has read word 4.
+into a buffer of four entries, and sends their samples from there. An entry
+holds the samples of one word of the window, from the replay's next index to
+the end of the word (for indices below 0 it holds lead-in zeros and needs no
+read). The replay takes an entry and requests the word's read as soon as an
+entry is free and the word is stored, without waiting for the timing loop. The
+entry is freed when the last of its samples is presented on the replay link,
+that is when it becomes the data of a beat that has not yet been accepted.
+Released words have therefore been copied into the buffer already, and the
+writer never writes a word whose samples the replay has still to send. The
+release word reaches the word after a read two clocks after the read is
+granted.
+
+While beat ``b`` is presented (``b`` is its window index, and the window
+starts at word ``F``), the buffer holds at most the word of sample ``b + 1``
+and the three words after it. Note that the beat's own word counts against the
+four entries unless the beat is its last sample. The release word is therefore
+at most ``F + floor((b + 1) / 4) + 4``. When the timing loop stalls with beat
+``b`` presented, the release word reaches this value a few clocks later, once
+those words are stored and their reads have been granted, or it stops at the
+word after the window's last stored word if the storage ends first. The writer
+then stores the window's samples up to index ``4 floor((b + 1) / 4) + 15 +
+RING_SAMPLES`` and drops every later one.
+
+As an example, take a 1,024-sample ring (256 words), a window that starts at
+word 0 and ``S = 12``. At START the release word becomes 3. The replay then
+reads words 3, 4, 5 and 6 before its first beat is accepted if they are
+stored, and the release word follows each read to 4, 5, 6 and 7. If the
+timing loop stalls on one of the beats below, the release word and the first
+sample that the writer drops are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Presented beat
+     - Words in the buffer
+     - Release word
+     - First dropped sample
+   * - 12, 13 or 14
+     - 3 to 6
+     - 7
+     - 1,052
+   * - 15
+     - 4 to 7
+     - 8
+     - 1,056
+   * - 1,117
+     - 279 to 282
+     - 283
+     - 2,156
 
 Acquisition never reads a released word. A window's acquisition is finished
 before its replay starts, because the replay waits for the result. The
@@ -254,6 +294,16 @@ of two RAM words (eight samples):
   covers the full check made on the first sample of each word, the other
   covers the two clocks from a replay read to the release and a wait for the
   RAM port.
+
+A sample counts as read once its word is in the replay's buffer (see
+Release), which can be up to four words past the presented beat. Seen from
+the replay link, the second condition holds whenever the samples stored past
+the presented beat stay below ``RING_SAMPLES - 8``, because every sample up
+to that beat has been read. The read-ahead adds up to 16 samples to this only
+once the buffer has filled, a few clocks after the timing loop stalls. For
+the stall in the example of Release (beat 1,117 presented, release word 283),
+the second condition allows up to 2,147 stored samples (indices 0 to 2,146),
+while the writer drops only from index 2,156 on.
 
 A replay that keeps up only on average is not enough. If it falls behind by
 more than the margin at any time (because the timing loop stalls, for
