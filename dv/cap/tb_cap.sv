@@ -7,6 +7,8 @@ module tb_cap;
   localparam int RING_WORDS = RING_SAMPLES / 4;
   localparam int QUEUE_DEPTH = 8;
   localparam int WATCHDOG_CYCLES = 2_000_000;
+  // Words the replay may hold past its presented beat
+  localparam int REPLAY_BUFFER_WORDS = 4;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -58,6 +60,7 @@ module tb_cap;
   int acq_ready_percent = 70;
   int replay_ready_percent = 70;
   bit replay_stall = 0;
+  bit stall_word_end = 0;
   bit start_hold = 0;
   int hold_at = 1 << 30;
   int replaying = -1;
@@ -263,7 +266,9 @@ module tb_cap;
       replay.desc_ready <= !replay_stall && !(start_hold && !in_burst) && chance(
           replay_ready_percent
       );
-      replay.ready <= !replay_stall && chance(replay_ready_percent);
+      replay.ready <= !replay_stall && !(stall_word_end && (start_index + beat) % 4 == 3) && chance(
+          replay_ready_percent
+      );
       @(posedge clk);
       if (replay.valid && replay.ready) begin
         string error_text;
@@ -676,18 +681,22 @@ module tb_cap;
                 ));
         end
       end
-      "margin_mid_inside", "margin_mid_outside": begin
-        // One window of four ring laps. About a lap in, the replay stalls with a beat
-        // presented, so it has read that beat's word w. The writer then goes on to
-        // 4 (w + 1) + RING_SAMPLES - 9 samples (inside, nine short of a ring beyond the words
-        // read) or + 3 (outside, three samples past the last word the release allows).
+      "margin_mid_inside", "margin_mid_outside", "margin_mid_word_end": begin
+        // One window of four ring laps. About a lap in, the replay stalls with beat b
+        // presented, and its buffer fills with the word of sample b + 1 and the words after
+        // it, which sets the release word. The writer then goes on to nine samples short of
+        // a ring beyond the words read (inside) or to three samples past the last word the
+        // release allows (outside, and word end, where b is the last sample of its word so
+        // that its own word has left the buffer).
         cap_burst burst;
         bit in_margin;
+        bit word_end;
         int presented;
         int limit;
         int target;
         int stored;
         in_margin = scenario == "margin_mid_inside";
+        word_end = scenario == "margin_mid_word_end";
         burst = new_burst(0);
         burst.length = 4 * RING_SAMPLES;
         burst.valid_percent = 50;
@@ -698,12 +707,19 @@ module tb_cap;
           run_plan();
           begin
             while (windows[0].sent < RING_SAMPLES + 101 || replaying != 0) @(posedge clk);
-            replay_stall = 1;
+            if (word_end) stall_word_end = 1;
+            else replay_stall = 1;
             do @(posedge clk); while (!(replay.valid && !replay.ready));
+            replay_stall   = 1;
+            stall_word_end = 0;
             repeat (10) @(posedge clk);
             presented = burst.index - REPLAY_LEAD + windows[0].beats;
-            limit = 4 * (presented / 4 + 1) + RING_SAMPLES;
+            check(!word_end || presented % 4 == 3, $sformatf(
+                  "beat %0d presented, not the last of its word", presented));
+            limit  = 4 * ((presented + 1) / 4 + REPLAY_BUFFER_WORDS) + RING_SAMPLES;
             target = in_margin ? limit - 9 : limit + 3;
+            $display("cap tb: beat %0d presented, drops from sample %0d, writer goes to %0d",
+                     presented, limit, target);
             check(windows[0].sent < target, $sformatf(
                   "writer at %0d, past the target %0d", windows[0].sent, target));
             hold_at = target;
