@@ -70,7 +70,9 @@ frame is delivered whether or not its CRC and parity checks passed.
    * -
      - 14
      - truncated
-     - the codeword had erased symbols (``truncated`` of the CW token)
+     - ``truncated`` of the CW token, set only when the LLR link ends the
+       burst before the codeword's last LLR, which the demapper never does
+       (see below)
    * -
      - 15
      - overrun
@@ -119,6 +121,15 @@ CRC and randomization). The derandomizer restarts from ``derand_seed`` for
 every codeword. The output unit samples ``derand_poly`` and ``derand_seed``
 when it takes the burst's START token, so a register write takes effect from
 the next burst on.
+
+The frame record does not show which codewords of a truncated burst had
+erased symbols. When a burst's window ends before its last symbol, the
+demapper fills every missing LLR with zero and still sends exactly C x n_tx
+LLRs, so the LLR unit sees whole codewords and the frame record's
+``truncated`` stays 0, also for the codewords whose symbols were erased. Only
+the burst's status record has ``truncated`` set. The decoder takes the zero
+LLRs as erasures, and the parity and CRC flags of each frame record show
+whether the codeword was still recovered.
 
 For example the 1,024-bit rate-1/2 code with Z = 128 (``info_cols`` = 8,
 ``lift_m`` = 2) gives k / 8 = 128 bytes, a payload of 124 bytes, and a
