@@ -296,14 +296,16 @@ of two RAM words (eight samples):
   RAM port.
 
 A sample counts as read once its word is in the replay's buffer (see
-Release), which can be up to four words past the presented beat. Seen from
-the replay link, the second condition holds whenever the samples stored past
-the presented beat stay below ``RING_SAMPLES - 8``, because every sample up
-to that beat has been read. The read-ahead adds up to 16 samples to this only
-once the buffer has filled, a few clocks after the timing loop stalls. For
-the stall in the example of Release (beat 1,117 presented, release word 283),
-the second condition allows up to 2,147 stored samples (indices 0 to 2,146),
-while the writer drops only from index 2,156 on.
+Release), and the buffer can reach four words past the presented beat's word.
+Seen from the replay link, the second condition therefore holds whenever the
+samples stored past the presented beat stay below ``RING_SAMPLES - 8``,
+because every sample up to that beat has been read. The read-ahead allows up
+to 16 samples more, but only once the buffer has filled a few clocks into a
+stall, so a stall budget should not count on it. Take the stall in the
+example of Release, with beat 1,117 presented. Counted from the beat, the
+second condition allows up to 2,133 stored samples. Counted from the filled
+buffer (release word 283), it allows 2,147, and the writer drops only from
+index 2,156 on.
 
 A replay that keeps up only on average is not enough. If it falls behind by
 more than the margin at any time (because the timing loop stalls, for
