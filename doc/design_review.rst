@@ -208,8 +208,10 @@ added the cases marked L, whose fixes are in the specification.
        invariant, because a word is released only after it has been copied
        into the buffer, each word is still read once, and the release word
        still moves only forward.
-     - ``cap_margin_mid_outside``, ``cap_margin_mid_inside``; the release
-       check of ``cap_replay``, which is made against the replay's next read
+     - ``cap_margin_mid_outside``, ``cap_margin_mid_inside``,
+       ``cap_margin_mid_word_end`` (beat on the last sample of its word); the
+       release check of ``cap_replay``, which is made against the replay's
+       next read
 
 The same change was worked at rings of 8 and 16 samples and windows of 1 to
 40 samples through the following cases, and no other fault was found: the
