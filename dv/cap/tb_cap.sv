@@ -7,6 +7,8 @@ module tb_cap;
   localparam int RING_WORDS = RING_SAMPLES / 4;
   localparam int QUEUE_DEPTH = 8;
   localparam int WATCHDOG_CYCLES = 2_000_000;
+  // Words the replay may hold past its presented beat
+  localparam int REPLAY_BUFFER_WORDS = 4;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -58,6 +60,9 @@ module tb_cap;
   int acq_ready_percent = 70;
   int replay_ready_percent = 70;
   bit replay_stall = 0;
+  bit stall_word_end = 0;
+  bit start_hold = 0;
+  int hold_at = 1 << 30;
   int replaying = -1;
   int done_queue[$];
 
@@ -145,9 +150,9 @@ module tb_cap;
         continue;
       end
       for (int i = 0; i < burst.length && !abort; i++) begin
-        while (!chance(
+        while ((i >= hold_at || !chance(
             burst.valid_percent
-        )) begin
+        )) && !abort) begin
           win_clock(0, 0, i > 0, burst.id, '0, eow_pending, cut_pending);
           eow_pending = 0;
         end
@@ -258,8 +263,12 @@ module tb_cap;
     bit stopped = 0;
     bit one_more = 0;
     while (replay_order < plan.size() && !abort) begin
-      replay.desc_ready <= !replay_stall && chance(replay_ready_percent);
-      replay.ready <= !replay_stall && chance(replay_ready_percent);
+      replay.desc_ready <= !replay_stall && !(start_hold && !in_burst) && chance(
+          replay_ready_percent
+      );
+      replay.ready <= !replay_stall && !(stall_word_end && (start_index + beat) % 4 == 3) && chance(
+          replay_ready_percent
+      );
       @(posedge clk);
       if (replay.valid && replay.ready) begin
         string error_text;
@@ -609,6 +618,146 @@ module tb_cap;
         check(end_overruns == 1, $sformatf("%0d windows overran, expected 1", end_overruns));
         check(windows[0].beats == 291 && windows[2].beats == 291, $sformatf(
               "short windows replayed %0d and %0d beats", windows[0].beats, windows[2].beats));
+      end
+      "margin_start_inside", "margin_start_outside": begin
+        // One window of three ring laps after reset, so it starts at word 0 with the release
+        // word there. The writer stops at a set count and the replay's START is held until
+        // it has. Inside: two words free at START, and S in word 1 so that START releases
+        // one word. Outside: the ring filled before START, so the next three samples find
+        // no free word, and S in word 0 so that START releases nothing.
+        cap_burst burst;
+        bit in_margin;
+        int target;
+        int stored;
+        in_margin = scenario == "margin_start_inside";
+        burst = new_burst(0);
+        burst.length = 3 * RING_SAMPLES;
+        burst.valid_percent = 50;
+        burst.gap = 2;
+        burst.index = REPLAY_LEAD + (in_margin ? 5 : 1);
+        replay_ready_percent = 100;
+        target = in_margin ? RING_SAMPLES - 8 : RING_SAMPLES + 3;
+        hold_at = target;
+        start_hold = 1;
+        fork
+          run_plan();
+          begin
+            while (windows[0].sent != target) @(posedge clk);
+            repeat (100) @(posedge clk);
+            check(evt_samples == (in_margin ? 0 : 3), $sformatf(
+                  "%0d samples dropped with %0d sent before START, expected %0d",
+                  evt_samples,
+                  target,
+                  in_margin ? 0 : 3
+                  ));
+            start_hold = 0;
+            while (replaying != 0) @(posedge clk);
+
+            // The writer waits a little longer, so the replay reads before the ring fills
+            repeat (20) @(posedge clk);
+            hold_at = 1 << 30;
+          end
+        join
+        stored = burst.index - REPLAY_LEAD + windows[0].beats;
+        if (in_margin) begin
+          check(!windows[0].end_overrun && stored == burst.length, $sformatf(
+                "window stored %0d of %0d samples, overrun %0d",
+                stored,
+                burst.length,
+                windows[0].end_overrun
+                ));
+        end else begin
+          check(windows[0].end_overrun && stored == RING_SAMPLES, $sformatf(
+                "window stored %0d samples, overrun %0d, expected %0d and an overrun",
+                stored,
+                windows[0].end_overrun,
+                RING_SAMPLES
+                ));
+          check(windows[0].end_overrun_count >= 3 && windows[0].end_overrun_count == evt_samples,
+                $sformatf(
+                "END counts %0d dropped samples, events %0d",
+                windows[0].end_overrun_count,
+                evt_samples
+                ));
+        end
+      end
+      "margin_mid_inside", "margin_mid_outside", "margin_mid_word_end": begin
+        // One window of four ring laps. About a lap in, the replay stalls with beat b
+        // presented, and its buffer fills with the word of sample b + 1 and the words after
+        // it, which sets the release word. The writer then goes on to nine samples short of
+        // a ring beyond the words read (inside) or to three samples past the last word the
+        // release allows (outside, and word end, where b is the last sample of its word so
+        // that its own word has left the buffer).
+        cap_burst burst;
+        bit in_margin;
+        bit word_end;
+        int presented;
+        int limit;
+        int target;
+        int stored;
+        in_margin = scenario == "margin_mid_inside";
+        word_end = scenario == "margin_mid_word_end";
+        burst = new_burst(0);
+        burst.length = 4 * RING_SAMPLES;
+        burst.valid_percent = 50;
+        burst.gap = 2;
+        burst.index = REPLAY_LEAD + 6;
+        replay_ready_percent = 100;
+        fork
+          run_plan();
+          begin
+            while (windows[0].sent < RING_SAMPLES + 101 || replaying != 0) @(posedge clk);
+            if (word_end) stall_word_end = 1;
+            else replay_stall = 1;
+            do @(posedge clk); while (!(replay.valid && !replay.ready));
+            replay_stall   = 1;
+            stall_word_end = 0;
+            repeat (10) @(posedge clk);
+            presented = burst.index - REPLAY_LEAD + windows[0].beats;
+            check(!word_end || presented % 4 == 3, $sformatf(
+                  "beat %0d presented, not the last of its word", presented));
+            limit  = 4 * ((presented + 1) / 4 + REPLAY_BUFFER_WORDS) + RING_SAMPLES;
+            target = in_margin ? limit - 9 : limit + 3;
+            $display("cap tb: beat %0d presented, drops from sample %0d, writer goes to %0d",
+                     presented, limit, target);
+            check(windows[0].sent < target, $sformatf(
+                  "writer at %0d, past the target %0d", windows[0].sent, target));
+            hold_at = target;
+            while (windows[0].sent != target) @(posedge clk);
+            repeat (100) @(posedge clk);
+            check(evt_samples == (in_margin ? 0 : 3), $sformatf(
+                  "%0d samples dropped with beat %0d presented and %0d sent, expected %0d",
+                  evt_samples,
+                  presented,
+                  target,
+                  in_margin ? 0 : 3
+                  ));
+            replay_stall = 0;
+            hold_at = 1 << 30;
+          end
+        join
+        stored = burst.index - REPLAY_LEAD + windows[0].beats;
+        if (in_margin) begin
+          check(!windows[0].end_overrun && stored == burst.length, $sformatf(
+                "window stored %0d of %0d samples, overrun %0d",
+                stored,
+                burst.length,
+                windows[0].end_overrun
+                ));
+        end else begin
+          check(windows[0].end_overrun && stored == limit, $sformatf(
+                "window stored %0d samples, overrun %0d, expected %0d and an overrun",
+                stored,
+                windows[0].end_overrun,
+                limit
+                ));
+          check(windows[0].end_overrun_count >= 3 && windows[0].end_overrun_count == evt_samples,
+                $sformatf(
+                "END counts %0d dropped samples, events %0d",
+                windows[0].end_overrun_count,
+                evt_samples
+                ));
+        end
       end
       "reset": begin
         make_random_plan(14, 0);
