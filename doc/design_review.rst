@@ -188,8 +188,9 @@ added the cases marked L, whose fixes are in the specification.
        replay stay under ``RING_SAMPLES`` - 8 in every clock, not on average.
        One word covers the check on each word's first sample, the other the
        release's two clocks and a port wait at one sample per clock.
-     - none yet: no test starts a replay within two words of a full ring
-       (listed as ``cap_long_window_start_margin``)
+     - ``cap_margin_start_inside``, ``cap_margin_start_outside`` (START with
+       two words free and with fewer); ``cap_margin_mid_inside``,
+       ``cap_margin_mid_outside`` (mid-window, just inside and just outside)
    * - L-2
      - A 1,024-sample ring, a 4,096-sample window from word 0, and the timing
        loop stalling with beat 1,117 (word 279) presented while the front end
