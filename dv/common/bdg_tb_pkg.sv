@@ -9,6 +9,7 @@ package bdg_tb_pkg;
   `include "bdg_tb_burst.svh"
   `include "bdg_tb_drivers.svh"
   `include "bdg_tb_regs.svh"
+  `include "bdg_tb_timing_loop.svh"
   `include "bdg_tb_rx_model.svh"
   `include "bdg_tb_cover.svh"
   `include "bdg_tb_host.svh"
