@@ -252,13 +252,17 @@ class bdg_acq_model;
 
 endclass
 
-// Symbol-domain tracking: Farrow interpolation with a Gardner loop, carrier loop with a
-// data-aided detector on known symbols, unique-word ambiguity, SNR and LLRs
+// Symbol-domain tracking: the timing loop, then a carrier loop with a data-aided detector on
+// known symbols, unique-word ambiguity, SNR and LLRs
 class bdg_track_model;
 
-  // Loop settings, per symbol
-  real tim_kp = 0.01;
-  real tim_ki = 0.0001;
+  // Timing loop, off until its gains are set
+  bdg_tb_timing_loop timing;
+
+  // Carrier loop gains per radian, on known symbols (pre) and elsewhere
+  real pre_k1 = 0.05;
+  real pre_k2 = 0.001;
+  real pre_k3 = 0.0;
   real pll_k1 = 0.05;
   real pll_k2 = 0.001;
   real pll_k3 = 0.0;
@@ -276,86 +280,41 @@ class bdg_track_model;
   real signal_amp;
   real noise_var;
 
-  static function real cubic(real xm1, real x0, real x1, real x2, real mu);
-    real c0;
-    real c1;
-    real c2;
-    real c3;
-    c0 = x0;
-    c1 = -xm1 / 3.0 - x0 / 2.0 + x1 - x2 / 6.0;
-    c2 = xm1 / 2.0 - x0 + x1 / 2.0;
-    c3 = -xm1 / 6.0 + x0 / 2.0 - x1 / 2.0 + x2 / 6.0;
-    return ((c3 * mu + c2) * mu + c1) * mu + c0;
-  endfunction
-
-  function void interp(bdg_cvec x, real pos, output real re, output real im);
-    int  base;
-    real mu;
-    base = int'($floor(pos));
-    mu   = pos - real'(base);
-    if (base < 1 || base + 2 >= x.size()) begin
-      re = 0.0;
-      im = 0.0;
-      return;
-    end
-    re = cubic(x.re[base-1], x.re[base], x.re[base+1], x.re[base+2], mu);
-    im = cubic(x.im[base-1], x.im[base], x.im[base+1], x.im[base+2], mu);
+  function new();
+    timing = new();
   endfunction
 
   // known[k] holds the known symbol (or 0 where unknown); count symbols from start_pos
   // (samples at 2 per symbol), carrier seeded with freq (cycles per symbol) and phase (cycles)
   function void run(bdg_cvec x, real start_pos, real freq, real phase, int count, real known_re[],
                     real known_im[], bit qpsk_from[], int uw_at[$], real uw_re[]);
-    real pos;
-    real period;
-    real tim_int;
     real theta;
     real f_int;
     real r_int;
-    real yr;
-    real yi;
-    real mr;
-    real mi;
-    real pr;
-    real pi_;
     real dr;
     real di;
+    real mr;
+    real mi;
     real err;
-    real ter;
-    real prev_r;
-    real prev_i;
     real corr_r;
     real corr_i;
     int  rot;
     int  uw_next;
-    real tr;
     sym_re = new[count];
     sym_im = new[count];
     phase_err = new[count];
     theta_hist = new[count];
-    pos = start_pos;
-    period = 2.0;
-    tim_int = 0.0;
+    timing.run(x, start_pos, count, known_re);
+
     theta = 2.0 * bdg_dsp::pi() * phase;
     f_int = 2.0 * bdg_dsp::pi() * freq;
     r_int = 0.0;
-    prev_r = 0.0;
-    prev_i = 0.0;
     slips = 0;
     rot = 0;
     uw_next = 0;
     for (int k = 0; k < count; k++) begin
-      interp(x, pos, yr, yi);
-      interp(x, pos - period / 2.0, mr, mi);
-
-      // Gardner on the derotated samples
-      dr = yr * $cos(-theta) - yi * $sin(-theta);
-      di = yr * $sin(-theta) + yi * $cos(-theta);
-      pr = mr * $cos(-theta) - mi * $sin(-theta);
-      pi_ = mr * $sin(-theta) + mi * $cos(-theta);
-      ter = (k > 0) ? (pr * (prev_r - dr) + pi_ * (prev_i - di)) : 0.0;
-      prev_r = dr;
-      prev_i = di;
+      dr = timing.on_re[k] * $cos(-theta) - timing.on_im[k] * $sin(-theta);
+      di = timing.on_re[k] * $sin(-theta) + timing.on_im[k] * $cos(-theta);
 
       // Unique word: rotate by the nearest quarter turn, counted as a slip when nonzero
       if (uw_next < uw_at.size() && k == uw_at[uw_next] + 63) begin
@@ -395,14 +354,15 @@ class bdg_track_model;
       phase_err[k] = err;
 
       // Third-order carrier loop
-      r_int += pll_k3 * err;
-      f_int += pll_k2 * err + r_int;
-      theta += pll_k1 * err + f_int;
-
-      // Second-order timing loop
-      tim_int += tim_ki * ter;
-      tr = tim_kp * ter + tim_int;
-      pos += period + tr;
+      if (known_re[k] != 0.0 || known_im[k] != 0.0) begin
+        r_int += pre_k3 * err;
+        f_int += pre_k2 * err + r_int;
+        theta += pre_k1 * err + f_int;
+      end else begin
+        r_int += pll_k3 * err;
+        f_int += pll_k2 * err + r_int;
+        theta += pll_k1 * err + f_int;
+      end
     end
   endfunction
 

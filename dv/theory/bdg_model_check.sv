@@ -161,8 +161,6 @@ module bdg_model_check;
     trk.pll_k1 = g1;
     trk.pll_k2 = g2;
     trk.pll_k3 = g3;
-    trk.tim_kp = 0.0;
-    trk.tim_ki = 0.0;
 
     // Two samples per symbol with the symbol on even samples and zero between, so the
     // interpolator returns the symbol exactly and the timing loop is off

@@ -358,14 +358,17 @@ class bdg_top_env;
       for (int k = 0; k < 64; k++) qpsk_from[at+k] = 0;
       at += 64 + b.code.payload_symbols();
     end
+    // Loop bandwidths of the profile, with the preamble's rate gain at 0 as it is programmed
     trk = new();
-    trk.pll_k1 = 0.05;
-    trk.pll_k2 = 0.002;
-    trk.pll_k3 = 0.0;
-    trk.tim_kp = 0.0;
-    trk.tim_ki = 0.0;
+    bdg_profile_cfg::third_order(prof.pll_pre_bn, trk.pre_k1, trk.pre_k2, trk.pre_k3);
+    trk.pre_k3 = 0.0;
+    bdg_profile_cfg::third_order(prof.pll_trk_bn, trk.pll_k1, trk.pll_k2, trk.pll_k3);
+    trk.timing.delay = 8;  // loop delay of the timing unit
+    trk.timing.set_bandwidth(prof.tim_bn, prof.nominal_esn0_db);
     trk.run(win, res.index, res.freq, res.phase, total, known_re, known_im, qpsk_from, uw_at,
             uw_re);
+    $display("model: burst %0d timing rate %.3e samples per symbol (truth %.3e)", b.burst_id,
+             trk.timing.rate, 2.0e-6 * real'(b.rate_error_ppm));
     void'(trk.snr_known(known_re, known_im, prof.preamble_len / 2, prof.preamble_len));
     e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
 
@@ -1132,8 +1135,7 @@ class bdg_top_env;
   endtask
 
   // One burst of many codewords at the reference mode, by default 40 codewords of r12_k1024 in
-  // QPSK (43,904 symbols). The model tracks no timing, so the symbol-rate error is held to
-  // 2 ppm, which drifts 0.11 symbol over 52,800 symbols.
+  // QPSK (43,904 symbols), with a symbol-rate error of at most 2 ppm.
   task automatic test_long_burst();
     bdg_burst b[$];
     bdg_expect e;
