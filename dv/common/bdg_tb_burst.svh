@@ -99,6 +99,10 @@ class bdg_burst;
   real symbol_period;
   real esn0_db;
 
+  // Es/N0 of the sent samples over the second half of the preamble, set with the model's
+  // prediction. It differs from esn0_db by the noise of those few symbols.
+  real pre_esn0_db;
+
   // Symbols and frames
   real sym_re[];
   real sym_im[];

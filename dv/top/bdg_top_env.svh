@@ -265,6 +265,66 @@ class bdg_top_env;
     return n0 + k - d;
   endfunction
 
+  // Es/N0 of the sent samples over symbols [first, last): the burst's signal and the noise
+  // apart, each through the front end at a fixed gain, at the true symbol instants
+  function real realized_esn0(bdg_burst b, longint n0, int skip, real truth_index, int first,
+                              int last);
+    bdg_fe_model fe;
+    bdg_cvec x;
+    bdg_cvec clean;
+    bdg_cvec noise;
+    bdg_cvec y_signal;
+    bdg_cvec y_noise;
+    int decimation;
+    int count;
+    real period;
+    real t;
+    real sr;
+    real si;
+    real nr;
+    real ni;
+    real amp;
+    real power;
+    bit noise_on;
+
+    decimation = prof.cic_ratio * (prof.hb_enable ? 2 : 1);
+    period = 2.0 * b.symbol_period / air.clocks_per_symbol();
+    count = (skip + int'(truth_index + period * real'(last)) + 64) * decimation;
+    x = new();
+    iq.samples(n0, count, x);
+    clean = new();
+    noise_on = air.noise_on;
+    air.noise_on = 0;
+    iq.samples(n0, count, clean);
+    air.noise_on = noise_on;
+    noise = new(count);
+    foreach (noise.re[n]) begin
+      noise.re[n] = x.re[n] - clean.re[n];
+      noise.im[n] = x.im[n] - clean.im[n];
+    end
+
+    fe = new();
+    fe.set_profile(prof);
+    fe.agc_hold = 1;
+    y_signal = new();
+    y_noise = new();
+    fe.run(clean, b.predicted_freq * air.clocks_per_sample,
+           b.predicted_rate * air.clocks_per_sample * air.clocks_per_sample, y_signal);
+    fe.run(noise, 0.0, 0.0, y_noise);
+
+    amp   = 0.0;
+    power = 0.0;
+    for (int k = first; k < last; k++) begin
+      t = real'(skip) + truth_index + period * real'(k);
+      bdg_tb_timing_loop::value_at(y_signal, t, sr, si);
+      bdg_tb_timing_loop::value_at(y_noise, t, nr, ni);
+      amp += $sqrt(sr * sr + si * si);
+      power += nr * nr + ni * ni;
+    end
+    amp /= real'(last - first);
+    return 10.0 * $log10(amp * amp * real'(last - first) / power);
+  endfunction
+
   function void predict(bdg_expect e);
     bdg_burst b;
     bdg_fe_model fe;
@@ -371,6 +431,10 @@ class bdg_top_env;
              trk.timing.rate, 2.0e-6 * real'(b.rate_error_ppm));
     void'(trk.snr_known(known_re, known_im, prof.preamble_len / 2, prof.preamble_len));
     e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
+    b.pre_esn0_db =
+        realized_esn0(b, n0, skip, truth_index, prof.preamble_len / 2, prof.preamble_len);
+    $display("model: burst %0d preamble SNR %.2f dB, sent %.2f dB over the same symbols",
+             b.burst_id, e.model_snr_db, b.pre_esn0_db);
 
     // Header, bit-exact decision on the model's soft symbols
     foreach (header[i]) header[i] = 0.0;
@@ -720,11 +784,12 @@ class bdg_top_env;
     sb.check(
         e.model_header == e.burst.modcod_index, $sformatf(
         "model: burst %0d header %0d, sent %0d", e.burst_id, e.model_header, e.burst.modcod_index));
-    sb.check(bdg_dsp::abs_real(e.model_snr_db - e.burst.esn0_db) <= 1.5, $sformatf(
-             "model: burst %0d preamble SNR %.2f dB, sent %.2f dB",
+    sb.check(bdg_dsp::abs_real(e.model_snr_db - e.burst.pre_esn0_db) <= 1.5, $sformatf(
+             "model: burst %0d preamble SNR %.2f dB, sent %.2f dB (%.2f dB over the estimate's symbols)",
              e.burst_id,
              e.model_snr_db,
-             e.burst.esn0_db
+             e.burst.esn0_db,
+             e.burst.pre_esn0_db
              ));
     if (need_decode)
       foreach (e.model_parity_ok[c])
