@@ -157,6 +157,16 @@ class bdg_acq_model;
     return (k < fft_size / 2) ? k : k - fft_size;
   endfunction
 
+  function bit searched(int k);
+    return bin_of(k) <= bin_limit && bin_of(k) >= -bin_limit;
+  endfunction
+
+  // Peak offset of a parabola through three cells, 0 when they are equal
+  static function real parabola(real left, real peak, real right);
+    if (left - 2.0 * peak + right == 0.0) return 0.0;
+    return 0.5 * (left - right) / (left - 2.0 * peak + right);
+  endfunction
+
   // x holds the window at 2 samples per symbol; sign_add uses only the preamble's sign,
   // as the lanes do
   function void search(bdg_cvec x, bdg_acq_result res);
@@ -170,8 +180,10 @@ class bdg_acq_model;
     real power;
     real neigh;
     int idx;
-    real left;
-    real right;
+    real left_t;
+    real right_t;
+    real left_f;
+    real right_f;
     real delta;
     real best_re;
     real best_im;
@@ -203,7 +215,7 @@ class bdg_acq_model;
       for (int k = 0; k < fft_size; k++) begin
         power = sr[k] * sr[k] + si[k] * si[k];
         grid[h*fft_size+k] = power;
-        if (bin_of(k) > bin_limit || bin_of(k) < -bin_limit) continue;
+        if (!searched(k)) continue;
         total += power;
         cells++;
         if (power > best) begin
@@ -216,12 +228,13 @@ class bdg_acq_model;
       end
     end
 
-    // Neighbourhood of the peak: itself and its timing and frequency neighbours
-    neigh = best;
-    if (best_h > 0) neigh += grid[(best_h-1)*fft_size+best_k];
-    if (best_h < hyp_count - 1) neigh += grid[(best_h+1)*fft_size+best_k];
-    neigh += grid[best_h*fft_size+(best_k+1)%fft_size];
-    neigh += grid[best_h*fft_size+(best_k+fft_size-1)%fft_size];
+    // Neighbours of the peak, 0 where the cell was not searched
+    left_t = (best_h > 0) ? grid[(best_h-1)*fft_size+best_k] : 0.0;
+    right_t = (best_h < hyp_count - 1) ? grid[(best_h+1)*fft_size+best_k] : 0.0;
+    left_f = searched((best_k + fft_size - 1) % fft_size) ?
+        grid[best_h*fft_size+(best_k+fft_size-1)%fft_size] : 0.0;
+    right_f = searched((best_k + 1) % fft_size) ? grid[best_h*fft_size+(best_k+1)%fft_size] : 0.0;
+    neigh = best + left_t + right_t + left_f + right_f;
 
     res.peak = best;
     res.noise_sum = total - neigh;
@@ -230,21 +243,9 @@ class bdg_acq_model;
     res.hyp = best_h;
     res.bin = bin_of(best_k);
 
-    // Parabolic interpolation, skipped on a missing side
-    res.index = real'(best_h);
-    if (best_h > 0 && best_h < hyp_count - 1) begin
-      left  = grid[(best_h-1)*fft_size+best_k];
-      right = grid[(best_h+1)*fft_size+best_k];
-      if (left - 2.0 * best + right != 0.0) begin
-        delta = 0.5 * (left - right) / (left - 2.0 * best + right);
-        res.index += delta;
-      end
-    end
-    left  = grid[best_h*fft_size+(best_k+fft_size-1)%fft_size];
-    right = grid[best_h*fft_size+(best_k+1)%fft_size];
-    delta = 0.0;
-    if (res.bin > -bin_limit && res.bin < bin_limit && left - 2.0 * best + right != 0.0)
-      delta = 0.5 * (left - right) / (left - 2.0 * best + right);
+    // Parabolic interpolation on both axes
+    res.index = real'(best_h) + parabola(left_t, best, right_t);
+    delta = parabola(left_f, best, right_f);
     res.freq = (real'(res.bin) + delta) / real'(fft_size * seg_len);
     res.phase = $atan2(best_im, best_re) / (2.0 * bdg_dsp::pi());
     res.amplitude = $sqrt(best) / real'(preamble_len);
