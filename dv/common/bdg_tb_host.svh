@@ -85,6 +85,7 @@ class bdg_expect;
   real model_index;
   bit model_detect;
   real model_cfar_ratio;
+  real model_freq;
   real truth_index;
   real truth_arrival;
   real expected_arrival;

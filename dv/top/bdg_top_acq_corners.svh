@@ -16,12 +16,15 @@ endfunction
 task automatic run_offsets(int offsets[$]);
   bdg_burst b[$];
   bdg_expect e;
+  bdg_expect planned[$];
   bdg_status_rec record;
   longint unsigned s;
   longint unsigned n;
   int limit;
   int detectable;
   int signed_bin;
+  real design_bins;
+  real model_bins;
 
   unpadded_profile();
   codes.push_back(shipped_code(0, 1, 2));
@@ -61,6 +64,7 @@ task automatic run_offsets(int offsets[$]);
                ));
     end
     sb.add(e);
+    planned.push_back(e);
     s += n + 64'(int'(256.0 * air.clocks_per_symbol()));
   end
   directed_program(b);
@@ -70,11 +74,21 @@ task automatic run_offsets(int offsets[$]);
   expect_reg(REG_CNT_OPENED, 32'hFFFF_FFFF, 32'(offsets.size()), "CNT_OPENED");
   expect_reg(REG_CNT_DETECTED, 32'hFFFF_FFFF, 32'(detectable), "CNT_DETECTED");
 
-  // Every search keeps its peak within the bin limit, detected or not
-  for (int i = 0; i < sb.status_seen; i++) begin
+  // Every search keeps its peak within the bin limit, detected or not. The frequency is held
+  // to the model's search on the same samples, because the scoreboard's 0.5 bin passes a
+  // carrier on a bin edge without any interpolation.
+  for (int i = 0; i < sb.status_seen && i < planned.size(); i++) begin
     record = host.parse_status(64 * i);
     signed_bin = (record.peak_bin < prof.fft_size() / 2) ? record.peak_bin :
           record.peak_bin - prof.fft_size();
+    design_bins = real'(record.freq) / 4294967296.0 / prof.bin_cycles_per_symbol();
+    model_bins = planned[i].model_freq / prof.bin_cycles_per_symbol();
+    sb.check(bdg_dsp::abs_real(design_bins - model_bins) <= 0.05, $sformatf(
+             "burst %0d: acquisition frequency %.4f bins, model %.4f bins within 0.05",
+             record.burst_id,
+             design_bins,
+             model_bins
+             ));
     sb.check(signed_bin <= prof.bin_limit && signed_bin >= -prof.bin_limit, $sformatf(
              "burst %0d: peak bin %0d beyond the bin limit %0d",
              record.burst_id,

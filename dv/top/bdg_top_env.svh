@@ -392,6 +392,7 @@ class bdg_top_env;
     truth_index = (b.arrival_time - (iq.t0 + real'(nw) * air.clocks_per_sample)) /
         (2.0 * air.clocks_per_sample);
     e.model_index = res.index;
+    e.model_freq = res.freq;
     e.model_detect = res.detect;
     e.truth_index = truth_index;
     e.truth_arrival = real'(b.win_start) + truth_index * prof.sample_period_clocks();
