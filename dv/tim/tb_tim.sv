@@ -227,6 +227,8 @@ module tb_tim;
   int model_sample[$];
   longint model_r[$];
   longint model_integ[$];
+  longint model_excess[$];
+  bit model_held[$];
   int model_ahead[$];
 
   // Detector error of each symbol, linearized in the instants of its
@@ -347,6 +349,14 @@ module tb_tim;
     return 6.0 * x0 + ((c3 * mu + c2) * mu + c1) * mu;
   endfunction
 
+  // A value whose four taps are zero on both rails is exactly zero at any mu, in the design
+  // as in the model
+  function automatic bit zero_taps(int base);
+    for (int n = base - 1; n <= base + 2; n++)
+    if (input_rail(n, 1'b0) != 0.0 || input_rail(n, 1'b1) != 0.0) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Slope of the same value per sample
   function automatic real interpolate_slope(int base, int mu16, bit q_rail);
     real xm = input_rail(base - 1, q_rail);
@@ -380,7 +390,7 @@ module tb_tim;
     bit diverged = 1'b0;
     longint y_i[$], y_q[$], m_i[$], m_q[$];
     real y_slope_i[$], y_slope_q[$], m_slope_i[$], m_slope_q[$];
-    bit y_exact[$], m_exact[$];
+    bit y_exact[$], m_exact[$], y_zero[$], m_zero[$];
     int k = 0;
     int np = start_desc.prof.acq.preamble_len;
     model_i.delete();
@@ -396,6 +406,7 @@ module tb_tim;
     model_sample.delete();
     model_r.delete();
     model_integ.delete();
+    model_excess.delete();
     model_ahead.delete();
     // Midpoint before symbol 0 is never used
     m_i.push_back(0);
@@ -403,6 +414,7 @@ module tb_tim;
     m_slope_i.push_back(0.0);
     m_slope_q.push_back(0.0);
     m_exact.push_back(1'b1);
+    m_zero.push_back(1'b1);
     for (int n = 0; n < in_i.size(); n++) begin
       if (r < ONE) begin
         int mu16 = int'((r >> 16) & 64'hffff);
@@ -421,6 +433,7 @@ module tb_tim;
         y_slope_i.push_back(interpolate_slope(n - 2, mu16, 1'b0));
         y_slope_q.push_back(interpolate_slope(n - 2, mu16, 1'b1));
         y_exact.push_back(mu16 == 0);
+        y_zero.push_back(zero_taps(n - 2));
 
         // Gardner error, gated over the preamble
         bit_now = lfsr[0];
@@ -442,7 +455,7 @@ module tb_tim;
           // then on every value may be 1 LSB off the formula, the model's
           // rounding another half LSB, and the quantized mu one step.
           if (!(y_exact[k] && y_exact[k-1] && m_exact[k])) diverged = 1'b1;
-          if (diverged)
+          if (diverged && !(y_zero[k] && y_zero[k-1] && m_zero[k]))
             bound = (rail_error_bound(
                 m_i[k], d_i, y_slope_i[k], y_slope_i[k-1], m_slope_i[k]
             ) + rail_error_bound(
@@ -461,6 +474,8 @@ module tb_tim;
         u = integ - gain_term(e_late, start_desc.prof.tim.ki);
         integ = (u > INT_LIMIT) ? INT_LIMIT : (u < -INT_LIMIT) ? -INT_LIMIT : u;
         model_integ.push_back(integ);
+        model_excess.push_back(
+            (u > INT_LIMIT) ? u - INT_LIMIT : (u < -INT_LIMIT) ? -INT_LIMIT - u : 0);
         period = (64'sd2 << 32) + u - gain_term(e_late, start_desc.prof.tim.kp);
 
         // Midpoint to the next symbol, floor(s) samples after this one.
@@ -475,6 +490,7 @@ module tb_tim;
           m_slope_i.push_back(interpolate_slope(n - 2 + ahead, mu_mid, 1'b0));
           m_slope_q.push_back(interpolate_slope(n - 2 + ahead, mu_mid, 1'b1));
           m_exact.push_back(mu_mid == 0);
+          m_zero.push_back(zero_taps(n - 2 + ahead));
           model_ahead.push_back(ahead);
           if (ahead >= 2) model_far_midpoints++;
           if (ahead > model_farthest) model_farthest = ahead;
@@ -501,18 +517,25 @@ module tb_tim;
 
   // Change of the last integrator after a unit step into the integrator or
   // into the period of symbol first, through the loop linearized along the
-  // model's trajectory
-  function automatic real loop_response(int first, bit into_period, real ki, real kp);
+  // model's trajectory. Where the model's integrator is held at its limit the
+  // step leaves the integrator, but not the period of that symbol. The change
+  // of u at every symbol goes to reach.
+  function automatic real loop_response(int first, bit into_period, real ki, real kp,
+                                        ref real reach[$]);
     real late_error[8] = '{default: 0.0};
-    real d_integ = 0.0, d_period = 0.0;
+    real d_integ = 0.0, d_period = 0.0, d_u = 0.0;
     real d_time = 0.0, d_time_prev = 0.0, d_period_prev = 0.0;
+    reach.delete();
+    for (int k = 0; k < first; k++) reach.push_back(0.0);
     for (int k = first; k < slope_now.size(); k++) begin
       real d_error = slope_now[k] * d_time + slope_prev[k] * d_time_prev + slope_period[k] * d_period_prev;
       real late = late_error[k%8];
       late_error[k%8] = d_error;
-      d_integ -= ki * late;
-      if (k == first && !into_period) d_integ += 1.0;
-      d_period = d_integ - kp * late;
+      d_u = d_integ - ki * late;
+      if (k == first && !into_period) d_u += 1.0;
+      reach.push_back(d_u);
+      d_integ  = model_held[k] ? 0.0 : d_u;
+      d_period = d_u - kp * late;
       if (k == first && into_period) d_period += 1.0;
       d_time_prev   = d_time;
       d_period_prev = d_period;
@@ -528,24 +551,51 @@ module tb_tim;
   // the shares is the worst case and lies far above a fault of one or two
   // loop steps, so the check treats the errors as independent and spread
   // evenly over their bounds and allows six standard deviations of their sum.
+  // A symbol counts as held at the integrator's limit only where the model's
+  // u passes the limit by more than the worst case of the shares there, and
+  // the tolerance is worked out again until the held symbols settle.
   function automatic void rate_tolerance();
     real ki = real'(start_desc.prof.tim.ki.mant) / (2.0 ** start_desc.prof.tim.ki.shift);
     real kp = real'(start_desc.prof.tim.kp.mant) / (2.0 ** start_desc.prof.tim.kp.shift);
-    real worst = 0.0, variance = 0.0;
-    for (int j = 1; j + 8 < slope_now.size(); j++) begin
-      if (error_bound[j] > 0.0) begin
-        real via_integ = loop_response(j + 8, 1'b0, ki, kp);
-        real via_period = loop_response(j + 8, 1'b1, ki, kp);
-        real gain = absolute(ki * via_integ + kp * via_period);
-        real floors = absolute(via_integ) + absolute(via_period);
-        real share = error_bound[j] * gain + floors;
-        worst += share;
-        variance += share * share / 3.0;
+    real worst, variance;
+    real reach_worst[$];
+    real via_integ_reach[$];
+    real via_period_reach[$];
+    bit settled = 1'b0;
+    model_held.delete();
+    foreach (model_excess[k]) model_held.push_back(model_excess[k] > 0);
+    for (int pass = 0; pass < 8 && !settled; pass++) begin
+      worst = 0.0;
+      variance = 0.0;
+      reach_worst.delete();
+      foreach (model_excess[k]) reach_worst.push_back(0.0);
+      for (int j = 1; j + 8 < slope_now.size(); j++) begin
+        if (error_bound[j] > 0.0) begin
+          real via_integ = loop_response(j + 8, 1'b0, ki, kp, via_integ_reach);
+          real via_period = loop_response(j + 8, 1'b1, ki, kp, via_period_reach);
+          real gain = absolute(ki * via_integ + kp * via_period);
+          real floors = absolute(via_integ) + absolute(via_period);
+          real share = error_bound[j] * gain + floors;
+          worst += share;
+          variance += share * share / 3.0;
+          for (int k = j + 8; k < reach_worst.size(); k++) begin
+            real reach_gain = absolute(ki * via_integ_reach[k] + kp * via_period_reach[k]);
+            real reach_floors = absolute(via_integ_reach[k]) + absolute(via_period_reach[k]);
+            reach_worst[k] += error_bound[j] * reach_gain + reach_floors;
+          end
+        end
+      end
+      settled = 1'b1;
+      foreach (model_held[k])
+      if (model_held[k] && real'(model_excess[k]) <= reach_worst[k]) begin
+        model_held[k] = 1'b0;
+        settled = 1'b0;
       end
     end
     model_rate_worst = longint'($ceil(worst));
     model_rate_tol   = longint'($ceil(6.0 * $sqrt(variance)));
     if (model_rate_tol > model_rate_worst) model_rate_tol = model_rate_worst;
+    if (!settled) model_rate_tol = 2 * INT_LIMIT;
   endfunction
 
   function automatic real absolute(real value);
@@ -595,6 +645,12 @@ module tb_tim;
   endtask
 
   task automatic check_model_rate(string label);
+    check(model_rate_tol < INT_LIMIT, $sformatf(
+          "%s: tim_rate tolerance %0d is not below the integrator's limit %0d, so it cannot fail",
+          label,
+          model_rate_tol,
+          INT_LIMIT
+          ));
     check(
         longint'(end_desc.res.tim_rate) >= model_rate - model_rate_tol &&
         longint'(end_desc.res.tim_rate) <= model_rate + model_rate_tol,
