@@ -50,11 +50,19 @@ specification, so that each stage can be checked with a stated tolerance:
      - Segment sums by preamble sign over 2W hypotheses, zero-padded FFT of N
        points, magnitude squared, peak and neighbours within the bin limit,
        the CFAR test ``C x peak > alpha x (S - E)`` and parabolic
-       interpolation on both axes.
-   * - Tracking
-     - Cubic Farrow interpolation, Gardner timing loop, carrier loop with a
-       data-aided detector on known symbols and a decision-directed (or
-       Costas) detector elsewhere, third-order loop filter, unique-word
+       interpolation on both axes, with a neighbour that was not searched
+       taken as 0.
+   * - Timing
+     - Cubic interpolation at two samples per symbol, Gardner detector
+       forced to 0 between equal preamble symbols, second-order loop at the
+       profile's ``tim_bn`` with the unit's loop delay of 8 symbols, started
+       at the acquisition index with no rate error. The detector is divided
+       by the mean on-time power, so the loop gain follows neither the AGC
+       nor the burst's level.
+   * - Carrier
+     - Data-aided detector on the preamble and decision-directed (or Costas)
+       detector elsewhere, third-order loop at the profile's preamble and
+       tracking bandwidths (rate gain 0 on the preamble), unique-word
        quarter-turn resolution.
    * - Demapper
      - Data-aided Es/N0 over the second half of the preamble, M2M4, and 6-bit
@@ -225,8 +233,19 @@ loop lost the burst when a decode fails.
 
 Before any expectation is used the model must recover the burst itself:
 detection, index within half a sample of the truth, the header index, the
-preamble SNR within 1.5 dB and every codeword decoded. A test fails if the
-model fails, so a broken generator cannot pass silently.
+preamble SNR and every codeword decoded. A test fails if the model fails, so
+a broken generator cannot pass silently.
+
+The preamble SNR is held within 1.5 dB of the Es/N0 that the sent samples
+have over the same 128 symbols, not of the generator's setting. We take the
+burst's signal and the noise apart, run each through the front end at a
+fixed gain, and compare them at the true symbol instants. Over so few
+symbols the noise alone moves Es/N0 by about 0.4 dB (one standard
+deviation). In ``top_random_in_turn`` under the simulator a burst sent at
+7.60 dB had 6.47 dB over those symbols and 7.51 dB over its payload, and
+over its first seven bursts the model's estimate was 0.26 to 0.56 dB below
+the realized value, because of its loop jitter and the AGC still settling
+over the preamble.
 
 Tests
 -----
@@ -279,8 +298,8 @@ simulators, so the bursts also differ between them.
        N = 64, see Acquisition corner cases below) with residual carriers
        of +4.5 and -2.5 bins, no residual rate
      - Every frame and status record, the acquisition frequency within
-       0.5 bin, the opened and detected counters, and every peak bin within
-       the bin limit
+       0.05 bin of the model's search on the same samples, the opened and
+       detected counters, and every peak bin within the bin limit
    * - ``top_acq_search_limit``
      - Four such bursts at +7.7, +9, -7.7 and -9 bins with a bin limit of 8
      - The bursts 0.3 bin inside the limit detected and decoded, with every
@@ -449,8 +468,7 @@ simulators, so the bursts also differ between them.
        modulation
      - As ``top_random``
 
-The long bursts use a symbol-rate error of at most 2 ppm, which drifts the
-model (it tracks no timing) by 0.11 symbol over 52,800 symbols. A window may
+The long bursts use a symbol-rate error of at most 2 ppm. A window may
 be longer than the capture ring, because the replay releases each word once
 it has read it (Capture ring, section Release). A replay that falls more than
 two words short of a whole ring behind the front end overruns (Capture ring,
@@ -526,7 +544,7 @@ testbench for control's own latency.
 The random test's modcod entries and their Es/N0 ranges (hundredths of a
 dB) are these. A draw outside the drawn entry's range, or with a
 symbol-rate error that drifts more than 0.13 symbol over the burst, is
-drawn again, because the model runs no timing loop.
+drawn again.
 
 .. list-table::
    :header-rows: 1
@@ -577,8 +595,8 @@ simulators, which draw different bursts.
 
 A carrier inside the limit by 0.3 bin peaks in the last searched bin, and
 its upper frequency neighbour is missing, so the interpolation can only
-pull the estimate inwards. The block reported 7.94 to 7.96 bins for carriers of 7.7 bins on
-either side. A carrier
+pull the estimate inwards. The block reported 7.94 to 7.96 bins for carriers
+of 7.7 bins on either side. A carrier
 one whole bin past the limit puts the last searched bin on the first null
 of the preamble's spectrum, so only noise reaches the searched cells and
 the block must report no detection. Note that a carrier between these two,
@@ -589,6 +607,16 @@ detection and is not in the test. With the two-fold zero padding of the
 reference profile the null falls two bins past the limit, and the first
 sidelobe of the segment spectrum, 13.5 dB below the peak, still reaches the
 bin before it, so a strong burst is detected there too.
+
+The block's ``acq.freq`` of every record in these two tests, detected or
+not, must lie within 0.05 bin of the model's search on the same samples.
+The scoreboard's 0.5 bin is not enough here, because on a bin edge a search
+that reports the peak bin without interpolation is only 0.5 bin off. Under
+the simulator the block was 0.0004 to 0.0037 bin from the model over the six
+bursts. Both put the bin-edge carriers at 4.38 and -2.48 bins, since a
+parabola through a sinc-shaped peak does not reach the edge. A copy of the
+model that skips the interpolation at the bin limit fails the check on the
++7.7-bin burst (8.0 bins against the block's 7.94).
 
 Sustained throughput
 --------------------
@@ -945,9 +973,13 @@ Limitations
   so the decoder stops after 4 or 5 iterations. ``top_throughput_cap`` runs
   every codeword to the cap, but on payloads that are no codeword, so a
   codeword that converges late (for example in iteration 24) is not
-  simulated at the top rate. Both hold the symbol-rate error to 5 ppm,
-  because the model runs no timing loop and 50 ppm would drift it 1.1
-  symbols over a 21,760-symbol burst, after which it no longer decodes.
+  simulated at the top rate.
+* The throughput tests hold the symbol-rate error to 5 ppm, the long bursts
+  to 2 ppm, and the random test's draws to 0.13 symbol of drift over a
+  burst, limits that the model needed before it had a timing loop. The
+  figures above were measured with them, so they stay until those runs are
+  made again, and only the other tests (up to 50 ppm) drive a rate error of
+  more than a few ppm through the block's timing loop.
 * The arrival-time tolerance allows 0.1 sample for the difference between
   the block's fixed-point front end and the model's floating-point one. This
   is an allowance of the model, not a figure of the specification.
