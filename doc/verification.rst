@@ -204,7 +204,8 @@ the model with these tolerances:
      - within one sample of ``peak_hyp``
      - exact rule
    * - SNR, preamble
-     - Es/N0 of the generator
+     - Es/N0 of the sent samples over the estimate's symbols (see the model
+       check below)
      - 2 dB
    * - lock and slips
      - locked, no slip

@@ -504,11 +504,11 @@ class bdg_scoreboard;
             s.peak_hyp
             ));
       snr_db = 10.0 * $log10((real'(s.snr_pre) + 0.5) / 256.0);
-      check(bdg_dsp::abs_real(snr_db - e.burst.esn0_db) <= snr_tol_db, $sformatf(
-            "%s: preamble SNR %.2f dB, generator %.2f dB within %.1f",
+      check(bdg_dsp::abs_real(snr_db - e.burst.pre_esn0_db) <= snr_tol_db, $sformatf(
+            "%s: preamble SNR %.2f dB, sent %.2f dB over the same symbols within %.1f",
             who,
             snr_db,
-            e.burst.esn0_db,
+            e.burst.pre_esn0_db,
             snr_tol_db
             ));
       check(s.locked && s.slips == 0 && !s.flags.slip, $sformatf(

@@ -51,8 +51,7 @@ function void random_table_fill();
   random_entry(8, 1, 1, 750, 950);
 endfunction
 
-// Largest symbol-rate error over a whole burst, in ppm times symbols (0.13 symbol), because
-// the model runs no timing loop
+// Largest symbol-rate error over a whole burst, in ppm times symbols (0.13 symbol)
 localparam longint RandomDriftLimit = 130_000;
 
 int random_esn0_low[$];
