@@ -1,4 +1,4 @@
-// Floating-point symbol timing loop, on symbols or chips at two samples each
+// Timing loop of the model
 
 // Cubic interpolation at two samples per unit (a symbol, or a chip in the PM mode), a Gardner
 // detector that is data-aided over a known prefix, and a second-order loop. A burst starts from
@@ -18,7 +18,7 @@ class bdg_tb_timing_loop;
   real rate_limit = 1.0 / 64.0;
 
   // The detector output is divided by the mean on-time power over about this many units, so
-  // the loop gain follows neither the AGC nor Es/N0 beyond the noise's share of that power
+  // the loop gain does not follow the AGC or the burst's level
   real power_units = 32.0;
 
   // Mean detector gain per sample of timing error after the normalization, for raised-cosine
