@@ -102,6 +102,9 @@ class bdg_burst;
   // Carrier phase step on the air from phase_step_time (clocks) on, for cycle slip tests
   real phase_step_time = 0.0;
   real phase_step_cycles = 0.0;
+  // Es/N0 of the sent samples over the second half of the preamble, set with the model's
+  // prediction. It differs from esn0_db by the noise of those few symbols.
+  real pre_esn0_db;
 
   // Symbols and frames
   real sym_re[];

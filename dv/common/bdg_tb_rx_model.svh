@@ -157,6 +157,16 @@ class bdg_acq_model;
     return (k < fft_size / 2) ? k : k - fft_size;
   endfunction
 
+  function bit searched(int k);
+    return bin_of(k) <= bin_limit && bin_of(k) >= -bin_limit;
+  endfunction
+
+  // Peak offset of a parabola through three cells, 0 when they are equal
+  static function real parabola(real left, real peak, real right);
+    if (left - 2.0 * peak + right == 0.0) return 0.0;
+    return 0.5 * (left - right) / (left - 2.0 * peak + right);
+  endfunction
+
   // x holds the window at 2 samples per symbol; sign_add uses only the preamble's sign,
   // as the lanes do
   function void search(bdg_cvec x, bdg_acq_result res);
@@ -170,8 +180,10 @@ class bdg_acq_model;
     real power;
     real neigh;
     int idx;
-    real left;
-    real right;
+    real left_t;
+    real right_t;
+    real left_f;
+    real right_f;
     real delta;
     real best_re;
     real best_im;
@@ -203,7 +215,7 @@ class bdg_acq_model;
       for (int k = 0; k < fft_size; k++) begin
         power = sr[k] * sr[k] + si[k] * si[k];
         grid[h*fft_size+k] = power;
-        if (bin_of(k) > bin_limit || bin_of(k) < -bin_limit) continue;
+        if (!searched(k)) continue;
         total += power;
         cells++;
         if (power > best) begin
@@ -216,12 +228,13 @@ class bdg_acq_model;
       end
     end
 
-    // Neighbourhood of the peak: itself and its timing and frequency neighbours
-    neigh = best;
-    if (best_h > 0) neigh += grid[(best_h-1)*fft_size+best_k];
-    if (best_h < hyp_count - 1) neigh += grid[(best_h+1)*fft_size+best_k];
-    neigh += grid[best_h*fft_size+(best_k+1)%fft_size];
-    neigh += grid[best_h*fft_size+(best_k+fft_size-1)%fft_size];
+    // Neighbours of the peak, 0 where the cell was not searched
+    left_t = (best_h > 0) ? grid[(best_h-1)*fft_size+best_k] : 0.0;
+    right_t = (best_h < hyp_count - 1) ? grid[(best_h+1)*fft_size+best_k] : 0.0;
+    left_f = searched((best_k + fft_size - 1) % fft_size) ?
+        grid[best_h*fft_size+(best_k+fft_size-1)%fft_size] : 0.0;
+    right_f = searched((best_k + 1) % fft_size) ? grid[best_h*fft_size+(best_k+1)%fft_size] : 0.0;
+    neigh = best + left_t + right_t + left_f + right_f;
 
     res.peak = best;
     res.noise_sum = total - neigh;
@@ -230,21 +243,9 @@ class bdg_acq_model;
     res.hyp = best_h;
     res.bin = bin_of(best_k);
 
-    // Parabolic interpolation, skipped on a missing side
-    res.index = real'(best_h);
-    if (best_h > 0 && best_h < hyp_count - 1) begin
-      left  = grid[(best_h-1)*fft_size+best_k];
-      right = grid[(best_h+1)*fft_size+best_k];
-      if (left - 2.0 * best + right != 0.0) begin
-        delta = 0.5 * (left - right) / (left - 2.0 * best + right);
-        res.index += delta;
-      end
-    end
-    left  = grid[best_h*fft_size+(best_k+fft_size-1)%fft_size];
-    right = grid[best_h*fft_size+(best_k+1)%fft_size];
-    delta = 0.0;
-    if (res.bin > -bin_limit && res.bin < bin_limit && left - 2.0 * best + right != 0.0)
-      delta = 0.5 * (left - right) / (left - 2.0 * best + right);
+    // Parabolic interpolation on both axes
+    res.index = real'(best_h) + parabola(left_t, best, right_t);
+    delta = parabola(left_f, best, right_f);
     res.freq = (real'(res.bin) + delta) / real'(fft_size * seg_len);
     res.phase = $atan2(best_im, best_re) / (2.0 * bdg_dsp::pi());
     res.amplitude = $sqrt(best) / real'(preamble_len);
@@ -252,13 +253,17 @@ class bdg_acq_model;
 
 endclass
 
-// Symbol-domain tracking: Farrow interpolation with a Gardner loop, carrier loop with a
-// data-aided detector on known symbols, unique-word ambiguity, SNR and LLRs
+// Symbol-domain tracking: the timing loop, then a carrier loop with a data-aided detector on
+// known symbols, unique-word ambiguity, SNR and LLRs
 class bdg_track_model;
 
-  // Loop settings, per symbol
-  real tim_kp = 0.01;
-  real tim_ki = 0.0001;
+  // Timing loop, off until its gains are set
+  bdg_tb_timing_loop timing;
+
+  // Carrier loop gains per radian, on known symbols (pre) and elsewhere
+  real pre_k1 = 0.05;
+  real pre_k2 = 0.001;
+  real pre_k3 = 0.0;
   real pll_k1 = 0.05;
   real pll_k2 = 0.001;
   real pll_k3 = 0.0;
@@ -276,86 +281,41 @@ class bdg_track_model;
   real signal_amp;
   real noise_var;
 
-  static function real cubic(real xm1, real x0, real x1, real x2, real mu);
-    real c0;
-    real c1;
-    real c2;
-    real c3;
-    c0 = x0;
-    c1 = -xm1 / 3.0 - x0 / 2.0 + x1 - x2 / 6.0;
-    c2 = xm1 / 2.0 - x0 + x1 / 2.0;
-    c3 = -xm1 / 6.0 + x0 / 2.0 - x1 / 2.0 + x2 / 6.0;
-    return ((c3 * mu + c2) * mu + c1) * mu + c0;
-  endfunction
-
-  function void interp(bdg_cvec x, real pos, output real re, output real im);
-    int  base;
-    real mu;
-    base = int'($floor(pos));
-    mu   = pos - real'(base);
-    if (base < 1 || base + 2 >= x.size()) begin
-      re = 0.0;
-      im = 0.0;
-      return;
-    end
-    re = cubic(x.re[base-1], x.re[base], x.re[base+1], x.re[base+2], mu);
-    im = cubic(x.im[base-1], x.im[base], x.im[base+1], x.im[base+2], mu);
+  function new();
+    timing = new();
   endfunction
 
   // known[k] holds the known symbol (or 0 where unknown); count symbols from start_pos
   // (samples at 2 per symbol), carrier seeded with freq (cycles per symbol) and phase (cycles)
   function void run(bdg_cvec x, real start_pos, real freq, real phase, int count, real known_re[],
                     real known_im[], bit qpsk_from[], int uw_at[$], real uw_re[]);
-    real pos;
-    real period;
-    real tim_int;
     real theta;
     real f_int;
     real r_int;
-    real yr;
-    real yi;
-    real mr;
-    real mi;
-    real pr;
-    real pi_;
     real dr;
     real di;
+    real mr;
+    real mi;
     real err;
-    real ter;
-    real prev_r;
-    real prev_i;
     real corr_r;
     real corr_i;
     int  rot;
     int  uw_next;
-    real tr;
     sym_re = new[count];
     sym_im = new[count];
     phase_err = new[count];
     theta_hist = new[count];
-    pos = start_pos;
-    period = 2.0;
-    tim_int = 0.0;
+    timing.run(x, start_pos, count, known_re);
+
     theta = 2.0 * bdg_dsp::pi() * phase;
     f_int = 2.0 * bdg_dsp::pi() * freq;
     r_int = 0.0;
-    prev_r = 0.0;
-    prev_i = 0.0;
     slips = 0;
     rot = 0;
     uw_next = 0;
     for (int k = 0; k < count; k++) begin
-      interp(x, pos, yr, yi);
-      interp(x, pos - period / 2.0, mr, mi);
-
-      // Gardner on the derotated samples
-      dr = yr * $cos(-theta) - yi * $sin(-theta);
-      di = yr * $sin(-theta) + yi * $cos(-theta);
-      pr = mr * $cos(-theta) - mi * $sin(-theta);
-      pi_ = mr * $sin(-theta) + mi * $cos(-theta);
-      ter = (k > 0) ? (pr * (prev_r - dr) + pi_ * (prev_i - di)) : 0.0;
-      prev_r = dr;
-      prev_i = di;
+      dr = timing.on_re[k] * $cos(-theta) - timing.on_im[k] * $sin(-theta);
+      di = timing.on_re[k] * $sin(-theta) + timing.on_im[k] * $cos(-theta);
 
       // Unique word: rotate by the nearest quarter turn, counted as a slip when nonzero
       if (uw_next < uw_at.size() && k == uw_at[uw_next] + 63) begin
@@ -395,14 +355,15 @@ class bdg_track_model;
       phase_err[k] = err;
 
       // Third-order carrier loop
-      r_int += pll_k3 * err;
-      f_int += pll_k2 * err + r_int;
-      theta += pll_k1 * err + f_int;
-
-      // Second-order timing loop
-      tim_int += tim_ki * ter;
-      tr = tim_kp * ter + tim_int;
-      pos += period + tr;
+      if (known_re[k] != 0.0 || known_im[k] != 0.0) begin
+        r_int += pre_k3 * err;
+        f_int += pre_k2 * err + r_int;
+        theta += pre_k1 * err + f_int;
+      end else begin
+        r_int += pll_k3 * err;
+        f_int += pll_k2 * err + r_int;
+        theta += pll_k1 * err + f_int;
+      end
     end
   endfunction
 
