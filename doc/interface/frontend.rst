@@ -127,6 +127,84 @@ off::
 The FIR computes every tap in parallel, because with ``R = 1`` its input can
 arrive every clock.
 
+Taps for PM bursts
+~~~~~~~~~~~~~~~~~~
+
+In a PM burst the front end runs at 4 samples per chip into the FIR and 2 per
+chip after the halfband, so the subcarrier's fundamental sits at half the chip
+rate, a quarter of the output sample rate. The carrier arm is at DC and the
+data arm is a square wave whose harmonics lie at odd multiples of half the
+chip rate. The FIR keeps the carrier and the fundamental with its data
+sidebands and removes the third and higher harmonics, which the output rate
+cannot carry. It is a least-squares lowpass, flat from DC to 0.75 of the chip
+rate and stopped from 1.25 of the chip rate, with the same gain at DC and at
+the fundamental so that the carrier and data arms keep their ratio.
+
+The fundamental carries 8/pi^2 of the data arm's power, so the receiver gives
+up 0.91 dB against a matched filter for the square wave. We accept this to
+keep every unit at two samples per chip. PM figures are therefore referred to
+``Es_f/N0 = (8/pi^2) sin^2(m) Es/N0``, with ``m`` the modulation index and
+``Es`` the energy of a whole symbol.
+
+``scripts/pm_fir_taps.py`` designs the taps and prints them with the response
+at the points below. The table is its output at ``R = 1`` and a DC gain of
+4.0 (sum of the 33 taps 262,144). At other CIC ratios ``--cic-ratio R`` folds
+the inverse droop into the passband, and ``--dc-gain`` sets the level.
+
+.. list-table:: PM taps, value / 2^16, tap ``i`` and ``32 - i``
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - ``fir_taps[i]``
+     - -101
+     - -161
+     - 283
+     - 603
+     - -585
+     - -1568
+     - 1006
+     - 3393
+     - -1511
+   * - i
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16 (centre)
+     -
+   * - ``fir_taps[i]``
+     - -6622
+     - 2036
+     - 12450
+     - -2499
+     - -25068
+     - 2818
+     - 82492
+     - 128212
+     -
+
+.. list-table:: Response of the PM taps at ``R = 1``, relative to DC
+   :header-rows: 1
+
+   * - Frequency (chip rates)
+     - Response
+   * - 0 to 0.75 (carrier, fundamental at 0.5)
+     - within 0.02 dB
+   * - 1.25 to 2.0 (third harmonic at 1.5)
+     - -64.8 dB or lower
+
 Halfband
 --------
 
