@@ -57,11 +57,13 @@ class bdg_plan_cover;
   bdg_frame_cg   frame_cov;
   bdg_status_cg  status_cov;
   bdg_capture_cg capture_cov;
+  bdg_pm_cover   pm_cover;
 
   function new();
     frame_cov   = new();
     status_cov  = new();
     capture_cov = new();
+    pm_cover    = new();
   endfunction
 
   function void frame(bdg_expect e, bdg_frame_rec f);
@@ -87,6 +89,7 @@ class bdg_plan_cover;
     end
     status_cov.sample(s.flags, s.frames, s.frames != s.frames_crc_ok,
                       s.frames != s.frames_parity_ok, edge_hit, limit_hit);
+    pm_cover.status(e, s);
   endfunction
 
   function void capture_wrap(bit across_wrap);

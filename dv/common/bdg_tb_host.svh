@@ -33,6 +33,7 @@ class bdg_status_rec;
   bdg_flags_t flags;
   bit detect;
   bit locked;
+  bit carrier_pm;
   int frames;
   int frames_crc_ok;
   int frames_parity_ok;
@@ -76,6 +77,9 @@ class bdg_expect;
   bdg_burst burst;
   bdg_profile_cfg prof;
   bit expect_frames;
+  bit carrier_pm;
+  bit pm_qpsk;
+  int expect_slips;
   bit model_parity_ok[$];
   int model_iterations[$];
   bit model_crc_ok[$];
@@ -365,6 +369,8 @@ class bdg_scoreboard;
         ));
     check(s.win_time == e.win_time, $sformatf(
           "%s: window time %0d, expected %0d", who, s.win_time, e.win_time));
+    check(s.carrier_pm == e.carrier_pm, $sformatf(
+          "%s: carrier mode %0d, expected %0d", who, s.carrier_pm, e.carrier_pm));
     check(s.flags.missed == e.missed && s.flags.config_err == e.config_err, $sformatf(
           "%s: missed %0d config error %0d, expected %0d %0d",
           who,
@@ -385,6 +391,8 @@ class bdg_scoreboard;
           ));
       check(s.flags.empty_entry == e.empty_entry, $sformatf(
             "%s: empty entry %0d, expected %0d", who, s.flags.empty_entry, e.empty_entry));
+      check(s.flags.pm_qpsk == e.pm_qpsk, $sformatf(
+            "%s: QPSK in PM %0d, expected %0d", who, s.flags.pm_qpsk, e.pm_qpsk));
       check(s.flags.win_cut == e.win_cut || e.win_cut_any, $sformatf(
             "%s: window cut %0d, expected %0d", who, s.flags.win_cut, e.win_cut));
       check(!s.flags.overrun && !s.flags.truncated && s.dropped == 0, $sformatf(
@@ -510,8 +518,15 @@ class bdg_scoreboard;
             e.burst.esn0_db,
             snr_tol_db
             ));
-      check(s.locked && s.slips == 0 && !s.flags.slip, $sformatf(
-            "%s: locked %0d slips %0d, expected locked without slips", who, s.locked, s.slips));
+      check(s.locked && s.slips == e.expect_slips && s.flags.slip == (e.expect_slips != 0),
+            $sformatf(
+            "%s: locked %0d slips %0d slip flag %0d, expected locked with %0d slips",
+            who,
+            s.locked,
+            s.slips,
+            s.flags.slip,
+            e.expect_slips
+            ));
     end
   endfunction
 
@@ -636,6 +651,8 @@ class bdg_host;
     s.flags.empty_entry = w[1][5];
     s.flags.truncated = w[1][6];
     s.flags.slip = w[1][7];
+    s.flags.pm_qpsk = w[1][28];
+    s.carrier_pm = w[1][29];
     s.detect = w[1][8];
     s.locked = w[1][9];
     s.frames = w[1][15:10];
@@ -652,7 +669,7 @@ class bdg_host;
     s.peak_bin = w[9][9:0];
     s.peak_hyp = w[9][20:10];
     sb.check(
-        w[0][23:22] == 0 && w[0][15] == 0 && w[1][31:28] == 0 && w[9][23:21] == 0 &&
+        w[0][23:22] == 0 && w[0][15] == 0 && w[1][31:30] == 0 && w[9][23:21] == 0 &&
                  w[10][23:17] == 0,
         $sformatf(
         "status ring offset %0d: reserved bits set in %08h %08h %08h %08h",

@@ -10,6 +10,9 @@ package bdg_tb_pkg;
   `include "bdg_tb_drivers.svh"
   `include "bdg_tb_regs.svh"
   `include "bdg_tb_rx_model.svh"
+  `include "bdg_tb_pm_burst.svh"
+  `include "bdg_tb_pm_model.svh"
+  `include "bdg_tb_pm_cover.svh"
   `include "bdg_tb_cover.svh"
   `include "bdg_tb_host.svh"
 endpackage

@@ -464,6 +464,7 @@ class bdg_top_env;
       "top_dma_reset_mid_traffic": test_dma_reset_mid_traffic();
       "top_random": test_random();
       "top_long_burst": test_long_burst();
+      "top_pm": test_pm();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1197,5 +1198,6 @@ class bdg_top_env;
   `include "bdg_top_acq_corners.svh"
   `include "bdg_top_resets.svh"
   `include "bdg_top_random.svh"
+  `include "bdg_top_pm.svh"
 
 endclass

@@ -1,0 +1,724 @@
+// Residual-carrier PM tests, included in the environment
+
+bdg_pm_burst_gen pm_gen;
+bdg_profile_cfg pm_profiles[int];
+int pm_sc_of[int];
+real pm_mod_of[int];
+bdg_tb_code pm_code;
+bdg_tb_code pm_code_qpsk;
+
+// Header indices and code table place of the small PM codes
+localparam int PmModcod = 6;
+localparam int PmQpskModcod = 9;
+localparam int PmCodeBase = 1024;
+
+// Front-end taps of the PM table (scripts/pm_fir_taps.py at R = 1, DC gain 4.0)
+localparam real PmFirGain = 4.0;
+int pm_fir_half[FIR_HALF_TAPS] = '{
+    -101,
+    -161,
+    283,
+    603,
+    -585,
+    -1568,
+    1006,
+    3393,
+    -1511,
+    -6622,
+    2036,
+    12450,
+    -2499,
+    -25068,
+    2818,
+    82492,
+    128212
+};
+
+// Loop bandwidths of the PM profiles: timing per chip, carrier per symbol
+real pm_tim_bn = 0.002;
+real pm_pll_pre_bn = 0.02;
+real pm_pll_trk_bn = 0.005;
+
+// Model loop gains per symbol
+real pm_model_k1 = 0.03;
+real pm_model_k2 = 0.0004;
+
+// -------------------------------------------------------------------------
+// Set-up
+// -------------------------------------------------------------------------
+
+// A 128-bit code of rate 2/5 on Z = 64: information columns 0 and 1, column 2 punctured, and
+// an accumulate chain through parity columns 3 to 5, so that a PM burst at N = 16 stays short
+function automatic bdg_tb_code pm_small_code(string name, bit qpsk, int codewords);
+  bdg_tb_code code;
+  int cols[$];
+  int shifts[$];
+  bit ends[$];
+  cols   = '{0, 1, 2, 2, 0, 1, 3, 2, 0, 1, 3, 4, 2, 0, 1, 4, 5};
+  shifts = '{5, 41, 0, 17, 30, 58, 0, 3, 12, 49, 0, 0, 44, 27, 8, 0, 0};
+  ends   = '{0, 0, 1, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1};
+  code   = new(name);
+  code.qpsk = qpsk;
+  code.codewords = codewords;
+  code.code_base = PmCodeBase;
+  code.set_code(1, 4, 6, 2, 48'h4, cols, shifts, ends);
+  return code;
+endfunction
+
+// PSK reference profile at 0, the PSK code at index 5, the small PM codes at 6 and 9. PM
+// profiles share the reference's rates, so a chip is as long as a PSK symbol.
+task automatic pm_setup();
+  reference_profile();
+  pm_gen = new(air, 64'(seed) * 19 + 7);
+  gen = pm_gen;
+  iq.gen = pm_gen;
+  codes.push_back(shipped_code(0, 1, 2));
+  gen.add_code(codes[0], 5);
+  pm_code = pm_small_code("pm_r25_k128", 0, 2);
+  pm_code_qpsk = pm_small_code("pm_r25_k128_qpsk", 1, 2);
+  gen.add_code(pm_code, PmModcod);
+  gen.add_code(pm_code_qpsk, PmQpskModcod);
+  iq.start(1000.0);
+endtask
+
+// PM profile at index with N and the modulation index the loop gains are set for
+function automatic bdg_profile_cfg pm_profile(int index, int n, real m);
+  bdg_profile_cfg p;
+  int chips;
+  int fft_log2;
+  p = new();
+  p.symbol_rate = prof.symbol_rate;
+  p.input_rate = prof.input_rate;
+  p.cic_ratio = prof.cic_ratio;
+  p.hb_enable = prof.hb_enable;
+  p.cic_shift = prof.cic_shift;
+  p.cic_gain = prof.cic_gain;
+  p.fe_latency = prof.fe_latency;
+  p.input_noise_rms = prof.input_noise_rms;
+  p.preamble_len = prof.preamble_len;
+
+  // Acquisition in chips: the smallest L of at least 8 whose FFT of 64 to 1,024 covers 2NP
+  chips = 2 * n * p.preamble_len;
+  p.seg_len = 8;
+  fft_log2 = 6;
+  while (p.seg_len * (1 << fft_log2) < chips) begin
+    if (fft_log2 < 7) fft_log2++;
+    else p.seg_len *= 2;
+  end
+  p.fft_log2 = fft_log2;
+  p.win_sym = 32;
+  p.bin_limit = 8;
+  p.alpha_ratio = 16.0;
+  p.tim_bn = pm_tim_bn;
+  p.pll_pre_bn = pm_pll_pre_bn;
+  p.pll_trk_bn = pm_pll_trk_bn;
+  p.payload_qpsk = 0;
+  p.dd_mode = 0;
+
+  p.fir_dc_gain = PmFirGain;
+  foreach (pm_fir_half[i]) p.fir_taps[i] = pm_fir_half[i];
+  p.agc_target = int'(1.6 * pm_output_noise_rms(p));
+  p.agc_hold = prof.agc_hold;
+  p.nominal_esn0_db = 6.5 - bdg_pm_burst::fundamental_share_db(m);
+  pm_profiles[index] = p;
+  pm_sc_of[index] = n;
+  pm_mod_of[index] = m;
+  return p;
+endfunction
+
+// Noise per rail at the 12-bit output from the loaded taps; the halfband passes the whole band
+// the PM taps leave
+function automatic real pm_output_noise_rms(bdg_profile_cfg p);
+  real power;
+  power = 0.0;
+  for (int i = 0; i < 2 * FIR_HALF_TAPS - 1; i++) power += p.fir_tap_value(i) ** 2;
+  return p.input_noise_rms * p.cic_norm() * $sqrt(power) / 64.0;
+endfunction
+
+// On the 16-bit rails (6 times the 12-bit sample), the on-time data arm of a chip through the
+// fundamental, and the carrier arm of a chip, at the profile's nominal Es/N0
+function automatic real pm_input_amp(bdg_profile_cfg p, int n);
+  return $sqrt($pow(10.0, p.nominal_esn0_db / 10.0) * 2.0 * p.input_noise_rms *
+                p.input_noise_rms / (p.input_samples_per_symbol() * real'(2 * n)));
+endfunction
+
+function automatic real pm_data_rail(bdg_profile_cfg p, int n, real m);
+  return 6.0 * 4.0 / bdg_dsp::pi() * $sin(m) * pm_input_amp(p, n) * p.cic_norm() *
+      p.fir_dc_gain / 64.0;
+endfunction
+
+function automatic real pm_carrier_rail(bdg_profile_cfg p, int n, real m);
+  return 6.0 * $cos(m) * pm_input_amp(p, n) * p.cic_norm() * p.fir_dc_gain / 64.0;
+endfunction
+
+// Profile words as for PSK, then the PM loop gains and CARRIER. Timing uses the detector gain
+// pi A^2 / 2^12 per sample of the tracking specification. The carrier detector is taken to
+// be C per radian, 2N carrier chips on the rails.
+task automatic pm_write_profile(int index);
+  bdg_profile_cfg p;
+  bit [15:0] base;
+  real g1;
+  real g2;
+  real g3;
+  real kd;
+  real a;
+  int n;
+  real m;
+  p = pm_profiles[index];
+  n = pm_sc_of[index];
+  m = pm_mod_of[index];
+  base = REG_PROF_BASE + 16'(PROF_STRIDE * index);
+  regs.write_profile(index, p);
+
+  a = pm_data_rail(p, n, m);
+  kd = bdg_dsp::pi() * a * a / 4096.0;
+  bdg_profile_cfg::second_order(p.tim_bn, g1, g2);
+  bus.write(base + PROF_TIM_KP, bdg_profile_cfg::gain_word(g1 * 4294967296.0 / kd));
+  bus.write(base + PROF_TIM_KI, bdg_profile_cfg::gain_word(g2 * 4294967296.0 / kd));
+
+  kd = real'(2 * n) * pm_carrier_rail(p, n, m);
+  bdg_profile_cfg::third_order(p.pll_pre_bn, g1, g2, g3);
+  bus.write(base + PROF_PLL_PRE_K1, bdg_profile_cfg::gain_word(
+            g1 * 4294967296.0 / (2.0 * bdg_dsp::pi() * kd)));
+  bus.write(base + PROF_PLL_PRE_K2, bdg_profile_cfg::gain_word(
+            g2 * 4294967296.0 / (2.0 * bdg_dsp::pi() * kd)));
+  bus.write(base + PROF_PLL_PRE_K3, 32'h0);
+  bdg_profile_cfg::third_order(p.pll_trk_bn, g1, g2, g3);
+  bus.write(base + PROF_PLL_TRK_K1, bdg_profile_cfg::gain_word(
+            g1 * 4294967296.0 / (2.0 * bdg_dsp::pi() * kd)));
+  bus.write(base + PROF_PLL_TRK_K2, bdg_profile_cfg::gain_word(
+            g2 * 4294967296.0 / (2.0 * bdg_dsp::pi() * kd)));
+  bus.write(base + PROF_PLL_TRK_K3, bdg_profile_cfg::gain_word(
+            g3 * 4294967296.0 / (2.0 * bdg_dsp::pi() * kd)));
+  bus.write(base + PROF_CARRIER, {19'h0, 5'(n), 7'h0, 1'b1});
+endtask
+
+// Rings, the PSK profile and every PM profile, codes and modcod entries, and the entries
+task automatic pm_program(bdg_burst b[$]);
+  bdg_pm_burst pb;
+  int profile;
+  setup_common();
+  regs.write_profile(0, prof);
+  foreach (pm_profiles[i]) pm_write_profile(i);
+  load_code(codes[0], 0, 5);
+  load_code(pm_code, 0, PmModcod);
+  regs.write_modcod(0, PmQpskModcod, pm_code_qpsk.entry());
+  bus.write(REG_DEC_CTRL, 32'h0000_0C19);
+  foreach (b[i])
+    if (b[i] != null) begin
+      profile = $cast(pb, b[i]) ? pb.entry_profile : 0;
+      regs.write_entry(b[i].entry, b[i].win_start, b[i].win_length, b[i].predicted_freq,
+                       b[i].predicted_rate, air.clocks_per_sample, profile);
+    end
+endtask
+
+// -------------------------------------------------------------------------
+// Bursts and the model
+// -------------------------------------------------------------------------
+
+// PM burst on a profile: total Es/N0 in hundredths of a dB, m in milliradians
+function automatic bdg_pm_burst pm_new_burst(int profile, int es_centi_db, int mod_milli_rad,
+                                             bit doppler_on, int rate_error_max_ppm = 1,
+                                             bit qpsk_entry = 0);
+  bdg_pm_burst b;
+  b = new();
+  b.code_count = gen.codes.size();
+  b.esn0_min_centi_db = es_centi_db;
+  b.esn0_max_centi_db = es_centi_db;
+  b.residual_max_milli_bin = doppler_on ? 3000 : 0;
+  b.rate_residual_max_ppm = doppler_on ? 1000 : 0;
+  b.rate_error_max_ppm = rate_error_max_ppm;
+  b.doppler_max_hz = doppler_on ? 200000 : 0;
+  b.doppler_rate_max_hz_s = doppler_on ? 2000000 : 0;
+  b.arrival_max_half_symbols = 2 * pm_profiles[profile].win_sym - 28;
+  b.sc_min = pm_sc_of[profile];
+  b.sc_max = pm_sc_of[profile];
+  b.mod_min_milli_rad = mod_milli_rad;
+  b.mod_max_milli_rad = mod_milli_rad;
+  b.srandom(rng.range(1, 32'h7FFF_FFFF));
+  if (!b.randomize()) $fatal(1, "PM burst randomization failed");
+  b.code_pick = qpsk_entry ? 2 : 1;
+  b.arrival_half_symbols += 20;
+  b.entry_profile = profile;
+  pm_gen.build_pm(b);
+  return b;
+endfunction
+
+// Es/N0 of the whole signal that puts Es_f/N0 at the given value
+function automatic int pm_es_for(real esf_db, int mod_milli_rad);
+  return int'(100.0 * (esf_db - bdg_pm_burst::fundamental_share_db(
+      real'(mod_milli_rad) / 1000.0)));
+endfunction
+
+function automatic longint unsigned pm_window_clocks(bdg_pm_burst b);
+  return longint'(real'(pm_profiles[b.entry_profile].win_sym + b.total_chips() + 24) *
+                  air.clocks_per_symbol());
+endfunction
+
+function void pm_plan(bdg_pm_burst b, longint unsigned s, longint unsigned n,
+                      output bdg_expect e);
+  plan(b, s, n, b.entry_profile, e);
+  pm_gen.place(b, s, n, pm_profiles[b.entry_profile].bin_cycles_per_symbol());
+  e.prof = pm_profiles[b.entry_profile];
+  e.carrier_pm = 1;
+endfunction
+
+// Front end, chip search, chip timing and carrier unit, header and decoder on one PM burst,
+// then the model's own checks against the generator. need_from is the first codeword that
+// must decode.
+function void pm_predict(bdg_expect e, int need_from = 0);
+  bdg_pm_burst b;
+  bdg_profile_cfg p;
+  bdg_fe_model fe;
+  bdg_pm_acq_model acq;
+  bdg_acq_result res;
+  bdg_pm_track_model trk;
+  bdg_cvec x;
+  bdg_cvec y;
+  bdg_cvec win;
+  longint n0;
+  longint nw;
+  int skip;
+  int count;
+  int total;
+  int payload;
+  int at;
+  real known[];
+  real known_re[];
+  real known_im[];
+  real uw[];
+  int uw_at[$];
+  real header[32];
+  real metric;
+  int llr[];
+  real gain;
+  bit randomized[];
+  int iterations;
+  bit parity_ok;
+  int errors;
+  real aligned;
+
+  if (!$cast(b, e.burst)) $fatal(1, "pm_predict: burst %0d is not a PM burst", e.burst_id);
+  p = e.prof;
+  n0 = iq.first_sample_at(real'(b.win_start));
+  nw = window_first_input(b);
+  count = int'(b.win_length / air.clocks_per_sample) + 200;
+  x = new();
+  iq.samples(n0, count, x);
+  fe = new();
+  fe.set_profile(p);
+  y = new();
+  fe.run(x, b.predicted_freq * air.clocks_per_sample,
+         b.predicted_rate * air.clocks_per_sample * air.clocks_per_sample, y);
+  p.agc_payload_gain = p.agc_hold ? 1.0 : fe.agc_gain;
+  skip = int'(nw - n0) / 2;
+  win = new(y.size() - skip);
+  foreach (win.re[m]) begin
+    win.re[m] = y.re[m+skip];
+    win.im[m] = y.im[m+skip];
+  end
+
+  // Search in chips
+  acq = new();
+  acq.seg_len = p.seg_len;
+  acq.fft_size = p.fft_size();
+  acq.win_sym = p.win_sym;
+  acq.bin_limit = p.bin_limit;
+  acq.alpha = p.alpha_ratio;
+  acq.set_chip_pattern(air.pre_poly, air.pre_seed, air.preamble_len, b.sc_cycles);
+  res = new();
+  acq.search_pm(win, res);
+  e.model_cfar_ratio = res.peak * res.cells / (acq.alpha * res.noise_sum);
+  e.truth_index = (b.arrival_time - (iq.t0 + real'(nw) * air.clocks_per_sample)) /
+      (2.0 * air.clocks_per_sample);
+  e.model_index = res.index;
+  e.model_detect = res.detect;
+  e.truth_arrival = real'(b.win_start) + e.truth_index * p.sample_period_clocks();
+  e.expected_arrival = real'(b.win_start) + res.index * p.sample_period_clocks();
+  $display(
+      "PM model: burst %0d detect %0d index %.4f (truth %.4f) bin %0d freq %.3e (truth %.3e) cyc/chip",
+      b.burst_id, res.detect, res.index, e.truth_index, res.bin, res.freq,
+      b.residual_cycles_per_symbol(b.arrival_time, air.clocks_per_symbol()));
+
+  // Carrier unit from the acquisition seeds
+  total = b.total_symbols();
+  payload = b.code.tx_bits();
+  known = new[air.preamble_len];
+  foreach (known[k]) known[k] = b.sym_re[k];
+  uw = new[UW_SYMBOLS];
+  foreach (uw[k]) uw[k] = air.unique_word[k] ? -1.0 : 1.0;
+  at = air.preamble_len + HEADER_SYMBOLS;
+  for (int c = 0; c < b.code.codewords; c++) begin
+    uw_at.push_back(at);
+    at += UW_SYMBOLS + payload;
+  end
+  trk = new();
+  trk.sc_cycles = b.sc_cycles;
+  trk.pll_k1 = pm_model_k1;
+  trk.pll_k2 = pm_model_k2;
+  trk.pll_k3 = 0.0;
+  trk.run_pm(win, res.index, res.freq, res.phase, total, known, air.preamble_len, uw_at, uw);
+  known_re = new[total];
+  known_im = new[total];
+  foreach (known_re[k]) begin
+    known_re[k] = (k < air.preamble_len) ? b.sym_re[k] : 0.0;
+    known_im[k] = 0.0;
+  end
+  void'(trk.snr_known(known_re, known_im, air.preamble_len / 2, air.preamble_len));
+  e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
+  e.expect_slips = trk.slips;
+  $display("PM model: burst %0d grouping %0d chips at the preamble, slips %0d, Es_f/N0 %.2f dB, preamble SNR %.2f dB",
+           b.burst_id, trk.pre_offset, trk.slips, b.esn0_db, e.model_snr_db);
+
+  // Header
+  foreach (header[i]) header[i] = 0.0;
+  for (int r = 0; r < 4; r++)
+  for (int i = 0; i < 32; i++) header[i] += trk.sym_re[air.preamble_len+32*r+i];
+  e.model_header = bdg_rm_header::decode(header, metric);
+
+  // LLRs and the decoder, unless the entry is QPSK and the burst ends at its header
+  e.model_parity_ok.delete();
+  e.model_iterations.delete();
+  e.model_crc_ok.delete();
+  if (!b.code.qpsk) begin
+    gain = 4.0 * trk.signal_amp / trk.noise_var * real'(p.llr_scale) / 16.0;
+    at = air.preamble_len + HEADER_SYMBOLS;
+    for (int c = 0; c < b.code.codewords; c++) begin
+      at += UW_SYMBOLS;
+      llr = new[payload];
+      foreach (llr[s]) llr[s] = trk.llr6(trk.sym_re[at+s], gain);
+      at += payload;
+      b.code.decode_air(llr, e.iter_cap, 12, randomized, iterations, parity_ok);
+      errors = 0;
+      foreach (randomized[n]) errors += (randomized[n] != b.frames[c].randomized[n]);
+      e.model_parity_ok.push_back(parity_ok);
+      e.model_iterations.push_back(iterations);
+      e.model_crc_ok.push_back(model_crc_ok(b.code, randomized));
+      $display("PM model: burst %0d codeword %0d parity %0d after %0d iterations, %0d bit errors",
+               b.burst_id, c, parity_ok, iterations, errors);
+    end
+  end
+
+  // The model must recover what the generator sent: detection, the chip alignment after the
+  // grouping search, the header, the SNR against Es_f/N0 and the codewords asked for
+  aligned = res.index + 2.0 * real'(trk.pre_offset);
+  sb.check(e.model_detect, $sformatf("PM model: burst %0d not detected", e.burst_id));
+  sb.check(bdg_dsp::abs_real(aligned - e.truth_index) <= 0.5, $sformatf(
+           "PM model: burst %0d index %.2f regrouped by %0d chips, truth %.2f",
+           e.burst_id,
+           res.index,
+           trk.pre_offset,
+           e.truth_index
+           ));
+  sb.check(e.model_header == b.modcod_index, $sformatf(
+           "PM model: burst %0d header %0d, sent %0d", e.burst_id, e.model_header, b.modcod_index));
+  sb.check(bdg_dsp::abs_real(e.model_snr_db - b.esn0_db) <= 1.5, $sformatf(
+           "PM model: burst %0d preamble SNR %.2f dB, Es_f/N0 %.2f dB",
+           e.burst_id,
+           e.model_snr_db,
+           b.esn0_db
+           ));
+  foreach (e.model_parity_ok[c])
+  if (c >= need_from)
+    sb.check(e.model_parity_ok[c], $sformatf(
+             "PM model: burst %0d codeword %0d not decoded", e.burst_id, c));
+endfunction
+
+// Plan, place on the air and predict one PM burst at window start s
+function bdg_expect pm_burst_at(bdg_pm_burst b, longint unsigned s, int need_from = 0);
+  bdg_expect e;
+  pm_plan(b, s, pm_window_clocks(b), e);
+  pm_gen.add_to(iq, b);
+  pm_predict(e, need_from);
+  $display("%s", b.sprint_pm());
+  return e;
+endfunction
+
+function bdg_expect psk_burst_at(bdg_burst b, longint unsigned s);
+  bdg_expect e;
+  plan(b, s, window_clocks(b), 0, e);
+  iq.add_burst(b);
+  predict(e);
+  check_model(e);
+  $display("%s", b.sprint());
+  return e;
+endfunction
+
+task automatic pm_run(bdg_burst b[$], bdg_expect e[$], longint unsigned s);
+  longint unsigned first_start;
+  first_start = b[0].win_start;
+  foreach (e[i]) sb.add(e[i]);
+  pm_program(b);
+  sb.check(iq_vif.time_now + 2000 < first_start, $sformatf(
+           "set-up ran to time %0d, past the first window at %0d", iq_vif.time_now, first_start));
+  commit_schedule();
+  enable();
+  wait_records(e.size(), s - iq_vif.time_now + 400_000);
+  expect_reg(REG_CNT_STATUS, 32'hFFFF_FFFF, 32'(e.size()), "CNT_STATUS");
+  expect_reg(REG_CNT_FRAMES, 32'hFFFF_FFFF, 32'(sb.frames_seen), "CNT_FRAMES");
+endtask
+
+// -------------------------------------------------------------------------
+// Tests
+// -------------------------------------------------------------------------
+
+task automatic test_pm();
+  string name;
+  if (!$value$plusargs("pm_case=%s", name)) name = "n1";
+  case (name)
+    "n1": test_pm_single(1);
+    "n2": test_pm_single(2);
+    "n8": test_pm_single(8);
+    "n16": test_pm_single(16);
+    "mixed": test_pm_mixed();
+    "off_grid": test_pm_off_grid();
+    "chip_slip": test_pm_chip_slip();
+    "qpsk_header": test_pm_qpsk_header();
+    "rx_reset": test_pm_rx_reset();
+    "random": test_pm_random();
+    default: $fatal(1, "unknown PM case %s", name);
+  endcase
+endtask
+
+// One PM burst of two codewords at N, m = 1.0 rad and Es_f/N0 6 dB, with Doppler
+task automatic test_pm_single(int n);
+  bdg_burst b[$];
+  bdg_expect e[$];
+  bdg_pm_burst pb;
+  longint unsigned s;
+  pm_setup();
+  void'(pm_profile(1, n, 1.0));
+  s = 40_000;
+  pb = pm_new_burst(1, pm_es_for(6.0, 1000), 1000, 1);
+  b.push_back(pb);
+  e.push_back(pm_burst_at(pb, s));
+  s += pb.win_length;
+  pm_run(b, e, s);
+  expect_reg(REG_CNT_CRC_FAIL, 32'hFFFF_FFFF, 32'h0, "CNT_CRC_FAIL");
+  expect_reg(REG_CNT_PARITY_FAIL, 32'hFFFF_FFFF, 32'h0, "CNT_PARITY_FAIL");
+endtask
+
+// PSK and PM bursts in turn on the schedule, windows touching
+task automatic test_pm_mixed();
+  bdg_burst b[$];
+  bdg_expect e[$];
+  bdg_pm_burst pb;
+  longint unsigned s;
+  int sc[2];
+  pm_setup();
+  sc = '{2, 16};
+  void'(pm_profile(1, sc[0], 1.2));
+  void'(pm_profile(2, sc[1], 0.8));
+  s = 40_000;
+  for (int i = 0; i < 4; i++) begin
+    if (i % 2 == 0) begin
+      b.push_back(new_burst(600, 1));
+      e.push_back(psk_burst_at(b[$], s));
+    end else begin
+      pb = (i == 1) ? pm_new_burst(1, pm_es_for(6.0, 1200), 1200, 1) :
+          pm_new_burst(2, pm_es_for(6.0, 800), 800, 1);
+      b.push_back(pb);
+      e.push_back(pm_burst_at(pb, s));
+    end
+    if (i < 3) e[$].win_cut_any = 1;
+    s += b[$].win_length;
+  end
+  pm_run(b, e, s);
+endtask
+
+// N = 16 with the preamble one and then two chips past the last timing hypothesis, so the
+// search can only find a cell one or two chips early and the grouping search must recover
+task automatic test_pm_off_grid();
+  bdg_burst b[$];
+  bdg_expect e[$];
+  bdg_expect x;
+  bdg_pm_burst pb;
+  bdg_profile_cfg p;
+  longint unsigned s;
+  longint nw;
+  real target;
+  real truth;
+  pm_setup();
+  p = pm_profile(1, 16, 1.0);
+  s = 40_000;
+  for (int r = 1; r <= 2; r++) begin
+    pb = pm_new_burst(1, pm_es_for(7.0, 1000), 1000, 1);
+    pm_plan(pb, s, pm_window_clocks(pb) + 64'(int'(8.0 * air.clocks_per_symbol())), x);
+
+    // Move the arrival so the first chip sits r chips after hypothesis 2W - 1
+    nw = window_first_input(pb);
+    truth = (pb.arrival_time - (iq.t0 + real'(nw) * air.clocks_per_sample)) /
+        (2.0 * air.clocks_per_sample);
+    target = real'(2 * p.win_sym - 1 + 2 * r) + 0.1;
+    pb.arrival_time += (target - truth) * 2.0 * air.clocks_per_sample;
+    pm_gen.add_to(iq, pb);
+    pm_predict(x);
+    sb.check(bdg_dsp::abs_real(x.model_index - x.truth_index + 2.0 * real'(r)) <= 0.6, $sformatf(
+             "PM model: burst %0d found at %.2f, expected the cell %0d chips before the truth %.2f",
+             x.burst_id,
+             x.model_index,
+             r,
+             x.truth_index
+             ));
+    $display("%s", pb.sprint_pm());
+    b.push_back(pb);
+    e.push_back(x);
+    s += pb.win_length + 64'(int'(64.0 * air.clocks_per_symbol()));
+  end
+  pm_run(b, e, s);
+endtask
+
+// A chip dropped in the payload of codeword 0 at N = 1, and a chip repeated at N = 2. The
+// rest of codeword 0 is lost, the unique word of codeword 1 regroups, and codewords 1 and 2
+// must decode with one slip counted.
+task automatic test_pm_chip_slip();
+  bdg_burst b[$];
+  bdg_expect e[$];
+  bdg_expect x;
+  bdg_pm_burst pb;
+  longint unsigned s;
+  int first_payload;
+  pm_setup();
+  pm_code.codewords = 3;
+  void'(pm_profile(1, 1, 1.0));
+  void'(pm_profile(2, 2, 1.0));
+  s = 40_000;
+  for (int i = 0; i < 2; i++) begin
+    pb = pm_new_burst(i + 1, pm_es_for(7.0, 1000), 1000, 1);
+    first_payload = air.preamble_len + HEADER_SYMBOLS + UW_SYMBOLS;
+    pb.slip_chip = (first_payload + pm_code.tx_bits() / 2) * pb.chips_per_symbol() + 1;
+    pb.slip_dir = (i == 0) ? -1 : 1;
+    x = pm_burst_at(pb, s, 1);
+    sb.check(x.expect_slips == 1, $sformatf(
+             "PM model: burst %0d counted %0d slips for one chip slip", x.burst_id, x.expect_slips));
+    b.push_back(pb);
+    e.push_back(x);
+    s += pb.win_length + 64'(int'(64.0 * air.clocks_per_symbol()));
+  end
+  pm_run(b, e, s);
+endtask
+
+// A PM burst whose header names a QPSK entry ends after the header with QPSK in PM set, and
+// the PM burst after it decodes
+task automatic test_pm_qpsk_header();
+  bdg_burst b[$];
+  bdg_expect e[$];
+  bdg_expect x;
+  bdg_pm_burst pb;
+  longint unsigned s;
+  pm_setup();
+  void'(pm_profile(1, 4, 1.0));
+  s = 40_000;
+  for (int i = 0; i < 2; i++) begin
+    pb = pm_new_burst(1, pm_es_for(6.0, 1000), 1000, 1, 1, i == 0);
+    x = pm_burst_at(pb, s);
+    if (i == 0) begin
+      x.expect_frames = 0;
+      x.pm_qpsk = 1;
+      x.check_modcod = 1;
+    end
+    b.push_back(pb);
+    e.push_back(x);
+    s += pb.win_length + 64'(int'(64.0 * air.clocks_per_symbol()));
+  end
+  pm_run(b, e, s);
+endtask
+
+// Receive reset in the middle of a PM burst's window, then a PM burst whose window opens
+// right after the reset ends
+task automatic test_pm_rx_reset();
+  bdg_burst b[$];
+  bdg_expect dropped;
+  bdg_expect x;
+  bdg_expect lost[$];
+  bdg_pm_burst pb;
+  longint unsigned s;
+  longint unsigned reset_at;
+  int refused;
+  int first_samples;
+  bit [31:0] data;
+  pm_setup();
+  void'(pm_profile(1, 8, 1.0));
+  s = 40_000;
+  pb = pm_new_burst(1, pm_es_for(6.0, 1000), 1000, 1);
+  dropped = pm_burst_at(pb, s);
+  b.push_back(pb);
+
+  // The CTRL write takes a few clocks and the reset 16 more, so the second window starts
+  // about 20 clocks before the reset ends and its first sample leaves the front end after it
+  reset_at = s + pb.win_length / 2;
+  burst_count = 0;
+  pb = pm_new_burst(1, pm_es_for(6.0, 1000), 1000, 1);
+  x = pm_burst_at(pb, reset_at + 40);
+  b.push_back(pb);
+  pm_program(b);
+  commit_schedule();
+  enable();
+  while (iq_vif.time_now + 20 < reset_at) bus.wait_clocks(10);
+  refused = iq.samples_refused;
+  first_samples = iq_vif.first_cycle_samples;
+  bus.write(REG_CTRL, 32'h0000_0103);
+  lost.push_back(dropped);
+  sb.receive_reset(lost);
+  sb.add(x);
+  bus.wait_clocks(RX_RESET_CYCLES + 8);
+  sb.check(iq_vif.first_cycle_samples == first_samples + 1, $sformatf(
+           "%0d samples taken in the first clock after the receive reset, expected 1",
+           iq_vif.first_cycle_samples - first_samples
+           ));
+  wait_records(1, b[1].win_start + b[1].win_length + 400_000 - iq_vif.time_now);
+  sb.check(iq.samples_refused - refused <= 2 * RX_RESET_CYCLES, $sformatf(
+           "%0d input samples refused around the receive reset", iq.samples_refused - refused));
+  iq.samples_refused = refused;
+  expect_reg(REG_CNT_DROPPED, 32'hFFFF_FFFF, 32'd1, "CNT_DROPPED");
+  bus.read(REG_IRQ_STATUS, data);
+  sb.check(data[IRQ_RX_RESET_DONE], "IRQ_STATUS.RX_RESET_DONE not set after the receive reset");
+endtask
+
+// PSK and PM bursts drawn at random. Three PM profiles take N from 1 to 4, 5 to 8 and 9 to
+// 16 and m from 0.4 to 1.3 rad; each PM burst draws its profile, Es_f/N0 from 5.5 to 8 dB,
+// Doppler and arrival, and one window in four touches the next.
+task automatic test_pm_random();
+  bdg_burst b[$];
+  bdg_expect e[$];
+  bdg_pm_burst pb;
+  longint unsigned s;
+  int bursts;
+  int guard;
+  int profile;
+  int m_milli[int];
+  int classes[3][2];
+  pm_setup();
+  if (!$value$plusargs("bursts=%d", bursts)) bursts = 6;
+  classes = '{'{1, 4}, '{5, 8}, '{9, 16}};
+  for (int i = 1; i <= 3; i++) begin
+    m_milli[i] = rng.range(400, 1300);
+    void'(pm_profile(i, rng.range(classes[i-1][0], classes[i-1][1]), real'(m_milli[i]) / 1000.0));
+    $display("PM random: profile %0d N %0d m %0d mrad", i, pm_sc_of[i], m_milli[i]);
+  end
+  iq.jitter_max = rng.range(0, 2);
+  host.poll_clocks = rng.range(100, 800);
+  s = 40_000;
+  for (int i = 0; i < bursts; i++) begin
+    if (rng.range(0, 2) == 0) begin
+      b.push_back(new_burst(rng.range(550, 800), 1));
+      e.push_back(psk_burst_at(b[$], s));
+    end else begin
+      profile = rng.range(1, 3);
+      pb = pm_new_burst(profile, pm_es_for(real'(rng.range(550, 800)) / 100.0, m_milli[profile]),
+                        m_milli[profile], 1, 2);
+      b.push_back(pb);
+      e.push_back(pm_burst_at(pb, s));
+    end
+    guard = (rng.range(1, 4) == 1) ? 0 : rng.range(32, 400);
+    if (guard == 0 && i < bursts - 1) e[$].win_cut_any = 1;
+    s += b[$].win_length + 64'(int'(real'(guard) * air.clocks_per_symbol()));
+  end
+  fork
+    random_host(64'(seed) * 43 + 11, s + 400_000);
+  join_none
+  pm_run(b, e, s);
+  expect_reg(REG_CNT_CRC_FAIL, 32'hFFFF_FFFF, 32'h0, "CNT_CRC_FAIL");
+  expect_reg(REG_CNT_PARITY_FAIL, 32'hFFFF_FFFF, 32'h0, "CNT_PARITY_FAIL");
+  expect_reg(REG_CNT_OVERRUN, 32'hFFFF_FFFF, 32'h0, "CNT_OVERRUN");
+endtask
