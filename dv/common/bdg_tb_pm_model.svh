@@ -139,6 +139,10 @@ class bdg_pm_track_model extends bdg_track_model;
   int sc_cycles = 1;
   int pre_search = 2;
 
+  // Preamble loop gains per symbol; the inherited ones apply from the header on
+  real pre_k1 = 0.06;
+  real pre_k2 = 0.0007;
+
   // Chip grouping: offset chosen over the preamble, and one entry per unique word
   int pre_offset;
   int uw_offset[$];
@@ -248,9 +252,14 @@ class bdg_pm_track_model extends bdg_track_model;
       amp_sum += $sqrt(cr * cr + ci * ci);
       phase_err[k] = err;
       theta_hist[k] = theta;
-      r_int += pll_k3 * err;
-      f_sym += pll_k2 * err + r_int;
-      theta += pll_k1 * err;
+      if (k < preamble_symbols) begin
+        f_sym += pre_k2 * err;
+        theta += pre_k1 * err;
+      end else begin
+        r_int += pll_k3 * err;
+        f_sym += pll_k2 * err + r_int;
+        theta += pll_k1 * err;
+      end
       data_arm(boundary, sym_re[k], sym_im[k]);
 
       // Grouping over the preamble, before the header: the offset whose D correlates best with

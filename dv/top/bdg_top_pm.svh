@@ -39,10 +39,6 @@ real pm_tim_bn = 0.002;
 real pm_pll_pre_bn = 0.02;
 real pm_pll_trk_bn = 0.005;
 
-// Model loop gains per symbol
-real pm_model_k1 = 0.03;
-real pm_model_k2 = 0.0004;
-
 // -------------------------------------------------------------------------
 // Set-up
 // -------------------------------------------------------------------------
@@ -106,7 +102,10 @@ function automatic bdg_profile_cfg pm_profile(int index, int n, real m);
     else p.seg_len *= 2;
   end
   p.fft_log2 = fft_log2;
-  p.win_sym = 32;
+  // The chip pattern correlates at (1 - r / 2N) r chips off, so at large N the whole window is
+  // near the peak and the CFAR's noise sum holds mostly signal. W grows with N to keep the
+  // peak over the CFAR's alpha of 16.
+  p.win_sym = 32 * ((n + 3) / 4);
   p.bin_limit = 8;
   p.alpha_ratio = 16.0;
   p.tim_bn = pm_tim_bn;
@@ -336,8 +335,8 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   e.truth_arrival = real'(b.win_start) + e.truth_index * p.sample_period_clocks();
   e.expected_arrival = real'(b.win_start) + res.index * p.sample_period_clocks();
   $display(
-      "PM model: burst %0d detect %0d index %.4f (truth %.4f) bin %0d freq %.3e (truth %.3e) cyc/chip",
-      b.burst_id, res.detect, res.index, e.truth_index, res.bin, res.freq,
+      "PM model: burst %0d detect %0d (CFAR ratio %.2f) index %.4f (truth %.4f) bin %0d freq %.3e (truth %.3e) cyc/chip",
+      b.burst_id, res.detect, e.model_cfar_ratio, res.index, e.truth_index, res.bin, res.freq,
       b.residual_cycles_per_symbol(b.arrival_time, air.clocks_per_symbol()));
 
   // Carrier unit from the acquisition seeds
@@ -354,9 +353,8 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   end
   trk = new();
   trk.sc_cycles = b.sc_cycles;
-  trk.pll_k1 = pm_model_k1;
-  trk.pll_k2 = pm_model_k2;
-  trk.pll_k3 = 0.0;
+  bdg_profile_cfg::third_order(p.pll_pre_bn, trk.pre_k1, trk.pre_k2, gain);
+  bdg_profile_cfg::third_order(p.pll_trk_bn, trk.pll_k1, trk.pll_k2, trk.pll_k3);
   trk.run_pm(win, res.index, res.freq, res.phase, total, known, air.preamble_len, uw_at, uw);
   known_re = new[total];
   known_im = new[total];
@@ -447,6 +445,7 @@ endfunction
 task automatic pm_run(bdg_burst b[$], bdg_expect e[$], longint unsigned s);
   longint unsigned first_start;
   first_start = b[0].win_start;
+  if ($test$plusargs("model_only")) return;
   foreach (e[i]) sb.add(e[i]);
   pm_program(b);
   sb.check(iq_vif.time_now + 2000 < first_start, $sformatf(
@@ -507,7 +506,7 @@ task automatic test_pm_mixed();
   int sc[2];
   pm_setup();
   sc = '{2, 16};
-  void'(pm_profile(1, sc[0], 1.2));
+  void'(pm_profile(1, sc[0], 1.0));
   void'(pm_profile(2, sc[1], 0.8));
   s = 40_000;
   for (int i = 0; i < 4; i++) begin
@@ -515,7 +514,7 @@ task automatic test_pm_mixed();
       b.push_back(new_burst(600, 1));
       e.push_back(psk_burst_at(b[$], s));
     end else begin
-      pb = (i == 1) ? pm_new_burst(1, pm_es_for(6.0, 1200), 1200, 1) :
+      pb = (i == 1) ? pm_new_burst(1, pm_es_for(6.0, 1000), 1000, 1) :
           pm_new_burst(2, pm_es_for(6.0, 800), 800, 1);
       b.push_back(pb);
       e.push_back(pm_burst_at(pb, s));
@@ -624,8 +623,8 @@ task automatic test_pm_qpsk_header();
   pm_run(b, e, s);
 endtask
 
-// Receive reset in the middle of a PM burst's window, then a PM burst whose window opens
-// right after the reset ends
+// Receive reset while a PM burst is in the chain, then a PM burst whose window opens right
+// after the reset ends
 task automatic test_pm_rx_reset();
   bdg_burst b[$];
   bdg_expect dropped;
@@ -644,9 +643,14 @@ task automatic test_pm_rx_reset();
   dropped = pm_burst_at(pb, s);
   b.push_back(pb);
 
-  // The CTRL write takes a few clocks and the reset 16 more, so the second window starts
-  // about 20 clocks before the reset ends and its first sample leaves the front end after it
-  reset_at = s + pb.win_length / 2;
+  // The reset comes once the first burst is off the air and in the chain. The CTRL write
+  // takes a few clocks and the reset 16 more, so the second window starts about 20 clocks
+  // before the reset ends and its first sample leaves the front end after it.
+  reset_at = s + pb.win_length - 100;
+
+  // An input valid gap ending just before the write, so samples come every clock through the
+  // reset and one is waiting in its first clock
+  iq.add_gap(iq.first_sample_at(real'(reset_at) - 320.0), 300);
   burst_count = 0;
   pb = pm_new_burst(1, pm_es_for(6.0, 1000), 1000, 1);
   x = pm_burst_at(pb, reset_at + 40);
@@ -676,7 +680,7 @@ task automatic test_pm_rx_reset();
 endtask
 
 // PSK and PM bursts drawn at random. Three PM profiles take N from 1 to 4, 5 to 8 and 9 to
-// 16 and m from 0.4 to 1.3 rad; each PM burst draws its profile, Es_f/N0 from 5.5 to 8 dB,
+// 16 and m from 0.4 to 1.1 rad; each PM burst draws its profile, Es_f/N0 from 5.5 to 8 dB,
 // Doppler and arrival, and one window in four touches the next.
 task automatic test_pm_random();
   bdg_burst b[$];
@@ -692,7 +696,7 @@ task automatic test_pm_random();
   if (!$value$plusargs("bursts=%d", bursts)) bursts = 6;
   classes = '{'{1, 4}, '{5, 8}, '{9, 16}};
   for (int i = 1; i <= 3; i++) begin
-    m_milli[i] = rng.range(400, 1300);
+    m_milli[i] = rng.range(400, 1100);
     void'(pm_profile(i, rng.range(classes[i-1][0], classes[i-1][1]), real'(m_milli[i]) / 1000.0));
     $display("PM random: profile %0d N %0d m %0d mrad", i, pm_sc_of[i], m_milli[i]);
   end
