@@ -66,7 +66,9 @@ class bdg_pm_burst extends bdg_burst;
         win_length,
         true_freq,
         true_rate,
-        (slip_chip >= 0) ? $sformatf(" slip %0d at chip %0d", slip_dir, slip_chip) : ""
+        (slip_chip >= 0) ? $sformatf(
+            " slip %0d at chip %0d", slip_dir, slip_chip
+        ) : ""
     );
   endfunction
 
@@ -102,7 +104,9 @@ class bdg_pm_burst_gen extends bdg_burst_gen;
       sum  = 0.0;
       term = x;
       n    = 0;
-      while (bdg_dsp::abs_real(term) > 1e-17) begin
+      while (bdg_dsp::abs_real(
+          term
+      ) > 1e-17) begin
         sum += term / real'(2 * n + 1);
         n++;
         term *= -x * x / real'((2 * n) * (2 * n + 1));
@@ -124,9 +128,9 @@ class bdg_pm_burst_gen extends bdg_burst_gen;
     edge_bandwidth = bandwidth;
     step_table = new[2 * EdgeSpan * EdgeSteps + 1];
     foreach (step_table[i])
-    step_table[i] = 0.5 + sine_integral(
-        2.0 * bdg_dsp::pi() * bandwidth * real'(i - EdgeSpan * EdgeSteps) / real'(EdgeSteps)
-    ) / bdg_dsp::pi();
+    step_table[i] = 0.5 +
+        sine_integral(2.0 * bdg_dsp::pi() * bandwidth * real'(i - EdgeSpan * EdgeSteps) /
+                      real'(EdgeSteps)) / bdg_dsp::pi();
   endfunction
 
   function real step_at(real x);
@@ -158,20 +162,26 @@ class bdg_pm_burst_gen extends bdg_burst_gen;
       bdg_lfsr::bits(32'(air.pre_poly), 32'(air.pre_seed), air.preamble_len, pre);
       foreach (pre[k]) put_bpsk(b, count, pre[k]);
       header = bdg_rm_header::encode(6'(b.modcod_index));
-      for (int copy = 0; copy < 4; copy++) for (int i = 0; i < 32; i++) put_bpsk(b, count, header[i]);
+      for (int copy = 0; copy < 4; copy++)
+      for (int i = 0; i < 32; i++) put_bpsk(b, count, header[i]);
       foreach (b.frames[cw]) begin
         for (int k = 0; k < UW_SYMBOLS; k++) put_bpsk(b, count, air.unique_word[k]);
         foreach (b.frames[cw].air[j]) put_bpsk(b, count, b.frames[cw].air[j]);
       end
-      if (count != total) $fatal(1, "PM burst generator: %0d symbols built, %0d expected", count, total);
+      if (count != total)
+        $fatal(1, "PM burst generator: %0d symbols built, %0d expected", count, total);
     end
 
     b.mod_index = real'(b.mod_milli_rad) / 1000.0;
     b.es_total_db = real'(b.esn0_centi_db) / 100.0;
     share = bdg_pm_burst::fundamental_share_db(b.mod_index);
     b.esn0_db = b.es_total_db + share;
-    b.amplitude = $sqrt($pow(10.0, b.es_total_db / 10.0) * 2.0 * air.noise_rms * air.noise_rms /
-                        (air.samples_per_symbol * real'(b.chips_per_symbol())));
+    b.amplitude = $sqrt(
+        $pow(
+            10.0, b.es_total_db / 10.0
+        ) * 2.0 * air.noise_rms * air.noise_rms /
+            (air.samples_per_symbol * real'(b.chips_per_symbol()))
+    );
     b.symbol_period = air.clocks_per_symbol() * (1.0 + real'(b.rate_error_ppm) * 1e-6);
   endfunction
 
@@ -215,8 +225,7 @@ class bdg_pm_burst_gen extends bdg_burst_gen;
     end
   endfunction
 
-  function void extent_pm(bdg_pm_burst b, real t0, real ts, output longint first,
-                          output int count);
+  function void extent_pm(bdg_pm_burst b, real t0, real ts, output longint first, output int count);
     real t_first;
     real t_last;
     t_first = b.arrival_time - real'(EdgeSpan + 1) * b.symbol_period;

@@ -75,11 +75,11 @@ class bdg_pm_acq_model extends bdg_acq_model;
     end
 
     // Pair detector and CFAR over the bins searched
-    best = -1.0;
+    best   = -1.0;
     best_h = 0;
     best_k = 0;
-    total = 0.0;
-    cells = 0;
+    total  = 0.0;
+    cells  = 0;
     for (int h = 0; h < hyp_count; h++)
     for (int k = 0; k < fft_size; k++) begin
       grid[h*fft_size+k] = pair_at(h, k);
@@ -192,14 +192,14 @@ class bdg_pm_track_model extends bdg_track_model;
   // count symbols; freq in cycles per chip and phase in cycles are the data arm's from
   // acquisition, so the carrier starts a quarter turn behind. known[] holds the preamble's
   // signs, uw_at the first symbol of each unique word and uw the unique word's signs.
-  function void run_pm(bdg_cvec x, real start_pos, real freq, real phase, int count,
-                       real known[], int preamble_symbols, int uw_at[$], real uw[]);
-    int chips_per_symbol;
-    int chips;
-    int boundary;
-    int next_rot;
-    int uw_next;
-    int best_g;
+  function void run_pm(bdg_cvec x, real start_pos, real freq, real phase, int count, real known[],
+                       int preamble_symbols, int uw_at[$], real uw[]);
+    int  chips_per_symbol;
+    int  chips;
+    int  boundary;
+    int  next_rot;
+    int  uw_next;
+    int  best_g;
     real best;
     real corr;
     real theta;
@@ -250,7 +250,7 @@ class bdg_pm_track_model extends bdg_track_model;
       end
       err = $atan2(ci, cr);
       amp_sum += $sqrt(cr * cr + ci * ci);
-      phase_err[k] = err;
+      phase_err[k]  = err;
       theta_hist[k] = theta;
       if (k < preamble_symbols) begin
         f_sym += pre_k2 * err;
@@ -265,7 +265,7 @@ class bdg_pm_track_model extends bdg_track_model;
       // Grouping over the preamble, before the header: the offset whose D correlates best with
       // the known symbols, and the preamble's symbols formed again on it
       if (k == preamble_symbols - 1) begin
-        best = -1.0e30;
+        best   = -1.0e30;
         best_g = 0;
         for (int g = -pre_search; g <= pre_search; g++) begin
           corr = correlate(g, known, 0, preamble_symbols);
@@ -282,7 +282,7 @@ class bdg_pm_track_model extends bdg_track_model;
 
       // At the end of each unique word the same over -1, 0 and +1 chips; a move is a slip
       if (uw_next < uw_at.size() && k == uw_at[uw_next] + UW_SYMBOLS - 1) begin
-        best = -1.0e30;
+        best   = -1.0e30;
         best_g = 0;
         for (int g = -1; g <= 1; g++) begin
           corr = correlate(boundary - chips_per_symbol * (UW_SYMBOLS - 1) + g, uw, 0, UW_SYMBOLS);

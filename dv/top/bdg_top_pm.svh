@@ -50,10 +50,10 @@ function automatic bdg_tb_code pm_small_code(string name, bit qpsk, int codeword
   int cols[$];
   int shifts[$];
   bit ends[$];
-  cols   = '{0, 1, 2, 2, 0, 1, 3, 2, 0, 1, 3, 4, 2, 0, 1, 4, 5};
+  cols = '{0, 1, 2, 2, 0, 1, 3, 2, 0, 1, 3, 4, 2, 0, 1, 4, 5};
   shifts = '{5, 41, 0, 17, 30, 58, 0, 3, 12, 49, 0, 0, 44, 27, 8, 0, 0};
-  ends   = '{0, 0, 1, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1};
-  code   = new(name);
+  ends = '{0, 0, 1, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1};
+  code = new(name);
   code.qpsk = qpsk;
   code.codewords = codewords;
   code.code_base = PmCodeBase;
@@ -137,13 +137,17 @@ endfunction
 // On the 16-bit rails (6 times the 12-bit sample), the on-time data arm of a chip through the
 // fundamental, and the carrier arm of a chip, at the profile's nominal Es/N0
 function automatic real pm_input_amp(bdg_profile_cfg p, int n);
-  return $sqrt($pow(10.0, p.nominal_esn0_db / 10.0) * 2.0 * p.input_noise_rms *
-                p.input_noise_rms / (p.input_samples_per_symbol() * real'(2 * n)));
+  return $sqrt(
+      $pow(
+          10.0, p.nominal_esn0_db / 10.0
+      ) * 2.0 * p.input_noise_rms * p.input_noise_rms /
+          (p.input_samples_per_symbol() * real'(2 * n))
+  );
 endfunction
 
 function automatic real pm_data_rail(bdg_profile_cfg p, int n, real m);
-  return 6.0 * 4.0 / bdg_dsp::pi() * $sin(m) * pm_input_amp(p, n) * p.cic_norm() *
-      p.fir_dc_gain / 64.0;
+  return 6.0 * 4.0 / bdg_dsp::pi() * $sin(m) * pm_input_amp(p, n) * p.cic_norm() * p.fir_dc_gain /
+      64.0;
 endfunction
 
 function automatic real pm_carrier_rail(bdg_profile_cfg p, int n, real m);
@@ -169,7 +173,7 @@ task automatic pm_write_profile(int index);
   base = REG_PROF_BASE + 16'(PROF_STRIDE * index);
   regs.write_profile(index, p);
 
-  a = pm_data_rail(p, n, m);
+  a  = pm_data_rail(p, n, m);
   kd = bdg_dsp::pi() * a * a / 4096.0;
   bdg_profile_cfg::second_order(p.tim_bn, g1, g2);
   bus.write(base + PROF_TIM_KP, bdg_profile_cfg::gain_word(g1 * 4294967296.0 / kd));
@@ -245,8 +249,7 @@ endfunction
 
 // Es/N0 of the whole signal that puts Es_f/N0 at the given value
 function automatic int pm_es_for(real esf_db, int mod_milli_rad);
-  return int'(100.0 * (esf_db - bdg_pm_burst::fundamental_share_db(
-      real'(mod_milli_rad) / 1000.0)));
+  return int'(100.0 * (esf_db - bdg_pm_burst::fundamental_share_db(real'(mod_milli_rad) / 1000.0)));
 endfunction
 
 function automatic longint unsigned pm_window_clocks(bdg_pm_burst b);
@@ -254,8 +257,7 @@ function automatic longint unsigned pm_window_clocks(bdg_pm_burst b);
                   air.clocks_per_symbol());
 endfunction
 
-function void pm_plan(bdg_pm_burst b, longint unsigned s, longint unsigned n,
-                      output bdg_expect e);
+function void pm_plan(bdg_pm_burst b, longint unsigned s, longint unsigned n, output bdg_expect e);
   plan(b, s, n, b.entry_profile, e);
   pm_gen.place(b, s, n, pm_profiles[b.entry_profile].bin_cycles_per_symbol());
   e.prof = pm_profiles[b.entry_profile];
@@ -340,9 +342,9 @@ function void pm_predict(bdg_expect e, int need_from = 0);
       b.residual_cycles_per_symbol(b.arrival_time, air.clocks_per_symbol()));
 
   // Carrier unit from the acquisition seeds
-  total = b.total_symbols();
+  total   = b.total_symbols();
   payload = b.code.tx_bits();
-  known = new[air.preamble_len];
+  known   = new[air.preamble_len];
   foreach (known[k]) known[k] = b.sym_re[k];
   uw = new[UW_SYMBOLS];
   foreach (uw[k]) uw[k] = air.unique_word[k] ? -1.0 : 1.0;
@@ -365,8 +367,9 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   void'(trk.snr_known(known_re, known_im, air.preamble_len / 2, air.preamble_len));
   e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
   e.expect_slips = trk.slips;
-  $display("PM model: burst %0d grouping %0d chips at the preamble, slips %0d, Es_f/N0 %.2f dB, preamble SNR %.2f dB",
-           b.burst_id, trk.pre_offset, trk.slips, b.esn0_db, e.model_snr_db);
+  $display(
+      "PM model: burst %0d grouping %0d chips at the preamble, slips %0d, Es_f/N0 %.2f dB, preamble SNR %.2f dB",
+      b.burst_id, trk.pre_offset, trk.slips, b.esn0_db, e.model_snr_db);
 
   // Header
   foreach (header[i]) header[i] = 0.0;
@@ -380,7 +383,7 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   e.model_crc_ok.delete();
   if (!b.code.qpsk) begin
     gain = 4.0 * trk.signal_amp / trk.noise_var * real'(p.llr_scale) / 16.0;
-    at = air.preamble_len + HEADER_SYMBOLS;
+    at   = air.preamble_len + HEADER_SYMBOLS;
     for (int c = 0; c < b.code.codewords; c++) begin
       at += UW_SYMBOLS;
       llr = new[payload];
@@ -487,7 +490,7 @@ task automatic test_pm_single(int n);
   longint unsigned s;
   pm_setup();
   void'(pm_profile(1, n, 1.0));
-  s = 40_000;
+  s  = 40_000;
   pb = pm_new_burst(1, pm_es_for(6.0, 1000), 1000, 1);
   b.push_back(pb);
   e.push_back(pm_burst_at(pb, s));
@@ -589,7 +592,8 @@ task automatic test_pm_chip_slip();
     pb.slip_dir = (i == 0) ? -1 : 1;
     x = pm_burst_at(pb, s, 1);
     sb.check(x.expect_slips == 1, $sformatf(
-             "PM model: burst %0d counted %0d slips for one chip slip", x.burst_id, x.expect_slips));
+             "PM model: burst %0d counted %0d slips for one chip slip", x.burst_id, x.expect_slips
+             ));
     b.push_back(pb);
     e.push_back(x);
     s += pb.win_length + 64'(int'(64.0 * air.clocks_per_symbol()));
@@ -610,7 +614,7 @@ task automatic test_pm_qpsk_header();
   s = 40_000;
   for (int i = 0; i < 2; i++) begin
     pb = pm_new_burst(1, pm_es_for(6.0, 1000), 1000, 1, 1, i == 0);
-    x = pm_burst_at(pb, s);
+    x  = pm_burst_at(pb, s);
     if (i == 0) begin
       x.expect_frames = 0;
       x.pm_qpsk = 1;
@@ -709,8 +713,15 @@ task automatic test_pm_random();
       e.push_back(psk_burst_at(b[$], s));
     end else begin
       profile = rng.range(1, 3);
-      pb = pm_new_burst(profile, pm_es_for(real'(rng.range(550, 800)) / 100.0, m_milli[profile]),
-                        m_milli[profile], 1, 2);
+      pb = pm_new_burst(
+          profile,
+          pm_es_for(
+              real'(rng.range(550, 800)) / 100.0, m_milli[profile]
+          ),
+          m_milli[profile],
+          1,
+          2
+      );
       b.push_back(pb);
       e.push_back(pm_burst_at(pb, s));
     end
