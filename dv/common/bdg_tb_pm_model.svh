@@ -148,17 +148,34 @@ class bdg_pm_track_model extends bdg_track_model;
   int uw_offset[$];
   real carrier_amp;
 
+  // Chip timing: noise bandwidth per chip, and the data arm's share of the on-time power in dB
+  // (against the carrier and the noise), which sets the detector gain
+  real tim_bn = 0.002;
+  real data_share_db = 0.0;
+  bdg_tb_timing_loop timing;
+
   // On-time chips from the start position, one per chip, and their derotated values
   real chip_re[];
   real chip_im[];
   real rot_re[];
   real rot_im[];
 
-  // Chip timing: open loop at 2 samples per chip from the acquisition index
-  function void chip_samples(bdg_cvec x, real start_pos, int chips);
-    chip_re = new[chips];
-    chip_im = new[chips];
-    foreach (chip_re[c]) interp(x, start_pos + 2.0 * real'(c), chip_re[c], chip_im[c]);
+  // Chip timing by the shared loop, data-aided over the preamble's chips. Through the
+  // fundamental the detector's mean is A^2 sin(pi tau) for tau samples, a gain of pi per sample
+  // on the normalized detector. The loop delay is 8 chips.
+  function void chip_samples(bdg_cvec x, real start_pos, int chips, real known[],
+                             int preamble_symbols);
+    real pattern[];
+    pattern = new[2 * sc_cycles * preamble_symbols];
+    foreach (pattern[c])
+    pattern[c] = (c % 2 == 0) ? known[c/(2*sc_cycles)] : -known[c/(2*sc_cycles)];
+    timing = new();
+    timing.kd = bdg_dsp::pi();
+    timing.delay = 8;
+    timing.set_bandwidth(tim_bn, data_share_db);
+    timing.run(x, start_pos, chips, pattern);
+    chip_re = timing.on_re;
+    chip_im = timing.on_im;
   endfunction
 
   // D of 2N chips from chip first, turned by -90 degrees; chips off the stream count as 0
@@ -212,7 +229,7 @@ class bdg_pm_track_model extends bdg_track_model;
 
     chips_per_symbol = 2 * sc_cycles;
     chips = count * chips_per_symbol + 4 * chips_per_symbol;
-    chip_samples(x, start_pos, chips);
+    chip_samples(x, start_pos, chips, known, preamble_symbols);
     rot_re = new[chips];
     rot_im = new[chips];
     sym_re = new[count];

@@ -34,8 +34,9 @@ int pm_fir_half[FIR_HALF_TAPS] = '{
     128212
 };
 
-// Loop bandwidths of the PM profiles: timing per chip, carrier per symbol
-real pm_tim_bn = 0.002;
+// Loop bandwidths of the PM profiles per symbol; the timing loop runs per chip at a 2N-th of
+// its bandwidth, because a chip holds a 2N-th of the symbol's energy
+real pm_tim_bn = 0.004;
 real pm_pll_pre_bn = 0.02;
 real pm_pll_trk_bn = 0.005;
 
@@ -108,7 +109,7 @@ function automatic bdg_profile_cfg pm_profile(int index, int n, real m);
   p.win_sym = 32 * ((n + 3) / 4);
   p.bin_limit = 8;
   p.alpha_ratio = 16.0;
-  p.tim_bn = pm_tim_bn;
+  p.tim_bn = pm_tim_bn / real'(2 * n);
   p.pll_pre_bn = pm_pll_pre_bn;
   p.pll_trk_bn = pm_pll_trk_bn;
   p.payload_qpsk = 0;
@@ -152,6 +153,21 @@ endfunction
 
 function automatic real pm_carrier_rail(bdg_profile_cfg p, int n, real m);
   return 6.0 * $cos(m) * pm_input_amp(p, n) * p.cic_norm() * p.fir_dc_gain / 64.0;
+endfunction
+
+// The data arm's share of an on-time chip's power against the carrier arm and the noise,
+// from the burst's m and Es/N0 and the loaded taps' noise gain
+function automatic real pm_data_share_db(bdg_profile_cfg p, bdg_pm_burst b);
+  real noise;
+  real data;
+  real carrier;
+  real power;
+  power = 0.0;
+  for (int i = 0; i < 2 * FIR_HALF_TAPS - 1; i++) power += p.fir_tap_value(i) ** 2;
+  noise = 2.0 * air.noise_rms * air.noise_rms * power / (p.fir_dc_gain * p.fir_dc_gain);
+  data = (4.0 / bdg_dsp::pi() * $sin(b.mod_index) * b.amplitude) ** 2;
+  carrier = ($cos(b.mod_index) * b.amplitude) ** 2;
+  return 10.0 * $log10(data / (carrier + noise));
 endfunction
 
 // Profile words as for PSK, then the PM loop gains and CARRIER. Timing uses the detector gain
@@ -221,7 +237,7 @@ endtask
 
 // PM burst on a profile: total Es/N0 in hundredths of a dB, m in milliradians
 function automatic bdg_pm_burst pm_new_burst(int profile, int es_centi_db, int mod_milli_rad,
-                                             bit doppler_on, int rate_error_max_ppm = 1,
+                                             bit doppler_on, int rate_error_max_ppm = 10,
                                              bit qpsk_entry = 0);
   bdg_pm_burst b;
   b = new();
@@ -355,6 +371,8 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   end
   trk = new();
   trk.sc_cycles = b.sc_cycles;
+  trk.tim_bn = p.tim_bn;
+  trk.data_share_db = pm_data_share_db(p, b);
   bdg_profile_cfg::third_order(p.pll_pre_bn, trk.pre_k1, trk.pre_k2, gain);
   bdg_profile_cfg::third_order(p.pll_trk_bn, trk.pll_k1, trk.pll_k2, trk.pll_k3);
   trk.run_pm(win, res.index, res.freq, res.phase, total, known, air.preamble_len, uw_at, uw);
@@ -720,7 +738,7 @@ task automatic test_pm_random();
           ),
           m_milli[profile],
           1,
-          2
+          20
       );
       b.push_back(pb);
       e.push_back(pm_burst_at(pb, s));
