@@ -503,13 +503,17 @@ class bdg_scoreboard;
             residual,
             freq_tol_bins
             ));
-      check(s.peak_hyp == s.index || s.peak_hyp == s.index + 1, $sformatf(
-            "%s: index %0d.%0d not next to peak hypothesis %0d",
-            who,
-            s.index,
-            s.index_frac,
-            s.peak_hyp
-            ));
+      // In PM the index comes from the larger cell of the peak pair and may lie one past it
+      check(
+          s.peak_hyp == s.index || s.peak_hyp == s.index + 1 ||
+                (e.carrier_pm && s.peak_hyp + 1 == s.index),
+          $sformatf(
+          "%s: index %0d.%0d not next to peak hypothesis %0d",
+          who,
+          s.index,
+          s.index_frac,
+          s.peak_hyp
+          ));
       snr_db = 10.0 * $log10((real'(s.snr_pre) + 0.5) / 256.0);
       check(bdg_dsp::abs_real(snr_db - e.burst.esn0_db) <= snr_tol_db, $sformatf(
             "%s: preamble SNR %.2f dB, generator %.2f dB within %.1f",

@@ -2,8 +2,8 @@
 
 // Acquisition in chips. The lanes correlate against the chip pattern, so preamble_len, seg_len
 // and win_sym count chips here. Two hypotheses half a chip apart are in quadrature on the
-// subcarrier's fundamental, so the detector takes the sum of a cell and the cell half a chip
-// earlier, and the fraction comes from the signed neighbours of the stronger cell.
+// subcarrier's fundamental, so the detector works on pair cells of hypotheses h and h + 1, and
+// the fraction comes from the signed neighbours of the larger cell of the pair.
 class bdg_pm_acq_model extends bdg_acq_model;
 
   int sc_cycles = 1;
@@ -24,7 +24,7 @@ class bdg_pm_acq_model extends bdg_acq_model;
   endfunction
 
   function real pair_at(int h, int k);
-    return power_at(h, k) + ((h > 0) ? power_at(h - 1, k) : 0.0);
+    return power_at(h, k) + power_at(h + 1, k);
   endfunction
 
   // x holds the window at 2 samples per chip
@@ -40,9 +40,14 @@ class bdg_pm_acq_model extends bdg_acq_model;
     real delta;
     real ratio;
     real c0;
+    real cm_re;
+    real cm_im;
+    real cp_re;
+    real cp_im;
     int best_h;
     int best_k;
-    int h0;
+    int hc;
+    int pairs;
     int idx;
     int cells;
 
@@ -74,13 +79,14 @@ class bdg_pm_acq_model extends bdg_acq_model;
       end
     end
 
-    // Pair detector and CFAR over the bins searched
+    // Pair cells of hypotheses h and h + 1, the CFAR over the bins searched
+    pairs  = hyp_count - 1;
     best   = -1.0;
     best_h = 0;
     best_k = 0;
     total  = 0.0;
     cells  = 0;
-    for (int h = 0; h < hyp_count; h++)
+    for (int h = 0; h < pairs; h++)
     for (int k = 0; k < fft_size; k++) begin
       grid[h*fft_size+k] = pair_at(h, k);
       if (bin_of(k) > bin_limit || bin_of(k) < -bin_limit) continue;
@@ -92,41 +98,44 @@ class bdg_pm_acq_model extends bdg_acq_model;
         best_k = k;
       end
     end
-    neigh = best;
+    left  = 0.0;
+    right = 0.0;
+    if (bin_of(best_k) > -bin_limit) left = grid[best_h*fft_size+(best_k+fft_size-1)%fft_size];
+    if (bin_of(best_k) < bin_limit) right = grid[best_h*fft_size+(best_k+1)%fft_size];
+    neigh = best + left + right;
     if (best_h > 0) neigh += grid[(best_h-1)*fft_size+best_k];
-    if (best_h < hyp_count - 1) neigh += grid[(best_h+1)*fft_size+best_k];
-    neigh += grid[best_h*fft_size+(best_k+1)%fft_size];
-    neigh += grid[best_h*fft_size+(best_k+fft_size-1)%fft_size];
+    if (best_h < pairs - 1) neigh += grid[(best_h+1)*fft_size+best_k];
     res.peak = best;
     res.noise_sum = total - neigh;
     res.cells = real'(cells);
     res.detect = (best * real'(cells) > alpha * res.noise_sum);
     res.bin = bin_of(best_k);
+    res.hyp = best_h;
 
-    // Stronger cell of the pair, then the fraction from its signed neighbours, in chips
-    h0 = best_h;
-    if (best_h > 0 && power_at(best_h - 1, best_k) > power_at(best_h, best_k)) h0 = best_h - 1;
-    res.hyp = h0;
-    res.index = real'(h0);
-    c0 = power_at(h0, best_k);
-    if (h0 > 0 && h0 < hyp_count - 1 && c0 > 0.0) begin
-      ratio = ((cell_re[(h0+1)*fft_size+best_k] - cell_re[(h0-1)*fft_size+best_k]) *
-               cell_re[h0*fft_size+best_k] +
-               (cell_im[(h0+1)*fft_size+best_k] - cell_im[(h0-1)*fft_size+best_k]) *
-               cell_im[h0*fft_size+best_k]) / (2.0 * c0);
-      res.index += 2.0 * $atan(ratio) / bdg_dsp::pi();
+    // Larger cell of the peak pair, and the timing error t from its signed neighbours (0 off
+    // the window). The first chip lies at hc - 2t samples.
+    hc = (power_at(best_h, best_k) >= power_at(best_h + 1, best_k)) ? best_h : best_h + 1;
+    c0 = power_at(hc, best_k);
+    cm_re = (hc > 0) ? cell_re[(hc-1)*fft_size+best_k] : 0.0;
+    cm_im = (hc > 0) ? cell_im[(hc-1)*fft_size+best_k] : 0.0;
+    cp_re = (hc < hyp_count - 1) ? cell_re[(hc+1)*fft_size+best_k] : 0.0;
+    cp_im = (hc < hyp_count - 1) ? cell_im[(hc+1)*fft_size+best_k] : 0.0;
+    res.index = real'(hc);
+    if (c0 > 0.0) begin
+      ratio = ((cm_re - cp_re) * cell_re[hc*fft_size+best_k] +
+               (cm_im - cp_im) * cell_im[hc*fft_size+best_k]) / (2.0 * c0);
+      res.index -= 2.0 * $atan(ratio) / bdg_dsp::pi();
     end
+    if (res.index < 0.0) res.index = 0.0;
 
-    // Frequency by parabola on the stronger cell's row
-    left  = power_at(h0, (best_k + fft_size - 1) % fft_size);
-    right = power_at(h0, (best_k + 1) % fft_size);
+    // Frequency by parabola on the pair cells, skipped at the bin limit
     delta = 0.0;
-    if (res.bin > -bin_limit && res.bin < bin_limit && left - 2.0 * c0 + right != 0.0)
-      delta = 0.5 * (left - right) / (left - 2.0 * c0 + right);
+    if (res.bin > -bin_limit && res.bin < bin_limit && left - 2.0 * best + right != 0.0)
+      delta = 0.5 * (left - right) / (left - 2.0 * best + right);
     res.freq = (real'(res.bin) + delta) / real'(fft_size * seg_len);
-    res.phase = $atan2(cell_im[h0*fft_size+best_k], cell_re[h0*fft_size+best_k]) /
+    res.phase = $atan2(cell_im[hc*fft_size+best_k], cell_re[hc*fft_size+best_k]) /
         (2.0 * bdg_dsp::pi());
-    res.amplitude = $sqrt(c0) / real'(preamble_len);
+    res.amplitude = $sqrt(best) / real'(preamble_len);
   endfunction
 
 endclass
@@ -137,7 +146,6 @@ endclass
 class bdg_pm_track_model extends bdg_track_model;
 
   int sc_cycles = 1;
-  int pre_search = 2;
 
   // Preamble loop gains per symbol; the inherited ones apply from the header on
   real pre_k1 = 0.06;
@@ -145,6 +153,7 @@ class bdg_pm_track_model extends bdg_track_model;
 
   // Chip grouping: offset chosen over the preamble, and one entry per unique word
   int pre_offset;
+  bit pre_half_turn;
   int uw_offset[$];
   real carrier_amp;
 
@@ -178,13 +187,13 @@ class bdg_pm_track_model extends bdg_track_model;
     chip_im = timing.on_im;
   endfunction
 
-  // D of 2N chips from chip first, turned by -90 degrees; chips off the stream count as 0
-  function void data_arm(int first, output real re, output real im);
+  // Data arm of len chips from chip first, turned by -90 degrees; chips off the stream count 0
+  function void data_arm(int first, int len, output real re, output real im);
     real dr;
     real di;
     dr = 0.0;
     di = 0.0;
-    for (int i = 0; i < 2 * sc_cycles; i++) begin
+    for (int i = 0; i < len; i++) begin
       if (first + i < 0 || first + i >= rot_re.size()) continue;
       dr += (i % 2 == 0) ? rot_re[first+i] : -rot_re[first+i];
       di += (i % 2 == 0) ? rot_im[first+i] : -rot_im[first+i];
@@ -193,38 +202,67 @@ class bdg_pm_track_model extends bdg_track_model;
     im = -dr;
   endfunction
 
-  // Correlation of the real part of count symbols from chip first against known signs
-  function real correlate(int first, real known[], int from, int count);
+  // Grouping search over symbols from to to: the offset r whose data arms correlate best with
+  // the known signs by |Re M| + |Im M|, ties to the earlier of 0, -1, +1, -2, +2
+  function int group_search(int sym_first[], int from, int to, real known[], int known_from,
+                            int reach, output real best_re);
+    int  order  [5];
+    int  r;
+    int  best_r;
+    real best;
+    real mr;
+    real mi;
     real re;
     real im;
-    real sum;
-    sum = 0.0;
-    for (int k = 0; k < count; k++) begin
-      data_arm(first + 2 * sc_cycles * k, re, im);
-      sum += re * known[from+k];
+    real q;
+    order = '{0, -1, 1, -2, 2};
+    best = -1.0;
+    best_r = 0;
+    best_re = 0.0;
+    for (int o = 0; o < 2 * reach + 1; o++) begin
+      r  = order[o];
+      mr = 0.0;
+      mi = 0.0;
+      for (int k = from; k <= to; k++) begin
+        data_arm(sym_first[k] + r, 2 * sc_cycles, re, im);
+        mr += known[known_from+k-from] * re;
+        mi += known[known_from+k-from] * im;
+      end
+      q = bdg_dsp::abs_real(mr) + bdg_dsp::abs_real(mi);
+      if (q > best) begin
+        best    = q;
+        best_r  = r;
+        best_re = mr;
+      end
     end
-    return sum;
+    return best_r;
   endfunction
 
   // count symbols; freq in cycles per chip and phase in cycles are the data arm's from
   // acquisition, so the carrier starts a quarter turn behind. known[] holds the preamble's
   // signs, uw_at the first symbol of each unique word and uw the unique word's signs.
+  // Over the preamble the detector is blind to a half turn, because an odd grouping offset
+  // seeds the carrier half a turn off. The half turn is then taken from the sign of the
+  // preamble correlation at the chosen offset, which also covers a loop that settled half a
+  // turn off from a seed up to a quarter turn out (acquisition's phase is not corrected for
+  // the frequency fraction). The carrier unit's specification takes it from the offset's
+  // parity alone, which misses that second case.
   function void run_pm(bdg_cvec x, real start_pos, real freq, real phase, int count, real known[],
                        int preamble_symbols, int uw_at[$], real uw[]);
-    int  chips_per_symbol;
-    int  chips;
-    int  boundary;
-    int  next_rot;
-    int  uw_next;
-    int  best_g;
-    real best;
-    real corr;
+    int chips_per_symbol;
+    int chips;
+    int boundary;
+    int len;
+    int r;
+    int uw_next;
+    int sym_first[];
     real theta;
     real f_sym;
     real r_int;
     real cr;
     real ci;
     real err;
+    real corr;
     real amp_sum;
 
     chips_per_symbol = 2 * sc_cycles;
@@ -232,10 +270,15 @@ class bdg_pm_track_model extends bdg_track_model;
     chip_samples(x, start_pos, chips, known, preamble_symbols);
     rot_re = new[chips];
     rot_im = new[chips];
+    foreach (rot_re[c]) begin
+      rot_re[c] = 0.0;
+      rot_im[c] = 0.0;
+    end
     sym_re = new[count];
     sym_im = new[count];
     phase_err = new[count];
     theta_hist = new[count];
+    sym_first = new[count];
     uw_offset.delete();
 
     theta = 2.0 * bdg_dsp::pi() * (phase - 0.25);
@@ -244,28 +287,52 @@ class bdg_pm_track_model extends bdg_track_model;
     slips = 0;
     pre_offset = 0;
     boundary = 0;
-    next_rot = 0;
     uw_next = 0;
     amp_sum = 0.0;
 
     for (int k = 0; k < count; k++) begin
-      // Derotate every chip up to two past this symbol, the NCO stepping once per chip
-      while (next_rot < boundary + chips_per_symbol + 2 && next_rot < chips) begin
-        rot_re[next_rot] = chip_re[next_rot] * $cos(theta) + chip_im[next_rot] * $sin(theta);
-        rot_im[next_rot] = chip_im[next_rot] * $cos(theta) - chip_re[next_rot] * $sin(theta);
+      len = chips_per_symbol;
+
+      // Preamble search before its last symbol, which is regrouped
+      if (k == preamble_symbols - 1) begin
+        r = group_search(sym_first, 1, preamble_symbols - 3, known, 1, (sc_cycles == 1) ? 1 : 2,
+                         corr);
+        pre_offset = r;
+        pre_half_turn = corr < 0.0;
+        len += r;
+        if (pre_half_turn) theta += bdg_dsp::pi();
+      end
+
+      // Unique-word search before the word's last symbol; a regrouping is a slip
+      if (uw_next < uw_at.size() && k == uw_at[uw_next] + UW_SYMBOLS - 1) begin
+        r = group_search(sym_first, uw_at[uw_next], uw_at[uw_next] + UW_SYMBOLS - 3, uw, 0, 1,
+                         corr);
+        uw_offset.push_back(r);
+        if (r != 0) slips++;
+        len += r;
+        uw_next++;
+      end
+
+      // Derotate the symbol's chips, the NCO stepping once per chip
+      sym_first[k] = boundary;
+      for (int c = boundary; c < boundary + len && c < chips; c++) begin
+        if (c >= 0) begin
+          rot_re[c] = chip_re[c] * $cos(theta) + chip_im[c] * $sin(theta);
+          rot_im[c] = chip_im[c] * $cos(theta) - chip_re[c] * $sin(theta);
+        end
         theta += f_sym / real'(chips_per_symbol);
-        next_rot++;
       end
 
       // Carrier arm and its loop, once per symbol
       cr = 0.0;
       ci = 0.0;
-      for (int i = 0; i < chips_per_symbol; i++)
-      if (boundary + i >= 0) begin
-        cr += rot_re[boundary+i];
-        ci += rot_im[boundary+i];
+      for (int c = boundary; c < boundary + len && c < chips; c++)
+      if (c >= 0) begin
+        cr += rot_re[c];
+        ci += rot_im[c];
       end
-      err = $atan2(ci, cr);
+      if (k < preamble_symbols) err = (cr != 0.0) ? $atan(ci / cr) : 0.0;
+      else err = $atan2(ci, cr);
       amp_sum += $sqrt(cr * cr + ci * ci);
       phase_err[k]  = err;
       theta_hist[k] = theta;
@@ -277,43 +344,8 @@ class bdg_pm_track_model extends bdg_track_model;
         f_sym += pll_k2 * err + r_int;
         theta += pll_k1 * err;
       end
-      data_arm(boundary, sym_re[k], sym_im[k]);
-
-      // Grouping over the preamble, before the header: the offset whose D correlates best with
-      // the known symbols, and the preamble's symbols formed again on it
-      if (k == preamble_symbols - 1) begin
-        best   = -1.0e30;
-        best_g = 0;
-        for (int g = -pre_search; g <= pre_search; g++) begin
-          corr = correlate(g, known, 0, preamble_symbols);
-          if (corr > best) begin
-            best   = corr;
-            best_g = g;
-          end
-        end
-        pre_offset = best_g;
-        boundary += best_g;
-        for (int j = 0; j < preamble_symbols; j++)
-        data_arm(best_g + chips_per_symbol * j, sym_re[j], sym_im[j]);
-      end
-
-      // At the end of each unique word the same over -1, 0 and +1 chips; a move is a slip
-      if (uw_next < uw_at.size() && k == uw_at[uw_next] + UW_SYMBOLS - 1) begin
-        best   = -1.0e30;
-        best_g = 0;
-        for (int g = -1; g <= 1; g++) begin
-          corr = correlate(boundary - chips_per_symbol * (UW_SYMBOLS - 1) + g, uw, 0, UW_SYMBOLS);
-          if (corr > best) begin
-            best   = corr;
-            best_g = g;
-          end
-        end
-        uw_offset.push_back(best_g);
-        if (best_g != 0) slips++;
-        boundary += best_g;
-        uw_next++;
-      end
-      boundary += chips_per_symbol;
+      data_arm(boundary, len, sym_re[k], sym_im[k]);
+      boundary += len;
     end
     carrier_amp = amp_sum / real'(count);
   endfunction
