@@ -26,14 +26,16 @@ class bdg_pm_cover;
     status_cov = new();
   endfunction
 
-  // N counts once a PM burst has a frame with parity ok; a regrouping is a slip in a PM burst
+  // N counts once a PM burst sent by the test has a frame with parity ok, and a regrouping is
+  // a slip in such a burst; the carrier-mode bin follows the record's own bit
   function void status(bdg_expect e, bdg_status_rec s);
     bdg_pm_burst pb;
     int sc_decoded;
+    bit pm_sent;
     sc_decoded = 0;
-    if (e.burst != null && $cast(pb, e.burst) && s.carrier_pm && s.frames_parity_ok > 0)
-      sc_decoded = pb.sc_cycles;
-    status_cov.sample(sc_decoded, s.carrier_pm && s.slips > 0, s.flags.pm_qpsk, s.carrier_pm);
+    pm_sent = e.carrier_pm && e.burst != null && $cast(pb, e.burst);
+    if (pm_sent && s.frames_parity_ok > 0) sc_decoded = pb.sc_cycles;
+    status_cov.sample(sc_decoded, pm_sent && s.slips > 0, s.flags.pm_qpsk, s.carrier_pm);
   endfunction
 
 endclass

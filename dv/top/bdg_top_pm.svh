@@ -396,8 +396,8 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
   e.expect_slips = trk.slips;
   $display(
-      "PM model: burst %0d grouping %0d chips at the preamble, slips %0d, Es_f/N0 %.2f dB, preamble SNR %.2f dB",
-      b.burst_id, trk.pre_offset, trk.slips, b.esn0_db, e.model_snr_db);
+      "PM model: burst %0d grouping %0d chips and half turn %0d at the preamble, slips %0d, Es_f/N0 %.2f dB, preamble SNR %.2f dB",
+      b.burst_id, trk.pre_offset, trk.pre_half_turn, trk.slips, b.esn0_db, e.model_snr_db);
 
   // Header
   foreach (header[i]) header[i] = 0.0;
@@ -668,8 +668,8 @@ task automatic test_pm_qpsk_header();
   pm_run(b, e, s);
 endtask
 
-// Receive reset while a PM burst is in the chain, then a PM burst whose window opens right
-// after the reset ends
+// Receive reset in the middle of a PM burst, then a PM burst whose window opens right after
+// the reset ends
 task automatic test_pm_rx_reset();
   bdg_burst b[$];
   bdg_expect dropped;
@@ -688,10 +688,14 @@ task automatic test_pm_rx_reset();
   dropped = pm_burst_at(pb, s);
   b.push_back(pb);
 
-  // The reset comes once the first burst is off the air and in the chain. The CTRL write
-  // takes a few clocks and the reset 16 more, so the second window starts about 20 clocks
-  // before the reset ends and its first sample leaves the front end after it.
-  reset_at = s + pb.win_length - 100;
+  // The reset comes in the payload of the second codeword, while the chain works on the
+  // burst. The burst's signal is cut at the reset, as if its sender stopped, so the next
+  // burst is alone on the air. The CTRL write takes a few clocks and the reset 16 more, so
+  // the second window starts about 20 clocks before the reset ends.
+  reset_at = longint'(pb.arrival_time + pb.symbol_period * real'(pb.chips_per_symbol() * (
+      air.preamble_len + HEADER_SYMBOLS + 2 * UW_SYMBOLS + 3 * pm_code.tx_bits() / 2)));
+  iq.span_count[iq.span_count.size()-1] =
+      int'(iq.first_sample_at(real'(reset_at)) - iq.span_first[iq.span_first.size()-1]);
 
   // An input valid gap ending just before the write, so samples come every clock through the
   // reset and one is waiting in its first clock
