@@ -1,0 +1,155 @@
+Verification of residual-carrier PM
+===================================
+
+PM bursts are checked at the top level by the same testbench, host model and
+scoreboard as PSK bursts. The generator puts PM bursts on the DDC model's
+input, the reference model receives them in floating point, and the
+scoreboard checks every frame and status record exactly as for PSK, with the
+status record's QPSK-in-PM flag and carrier-mode bit added. This page covers
+what is particular to PM.
+
+Burst generator
+---------------
+
+``bdg_pm_burst`` extends the PSK burst with the subcarrier cycles per symbol
+N (1 to 16), the modulation index m (0.2 to 1.4 rad, randomized in
+milliradians) and an optional chip slip. ``bdg_pm_burst_gen`` builds the
+bits exactly as for PSK, sends every field as BPSK (the bits of a QPSK entry
+go one per symbol), and forms::
+
+    s(t) = A exp(j theta(t)) (cos(m) g(t) + j sin(m) v(t))
+
+where v(t) is the chip stream d (-1)^c, g(t) gates the carrier to the burst
+and theta(t) carries the phase, the Doppler and the Doppler rate of the PSK
+channel. Because the chip stream is plus or minus one, this is
+``exp(j (theta(t) + m d(t) s(t)))``. A chip is a PSK symbol of the air
+settings, so the symbol-rate error stretches the chips and the subcarrier
+with them. Every chip transition is band-limited to 0.45 of the input sample
+rate (a sine-integral step), as the downconverter's anti-alias filter would
+leave it. Without this a square wave sampled at 4 samples per chip moves its
+edges only in whole samples, and the arrival fraction is lost. The arrival
+time is the centre of the first preamble chip.
+
+``esn0_centi_db`` sets Es/N0 of the whole signal per symbol. The inherited
+``esn0_db`` then holds ``Es_f/N0 = (8/pi^2) sin^2(m) Es/N0``, the figure that
+the model's and the block's SNR estimates are compared with. A chip slip
+drops one chip (the stream runs one chip early from there) or sends one chip
+twice.
+
+Reference model
+---------------
+
+The PM chain in ``bdg_tb_pm_model.svh`` follows the acquisition and carrier
+unit chapters of the specification in floating point. It runs on the output
+of the front-end model, which loads the PM taps of the front-end chapter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Model
+   * - Acquisition
+     - Its own search in chips (not the generator's truth): sign-add segment
+       sums against the chip pattern, the FFT, pair cells of hypotheses h and
+       h + 1, the CFAR test on pair cells, the frequency parabola on pair
+       cells, and the arctangent timing from the signed neighbours of the
+       larger cell.
+   * - Chip timing
+     - The shared timing loop class on chips at two samples each, data-aided
+       over the preamble's chip pattern, with the detector gain pi per sample
+       and a delay of 8 chips. Its gains follow the data arm's share of the
+       on-time power.
+   * - Carrier unit
+     - Per-chip derotation, carrier arm C and data arm D per symbol, a
+       detector blind to a half turn over the preamble and atan2(C) after it,
+       the preamble and tracking gains of the profile, the grouping searches
+       over the preamble (offsets up to 2 chips, 1 at N = 1) and at every
+       unique word (-1 to +1, a move counted as a slip) with the metric
+       ``|Re M| + |Im M|`` and the specified tie order, and D turned by -90
+       degrees as the output symbol.
+   * - Demapper and decoder
+     - The PSK model's data-aided SNR over the second half of the preamble,
+       LLRs with ``4 |A| / N0``, and the bit-exact header and LDPC decoders.
+
+The model takes the carrier's half turn at the end of the preamble from the
+sign of the preamble correlation at the chosen offset, where the carrier
+unit's specification takes it from the offset's parity. The two agree
+whenever the loop holds the acquisition seed, and differ when it settles half
+a turn off from a seed that is up to a quarter turn out, because acquisition
+does not correct its phase for the frequency fraction. The known issues list
+the case.
+
+Before its predictions are used the model must recover what the generator
+sent: detection, the first chip within half a sample of the truth once the
+grouping search has moved it, the header, its SNR within 1.5 dB of
+Es_f/N0 (the payload's M2M4 estimate after an odd grouping offset, because
+the preamble is then formed one chip off), and every codeword that the test
+needs.
+
+Tests
+-----
+
+Every PM test uses the PSK reference rates (100 Msps, R = 1, halfband on), so
+a chip lasts as long as a PSK symbol, a preamble of 256 symbols, and a small
+code of its own (Z = 64, 128 information bits, 320 bits sent, rate 2/5) at
+header index 6. W is 32 chips for every four subcarrier cycles, rounded up
+(32 chips up to N = 4, 128 at N = 16), because the chip pattern correlates at (1 - r/2N) r chips off and a
+narrow window at large N leaves the CFAR's noise sum full of signal. At N of
+9 and above the bursts are sent 3 dB higher, because the unique-word search
+regroups falsely in a few percent of unique words at 6 dB (a known issue).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Bursts
+     - N, m
+     - Es_f/N0, Es/N0
+   * - ``top_pm_n1``, ``top_pm_n2``, ``top_pm_n8``
+     - one PM burst of two codewords with Doppler
+     - 1, 2 or 8, 1.0 rad
+     - 6.0 dB, 8.41 dB
+   * - ``top_pm_n16``
+     - the same at N = 16
+     - 16, 1.0 rad
+     - 9.0 dB, 11.41 dB
+   * - ``top_pm_mixed``
+     - PSK, PM, PSK, PM with touching windows
+     - 2 at 1.0 rad, then 16 at 0.8 rad
+     - 6.0 and 8.41 dB, then 9.0 and 12.80 dB (PSK at Es/N0 6 dB)
+   * - ``top_pm_off_grid``
+     - two bursts whose first chip lies one and then two chips past the last
+       hypothesis, so acquisition can only pick a cell one or two chips early
+     - 16, 1.0 rad
+     - 9.0 dB, 11.41 dB
+   * - ``top_pm_chip_slip``
+     - three codewords, one chip dropped (N = 1) or sent twice (N = 2) in the
+       middle of the first payload; the first codeword fails as the model
+       predicts, the later ones decode and the slip count is 1
+     - 1 and 2, 1.0 rad
+     - 7.0 dB, 9.41 dB
+   * - ``top_pm_qpsk_header``
+     - a burst whose header names a QPSK entry (status with QPSK in PM, no
+       frames), then a normal burst
+     - 4, 1.0 rad
+     - 6.0 dB, 8.41 dB
+   * - ``top_pm_rx_reset``
+     - a receive reset in the second payload of a PM burst, with samples in
+       every clock through it, then a PM burst whose window starts as the
+       reset ends
+     - 8, 1.0 rad
+     - 6.0 dB, 8.41 dB
+   * - ``top_pm_random``
+     - six bursts, PSK or PM at random, three PM profiles with N drawn from
+       1 to 4, 5 to 8 and 9 to 16 and m from 0.4 to 1.1 rad, random guards,
+       host readiness and poll interval
+     - random
+     - 0.5 dB below to 2 dB above the directed value
+
+Cover points
+------------
+
+The covergroup ``bdg_pm_status_cg`` is sampled on every status record. It
+has a bin for each class of N (1, 2 to 4, 5 to 8, 9 to 16) of a PM burst with
+a frame whose parity passed, a chip regrouping (a slip in a PM burst), the
+QPSK-in-PM flag, and the carrier-mode bit at 0 and at 1.
