@@ -33,6 +33,7 @@ class bdg_status_rec;
   bdg_flags_t flags;
   bit detect;
   bit locked;
+  bit carrier_pm;
   int frames;
   int frames_crc_ok;
   int frames_parity_ok;
@@ -76,6 +77,9 @@ class bdg_expect;
   bdg_burst burst;
   bdg_profile_cfg prof;
   bit expect_frames;
+  bit carrier_pm;
+  bit pm_qpsk;
+  int expect_slips;
   bit model_parity_ok[$];
   int model_iterations[$];
   bit model_crc_ok[$];
@@ -374,6 +378,8 @@ class bdg_scoreboard;
         ));
     check(s.win_time == e.win_time, $sformatf(
           "%s: window time %0d, expected %0d", who, s.win_time, e.win_time));
+    check(s.carrier_pm == e.carrier_pm, $sformatf(
+          "%s: carrier mode %0d, expected %0d", who, s.carrier_pm, e.carrier_pm));
     check(s.flags.missed == e.missed && s.flags.config_err == e.config_err, $sformatf(
           "%s: missed %0d config error %0d, expected %0d %0d",
           who,
@@ -394,6 +400,8 @@ class bdg_scoreboard;
           ));
       check(s.flags.empty_entry == e.empty_entry, $sformatf(
             "%s: empty entry %0d, expected %0d", who, s.flags.empty_entry, e.empty_entry));
+      check(s.flags.pm_qpsk == e.pm_qpsk, $sformatf(
+            "%s: QPSK in PM %0d, expected %0d", who, s.flags.pm_qpsk, e.pm_qpsk));
       check(s.flags.win_cut == e.win_cut || e.win_cut_any, $sformatf(
             "%s: window cut %0d, expected %0d", who, s.flags.win_cut, e.win_cut));
       check(!s.flags.overrun && s.flags.truncated == e.truncated && s.dropped == 0, $sformatf(
@@ -505,13 +513,17 @@ class bdg_scoreboard;
             residual,
             freq_tol_bins
             ));
-      check(s.peak_hyp == s.index || s.peak_hyp == s.index + 1, $sformatf(
-            "%s: index %0d.%0d not next to peak hypothesis %0d",
-            who,
-            s.index,
-            s.index_frac,
-            s.peak_hyp
-            ));
+      // In PM the index comes from the larger cell of the peak pair and may lie one past it
+      check(
+          s.peak_hyp == s.index || s.peak_hyp == s.index + 1 ||
+                (e.carrier_pm && s.peak_hyp + 1 == s.index),
+          $sformatf(
+          "%s: index %0d.%0d not next to peak hypothesis %0d",
+          who,
+          s.index,
+          s.index_frac,
+          s.peak_hyp
+          ));
       snr_db = 10.0 * $log10((real'(s.snr_pre) + 0.5) / 256.0);
       check(bdg_dsp::abs_real(snr_db - e.burst.pre_esn0_db) <= snr_tol_db, $sformatf(
             "%s: preamble SNR %.2f dB, sent %.2f dB over the same symbols within %.1f",
@@ -653,6 +665,8 @@ class bdg_host;
     s.flags.empty_entry = w[1][5];
     s.flags.truncated = w[1][6];
     s.flags.slip = w[1][7];
+    s.flags.pm_qpsk = w[1][28];
+    s.carrier_pm = w[1][29];
     s.detect = w[1][8];
     s.locked = w[1][9];
     s.frames = w[1][15:10];
@@ -669,7 +683,7 @@ class bdg_host;
     s.peak_bin = w[9][9:0];
     s.peak_hyp = w[9][20:10];
     sb.check(
-        w[0][23:22] == 0 && w[0][15] == 0 && w[1][31:28] == 0 && w[9][23:21] == 0 &&
+        w[0][23:22] == 0 && w[0][15] == 0 && w[1][31:30] == 0 && w[9][23:21] == 0 &&
                  w[10][23:17] == 0,
         $sformatf(
         "status ring offset %0d: reserved bits set in %08h %08h %08h %08h",

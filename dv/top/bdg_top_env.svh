@@ -539,6 +539,7 @@ class bdg_top_env;
       "top_long_burst": test_long_burst();
       "top_burst_1e6_symbols": test_burst_1e6_symbols();
       "top_status_slip", "top_status_win_cut": test_status_corner(name);
+      "top_pm": test_pm();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1274,5 +1275,6 @@ class bdg_top_env;
   `include "bdg_top_random.svh"
   `include "bdg_top_long.svh"
   `include "bdg_top_status_corners.svh"
+  `include "bdg_top_pm.svh"
 
 endclass
