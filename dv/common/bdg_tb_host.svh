@@ -79,7 +79,6 @@ class bdg_expect;
   bit expect_frames;
   bit carrier_pm;
   bit pm_qpsk;
-  int expect_slips;
   bit model_parity_ok[$];
   int model_iterations[$];
   bit model_crc_ok[$];
