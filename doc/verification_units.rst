@@ -420,6 +420,166 @@ same mapping from the specified taps on its own and requires a factor within
 0.05 dB of 0 dB, a one-symbol correlation under 0.01, ISI under 0.03 A and a
 loss under 0.1 dB at the bin limit.
 
+Acquisition in PM mode
+----------------------
+
+In PM mode the same testbench runs the unit on chips. The descriptor carries
+``carrier.mode`` and ``carrier.sc_cycles`` (Nsc), the ring model expects
+requests of 2 Pc + 64 samples, and the model follows the specification's
+section on residual-carrier PM mode: the chip pattern over Pc chips, pair
+cells with the previous hypothesis held across passes, the CFAR test and
+frequency fraction on pair cells, the chip timing by the CORDIC arctangent,
+and the result fields in chip units. Every field of the result is compared
+bit for bit, and the acquisition time is checked exactly with its PM terms.
+
+The model is also checked against the bounds that the specification gives
+for its own arithmetic. The timing correction r must be within one unit of
+512 atan(y / x) / pi in floating point whenever (x >> k) + abs(y >> k) is at
+least 64, and the phase must be within 24 units of the exact angle of the
+centre cell whenever abs(Y.i) + abs(Y.q) is at least 64.
+
+PM stimulus
+~~~~~~~~~~~
+
+The generator builds a PM burst at the FIR's input rate of 4 samples per chip
+as a unit envelope::
+
+    x(t) = exp(j (2 pi f t + phi)) (cos m + j sin m D(t))
+
+with t and f in chips. D is the chip stream (chip c of a symbol with bit d
+is d (-1)^c) made of rectangular chips band-limited to the input's Nyquist
+rate, 2 cycles per chip, with the sine integral. The carrier arm is gated by
+the burst's own band-limited extent, so there is no carrier before the
+preamble. White noise of sigma_in per rail is added there. The front end's
+PM taps (Front end, Taps for PM bursts, divided by their DC gain of 4) and
+the halfband follow, and the output at 2 samples per chip is scaled, rounded
+and clipped to 12 bits. Because the chips are band-limited rather than
+sampled, the preamble can start at any fraction of a chip.
+
+A symbol holds 8 Nsc input samples of unit power, so Es/N0 = 8 Nsc /
+(2 sigma_in^2), and the PM checks use Es_f/N0 = (8 / pi^2) sin^2(m) Es/N0.
+Through the front end the data arm at an on-time sample of an alternating
+chip run is (4 / pi) A sin m for an envelope of A LSB, and the carrier arm is
+A cos m. The PM target tests check this before their trials: noiseless, the
+data arm averaged over the preamble's on-time samples must lie between 0.97
+and 1.01 of the fundamental's peak (the symbol boundaries cost about 1% at
+Nsc = 4), the carrier arm within 1 LSB of A cos m, and the noise within 5% of
+the computed value.
+
+Estimates against the stimulus
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a detected preamble the sweeps check the model's estimates against the
+stimulus. The frequency must be within half a bin. The phase must be within
+182 units (one degree) of the data arm's phase at the centre cell, which is
+the carrier phase at that hypothesis plus a quarter turn, plus the phase that
+the segment sums and the transform add for the offset from the bin. The
+timing must be within 1/32 + 1/(8 Nsc) samples of the true start on
+noiseless windows, and within 1/8 sample at Es_f/N0 = 0 dB.
+
+The arctangent is exact only for a pure fundamental. A data transition
+flips the subcarrier's phase, so near symbol boundaries the filtered chip
+stream is not a sinusoid and the estimate is biased. ``theory_acq_pm_timing``
+computes this in floating point on its own (sine-integral chips, the PM taps,
+the halfband, the pair selection and the arctangent) and finds a bias of up
+to 0.105 samples at Nsc = 1, 0.024 at Nsc = 4 and 0.006 at Nsc = 16, largest
+at a quarter-chip offset. It requires the bias to stay under 1/(8 Nsc)
+samples, which is the tolerance above less 1/32 sample for rounding, and the
+pair-cell energy to vary by less than 0.5 dB over the offsets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - acq_pm_sweep_n1, acq_pm_sweep_n4, acq_pm_sweep_n16
+     - Nsc = 1, 4 and 16, P = 256 (512 to 8,192 chips), W = 32 chips, with
+       L chosen so that the FFT pads by two. The preamble start moves in
+       sixteenths of a chip over a whole chip, noiseless, with the carrier on
+       a bin and a random phase. Four noisy jobs at Es_f/N0 = 0 dB follow,
+       with the carrier between bins.
+   * - acq_pm_pass_boundary
+     - Nsc = 4 with two and three passes. Starts around sample 63.5, so that
+       the peak pair and the centre cell's neighbours lie in different
+       passes, at the first hypothesis and at the last. At least three peak
+       pairs must straddle two passes.
+   * - acq_pm_noise_only
+     - PM windows with no preamble at Nsc = 4 and 16.
+   * - acq_pm_time
+     - The PM acquisition time, exactly: the first pass at the writer's pace,
+       read gaps with request and result backpressure, Nsc = 0, 17 and 31
+       (clamped to 1 and 16), 2 Nsc P above 8,192 (Pc clamped), and PSK and
+       PM jobs in turn.
+   * - acq_pm_random
+     - Random Nsc, P, L (one odd), FFT size, window and bin limit, ring gaps
+       and result backpressure.
+   * - acq_pm_detect_target, acq_pm_false_alarm_target
+     - The feature's acquisition check, 200 trials each (see below).
+
+PM acquisition check
+~~~~~~~~~~~~~~~~~~~~
+
+The feature asks for at least 95% detection with Nsc = 4, P = 1,024 and
+m = 1.2 rad at Es_f/N0 = -10 dB with offsets uniform over the search range,
+an RMS frequency error under a quarter bin, and at most 1% false alarms on
+noise-only windows, over 200 trials each. A detection counts only when the
+chip grouping is right after the carrier unit's grouping search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Nsc, P, m
+     - 4, 1,024, 1.2 rad
+     - The feature's case, Pc = 8,192 chips.
+   * - L, N
+     - 32 chips, 512
+     - Nseg = 256, so the FFT pads by two, as in the PSK target.
+   * - W
+     - 64 chips
+     - Two passes, 128 hypotheses, 127 pair cells on the timing axis.
+   * - B
+     - 255
+     - Every bin but -256, plus or minus 255 / 16,384 cycles per chip. At
+       the edge the segment sums lose 3.9 dB.
+   * - alpha
+     - 2,699
+     - See below.
+   * - Input level
+     - envelope 81.2 LSB, on-time data arm 96.4 LSB, carrier 29.4 LSB,
+       noise 572.5 LSB per rail
+     - Es_f/N0 = -10 dB (Es/N0 = -8.48 dB), with the noise at the level of
+       the PSK target.
+
+The threshold follows the PSK target's rule, set before any run. On noise
+alone the two cells of a pair are close to independent exponential cells,
+because hypotheses half a chip apart see the noise around the subcarrier in
+quadrature, so a pair cell exceeds a times its mean with probability
+(1 + 2a) exp(-2a). With C = 127 x 511 = 64,897 pair cells we solve
+C (1 + 2a) exp(-2a) = 0.001 for a design false-alarm rate of 0.1% and take
+alpha = round(256 a) = 2,699 (a ratio of 10.5). The testbench computes it
+from the settings.
+
+Each trial draws the start uniformly over [0, 127] samples, the carrier
+uniformly over [-255, 255] bins and the phase uniformly. For a trial with
+``detect`` set, the chip offset of the unit's timing is
+round((index + index_frac / 256 - start) / 2), the chip on which the timing
+loop's chip counter would start. The testbench then runs its model of the
+carrier unit's preamble search (Tracking, Chip grouping): the data arm at
+offsets 0, -1, +1, -2, +2 chips over preamble symbols 1 to P - 3, correlated
+with the preamble bits, and the largest abs(Re) + abs(Im), ties to the earlier
+offset. The model is floating point and takes the timing and carrier loops
+as ideal. Its chips are the on-time samples of a second window built in the
+same way with the same Es_f/N0 and fresh noise, so the pll's own noise is not
+the acquisition window's. A trial counts as detected when the search ends on
+the right grouping, which needs the offset within the search's plus or minus
+two chips. Because the offsets of one chip differ from the right one only at
+the symbol boundaries, the search itself picks a wrong grouping in about 1%
+of bursts at this Es_f/N0 by our estimate, even when acquisition was right,
+and those count as misses. The frequency error is taken over the counted trials.
+
 Carrier loop harness (dv/loop)
 ------------------------------
 

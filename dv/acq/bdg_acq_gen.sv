@@ -1,5 +1,5 @@
-// Synthetic capture windows: a raised-cosine preamble with offsets and noise, or the same
-// passed through the front end's filters
+// Synthetic capture windows: a raised-cosine preamble with offsets and noise, the same passed
+// through the front end's filters, or a PM burst of chips through the front end
 `ifndef BDG_ACQ_GEN_SV
 `define BDG_ACQ_GEN_SV
 
@@ -31,6 +31,14 @@ class bdg_acq_gen;
   int window_i[];
   int window_q[];
 
+  // PM burst: N subcarrier cycles per symbol and index m; start and freq count chips
+  bit pm;
+  int sc_cycles;
+  real pm_index;
+  localparam int ChipSpan = 12;
+  real pm_fir[FirTaps];
+  real pm_response[FirTaps + HalfbandTaps - 1];
+
   // Front-end filters at the FIR input rate, as loaded for R = 1 with the halfband on
   real fir[FirTaps];
   real halfband[HalfbandTaps];
@@ -46,7 +54,11 @@ class bdg_acq_gen;
     noise_sigma = 0.0;
     data_symbols = 64;
     shaped = 0;
+    pm = 0;
+    sc_cycles = 1;
+    pm_index = 1.2;
     design_filters();
+    design_pm_filter();
   endfunction
 
   // Matched filter taps rounded to the register's 2^-16 step at unity DC gain, and the
@@ -145,6 +157,11 @@ class bdg_acq_gen;
     int first;
     int last;
 
+    if (pm) begin
+      make_pm(length);
+      return;
+    end
+
     total   = preamble_len + data_symbols;
     symbols = new[total];
     state   = seed;
@@ -240,6 +257,207 @@ class bdg_acq_gen;
       window_i[s] = clip12(scale * re);
       window_q[s] = clip12(scale * im);
     end
+  endfunction
+
+  // PM taps of the front end's specification (Compensation FIR, Taps for PM bursts) at R = 1,
+  // divided by their DC gain of 4 so that the output level is set by amplitude alone
+  function void design_pm_filter();
+    int half_taps[(FirTaps+1)/2];
+    half_taps = '{
+        -101,
+        -161,
+        283,
+        603,
+        -585,
+        -1568,
+        1006,
+        3393,
+        -1511,
+        -6622,
+        2036,
+        12450,
+        -2499,
+        -25068,
+        2818,
+        82492,
+        128212
+    };
+    foreach (half_taps[i]) begin
+      pm_fir[i] = real'(half_taps[i]) / 262144.0;
+      pm_fir[FirTaps-1-i] = pm_fir[i];
+    end
+    foreach (pm_response[m]) begin
+      pm_response[m] = 0.0;
+      foreach (halfband[i])
+      if (m - i >= 0 && m - i < FirTaps) pm_response[m] += halfband[i] * pm_fir[m-i];
+    end
+  endfunction
+
+  // Gain of the PM FIR and halfband at f cycles per input sample
+  function real pm_gain(real f);
+    real re;
+    real im;
+    re = 0.0;
+    im = 0.0;
+    foreach (pm_response[m]) begin
+      re += pm_response[m] * $cos(2.0 * Pi * f * real'(m));
+      im -= pm_response[m] * $sin(2.0 * Pi * f * real'(m));
+    end
+    return $sqrt(re * re + im * im);
+  endfunction
+
+  // Sine integral: power series up to 4, and the rational approximations of the auxiliary
+  // functions (Abramowitz and Stegun 5.2.38 and 5.2.39, error under 5e-7) beyond
+  static function real sine_integral(real x);
+    real sign;
+    real sum;
+    real term;
+    real x2;
+    real f;
+    real g;
+    sign = (x < 0.0) ? -1.0 : 1.0;
+    x = x * sign;
+    x2 = x * x;
+    if (x < 4.0) begin
+      sum  = 0.0;
+      term = x;
+      for (int k = 0; k < 30; k++) begin
+        sum += term / real'(2 * k + 1);
+        term = -term * x2 / real'((2 * k + 2) * (2 * k + 3));
+      end
+      return sign * sum;
+    end
+    f = (x2 ** 4 + 38.027264 * x2 ** 3 + 265.187033 * x2 ** 2 + 335.677320 * x2 + 38.102495) /
+        (x2 ** 4 + 40.021433 * x2 ** 3 + 322.624911 * x2 ** 2 + 570.236280 * x2 + 157.105423) / x;
+    g = (x2 ** 4 + 42.242855 * x2 ** 3 + 302.757865 * x2 ** 2 + 352.018498 * x2 + 21.821899) /
+        (x2 ** 4 + 48.196927 * x2 ** 3 + 482.485984 * x2 ** 2 + 1114.978885 * x2 + 449.690326) / x2;
+    return sign * (Pi / 2.0 - f * $cos(x) - g * $sin(x));
+  endfunction
+
+  // Rectangular chip centred on 0, band-limited to the input's Nyquist rate (2 cycles per chip)
+  static function real chip_pulse(real t);
+    return (sine_integral(4.0 * Pi * (t + 0.5)) - sine_integral(4.0 * Pi * (t - 0.5))) / Pi;
+  endfunction
+
+  function int pm_chips();
+    return 2 * sc_cycles * (preamble_len + data_symbols);
+  endfunction
+
+  // Preamble and data chips: chip c of a symbol with bit value d is d (-1)^c
+  function void pm_chip_values(ref real chips[]);
+    bit [23:0] state;
+    real symbol;
+    chips = new[pm_chips()];
+    state = seed;
+    for (int n = 0; n < preamble_len + data_symbols; n++) begin
+      if (n < preamble_len) begin
+        symbol = state[0] ? -1.0 : 1.0;
+        state  = (state >> 1) ^ (state[0] ? poly : 24'h0);
+      end else begin
+        symbol = rng.bit1() ? -1.0 : 1.0;
+      end
+      for (int c = 0; c < 2 * sc_cycles; c++)
+      chips[2*sc_cycles*n+c] = (c % 2 == 1) ? -symbol : symbol;
+    end
+  endfunction
+
+  // PM window at 2 samples per chip; chip 0 of the preamble is centred on sample start. The
+  // burst is built at the FIR's input rate, 4 samples per chip, as a unit envelope
+  // exp(j (2 pi freq t + phase)) (cos m + j sin m D(t)) with D the band-limited chip stream,
+  // and the carrier arm gated by the burst's own band-limited extent. White noise of
+  // noise_sigma per rail is added there, and the FIR and the halfband give the output, scaled
+  // by amplitude.
+  function void make_pm(int length);
+    real chips[];
+    real input_i[];
+    real input_q[];
+    real taps[InputRate][2*ChipSpan+1];
+    real chip_time;
+    real fraction;
+    real data;
+    real carrier;
+    real angle;
+    real re;
+    real im;
+    int base;
+    int index;
+    int total;
+    int inputs;
+
+    pm_chip_values(chips);
+    total = chips.size();
+    inputs = 2 * length + FirTaps + HalfbandTaps - 3;
+    input_i = new[inputs];
+    input_q = new[inputs];
+    window_i = new[length];
+    window_q = new[length];
+
+    // Pulse values by input phase, because the start offset repeats every chip
+    for (int phase_index = 0; phase_index < InputRate; phase_index++) begin
+      chip_time = real'(phase_index - ShapedDelay) / real'(InputRate) - start / 2.0;
+      fraction  = chip_time - $floor(chip_time);
+      for (int j = 0; j <= 2 * ChipSpan; j++)
+      taps[phase_index][j] = chip_pulse(fraction - real'(j - ChipSpan));
+    end
+
+    for (int u = 0; u < inputs; u++) begin
+      re = 0.0;
+      im = 0.0;
+      if (present) begin
+        chip_time = real'(u - ShapedDelay) / real'(InputRate) - start / 2.0;
+        base = int'($floor(chip_time));
+        data = 0.0;
+        carrier = 0.0;
+        for (int j = 0; j <= 2 * ChipSpan; j++) begin
+          index = base + j - ChipSpan;
+          if (index >= 0 && index < total) begin
+            data += chips[index] * taps[u%InputRate][j];
+            carrier += taps[u%InputRate][j];
+          end
+        end
+        carrier = carrier * $cos(pm_index);
+        data = data * $sin(pm_index);
+        angle = 2.0 * Pi * freq * chip_time + phase;
+        re = carrier * $cos(angle) - data * $sin(angle);
+        im = carrier * $sin(angle) + data * $cos(angle);
+      end
+      input_i[u] = re + noise_sigma * rng.gauss();
+      input_q[u] = im + noise_sigma * rng.gauss();
+    end
+
+    for (int s = 0; s < length; s++) begin
+      re = 0.0;
+      im = 0.0;
+      foreach (pm_response[m]) begin
+        re += pm_response[m] * input_i[2*s+$size(pm_response)-1-m];
+        im += pm_response[m] * input_q[2*s+$size(pm_response)-1-m];
+      end
+      window_i[s] = clip12(amplitude * re);
+      window_q[s] = clip12(amplitude * im);
+    end
+  endfunction
+
+  // Es/N0 over the whole burst power, from Es_f/N0 = (8 / pi^2) sin^2(m) Es/N0
+  function real pm_esn0_db(real esf_n0_db);
+    return esf_n0_db - 10.0 * $log10(8.0 / (Pi * Pi) * $sin(pm_index) ** 2);
+  endfunction
+
+  // Input noise for an Es_f/N0 in dB: a symbol holds 8 N unit input samples
+  function void set_pm_esf_n0(real esf_n0_db);
+    noise_sigma = $sqrt(8.0 * real'(sc_cycles) / (2.0 * (10.0 ** (pm_esn0_db(esf_n0_db) / 10.0))));
+  endfunction
+
+  // Output noise per rail, in LSB
+  function real pm_sigma();
+    real energy;
+    energy = 0.0;
+    foreach (pm_response[m]) energy += pm_response[m] ** 2;
+    return noise_sigma * amplitude * $sqrt(energy);
+  endfunction
+
+  // Data arm at an on-time sample of an alternating chip run, in LSB: the fundamental's peak
+  function real pm_chip_peak();
+    return amplitude * $sin(pm_index) * 4.0 / Pi * pm_gain(0.125);
   endfunction
 
   // Noise per rail for an Es/N0 in dB: at the symbol instants, or at the front end's input

@@ -7,8 +7,11 @@ class bdg_acq_model;
   localparam int Sat18 = 131071;
   localparam int CordicSteps = 16;
 
-  // Settings after clamping
+  // Settings after clamping; in PM mode the pattern is the preamble's Pc chips
   int preamble_len;
+  bit pm;
+  int sc_cycles;
+  int pattern_len;
   int seg_len;
   int fft_log2;
   int fft_size;
@@ -30,7 +33,7 @@ class bdg_acq_model;
   int seg_i[];
   int seg_q[];
 
-  // Detector state
+  // Detector state; in PM mode over pair cells
   int peak_hyp;
   int peak_bin;
   longint peak_mag;
@@ -39,6 +42,15 @@ class bdg_acq_model;
   longint hood;
   int frac_t;
   int frac_f;
+
+  // PM chip timing
+  int centre_hyp;
+  longint timing_y;
+  longint timing_x;
+  int timing_shift;
+  int timing_r;
+  real timing_r_float;
+  bit timing_float_valid;
 
   // Twiddle table
   int cos_table[257];
@@ -110,9 +122,17 @@ class bdg_acq_model;
   endfunction
 
   // Settings of a job, with the clamps of the specification
-  function void set_profile(bdg_pkg::bdg_acq_prof_t prof);
+  function void set_profile(bdg_pkg::bdg_acq_prof_t prof, bdg_pkg::bdg_carrier_prof_t carrier);
     int win_units;
+    longint chip_count;
     preamble_len = prof.preamble_len;
+    pm = (carrier.mode == bdg_pkg::CARRIER_PM);
+    sc_cycles = carrier.sc_cycles;
+    if (sc_cycles < 1) sc_cycles = 1;
+    if (sc_cycles > bdg_pkg::SC_CYCLES_MAX) sc_cycles = bdg_pkg::SC_CYCLES_MAX;
+    chip_count = 2 * longint'(sc_cycles) * preamble_len;
+    if (chip_count > bdg_pkg::PM_CHIPS_MAX) chip_count = bdg_pkg::PM_CHIPS_MAX;
+    pattern_len = pm ? int'(chip_count) : preamble_len;
     seg_len = prof.seg_len;
     if (seg_len < 8) seg_len = 8;
     if (seg_len > 64) seg_len = 64;
@@ -123,12 +143,13 @@ class bdg_acq_model;
     win_units = prof.win_sym >> 5;
     passes = (win_units < 1) ? 1 : (win_units > 32) ? 32 : win_units;
     hyps = 64 * passes;
-    segments = (preamble_len + seg_len - 1) / seg_len;
+    segments = (pattern_len + seg_len - 1) / seg_len;
     bin_limit = prof.bin_limit;
   endfunction
 
   // Clocks from the job handshake to the first res_valid, given the ring's wait over all passes
   function longint acq_time(longint ring_wait);
+    if (pm) return 115 + ring_wait + longint'(passes) * (2 * pattern_len + 64 + 65 * fft_size + 60);
     return 114 + ring_wait + longint'(passes) * (2 * preamble_len + 64 + 65 * fft_size + 59);
   endfunction
 
@@ -229,7 +250,7 @@ class bdg_acq_model;
         sum_i = 0;
         sum_q = 0;
         last  = (k + 1) * seg_len;
-        if (last > preamble_len) last = preamble_len;
+        if (last > pattern_len) last = pattern_len;
         for (int n = k * seg_len; n < last; n++)
         if (chips[n]) begin
           sum_i -= sample_at(h + 2 * n, 0);
@@ -348,16 +369,25 @@ class bdg_acq_model;
     logic [127:0] time_product;
     bit detect;
 
-    set_profile(job.prof.acq);
-    chips = new[preamble_len];
+    set_profile(job.prof.acq, job.prof.carrier);
+    chips = new[pattern_len];
     state = seed;
-    for (int n = 0; n < preamble_len; n++) begin
+    for (int n = 0; n < pattern_len; n++)
+    if (pm) begin
+      chips[n] = state[0] ^ n[0];
+      if (n % (2 * sc_cycles) == 2 * sc_cycles - 1)
+        state = (state >> 1) ^ (state[0] ? poly : 24'h0);
+    end else begin
       chips[n] = state[0];
       state = (state >> 1) ^ (state[0] ? poly : 24'h0);
     end
     sample_i = window_i;
     sample_q = window_q;
     run_cells(check_float);
+    if (pm) begin
+      search_pm(job, result);
+      return;
+    end
 
     // Peak in delivery order, the first one on a tie
     peak_mag = -1;
@@ -412,27 +442,151 @@ class bdg_acq_model;
     result.flags.no_detect = !detect;
   endfunction
 
-  // Peak cell as the exact DFT divided by N would give it
-  function real float_peak_amplitude();
+  // Pair cell of hypotheses h and h + 1, clamped to 36 bits
+  function longint pair_mag(int h, int b);
+    longint sum;
+    sum = cell_mag[h*fft_size+b] + cell_mag[(h+1)*fft_size+b];
+    return (sum > 64'hF_FFFF_FFFF) ? 64'hF_FFFF_FFFF : sum;
+  endfunction
+
+  // Pair cell as a neighbour: 0 when missing
+  function longint pair_value(int h, int b);
+    if (h < 0 || h >= hyps - 1) return 0;
+    b = (b + fft_size) % fft_size;
+    if (!searched_bin(b)) return 0;
+    return pair_mag(h, b);
+  endfunction
+
+  // Detector on pair cells, chip timing by the arctangent of the signed neighbours
+  function void search_pm(bdg_pkg::bdg_desc_t job, output bdg_pkg::bdg_desc_t result);
+    longint noise;
+    longint value;
+    logic [127:0] lhs;
+    logic [127:0] rhs;
+    int pos;
+    longint fbin;
+    longint freq_product;
+    logic [127:0] time_product;
+    bit detect;
+    longint c0_i;
+    longint c0_q;
+    longint cm_i;
+    longint cm_q;
+    longint cp_i;
+    longint cp_q;
+    int z;
+
+    // Peak in delivery order: pair h is formed while hypothesis h + 1 streams
+    peak_mag = -1;
+    peak_hyp = 0;
+    peak_bin = 0;
+    mag_sum = 0;
+    cells = 0;
+    for (int h = 0; h < hyps - 1; h++)
+    for (int t = 0; t < fft_size; t++) begin
+      int b;
+      b = bitrev(t, fft_log2);
+      if (!searched_bin(b)) continue;
+      value = pair_mag(h, b);
+      cells++;
+      mag_sum += value;
+      if (value > peak_mag) begin
+        peak_mag = value;
+        peak_hyp = h;
+        peak_bin = b;
+      end
+    end
+
+    hood = peak_mag + pair_value(peak_hyp - 1, peak_bin) + pair_value(peak_hyp + 1, peak_bin) +
+        pair_value(peak_hyp, peak_bin - 1) + pair_value(peak_hyp, peak_bin + 1);
+    lhs = 128'(256) * 128'(cells) * 128'(peak_mag);
+    rhs = 128'(job.prof.acq.cfar_alpha) * 128'(mag_sum - hood);
+    detect = (lhs > rhs);
+    frac_t = 0;
+    frac_f =
+        parabola(pair_value(peak_hyp, peak_bin - 1), peak_mag, pair_value(peak_hyp, peak_bin + 1));
+
+    // Centre cell and its signed neighbours
+    centre_hyp = (cell_mag[peak_hyp*fft_size+peak_bin] >= cell_mag[(peak_hyp+1)*fft_size+peak_bin]) ?
+        peak_hyp : peak_hyp + 1;
+    c0_i = cell_i[centre_hyp*fft_size+peak_bin];
+    c0_q = cell_q[centre_hyp*fft_size+peak_bin];
+    cm_i = (centre_hyp > 0) ? cell_i[(centre_hyp-1)*fft_size+peak_bin] : 0;
+    cm_q = (centre_hyp > 0) ? cell_q[(centre_hyp-1)*fft_size+peak_bin] : 0;
+    cp_i = (centre_hyp < hyps - 1) ? cell_i[(centre_hyp+1)*fft_size+peak_bin] : 0;
+    cp_q = (centre_hyp < hyps - 1) ? cell_q[(centre_hyp+1)*fft_size+peak_bin] : 0;
+    timing_y = (cm_i - cp_i) * c0_i + (cm_q - cp_q) * c0_q;
+    timing_x = 2 * (c0_i * c0_i + c0_q * c0_q);
+    timing_shift = 0;
+    while ((timing_x >>> timing_shift) >= (1 << 17) || (timing_y >>> timing_shift) >= (1 << 17) ||
+           (timing_y >>> timing_shift) < -(1 << 17))
+    timing_shift++;
+    z = int'($signed(cordic(int'(timing_x >>> timing_shift), int'(timing_y >>> timing_shift))));
+    timing_r = (timing_x == 0) ? 0 : ((z + 32) >>> 6);
+    timing_float_valid = (timing_x != 0) && ((timing_x >>> timing_shift) +
+        ((timing_y < 0) ? -(timing_y >>> timing_shift) : (timing_y >>> timing_shift)) >= 64);
+    timing_r_float = (timing_x == 0) ? 0.0 :
+        512.0 * $atan(real'(timing_y) / real'(timing_x)) / 3.141592653589793;
+    pos = 256 * centre_hyp - timing_r;
+    if (pos < 0) pos = 0;
+    if (pos > (1 << 19) - 1) pos = (1 << 19) - 1;
+
+    fbin = 256 * longint'(signed_bin(peak_bin)) + frac_f;
+    freq_product = (fbin * longint'(job.prof.acq.freq_scale)) >>> 8;
+    noise = (mag_sum - hood) / cells;
+    time_product = (128'(pos) * 128'(job.prof.sample_period)) >> 24;
+
+    result = job;
+    result.acq.detect = detect;
+    result.acq.index = bdg_pkg::RING_INDEX_W'(pos >> 8);
+    result.acq.index_frac = 8'(pos % 256);
+    result.acq.freq = 32'(freq_product);
+    result.acq.phase = cordic(int'(c0_i), int'(c0_q));
+    result.acq.amplitude = 16'((isqrt(peak_mag) > 65535) ? 65535 : isqrt(peak_mag));
+    result.acq.peak = (peak_mag > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(peak_mag);
+    result.acq.noise = (noise > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(noise);
+    result.acq.peak_bin = 10'(peak_bin);
+    result.acq.peak_hyp = 11'(peak_hyp);
+    result.acq.arrival_time = job.win_time + 64'(time_product);
+    result.flags.no_detect = !detect;
+  endfunction
+
+  // Angle of the centre cell in cycles times 2^16, by a floating-point arctangent
+  function real centre_angle_float();
+    real angle;
+    angle = $atan2(real'(cell_q[centre_hyp*fft_size+peak_bin]),
+                   real'(cell_i[centre_hyp*fft_size+peak_bin]));
+    return angle / (2.0 * 3.141592653589793) * 65536.0;
+  endfunction
+
+  function int centre_l1();
+    int re;
+    int im;
+    re = cell_i[centre_hyp*fft_size+peak_bin];
+    im = cell_q[centre_hyp*fft_size+peak_bin];
+    return ((re < 0) ? -re : re) + ((im < 0) ? -im : im);
+  endfunction
+
+  // Cell magnitude as the exact DFT divided by N would give it
+  function real float_cell_mag(int h, int b);
     real float_re;
     real float_im;
     real angle;
     float_re = 0.0;
     float_im = 0.0;
     for (int k = 0; k < segments; k++) begin
-      angle = -2.0 * 3.141592653589793 * real'((peak_bin * k) % fft_size) / real'(fft_size);
-      float_re += seg_i[peak_hyp*segments+k] * $cos(
-          angle
-      ) - seg_q[peak_hyp*segments+k] * $sin(
-          angle
-      );
-      float_im += seg_i[peak_hyp*segments+k] * $sin(
-          angle
-      ) + seg_q[peak_hyp*segments+k] * $cos(
-          angle
-      );
+      angle = -2.0 * 3.141592653589793 * real'((b * k) % fft_size) / real'(fft_size);
+      float_re += seg_i[h*segments+k] * $cos(angle) - seg_q[h*segments+k] * $sin(angle);
+      float_im += seg_i[h*segments+k] * $sin(angle) + seg_q[h*segments+k] * $cos(angle);
     end
-    return $sqrt(float_re * float_re + float_im * float_im) / fft_size;
+    return (float_re * float_re + float_im * float_im) / (real'(fft_size) * real'(fft_size));
+  endfunction
+
+  // Peak amplitude in floating point: the peak cell, or the peak pair in PM mode
+  function real float_peak_amplitude();
+    if (pm)
+      return $sqrt(float_cell_mag(peak_hyp, peak_bin) + float_cell_mag(peak_hyp + 1, peak_bin));
+    return $sqrt(float_cell_mag(peak_hyp, peak_bin));
   endfunction
 
 endclass

@@ -39,6 +39,7 @@ module bdg_acq_tb;
   bdg_acq_model model;
   bdg_acq_ring ring_model;
   bdg_acq_scoreboard scoreboard;
+  bdg_acq_grouping grouping;
 
   int sanity_checks;
   longint last_job_cycle;
@@ -51,6 +52,21 @@ module bdg_acq_tb;
 
   bit [23:0] pre_poly = 24'h00B400;
   bit [23:0] pre_seed = 24'h00ACE1;
+
+  // Carrier mode of the next jobs; pm_cycles goes to the descriptor unclamped
+  bit pm_mode = 0;
+  int pm_cycles = 4;
+  real pm_index = 1.2;
+  real pm_amplitude = 400.0;
+
+  // Estimates of detected PM jobs against the truth: timing in samples, phase in 2^-16 cycle
+  real pm_timing_tolerance = 0.125;
+  int pm_phase_tolerance = 182;
+  bit pm_check_phase = 0;
+  int pm_checked;
+  int pm_pass_straddles;
+  real pm_timing_worst;
+  int pm_phase_worst;
 
   function automatic void sanity_fail(string text);
     sanity_errors++;
@@ -76,8 +92,22 @@ module bdg_acq_tb;
     desc.prof.acq.cfar_alpha = 16'(alpha);
     scale = 4294967296.0 / real'((1 << fft_log2) * seg_len);
     desc.prof.acq.freq_scale = 32'(longint'(scale + 0.5));
+    desc.prof.carrier.mode = pm_mode ? CARRIER_PM : CARRIER_PSK;
+    desc.prof.carrier.sc_cycles = SC_CYCLES_W'(pm_cycles);
     desc.prof.sample_period = 32'(rng.range(1 << 16, 200 << 16));
     return desc;
+  endfunction
+
+  function automatic int clamped_cycles();
+    return (pm_cycles < 1) ? 1 : (pm_cycles > SC_CYCLES_MAX) ? SC_CYCLES_MAX : pm_cycles;
+  endfunction
+
+  // Preamble length in the lanes' units: symbols, or Pc chips in PM mode
+  function automatic int pattern_len(int preamble_len);
+    longint chips;
+    if (!pm_mode) return preamble_len;
+    chips = 2 * longint'(clamped_cycles()) * preamble_len;
+    return (chips > PM_CHIPS_MAX) ? PM_CHIPS_MAX : int'(chips);
   endfunction
 
   task automatic reset_unit(int clocks);
@@ -125,6 +155,7 @@ module bdg_acq_tb;
     real error_bins;
     real float_amp;
     int fft_size;
+    int chips;
     longint wait_start;
 
     fft_size = 1 << fft_log2;
@@ -132,7 +163,8 @@ module bdg_acq_tb;
     passes = win_sym >> 5;
     if (passes < 1) passes = 1;
     if (passes > 32) passes = 32;
-    length = 64 * passes + 2 * preamble_len + 64 + stored_extra;
+    chips  = pattern_len(preamble_len);
+    length = 64 * passes + 2 * chips + 64 + stored_extra;
     if (length < 1) length = 1;
 
     gen.present = present;
@@ -142,13 +174,22 @@ module bdg_acq_tb;
     gen.phase = rng.uniform_range(-3.14159, 3.14159);
     gen.poly = pre_poly;
     gen.seed = pre_seed;
+    gen.pm = pm_mode;
+    gen.sc_cycles = clamped_cycles();
+    gen.pm_index = pm_index;
+    if (pm_mode) gen.amplitude = pm_amplitude;
     if (noiseless) gen.noise_sigma = 0.0;
+    else if (pm_mode) gen.set_pm_esf_n0(esn0_db);
     else gen.set_esn0(esn0_db);
+
+    // Noise of a PM job is kept to 572.5 LSB per rail, as in the target, so that it is not
+    // clipped at large Nsc
+    if (pm_mode && gen.pm_sigma() > 572.5) gen.amplitude = gen.amplitude * 572.5 / gen.pm_sigma();
     gen.make(length);
 
     model.search(desc, pre_poly, pre_seed, gen.window_i, gen.window_q, 1, want);
     scoreboard.expected.push_back(want);
-    ring_model.load(gen.window_i, gen.window_q, length, preamble_len, passes);
+    ring_model.load(gen.window_i, gen.window_q, length, chips, passes);
     ring_model.written_at_start = rng.range(0, 64);
 
     // Job, then a new LFSR setting at once to show the unit latched the old one
@@ -180,7 +221,7 @@ module bdg_acq_tb;
     wait_start = tb.cycle;
     while (scoreboard.results == results_before) begin
       @(posedge tb.clk);
-      if (tb.cycle - wait_start > 4 * (passes * (2 * preamble_len + 65 * fft_size + 124) +
+      if (tb.cycle - wait_start > 4 * (passes * (2 * chips + 65 * fft_size + 124) +
                                        length * 5) + 20000)
         $fatal(
             1,
@@ -211,8 +252,10 @@ module bdg_acq_tb;
       sanity_fail($sformatf(
                   "peak amplitude %0d against the DFT's %0.2f", want.acq.amplitude, float_amp));
 
+    if (pm_mode) check_pm_job(want, present && check_position, start);
+
     if (want.acq.detect) detections++;
-    if (present && check_position && want.acq.detect) begin
+    if (!pm_mode && present && check_position && want.acq.detect) begin
       freq_cycles = real'(want.acq.freq) / 4294967296.0;
       error_bins  = (freq_cycles - gen.freq) * fft_size * seg_len;
       freq_error_sum += error_bins * error_bins;
@@ -235,6 +278,82 @@ module bdg_acq_tb;
         want.acq.detect, want.acq.peak_hyp, want.acq.peak_bin, model.frac_t, model.frac_f,
         want.acq.peak, want.acq.noise, scoreboard.result_cycle[$], scoreboard.result_wait[$]);
   endtask
+
+  // PM arithmetic of the model within the specification's bounds, and, for a detected preamble,
+  // the model's estimates against the stimulus
+  function automatic void check_pm_job(bdg_desc_t want, bit truth, real start);
+    real position;
+    real error_bins;
+    real offset_bins;
+    real expected;
+    real tau;
+    int  difference;
+
+    sanity_checks++;
+    if (model.timing_float_valid &&
+        (real'(model.timing_r) > model.timing_r_float + 1.0 ||
+         real'(model.timing_r) < model.timing_r_float - 1.0))
+      sanity_fail($sformatf(
+                  "chip timing: CORDIC gives r = %0d, the arctangent %0.2f (y %0d x %0d shift %0d)",
+                  model.timing_r,
+                  model.timing_r_float,
+                  model.timing_y,
+                  model.timing_x,
+                  model.timing_shift
+                  ));
+    if (model.centre_l1() >= 64) begin
+      difference =
+          int'($signed(16'(int'(want.acq.phase) - int'($floor(model.centre_angle_float() + 0.5)))));
+      sanity_checks++;
+      if (difference > 24 || difference < -24)
+        sanity_fail(
+            $sformatf(
+            "phase %0d is %0d units from the angle of the centre cell", want.acq.phase, difference
+            ));
+    end
+    if (!truth || !want.acq.detect) return;
+
+    position   = real'(want.acq.index) + real'(want.acq.index_frac) / 256.0;
+    error_bins = (real'(want.acq.freq) / 4294967296.0 - gen.freq) * model.fft_size * model.seg_len;
+    pm_checked++;
+    if (position - start > pm_timing_worst) pm_timing_worst = position - start;
+    if (start - position > pm_timing_worst) pm_timing_worst = start - position;
+    sanity_checks += 2;
+    if (position > start + pm_timing_tolerance || position < start - pm_timing_tolerance)
+      sanity_fail($sformatf(
+                  "PM timing: first chip at %0.4f samples for %0.4f (tolerance %0.3f)",
+                  position,
+                  start,
+                  pm_timing_tolerance
+                  ));
+    if (error_bins > 0.5 || error_bins < -0.5)
+      sanity_fail($sformatf("PM frequency %0.3f bins off", error_bins));
+    if (!pm_check_phase) return;
+
+    // Data arm's phase at the centre cell: the carrier at the cell's timing, the quarter turn,
+    // and the phase that the segment sums and the transform add for an offset between bins
+    tau = (real'(model.centre_hyp) - start) / 2.0;
+    offset_bins = gen.freq * model.fft_size * model.seg_len -
+        real'(model.signed_bin(model.peak_bin));
+    expected = gen.phase + 3.141592653589793 / 2.0 + 2.0 * 3.141592653589793 * gen.freq * tau +
+        3.141592653589793 * gen.freq * real'(model.seg_len - 1) +
+        3.141592653589793 * offset_bins * real'(model.segments - 1) / real'(model.fft_size);
+    difference = int'($signed(
+        16'(int'(want.acq.phase) - int'($floor(
+            expected / (2.0 * 3.141592653589793) * 65536.0 + 0.5
+        )))
+    ));
+    if (difference > pm_phase_worst) pm_phase_worst = difference;
+    if (-difference > pm_phase_worst) pm_phase_worst = -difference;
+    sanity_checks++;
+    if (difference > pm_phase_tolerance || difference < -pm_phase_tolerance)
+      sanity_fail($sformatf(
+                  "PM phase %0d is %0d units from the data arm's (tolerance %0d)",
+                  want.acq.phase,
+                  difference,
+                  pm_phase_tolerance
+                  ));
+  endfunction
 
   // Job with skip set, otherwise random, returned with acq clear and no ring read
   task automatic run_skip_job(bit wait_result = 1);
@@ -470,6 +589,258 @@ module bdg_acq_tb;
     end
   endtask
 
+  // Feature's acquisition case: Nsc = 4, P = 1,024 (8,192 chips), m = 1.2 rad, L = 32,
+  // N = 512, W = 64 chips and B = 255 at Es_f/N0 = -10 dB
+  localparam int PmTargetCycles = 4;
+  localparam int PmTargetPreamble = 1024;
+  localparam int PmTargetSegment = 32;
+  localparam int PmTargetFftLog2 = 9;
+  localparam int PmTargetWindow = 64;
+  localparam int PmTargetBinLimit = 255;
+  localparam real PmTargetIndex = 1.2;
+  localparam real PmTargetEsfN0 = -10.0;
+  localparam real PmTargetNoise = 572.5;
+  localparam int PmPhaseNoiseless = 182;
+  localparam real PmTimingNoisy = 0.125;
+  localparam real PmNoisyEsfN0 = 0.0;
+
+  // Noiseless timing tolerance in samples. The data transitions bias the arctangent by up to
+  // about 0.105 / Nsc samples through the front end's PM filter (theory_acq_pm_timing), and
+  // 1/32 sample is left for rounding.
+  function automatic real pm_noiseless_tolerance(int cycles);
+    return 1.0 / 32.0 + 1.0 / (8.0 * real'(cycles));
+  endfunction
+
+  // PM sweep profiles: P = 256 symbols, 2 Nsc P chips, L giving half the FFT's segments
+  task automatic pm_profile(int cycles, output int preamble_len, output int seg_len,
+                            output int fft_log2, output int bin_limit);
+    preamble_len = 256;
+    case (cycles)
+      1: begin
+        seg_len  = 8;
+        fft_log2 = 7;
+      end
+      16: begin
+        seg_len  = 64;
+        fft_log2 = 8;
+      end
+      default: begin
+        seg_len  = 16;
+        fft_log2 = 8;
+      end
+    endcase
+    while ((2 * pattern_len(preamble_len) / seg_len) > (1 << fft_log2)) seg_len = 2 * seg_len;
+    bin_limit = (1 << (fft_log2 - 1)) - 1;
+  endtask
+
+  // Chip offset in sixteenths of a chip, noiseless with the carrier on a bin, then noisy
+  task automatic run_pm_sweep(int cycles);
+    int  preamble_len;
+    int  seg_len;
+    int  fft_log2;
+    int  bin_limit;
+    real base;
+    pm_mode   = 1;
+    pm_cycles = cycles;
+    pm_profile(cycles, preamble_len, seg_len, fft_log2, bin_limit);
+    base = real'(rng.range(4, 40));
+    pm_timing_tolerance = pm_noiseless_tolerance(cycles);
+    pm_phase_tolerance = PmPhaseNoiseless;
+    pm_check_phase = 1;
+    for (int sixteenth = 0; sixteenth < 16; sixteenth++)
+      run_job(preamble_len, seg_len, fft_log2, 32, bin_limit, 2000, 1,
+              base + 2.0 * real'(sixteenth) / 16.0, real'(int'(rng.range(0, bin_limit
+              )) - bin_limit / 2), 0.0, 1, 0);
+    pm_timing_tolerance = PmTimingNoisy;
+    pm_check_phase = 0;
+    for (int job = 0; job < 4; job++)
+      run_job(preamble_len, seg_len, fft_log2, 32, bin_limit, 2000, 1, rng.uniform_range(0.0, 62.0),
+              rng.uniform_range(-real'(bin_limit), real'(bin_limit)), PmNoisyEsfN0, 0, 0);
+    sanity_checks++;
+    if (pm_checked != 20)
+      sanity_fail($sformatf("%0d of 20 sweep jobs were detected and checked", pm_checked));
+    $display("PM sweep at Nsc = %0d: worst timing error %0.4f samples, worst phase error %0d units",
+             cycles, pm_timing_worst, pm_phase_worst);
+  endtask
+
+  // Preamble whose peak pair straddles two passes, and the first and last hypotheses
+  task automatic run_pm_boundary();
+    real starts[10];
+    int preamble_len;
+    int seg_len;
+    int fft_log2;
+    int bin_limit;
+    pm_mode   = 1;
+    pm_cycles = 4;
+    pm_profile(4, preamble_len, seg_len, fft_log2, bin_limit);
+    pm_timing_tolerance = pm_noiseless_tolerance(4);
+    pm_phase_tolerance = PmPhaseNoiseless;
+    pm_check_phase = 1;
+    starts = '{62.5, 63.0, 63.25, 63.5, 63.75, 64.0, 64.5, 0.0, 1.0, 127.0};
+    foreach (starts[j]) begin
+      run_job(preamble_len, seg_len, fft_log2, 64, bin_limit, 2000, 1, starts[j],
+              real'(int'(rng.range(0, 40)) - 20), 0.0, 1, 0);
+      if (model.peak_hyp == 63) pm_pass_straddles++;
+    end
+    run_job(preamble_len, seg_len, fft_log2, 96, bin_limit, 2000, 1, 127.5, 7.0, 0.0, 1, 0);
+    if (model.peak_hyp == 127) pm_pass_straddles++;
+    pm_timing_tolerance = PmTimingNoisy;
+    pm_check_phase = 0;
+    run_job(preamble_len, seg_len, fft_log2, 96, bin_limit, 2000, 1, 128.25, -3.4, 0.0, 0, 0);
+    sanity_checks += 2;
+    if (pm_pass_straddles < 3)
+      sanity_fail($sformatf("only %0d peak pairs straddled two passes", pm_pass_straddles));
+    if (pm_checked != 12)
+      sanity_fail($sformatf("%0d of 12 boundary jobs were detected and checked", pm_checked));
+    $display("PM pass boundaries: %0d peak pairs across passes, worst timing error %0.4f samples",
+             pm_pass_straddles, pm_timing_worst);
+  endtask
+
+
+  // Threshold for the design false-alarm rate if every searched pair cell were an independent
+  // sum of two exponential cells: C (1 + 2a) exp(-2a) = DesignFalseAlarm, alpha = 256 a
+  function automatic int pm_target_alpha();
+    real cells;
+    real low;
+    real high;
+    real middle;
+    cells = real'(2 * PmTargetWindow - 1) * real'(2 * PmTargetBinLimit + 1);
+    low   = 1.0;
+    high  = 100.0;
+    repeat (60) begin
+      middle = (low + high) / 2.0;
+      if (cells * (1.0 + 2.0 * middle) * $exp(-2.0 * middle) > DesignFalseAlarm) low = middle;
+      else high = middle;
+    end
+    return int'($floor(256.0 * high + 0.5));
+  endfunction
+
+  // PM stimulus against its own mapping: noiseless, the data arm at the on-time samples must
+  // hold the fundamental's peak and the carrier arm cos m, within the loss at the symbol
+  // boundaries; noise alone must show the computed variance
+  task automatic check_pm_stimulus();
+    int length;
+    real chips[];
+    real data;
+    real carrier;
+    real power;
+    real sigma;
+    int count;
+
+    length = 64 * (PmTargetWindow >> 5) + 2 * pattern_len(PmTargetPreamble) + 64;
+    gen.present = 1;
+    gen.noise_sigma = 0.0;
+    gen.start = 40.0;
+    gen.freq = 0.0;
+    gen.phase = 0.0;
+    gen.make(length);
+    gen.pm_chip_values(chips);
+    data = 0.0;
+    carrier = 0.0;
+    for (int n = 0; n < pattern_len(PmTargetPreamble); n++) begin
+      data += chips[n] * gen.window_q[40+2*n];
+      carrier += gen.window_i[40+2*n];
+    end
+    data = data / pattern_len(PmTargetPreamble);
+    carrier = carrier / pattern_len(PmTargetPreamble);
+
+    gen.present = 0;
+    gen.set_pm_esf_n0(PmTargetEsfN0);
+    power = 0.0;
+    count = 0;
+    repeat (2) begin
+      gen.make(length);
+      for (int s = 0; s < length; s++) begin
+        power += gen.window_i[s] * gen.window_i[s] + gen.window_q[s] * gen.window_q[s];
+        count += 2;
+      end
+    end
+    sigma = $sqrt(power / count);
+    gen.present = 1;
+    $display(
+        "PM stimulus: data arm %0.1f LSB per on-time chip against a fundamental peak of %0.1f, carrier %0.1f LSB against %0.1f, noise %0.1f LSB per rail against %0.1f",
+        data, gen.pm_chip_peak(), carrier, gen.amplitude * $cos(gen.pm_index), sigma,
+        gen.pm_sigma());
+    sanity_checks += 3;
+    if (data > 1.01 * gen.pm_chip_peak() || data < 0.97 * gen.pm_chip_peak())
+      sanity_fail($sformatf("PM data arm %0.1f LSB, fundamental %0.1f", data, gen.pm_chip_peak()));
+    if (carrier > gen.amplitude * $cos(
+            gen.pm_index
+        ) + 1.0 || carrier < gen.amplitude * $cos(
+            gen.pm_index
+        ) - 1.0)
+      sanity_fail($sformatf("PM carrier arm %0.1f LSB", carrier));
+    if (sigma > 1.05 * gen.pm_sigma() || sigma < 0.95 * gen.pm_sigma())
+      sanity_fail($sformatf("PM noise %0.1f LSB per rail, %0.1f computed", sigma, gen.pm_sigma()));
+  endtask
+
+  // Trials of the PM target, each judged on the unit's own result. A detection counts when the
+  // carrier unit's grouping search, modelled on a second window, ends on the right chip
+  // grouping from the unit's timing.
+  task automatic run_pm_target(bit present, int trial_count, output int detected,
+                               output int located, output int regrouped,
+                               output real freq_error_square);
+    bdg_desc_t result;
+    real start;
+    real freq_bins;
+    real position;
+    real error_bins;
+    int shift;
+    int alpha;
+
+    alpha = pm_target_alpha();
+    pm_mode = 1;
+    pm_cycles = PmTargetCycles;
+    pm_index = PmTargetIndex;
+    gen.pm = 1;
+    gen.sc_cycles = PmTargetCycles;
+    gen.pm_index = PmTargetIndex;
+    gen.preamble_len = PmTargetPreamble;
+    gen.poly = pre_poly;
+    gen.seed = pre_seed;
+    gen.amplitude = 1.0;
+    gen.set_pm_esf_n0(PmTargetEsfN0);
+    gen.amplitude = PmTargetNoise / gen.pm_sigma();
+    pm_amplitude  = gen.amplitude;
+    $display(
+        "PM input: Es_f/N0 %0.2f dB (Es/N0 %0.2f dB), Nsc %0d, m %0.2f rad, envelope %0.1f LSB, on-time data arm %0.1f LSB, carrier %0.1f LSB, noise %0.1f LSB per rail, alpha %0d/256",
+        PmTargetEsfN0, gen.pm_esn0_db(PmTargetEsfN0), PmTargetCycles, PmTargetIndex, gen.amplitude,
+        gen.pm_chip_peak(), gen.amplitude * $cos(PmTargetIndex), gen.pm_sigma(), alpha);
+    check_pm_stimulus();
+    ring_model.writer_pace = 0;
+    watchdog_limit = tb.cycle + longint'(trial_count) * 120_000 + 200_000;
+    detected = 0;
+    located = 0;
+    regrouped = 0;
+    freq_error_square = 0.0;
+    for (int trial = 0; trial < trial_count; trial++) begin
+      start = present ? rng.uniform_range(0.0, real'(2 * PmTargetWindow - 1)) : 0.0;
+      freq_bins = present ? rng.uniform_range(-real'(PmTargetBinLimit), real'(PmTargetBinLimit)) :
+          0.0;
+      run_job(PmTargetPreamble, PmTargetSegment, PmTargetFftLog2, PmTargetWindow, PmTargetBinLimit,
+              alpha, present, start, freq_bins, PmTargetEsfN0, 0, 0, 1, 0);
+      result = scoreboard.seen[$];
+      if (!result.acq.detect) continue;
+      detected++;
+      if (!present) continue;
+
+      position = real'(result.acq.index) + real'(result.acq.index_frac) / 256.0;
+      shift = int'($floor((position - start) / 2.0 + 0.5));
+      if (shift != 0) regrouped++;
+      grouping.load(gen, PmTargetPreamble);
+      if (!grouping.corrects(shift)) begin
+        $display(
+            "trial %0d: detected at %0.2f samples for a start at %0.2f, %0d chips off, grouping search fails",
+            trial, position, start, shift);
+        continue;
+      end
+      located++;
+      error_bins = real'(result.acq.freq) / 4294967296.0 *
+          real'(PmTargetSegment << PmTargetFftLog2) - freq_bins;
+      freq_error_square += error_bins * error_bins;
+    end
+  endtask
+
   string test_name;
   int trials;
   real esn0_db;
@@ -489,6 +860,7 @@ module bdg_acq_tb;
     model = new(MaxFft);
     ring_model = new(ring, tb, rng);
     scoreboard = new(ring, tb, evt, rng);
+    grouping = new();
     fork
       ring_model.run();
       scoreboard.run();
@@ -737,6 +1109,129 @@ module bdg_acq_tb;
         if (trials < 200) sanity_fail($sformatf("%0d trials, the target needs 200", trials));
         if (detected * 100 > trials)
           sanity_fail($sformatf("false alarms %0d of %0d, above 1%%", detected, trials));
+      end
+
+      // PM chip offset in sixteenths of a chip (+sc_cycles)
+      "pm_sweep": begin
+        int cycles;
+        if (!$value$plusargs("sc_cycles=%d", cycles)) cycles = 4;
+        run_pm_sweep(cycles);
+      end
+
+      "pm_pass_boundary": run_pm_boundary();
+
+      "pm_noise_only": begin
+        pm_mode   = 1;
+        pm_cycles = 4;
+        run_job(256, 16, 8, 64, 127, 2700, 0, 0.0, 0.0, 0.0, 0, 0);
+        pm_cycles = 16;
+        run_job(256, 64, 8, 32, 127, 2700, 0, 0.0, 0.0, 0.0, 0, 0);
+      end
+
+      // PM acquisition time: writer pace, gaps and backpressure, the clamps of Nsc and Pc,
+      // and PSK and PM jobs in turn
+      "pm_time": begin
+        pm_mode = 1;
+        pm_cycles = 4;
+        ring_model.writer_pace = 1;
+        run_job(256, 16, 8, 64, 127, 2700, 1, 40.0, 3.0, -3.0, 0, 0);
+        check_time();
+        ring_model.writer_pace = 0;
+        ring_model.gap_percent = 20;
+        ring_model.req_ready_percent = 30;
+        scoreboard.res_ready_percent = 25;
+        run_job(256, 16, 8, 64, 127, 2700, 1, 90.0, -3.0, 0.0, 0, 0);
+        check_time();
+        pm_cycles = 0;
+        run_job(512, 8, 7, 32, 63, 2700, 1, 20.5, 1.5, 0.0, 0, 0);
+        check_time();
+        pm_cycles = 31;
+        run_job(300, 64, 8, 32, 127, 2700, 1, 10.0, -2.0, 0.0, 0, 0, 1, 0);
+        check_time();
+        pm_cycles = 17;
+        run_job(256, 64, 8, 32, 127, 2700, 1, 33.25, 2.0, 0.0, 0, 0);
+        check_time();
+        ring_model.gap_percent = 0;
+        ring_model.req_ready_percent = 100;
+        scoreboard.res_ready_percent = 100;
+        pm_mode = 0;
+        run_job(512, 16, 6, 64, 31, 2000, 1, 20.0, 1.0, 0.0, 0, 0);
+        check_time();
+        pm_mode   = 1;
+        pm_cycles = 2;
+        run_job(256, 16, 7, 32, 63, 2700, 1, 12.75, 4.0, 0.0, 0, 0);
+        check_time();
+        pm_mode = 0;
+        run_job(256, 8, 6, 32, 31, 2000, 1, 5.0, -1.0, 0.0, 0, 0);
+        check_time();
+      end
+
+      // PM jobs with random settings, ring gaps and result backpressure
+      "pm_random": begin
+        pm_mode = 1;
+        ring_model.gap_percent = 25;
+        scoreboard.res_ready_percent = 40;
+        for (int job = 0; job < 6; job++) begin
+          int p_len;
+          int s_len;
+          int f_log2;
+          int w_sym;
+          int chips;
+          pm_cycles = (job == 5) ? rng.range(17, 31) : rng.range(1, 16);
+          s_len = 2 * rng.range(4, 32) + ((job == 4) ? 1 : 0);
+          f_log2 = rng.range(6, 9);
+          p_len = rng.range(256, 1024);
+          while (2 * longint'(clamped_cycles()) * p_len > PM_CHIPS_MAX) p_len = p_len - 32;
+          if (p_len < 64) p_len = 64;
+          chips = pattern_len(p_len);
+          while ((chips + s_len - 1) / s_len > (1 << f_log2)) f_log2++;
+          if (f_log2 > 10) f_log2 = 10;
+          while ((chips + s_len - 1) / s_len > (1 << f_log2)) s_len = s_len + 2;
+          w_sym = rng.range(1, 2) * 32 + rng.range(0, 31);
+          run_job(p_len, s_len, f_log2, w_sym, rng.range(0, 1023), rng.range(0, 8000), rng.bit1(),
+                  rng.range(0, 64 * (w_sym >> 5) - 1), rng.uniform_range(-20.0, 20.0),
+                  rng.uniform_range(-10.0, 5.0), 0, rng.range(0, 1) ? -int'(rng.range(0, 600)) : 0,
+                  1, 0);
+        end
+      end
+
+      // Feature's PM detection and frequency-error check, judged on the unit's results
+      "pm_detect_target": begin
+        int  detected;
+        int  located;
+        int  regrouped;
+        real freq_error_square;
+        real rms;
+        if (!$value$plusargs("trials=%d", trials)) trials = 200;
+        run_pm_target(1, trials, detected, located, regrouped, freq_error_square);
+        rms = (located > 0) ? $sqrt(freq_error_square / located) : 0.0;
+        $display(
+            "PM detect target: %0d of %0d detected with the right chip grouping (%0.1f%%), %0d with detect set, %0d a chip or more off, %0d left wrong by the grouping search, rms frequency error %0.3f bin, alpha %0d/256",
+            located, trials, 100.0 * located / trials, detected, regrouped, grouping.wrong, rms,
+            pm_target_alpha());
+        sanity_checks += 3;
+        if (trials < 200) sanity_fail($sformatf("%0d trials, the check needs 200", trials));
+        if (located * 100 < 95 * trials)
+          sanity_fail($sformatf("PM detection %0d of %0d, below 95%%", located, trials));
+        if (located == 0 || rms >= 0.25)
+          sanity_fail($sformatf("PM rms frequency error %0.3f bin, not under 0.25", rms));
+      end
+
+      // Feature's PM false-alarm check on noise-only windows at the same noise level
+      "pm_false_alarm_target": begin
+        int  detected;
+        int  located;
+        int  regrouped;
+        real freq_error_square;
+        if (!$value$plusargs("trials=%d", trials)) trials = 200;
+        run_pm_target(0, trials, detected, located, regrouped, freq_error_square);
+        $display(
+            "PM false-alarm target: %0d of %0d noise-only windows detected (%0.1f%%), alpha %0d/256",
+            detected, trials, 100.0 * detected / trials, pm_target_alpha());
+        sanity_checks += 2;
+        if (trials < 200) sanity_fail($sformatf("%0d trials, the check needs 200", trials));
+        if (detected * 100 > trials)
+          sanity_fail($sformatf("PM false alarms %0d of %0d, above 1%%", detected, trials));
       end
 
       default: $fatal(1, "unknown test %s", test_name);
