@@ -50,7 +50,7 @@ module bdg_acq_pm_smoke_tb;
       bit [15:0] z;
       bit detect;
 
-      set_profile(job.prof.acq);
+      set_profile(job.prof.acq, job.prof.carrier);
       nsc = job.prof.carrier.sc_cycles;
       if (nsc < 1) nsc = 1;
       if (nsc > 16) nsc = 16;

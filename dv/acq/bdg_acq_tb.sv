@@ -63,6 +63,7 @@ module bdg_acq_tb;
   real pm_timing_tolerance = 0.125;
   int pm_phase_tolerance = 182;
   bit pm_check_phase = 0;
+  bit pm_check_bounds = 1;
   int pm_checked;
   int pm_pass_straddles;
   real pm_timing_worst;
@@ -279,16 +280,9 @@ module bdg_acq_tb;
         want.acq.peak, want.acq.noise, scoreboard.result_cycle[$], scoreboard.result_wait[$]);
   endtask
 
-  // PM arithmetic of the model within the specification's bounds, and, for a detected preamble,
-  // the model's estimates against the stimulus
-  function automatic void check_pm_job(bdg_desc_t want, bit truth, real start);
-    real position;
-    real error_bins;
-    real offset_bins;
-    real expected;
-    real tau;
-    int  difference;
-
+  // The model's CORDIC results within the bounds that the specification states for them
+  function automatic void check_pm_bounds(bdg_desc_t want);
+    int difference;
     sanity_checks++;
     if (model.timing_float_valid &&
         (real'(model.timing_r) > model.timing_r_float + 1.0 ||
@@ -311,6 +305,19 @@ module bdg_acq_tb;
             "phase %0d is %0d units from the angle of the centre cell", want.acq.phase, difference
             ));
     end
+  endfunction
+
+  // PM arithmetic of the model within the specification's bounds, and, for a detected preamble,
+  // the model's estimates against the stimulus
+  function automatic void check_pm_job(bdg_desc_t want, bit truth, real start);
+    real position;
+    real error_bins;
+    real offset_bins;
+    real expected;
+    real tau;
+    int  difference;
+
+    if (pm_check_bounds) check_pm_bounds(want);
     if (!truth || !want.acq.detect) return;
 
     position   = real'(want.acq.index) + real'(want.acq.index_frac) / 256.0;
@@ -801,7 +808,10 @@ module bdg_acq_tb;
     gen.amplitude = 1.0;
     gen.set_pm_esf_n0(PmTargetEsfN0);
     gen.amplitude = PmTargetNoise / gen.pm_sigma();
-    pm_amplitude  = gen.amplitude;
+    pm_amplitude = gen.amplitude;
+
+    // The CORDIC bounds are left to the other PM tests, so that these figures stand alone
+    pm_check_bounds = 0;
     $display(
         "PM input: Es_f/N0 %0.2f dB (Es/N0 %0.2f dB), Nsc %0d, m %0.2f rad, envelope %0.1f LSB, on-time data arm %0.1f LSB, carrier %0.1f LSB, noise %0.1f LSB per rail, alpha %0d/256",
         PmTargetEsfN0, gen.pm_esn0_db(PmTargetEsfN0), PmTargetCycles, PmTargetIndex, gen.amplitude,
