@@ -513,6 +513,12 @@ pair-cell energy to vary by less than 0.5 dB over the offsets.
    * - acq_pm_random
      - Random Nsc, P, L (one odd), FFT size, window and bin limit, ring gaps
        and result backpressure.
+   * - acq_pm_reset
+     - A reset in the second pass, whose first pair cell holds the first
+       pass's last hypothesis, in the final arithmetic beside the chip timing,
+       and while a detected PM result waits for ``res_ready``. Each is followed
+       by a PM job in the first clock after the reset, with the exact result
+       and time.
    * - acq_pm_detect_target, acq_pm_false_alarm_target
      - The feature's acquisition check, 200 trials each (see below).
 
@@ -579,6 +585,33 @@ two chips. Because the offsets of one chip differ from the right one only at
 the symbol boundaries, the search itself picks a wrong grouping in about 1%
 of bursts at this Es_f/N0 by our estimate, even when acquisition was right,
 and those count as misses. The frequency error is taken over the counted trials.
+The tests fail when a figure is missed, and every result is also compared
+bit for bit with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make test``)
+     - Target
+     - Simulator
+     - Verilator
+   * - Detection with the right grouping, acq_pm_detect_target
+     - at least 95%
+     - 198 of 200 (all 200 with ``detect`` set, two regrouped wrongly by the
+       search at the right timing, two a chip off and regrouped right)
+     - VERILATOR_DETECT
+   * - RMS frequency error, acq_pm_detect_target
+     - under 0.25 bin
+     - 0.107 bin
+     - VERILATOR_RMS
+   * - False alarms, acq_pm_false_alarm_target
+     - at most 1%
+     - 1 of 200
+     - VERILATOR_FALSE
+   * - Run time of each test on a loaded machine
+     -
+     - 271 s and 181 s
+     - VERILATOR_TIME
 
 Carrier loop harness (dv/loop)
 ------------------------------

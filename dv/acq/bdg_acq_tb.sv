@@ -423,8 +423,12 @@ module bdg_acq_tb;
 
   // Job offered in the first clock after reset; the dropped job must have left no result
   task automatic job_after_reset(string point, int results_before);
-    run_job(256, 8, 6, 32, 31, 2000, 1, rng.uniform_range(0.0, 63.0), rng.uniform_range(-5.0, 5.0),
-            0.0, 0, 0);
+    if (pm_mode)
+      run_job(256, 16, 8, 32, 127, 2000, 1, rng.uniform_range(0.0, 63.0), rng.uniform_range(
+              -5.0, 5.0), 0.0, 0, 0);
+    else
+      run_job(256, 8, 6, 32, 31, 2000, 1, rng.uniform_range(0.0, 63.0), rng.uniform_range(-5.0, 5.0
+              ), 0.0, 0, 0);
     check_first_clock();
     check_time();
     sanity_checks++;
@@ -1034,6 +1038,45 @@ module bdg_acq_tb;
         reset_unit(1);
         scoreboard.res_ready_percent = 100;
         job_after_reset("a skipped job's result", results_before);
+      end
+
+      // PM job reset in the second pass, whose first pair holds the first pass's last
+      // hypothesis, in the final arithmetic beside the chip timing, and with its result
+      // waiting; each followed by a PM job in the first clock after the reset
+      "pm_reset": begin
+        int results_before;
+        longint due;
+        pm_mode = 1;
+        pm_cycles = 4;
+
+        results_before = scoreboard.results;
+        run_job(256, 16, 8, 64, 127, 2000, 1, 63.5, 3.0, 0.0, 1, 0, 0);
+        repeat (18 + 20_860 + 1_000) @(posedge tb.clk);
+        reset_unit(2);
+        job_after_reset("the second pass", results_before);
+
+        results_before = scoreboard.results;
+        run_job(256, 16, 8, 32, 127, 2000, 1, 20.25, -2.0, 0.0, 1, 0, 0);
+        due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
+        while (tb.cycle < due - 40) begin
+          @(posedge tb.clk);
+          due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
+        end
+        reset_unit(1);
+        job_after_reset("the final arithmetic", results_before);
+
+        results_before = scoreboard.results;
+        scoreboard.res_ready_percent = 0;
+        run_job(256, 16, 8, 32, 127, 2000, 1, 40.75, 1.0, 0.0, 1, 0, 0);
+        sanity_checks++;
+        if (!scoreboard.expected[0].acq.detect)
+          sanity_fail(
+              "the PM job held at res_ready is not a detection, so evt.detected is not tested");
+        while (!ring.res_valid) @(posedge tb.clk);
+        repeat (5) @(posedge tb.clk);
+        reset_unit(2);
+        scoreboard.res_ready_percent = 100;
+        job_after_reset("a PM result waiting for res_ready", results_before);
       end
 
       // Random settings, ring gaps, result backpressure and short stored windows
