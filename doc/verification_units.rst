@@ -583,8 +583,16 @@ the acquisition window's. A trial counts as detected when the search ends on
 the right grouping, which needs the offset within the search's plus or minus
 two chips. Because the offsets of one chip differ from the right one only at
 the symbol boundaries, the search itself picks a wrong grouping in about 1%
-of bursts at this Es_f/N0 by our estimate, even when acquisition was right,
-and those count as misses. The frequency error is taken over the counted trials.
+of bursts at this Es_f/N0 even when acquisition was right, and those count as
+misses. The frequency error is taken over the counted trials.
+
+``theory_acq_pm_detection`` backs these numbers. It recomputes alpha from
+the same rule, runs the preamble search 4,000 times on ideal chips in white
+noise at the check's Es_f/N0 and finds it wrong on 0.75% of correctly timed
+bursts, and averages the noncentral chi-square detection probability of the
+best pair cell (four degrees of freedom, with the segment and bin losses of
+the carrier offset) over uniform offsets. Together they predict 99.2%
+detection with the right grouping, and the script requires at least 95%.
 The tests fail when a figure is missed, and every result is also compared
 bit for bit with the model.
 
