@@ -40,6 +40,7 @@ module bdg_acq_tb;
   bdg_acq_ring ring_model;
   bdg_acq_scoreboard scoreboard;
   bdg_acq_grouping grouping;
+  bdg_acq_pm_check pm_check;
 
   int sanity_checks;
   longint last_job_cycle;
@@ -59,15 +60,7 @@ module bdg_acq_tb;
   real pm_index = 1.2;
   real pm_amplitude = 400.0;
 
-  // Estimates of detected PM jobs against the truth: timing in samples, phase in 2^-16 cycle
-  real pm_timing_tolerance = 0.125;
-  int pm_phase_tolerance = 182;
-  bit pm_check_phase = 0;
-  bit pm_check_bounds = 1;
-  int pm_checked;
   int pm_pass_straddles;
-  real pm_timing_worst;
-  int pm_phase_worst;
 
   function automatic void sanity_fail(string text);
     sanity_errors++;
@@ -253,7 +246,7 @@ module bdg_acq_tb;
       sanity_fail($sformatf(
                   "peak amplitude %0d against the DFT's %0.2f", want.acq.amplitude, float_amp));
 
-    if (pm_mode) check_pm_job(want, present && check_position, start);
+    if (pm_mode) pm_check.check_job(want, present && check_position, start);
 
     if (want.acq.detect) detections++;
     if (!pm_mode && present && check_position && want.acq.detect) begin
@@ -279,88 +272,6 @@ module bdg_acq_tb;
         want.acq.detect, want.acq.peak_hyp, want.acq.peak_bin, model.frac_t, model.frac_f,
         want.acq.peak, want.acq.noise, scoreboard.result_cycle[$], scoreboard.result_wait[$]);
   endtask
-
-  // The model's CORDIC results within the bounds that the specification states for them
-  function automatic void check_pm_bounds(bdg_desc_t want);
-    int difference;
-    sanity_checks++;
-    if (model.timing_float_valid &&
-        (real'(model.timing_r) > model.timing_r_float + 1.0 ||
-         real'(model.timing_r) < model.timing_r_float - 1.0))
-      sanity_fail($sformatf(
-                  "chip timing: CORDIC gives r = %0d, the arctangent %0.2f (y %0d x %0d shift %0d)",
-                  model.timing_r,
-                  model.timing_r_float,
-                  model.timing_y,
-                  model.timing_x,
-                  model.timing_shift
-                  ));
-    if (model.centre_l1() >= 64) begin
-      difference =
-          int'($signed(16'(int'(want.acq.phase) - int'($floor(model.centre_angle_float() + 0.5)))));
-      sanity_checks++;
-      if (difference > 24 || difference < -24)
-        sanity_fail(
-            $sformatf(
-            "phase %0d is %0d units from the angle of the centre cell", want.acq.phase, difference
-            ));
-    end
-  endfunction
-
-  // PM arithmetic of the model within the specification's bounds, and, for a detected preamble,
-  // the model's estimates against the stimulus
-  function automatic void check_pm_job(bdg_desc_t want, bit truth, real start);
-    real position;
-    real error_bins;
-    real offset_bins;
-    real expected;
-    real tau;
-    int  difference;
-
-    if (pm_check_bounds) check_pm_bounds(want);
-    if (!truth || !want.acq.detect) return;
-
-    position   = real'(want.acq.index) + real'(want.acq.index_frac) / 256.0;
-    error_bins = (real'(want.acq.freq) / 4294967296.0 - gen.freq) * model.fft_size * model.seg_len;
-    pm_checked++;
-    if (position - start > pm_timing_worst) pm_timing_worst = position - start;
-    if (start - position > pm_timing_worst) pm_timing_worst = start - position;
-    sanity_checks += 2;
-    if (position > start + pm_timing_tolerance || position < start - pm_timing_tolerance)
-      sanity_fail($sformatf(
-                  "PM timing: first chip at %0.4f samples for %0.4f (tolerance %0.3f)",
-                  position,
-                  start,
-                  pm_timing_tolerance
-                  ));
-    if (error_bins > 0.5 || error_bins < -0.5)
-      sanity_fail($sformatf("PM frequency %0.3f bins off", error_bins));
-    if (!pm_check_phase) return;
-
-    // Data arm's phase at the centre cell: the carrier at the cell's timing, the quarter turn,
-    // and the phase that the segment sums and the transform add for an offset between bins
-    tau = (real'(model.centre_hyp) - start) / 2.0;
-    offset_bins = gen.freq * model.fft_size * model.seg_len -
-        real'(model.signed_bin(model.peak_bin));
-    expected = gen.phase + 3.141592653589793 / 2.0 + 2.0 * 3.141592653589793 * gen.freq * tau +
-        3.141592653589793 * gen.freq * real'(model.seg_len - 1) +
-        3.141592653589793 * offset_bins * real'(model.segments - 1) / real'(model.fft_size);
-    difference = int'($signed(
-        16'(int'(want.acq.phase) - int'($floor(
-            expected / (2.0 * 3.141592653589793) * 65536.0 + 0.5
-        )))
-    ));
-    if (difference > pm_phase_worst) pm_phase_worst = difference;
-    if (-difference > pm_phase_worst) pm_phase_worst = -difference;
-    sanity_checks++;
-    if (difference > pm_phase_tolerance || difference < -pm_phase_tolerance)
-      sanity_fail($sformatf(
-                  "PM phase %0d is %0d units from the data arm's (tolerance %0d)",
-                  want.acq.phase,
-                  difference,
-                  pm_phase_tolerance
-                  ));
-  endfunction
 
   // Job with skip set, otherwise random, returned with acq clear and no ring read
   task automatic run_skip_job(bit wait_result = 1);
@@ -423,12 +334,12 @@ module bdg_acq_tb;
 
   // Job offered in the first clock after reset; the dropped job must have left no result
   task automatic job_after_reset(string point, int results_before);
-    if (pm_mode)
-      run_job(256, 16, 8, 32, 127, 2000, 1, rng.uniform_range(0.0, 63.0), rng.uniform_range(
-              -5.0, 5.0), 0.0, 0, 0);
-    else
-      run_job(256, 8, 6, 32, 31, 2000, 1, rng.uniform_range(0.0, 63.0), rng.uniform_range(-5.0, 5.0
-              ), 0.0, 0, 0);
+    real start;
+    real freq_bins;
+    start = rng.uniform_range(0.0, 63.0);
+    freq_bins = rng.uniform_range(-5.0, 5.0);
+    run_job(256, pm_mode ? 16 : 8, pm_mode ? 8 : 6, 32, pm_mode ? 127 : 31, 2000, 1, start,
+            freq_bins, 0.0, 0, 0);
     check_first_clock();
     check_time();
     sanity_checks++;
@@ -655,28 +566,34 @@ module bdg_acq_tb;
     pm_cycles = cycles;
     pm_profile(cycles, preamble_len, seg_len, fft_log2, bin_limit);
     base = real'(rng.range(4, 40));
-    pm_timing_tolerance = pm_noiseless_tolerance(cycles);
-    pm_phase_tolerance = PmPhaseNoiseless;
-    pm_check_phase = 1;
-    for (int sixteenth = 0; sixteenth < 16; sixteenth++)
-      run_job(preamble_len, seg_len, fft_log2, 32, bin_limit, 2000, 1,
-              base + 2.0 * real'(sixteenth) / 16.0, real'(int'(rng.range(0, bin_limit
-              )) - bin_limit / 2), 0.0, 1, 0);
-    pm_timing_tolerance = PmTimingNoisy;
-    pm_check_phase = 0;
-    for (int job = 0; job < 4; job++)
-      run_job(preamble_len, seg_len, fft_log2, 32, bin_limit, 2000, 1, rng.uniform_range(0.0, 62.0),
-              rng.uniform_range(-real'(bin_limit), real'(bin_limit)), PmNoisyEsfN0, 0, 0);
+    pm_check.phase_tolerance = PmPhaseNoiseless;
+    for (int job = 0; job < 20; job++) begin
+      bit  noisy;
+      real start;
+      real freq_bins;
+      noisy = (job >= 16);
+      if (noisy) begin
+        start = rng.uniform_range(0.0, 62.0);
+        freq_bins = rng.uniform_range(-real'(bin_limit), real'(bin_limit));
+      end else begin
+        start = base + 2.0 * real'(job) / 16.0;
+        freq_bins = real'(int'(rng.range(0, bin_limit)) - bin_limit / 2);
+      end
+      pm_check.timing_tolerance = noisy ? PmTimingNoisy : pm_noiseless_tolerance(cycles);
+      pm_check.check_phase = !noisy;
+      run_job(preamble_len, seg_len, fft_log2, 32, bin_limit, 2000, 1, start, freq_bins,
+              noisy ? PmNoisyEsfN0 : 0.0, !noisy, 0);
+    end
     sanity_checks++;
-    if (pm_checked != 20)
-      sanity_fail($sformatf("%0d of 20 sweep jobs were detected and checked", pm_checked));
+    if (pm_check.checked != 20)
+      sanity_fail($sformatf("%0d of 20 sweep jobs were detected and checked", pm_check.checked));
     $display("PM sweep at Nsc = %0d: worst timing error %0.4f samples, worst phase error %0d units",
-             cycles, pm_timing_worst, pm_phase_worst);
+             cycles, pm_check.timing_worst, pm_check.phase_worst);
   endtask
 
   // Preamble whose peak pair straddles two passes, and the first and last hypotheses
   task automatic run_pm_boundary();
-    real starts[10];
+    real starts[12];
     int preamble_len;
     int seg_len;
     int fft_log2;
@@ -684,27 +601,26 @@ module bdg_acq_tb;
     pm_mode   = 1;
     pm_cycles = 4;
     pm_profile(4, preamble_len, seg_len, fft_log2, bin_limit);
-    pm_timing_tolerance = pm_noiseless_tolerance(4);
-    pm_phase_tolerance = PmPhaseNoiseless;
-    pm_check_phase = 1;
-    starts = '{62.5, 63.0, 63.25, 63.5, 63.75, 64.0, 64.5, 0.0, 1.0, 127.0};
+    pm_check.phase_tolerance = PmPhaseNoiseless;
+    starts = '{62.5, 63.0, 63.25, 63.5, 63.75, 64.0, 64.5, 0.0, 1.0, 127.0, 127.5, 128.25};
     foreach (starts[j]) begin
-      run_job(preamble_len, seg_len, fft_log2, 64, bin_limit, 2000, 1, starts[j],
-              real'(int'(rng.range(0, 40)) - 20), 0.0, 1, 0);
-      if (model.peak_hyp == 63) pm_pass_straddles++;
+      bit  noisy;
+      real freq_bins;
+      noisy = (j == 11);
+      freq_bins = (j < 10) ? real'(int'(rng.range(0, 40)) - 20) : (j == 10) ? 7.0 : -3.4;
+      pm_check.timing_tolerance = noisy ? PmTimingNoisy : pm_noiseless_tolerance(4);
+      pm_check.check_phase = !noisy;
+      run_job(preamble_len, seg_len, fft_log2, (j < 10) ? 64 : 96, bin_limit, 2000, 1, starts[j],
+              freq_bins, 0.0, !noisy, 0);
+      if (model.peak_hyp == ((j < 10) ? 63 : 127)) pm_pass_straddles++;
     end
-    run_job(preamble_len, seg_len, fft_log2, 96, bin_limit, 2000, 1, 127.5, 7.0, 0.0, 1, 0);
-    if (model.peak_hyp == 127) pm_pass_straddles++;
-    pm_timing_tolerance = PmTimingNoisy;
-    pm_check_phase = 0;
-    run_job(preamble_len, seg_len, fft_log2, 96, bin_limit, 2000, 1, 128.25, -3.4, 0.0, 0, 0);
     sanity_checks += 2;
     if (pm_pass_straddles < 3)
       sanity_fail($sformatf("only %0d peak pairs straddled two passes", pm_pass_straddles));
-    if (pm_checked != 12)
-      sanity_fail($sformatf("%0d of 12 boundary jobs were detected and checked", pm_checked));
+    if (pm_check.checked != 12)
+      sanity_fail($sformatf("%0d of 12 boundary jobs were detected and checked", pm_check.checked));
     $display("PM pass boundaries: %0d peak pairs across passes, worst timing error %0.4f samples",
-             pm_pass_straddles, pm_timing_worst);
+             pm_pass_straddles, pm_check.timing_worst);
   endtask
 
 
@@ -815,7 +731,7 @@ module bdg_acq_tb;
     pm_amplitude = gen.amplitude;
 
     // The CORDIC bounds are left to the other PM tests, so that these figures stand alone
-    pm_check_bounds = 0;
+    pm_check.check_cordic = 0;
     $display(
         "PM input: Es_f/N0 %0.2f dB (Es/N0 %0.2f dB), Nsc %0d, m %0.2f rad, envelope %0.1f LSB, on-time data arm %0.1f LSB, carrier %0.1f LSB, noise %0.1f LSB per rail, alpha %0d/256",
         PmTargetEsfN0, gen.pm_esn0_db(PmTargetEsfN0), PmTargetCycles, PmTargetIndex, gen.amplitude,
@@ -875,6 +791,7 @@ module bdg_acq_tb;
     ring_model = new(ring, tb, rng);
     scoreboard = new(ring, tb, evt, rng);
     grouping = new();
+    pm_check = new(model, gen);
     fork
       ring_model.run();
       scoreboard.run();
@@ -1046,37 +963,41 @@ module bdg_acq_tb;
       "pm_reset": begin
         int results_before;
         longint due;
+        string points[3];
+        real starts[3];
+        real freqs[3];
+        points = '{"the second pass", "the final arithmetic", "a PM result waiting for res_ready"};
+        starts = '{63.5, 20.25, 40.75};
+        freqs = '{3.0, -2.0, 1.0};
         pm_mode = 1;
         pm_cycles = 4;
-
-        results_before = scoreboard.results;
-        run_job(256, 16, 8, 64, 127, 2000, 1, 63.5, 3.0, 0.0, 1, 0, 0);
-        repeat (18 + 20_860 + 1_000) @(posedge tb.clk);
-        reset_unit(2);
-        job_after_reset("the second pass", results_before);
-
-        results_before = scoreboard.results;
-        run_job(256, 16, 8, 32, 127, 2000, 1, 20.25, -2.0, 0.0, 1, 0, 0);
-        due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
-        while (tb.cycle < due - 40) begin
-          @(posedge tb.clk);
-          due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
+        for (int step = 0; step < 3; step++) begin
+          results_before = scoreboard.results;
+          if (step == 2) scoreboard.res_ready_percent = 0;
+          run_job(256, 16, 8, (step == 0) ? 64 : 32, 127, 2000, 1, starts[step], freqs[step], 0.0,
+                  1, 0, 0);
+          case (step)
+            0: repeat (18 + 20_860 + 1_000) @(posedge tb.clk);
+            1: begin
+              due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
+              while (tb.cycle < due - 40) begin
+                @(posedge tb.clk);
+                due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
+              end
+            end
+            default: begin
+              sanity_checks++;
+              if (!scoreboard.expected[0].acq.detect)
+                sanity_fail(
+                    "the PM job held at res_ready is not a detection, so evt.detected is not tested");
+              while (!ring.res_valid) @(posedge tb.clk);
+              repeat (5) @(posedge tb.clk);
+            end
+          endcase
+          reset_unit((step == 1) ? 1 : 2);
+          scoreboard.res_ready_percent = 100;
+          job_after_reset(points[step], results_before);
         end
-        reset_unit(1);
-        job_after_reset("the final arithmetic", results_before);
-
-        results_before = scoreboard.results;
-        scoreboard.res_ready_percent = 0;
-        run_job(256, 16, 8, 32, 127, 2000, 1, 40.75, 1.0, 0.0, 1, 0, 0);
-        sanity_checks++;
-        if (!scoreboard.expected[0].acq.detect)
-          sanity_fail(
-              "the PM job held at res_ready is not a detection, so evt.detected is not tested");
-        while (!ring.res_valid) @(posedge tb.clk);
-        repeat (5) @(posedge tb.clk);
-        reset_unit(2);
-        scoreboard.res_ready_percent = 100;
-        job_after_reset("a PM result waiting for res_ready", results_before);
       end
 
       // Random settings, ring gaps, result backpressure and short stored windows
@@ -1174,49 +1095,47 @@ module bdg_acq_tb;
       "pm_pass_boundary": run_pm_boundary();
 
       "pm_noise_only": begin
-        pm_mode   = 1;
-        pm_cycles = 4;
-        run_job(256, 16, 8, 64, 127, 2700, 0, 0.0, 0.0, 0.0, 0, 0);
-        pm_cycles = 16;
-        run_job(256, 64, 8, 32, 127, 2700, 0, 0.0, 0.0, 0.0, 0, 0);
+        pm_mode = 1;
+        for (int job = 0; job < 2; job++) begin
+          pm_cycles = (job == 0) ? 4 : 16;
+          run_job(256, (job == 0) ? 16 : 64, 8, (job == 0) ? 64 : 32, 127, 2700, 0, 0.0, 0.0, 0.0,
+                  0, 0);
+        end
       end
 
       // PM acquisition time: writer pace, gaps and backpressure, the clamps of Nsc and Pc,
       // and PSK and PM jobs in turn
       "pm_time": begin
-        pm_mode = 1;
-        pm_cycles = 4;
-        ring_model.writer_pace = 1;
-        run_job(256, 16, 8, 64, 127, 2700, 1, 40.0, 3.0, -3.0, 0, 0);
-        check_time();
-        ring_model.writer_pace = 0;
-        ring_model.gap_percent = 20;
-        ring_model.req_ready_percent = 30;
-        scoreboard.res_ready_percent = 25;
-        run_job(256, 16, 8, 64, 127, 2700, 1, 90.0, -3.0, 0.0, 0, 0);
-        check_time();
-        pm_cycles = 0;
-        run_job(512, 8, 7, 32, 63, 2700, 1, 20.5, 1.5, 0.0, 0, 0);
-        check_time();
-        pm_cycles = 31;
-        run_job(300, 64, 8, 32, 127, 2700, 1, 10.0, -2.0, 0.0, 0, 0, 1, 0);
-        check_time();
-        pm_cycles = 17;
-        run_job(256, 64, 8, 32, 127, 2700, 1, 33.25, 2.0, 0.0, 0, 0);
-        check_time();
-        ring_model.gap_percent = 0;
-        ring_model.req_ready_percent = 100;
-        scoreboard.res_ready_percent = 100;
-        pm_mode = 0;
-        run_job(512, 16, 6, 64, 31, 2000, 1, 20.0, 1.0, 0.0, 0, 0);
-        check_time();
-        pm_mode   = 1;
-        pm_cycles = 2;
-        run_job(256, 16, 7, 32, 63, 2700, 1, 12.75, 4.0, 0.0, 0, 0);
-        check_time();
-        pm_mode = 0;
-        run_job(256, 8, 6, 32, 31, 2000, 1, 5.0, -1.0, 0.0, 0, 0);
-        check_time();
+        bit modes[8];
+        int cycles[8];
+        int preambles[8];
+        int segments[8];
+        int fft_sizes[8];
+        int windows[8];
+        int limits[8];
+        real starts[8];
+        real freqs[8];
+        modes = '{1, 1, 1, 1, 1, 0, 1, 0};
+        cycles = '{4, 4, 0, 31, 17, 17, 2, 2};
+        preambles = '{256, 256, 512, 300, 256, 512, 256, 256};
+        segments = '{16, 16, 8, 64, 64, 16, 16, 8};
+        fft_sizes = '{8, 8, 7, 8, 8, 6, 7, 6};
+        windows = '{64, 64, 32, 32, 32, 64, 32, 32};
+        limits = '{127, 127, 63, 127, 127, 31, 63, 31};
+        starts = '{40.0, 90.0, 20.5, 10.0, 33.25, 20.0, 12.75, 5.0};
+        freqs = '{3.0, -3.0, 1.5, -2.0, 2.0, 1.0, 4.0, -1.0};
+        for (int job = 0; job < 8; job++) begin
+          ring_model.writer_pace = (job == 0);
+          ring_model.gap_percent = (job >= 1 && job <= 4) ? 20 : 0;
+          ring_model.req_ready_percent = (job >= 1 && job <= 4) ? 30 : 100;
+          scoreboard.res_ready_percent = (job >= 1 && job <= 4) ? 25 : 100;
+          pm_mode = modes[job];
+          pm_cycles = cycles[job];
+          run_job(preambles[job], segments[job], fft_sizes[job], windows[job], limits[job],
+                  modes[job] ? 2700 : 2000, 1, starts[job], freqs[job], (job == 0) ? -3.0 : 0.0, 0,
+                  0, 1, job != 3);
+          check_time();
+        end
       end
 
       // PM jobs with random settings, ring gaps and result backpressure
@@ -1293,8 +1212,12 @@ module bdg_acq_tb;
     repeat (10) @(posedge tb.clk);
     if (scoreboard.expected.size() != 0)
       scoreboard.fail($sformatf("%0d results missing", scoreboard.expected.size()));
-    if (ring_model.errors + scoreboard.errors + sanity_errors == 0 && scoreboard.results > 0)
-      $display("TEST PASSED checks=%0d", ring_model.checks + scoreboard.checks + sanity_checks);
+    if (ring_model.errors + scoreboard.errors + sanity_errors + pm_check.errors == 0 &&
+        scoreboard.results > 0)
+      $display(
+          "TEST PASSED checks=%0d",
+          ring_model.checks + scoreboard.checks + sanity_checks + pm_check.checks
+      );
     else $display("TEST FAILED");
     $finish;
   end
