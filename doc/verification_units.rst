@@ -436,7 +436,13 @@ The model is also checked against the bounds that the specification gives
 for its own arithmetic. The timing correction r must be within one unit of
 512 atan(y / x) / pi in floating point whenever (x >> k) + abs(y >> k) is at
 least 64, and the phase must be within 24 units of the exact angle of the
-centre cell whenever abs(Y.i) + abs(Y.q) is at least 64.
+centre cell whenever abs(Y.i) + abs(Y.q) is at least 64. The two target tests
+leave these checks out, so that their figures stand alone. Neither bound
+holds for small values. The specified CORDIC keeps within 24 units only from
+abs(x) + abs(y) of about 2,048 and is up to about 570 units off at (-42, -40),
+and (x, y) = (20, 53) gives r = 204 against 197.2. acq_pm_noise_only, whose
+peaks are noise cells, fails the phase bound for that reason and is listed
+as a known issue until the specification states a bound that holds.
 
 PM stimulus
 ~~~~~~~~~~~
