@@ -481,7 +481,10 @@ stimulus. The frequency must be within half a bin. The phase must be within
 the carrier phase at that hypothesis plus a quarter turn, plus the phase that
 the segment sums and the transform add for the offset from the bin. The
 timing must be within 1/32 + 1/(8 Nsc) samples of the true start on
-noiseless windows, and within 1/8 sample at Es_f/N0 = 0 dB.
+noiseless windows. At Es_f/N0 = 0 dB noise adds a standard deviation of
+1 / (pi sqrt(P Es_f/N0)) samples to the arctangent, 0.035 samples with the
+3.9 dB that a carrier at the bin limit costs, and the noisy jobs allow
+0.15 samples more than the noiseless ones.
 
 The arctangent is exact only for a pure fundamental. A data transition
 flips the subcarrier's phase, so near symbol boundaries the filtered chip

@@ -523,7 +523,6 @@ module bdg_acq_tb;
   localparam real PmTargetEsfN0 = -10.0;
   localparam real PmTargetNoise = 572.5;
   localparam int PmPhaseNoiseless = 182;
-  localparam real PmTimingNoisy = 0.125;
   localparam real PmNoisyEsfN0 = 0.0;
 
   // Noiseless timing tolerance in samples. The data transitions bias the arctangent by up to
@@ -532,6 +531,11 @@ module bdg_acq_tb;
   function automatic real pm_noiseless_tolerance(int cycles);
     return 1.0 / 32.0 + 1.0 / (8.0 * real'(cycles));
   endfunction
+
+  // Noise adds 1 / (pi sqrt(P Es_f/N0)) samples of standard deviation to the arctangent, 0.035
+  // at 0 dB with the 3.9 dB of a carrier at the bin limit, and we allow a little over four times
+  // that on top of the bias
+  localparam real PmNoiseTiming = 0.15;
 
   // PM sweep profiles: P = 256 symbols, 2 Nsc P chips, L giving half the FFT's segments
   task automatic pm_profile(int cycles, output int preamble_len, output int seg_len,
@@ -579,7 +583,7 @@ module bdg_acq_tb;
         start = base + 2.0 * real'(job) / 16.0;
         freq_bins = real'(int'(rng.range(0, bin_limit)) - bin_limit / 2);
       end
-      pm_check.timing_tolerance = noisy ? PmTimingNoisy : pm_noiseless_tolerance(cycles);
+      pm_check.timing_tolerance = pm_noiseless_tolerance(cycles) + (noisy ? PmNoiseTiming : 0.0);
       pm_check.check_phase = !noisy;
       run_job(preamble_len, seg_len, fft_log2, 32, bin_limit, 2000, 1, start, freq_bins,
               noisy ? PmNoisyEsfN0 : 0.0, !noisy, 0);
@@ -608,7 +612,7 @@ module bdg_acq_tb;
       real freq_bins;
       noisy = (j == 11);
       freq_bins = (j < 10) ? real'(int'(rng.range(0, 40)) - 20) : (j == 10) ? 7.0 : -3.4;
-      pm_check.timing_tolerance = noisy ? PmTimingNoisy : pm_noiseless_tolerance(4);
+      pm_check.timing_tolerance = pm_noiseless_tolerance(4) + (noisy ? PmNoiseTiming : 0.0);
       pm_check.check_phase = !noisy;
       run_job(preamble_len, seg_len, fft_log2, (j < 10) ? 64 : 96, bin_limit, 2000, 1, starts[j],
               freq_bins, 0.0, !noisy, 0);
