@@ -603,7 +603,7 @@ best pair cell (four degrees of freedom, with the segment and bin losses of
 the carrier offset) over uniform offsets. Together they predict 99.2%
 detection with the right grouping, and the script requires at least 95%.
 The tests fail when a figure is missed, and every result is also compared
-bit for bit with the model.
+bit for bit with the model. The two simulators draw different trials.
 
 .. list-table::
    :header-rows: 1
@@ -616,19 +616,19 @@ bit for bit with the model.
      - at least 95%
      - 198 of 200 (all 200 with ``detect`` set, two regrouped wrongly by the
        search at the right timing, two a chip off and regrouped right)
-     - VERILATOR_DETECT
+     - 200 of 200 (three a chip off and regrouped right)
    * - RMS frequency error, acq_pm_detect_target
      - under 0.25 bin
      - 0.107 bin
-     - VERILATOR_RMS
+     - 0.110 bin
    * - False alarms, acq_pm_false_alarm_target
      - at most 1%
      - 1 of 200
-     - VERILATOR_FALSE
-   * - Run time of each test on a loaded machine
+     - 0 of 200
+   * - Run time of each test, on a machine loaded about three times over
      -
-     - 271 s and 181 s
-     - VERILATOR_TIME
+     - 181 to 271 s
+     - 319 to 347 s, after a shared build
 
 Carrier loop harness (dv/loop)
 ------------------------------
