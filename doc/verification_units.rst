@@ -625,10 +625,11 @@ bit for bit with the model. The two simulators draw different trials.
      - at most 1%
      - 1 of 200
      - 0 of 200
-   * - Run time of each test, on a machine loaded about three times over
+   * - Run time of each test
      -
-     - 181 to 271 s
-     - 319 to 347 s, after a shared build
+     - 78 to 87 s, or 181 to 271 s on a machine loaded about three times
+       over
+     - 319 to 347 s on the loaded machine, after a shared build
 
 Carrier loop harness (dv/loop)
 ------------------------------
