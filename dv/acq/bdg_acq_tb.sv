@@ -39,6 +39,8 @@ module bdg_acq_tb;
   bdg_acq_model model;
   bdg_acq_ring ring_model;
   bdg_acq_scoreboard scoreboard;
+  bdg_acq_grouping grouping;
+  bdg_acq_pm_check pm_check;
 
   int sanity_checks;
   longint last_job_cycle;
@@ -51,6 +53,14 @@ module bdg_acq_tb;
 
   bit [23:0] pre_poly = 24'h00B400;
   bit [23:0] pre_seed = 24'h00ACE1;
+
+  // Carrier mode of the next jobs; pm_cycles goes to the descriptor unclamped
+  bit pm_mode = 0;
+  int pm_cycles = 4;
+  real pm_index = 1.2;
+  real pm_amplitude = 400.0;
+
+  int pm_pass_straddles;
 
   function automatic void sanity_fail(string text);
     sanity_errors++;
@@ -68,7 +78,6 @@ module bdg_acq_tb;
     desc.kind = DESC_START;
     desc.skip = 1'b0;
     desc.acq = '0;
-    desc.prof.carrier = '0;
     desc.prof.acq.preamble_len = 14'(preamble_len);
     desc.prof.acq.seg_len = 7'(seg_len);
     desc.prof.acq.fft_log2 = 4'(fft_log2);
@@ -77,8 +86,22 @@ module bdg_acq_tb;
     desc.prof.acq.cfar_alpha = 16'(alpha);
     scale = 4294967296.0 / real'((1 << fft_log2) * seg_len);
     desc.prof.acq.freq_scale = 32'(longint'(scale + 0.5));
+    desc.prof.carrier.mode = pm_mode ? CARRIER_PM : CARRIER_PSK;
+    desc.prof.carrier.sc_cycles = SC_CYCLES_W'(pm_cycles);
     desc.prof.sample_period = 32'(rng.range(1 << 16, 200 << 16));
     return desc;
+  endfunction
+
+  function automatic int clamped_cycles();
+    return (pm_cycles < 1) ? 1 : (pm_cycles > SC_CYCLES_MAX) ? SC_CYCLES_MAX : pm_cycles;
+  endfunction
+
+  // Preamble length in the lanes' units: symbols, or Pc chips in PM mode
+  function automatic int pattern_len(int preamble_len);
+    longint chips;
+    if (!pm_mode) return preamble_len;
+    chips = 2 * longint'(clamped_cycles()) * preamble_len;
+    return (chips > PM_CHIPS_MAX) ? PM_CHIPS_MAX : int'(chips);
   endfunction
 
   task automatic reset_unit(int clocks);
@@ -126,6 +149,7 @@ module bdg_acq_tb;
     real error_bins;
     real float_amp;
     int fft_size;
+    int chips;
     longint wait_start;
 
     fft_size = 1 << fft_log2;
@@ -133,7 +157,8 @@ module bdg_acq_tb;
     passes = win_sym >> 5;
     if (passes < 1) passes = 1;
     if (passes > 32) passes = 32;
-    length = 64 * passes + 2 * preamble_len + 64 + stored_extra;
+    chips  = pattern_len(preamble_len);
+    length = 64 * passes + 2 * chips + 64 + stored_extra;
     if (length < 1) length = 1;
 
     gen.present = present;
@@ -143,13 +168,22 @@ module bdg_acq_tb;
     gen.phase = rng.uniform_range(-3.14159, 3.14159);
     gen.poly = pre_poly;
     gen.seed = pre_seed;
+    gen.pm = pm_mode;
+    gen.sc_cycles = clamped_cycles();
+    gen.pm_index = pm_index;
+    if (pm_mode) gen.amplitude = pm_amplitude;
     if (noiseless) gen.noise_sigma = 0.0;
+    else if (pm_mode) gen.set_pm_esf_n0(esn0_db);
     else gen.set_esn0(esn0_db);
+
+    // Noise of a PM job is kept to 572.5 LSB per rail, as in the target, so that it is not
+    // clipped at large Nsc
+    if (pm_mode && gen.pm_sigma() > 572.5) gen.amplitude = gen.amplitude * 572.5 / gen.pm_sigma();
     gen.make(length);
 
     model.search(desc, pre_poly, pre_seed, gen.window_i, gen.window_q, 1, want);
     scoreboard.expected.push_back(want);
-    ring_model.load(gen.window_i, gen.window_q, length, preamble_len, passes);
+    ring_model.load(gen.window_i, gen.window_q, length, chips, passes);
     ring_model.written_at_start = rng.range(0, 64);
 
     // Job, then a new LFSR setting at once to show the unit latched the old one
@@ -181,7 +215,7 @@ module bdg_acq_tb;
     wait_start = tb.cycle;
     while (scoreboard.results == results_before) begin
       @(posedge tb.clk);
-      if (tb.cycle - wait_start > 4 * (passes * (2 * preamble_len + 65 * fft_size + 124) +
+      if (tb.cycle - wait_start > 4 * (passes * (2 * chips + 65 * fft_size + 124) +
                                        length * 5) + 20000)
         $fatal(
             1,
@@ -212,8 +246,10 @@ module bdg_acq_tb;
       sanity_fail($sformatf(
                   "peak amplitude %0d against the DFT's %0.2f", want.acq.amplitude, float_amp));
 
+    if (pm_mode) pm_check.check_job(want, present && check_position, start);
+
     if (want.acq.detect) detections++;
-    if (present && check_position && want.acq.detect) begin
+    if (!pm_mode && present && check_position && want.acq.detect) begin
       freq_cycles = real'(want.acq.freq) / 4294967296.0;
       error_bins  = (freq_cycles - gen.freq) * fft_size * seg_len;
       freq_error_sum += error_bins * error_bins;
@@ -298,8 +334,12 @@ module bdg_acq_tb;
 
   // Job offered in the first clock after reset; the dropped job must have left no result
   task automatic job_after_reset(string point, int results_before);
-    run_job(256, 8, 6, 32, 31, 2000, 1, rng.uniform_range(0.0, 63.0), rng.uniform_range(-5.0, 5.0),
-            0.0, 0, 0);
+    real start;
+    real freq_bins;
+    start = rng.uniform_range(0.0, 63.0);
+    freq_bins = rng.uniform_range(-5.0, 5.0);
+    run_job(256, pm_mode ? 16 : 8, pm_mode ? 8 : 6, 32, pm_mode ? 127 : 31, 2000, 1, start,
+            freq_bins, 0.0, 0, 0);
     check_first_clock();
     check_time();
     sanity_checks++;
@@ -471,6 +511,270 @@ module bdg_acq_tb;
     end
   endtask
 
+  // Feature's acquisition case: Nsc = 4, P = 1,024 (8,192 chips), m = 1.2 rad, L = 32,
+  // N = 512, W = 64 chips and B = 255 at Es_f/N0 = -10 dB
+  localparam int PmTargetCycles = 4;
+  localparam int PmTargetPreamble = 1024;
+  localparam int PmTargetSegment = 32;
+  localparam int PmTargetFftLog2 = 9;
+  localparam int PmTargetWindow = 64;
+  localparam int PmTargetBinLimit = 255;
+  localparam real PmTargetIndex = 1.2;
+  localparam real PmTargetEsfN0 = -10.0;
+  localparam real PmTargetNoise = 572.5;
+  localparam int PmPhaseNoiseless = 182;
+  localparam real PmNoisyEsfN0 = 0.0;
+
+  // Noiseless timing tolerance in samples. The data transitions bias the arctangent by up to
+  // about 0.105 / Nsc samples through the front end's PM filter (theory_acq_pm_timing), and
+  // 1/32 sample is left for rounding.
+  function automatic real pm_noiseless_tolerance(int cycles);
+    return 1.0 / 32.0 + 1.0 / (8.0 * real'(cycles));
+  endfunction
+
+  // Noise adds 1 / (pi sqrt(P Es_f/N0)) samples of standard deviation to the arctangent, 0.035
+  // at 0 dB with the 3.9 dB of a carrier at the bin limit, and we allow a little over four times
+  // that on top of the bias
+  localparam real PmNoiseTiming = 0.15;
+
+  // PM sweep profiles: P = 256 symbols, 2 Nsc P chips, L giving half the FFT's segments
+  task automatic pm_profile(int cycles, output int preamble_len, output int seg_len,
+                            output int fft_log2, output int bin_limit);
+    preamble_len = 256;
+    case (cycles)
+      1: begin
+        seg_len  = 8;
+        fft_log2 = 7;
+      end
+      16: begin
+        seg_len  = 64;
+        fft_log2 = 8;
+      end
+      default: begin
+        seg_len  = 16;
+        fft_log2 = 8;
+      end
+    endcase
+    while ((2 * pattern_len(preamble_len) / seg_len) > (1 << fft_log2)) seg_len = 2 * seg_len;
+    bin_limit = (1 << (fft_log2 - 1)) - 1;
+  endtask
+
+  // Chip offset in sixteenths of a chip, noiseless with the carrier on a bin, then noisy
+  task automatic run_pm_sweep(int cycles);
+    int  preamble_len;
+    int  seg_len;
+    int  fft_log2;
+    int  bin_limit;
+    real base;
+    pm_mode   = 1;
+    pm_cycles = cycles;
+    pm_profile(cycles, preamble_len, seg_len, fft_log2, bin_limit);
+    base = real'(rng.range(4, 40));
+    pm_check.phase_tolerance = PmPhaseNoiseless;
+    for (int job = 0; job < 20; job++) begin
+      bit  noisy;
+      real start;
+      real freq_bins;
+      noisy = (job >= 16);
+      if (noisy) begin
+        start = rng.uniform_range(0.0, 62.0);
+        freq_bins = rng.uniform_range(-real'(bin_limit), real'(bin_limit));
+      end else begin
+        start = base + 2.0 * real'(job) / 16.0;
+        freq_bins = real'(int'(rng.range(0, bin_limit)) - bin_limit / 2);
+      end
+      pm_check.timing_tolerance = pm_noiseless_tolerance(cycles) + (noisy ? PmNoiseTiming : 0.0);
+      pm_check.check_phase = !noisy;
+      run_job(preamble_len, seg_len, fft_log2, 32, bin_limit, 2000, 1, start, freq_bins,
+              noisy ? PmNoisyEsfN0 : 0.0, !noisy, 0);
+    end
+    sanity_checks++;
+    if (pm_check.checked != 20)
+      sanity_fail($sformatf("%0d of 20 sweep jobs were detected and checked", pm_check.checked));
+    $display("PM sweep at Nsc = %0d: worst timing error %0.4f samples, worst phase error %0d units",
+             cycles, pm_check.timing_worst, pm_check.phase_worst);
+  endtask
+
+  // Preamble whose peak pair straddles two passes, and the first and last hypotheses
+  task automatic run_pm_boundary();
+    real starts[12];
+    int preamble_len;
+    int seg_len;
+    int fft_log2;
+    int bin_limit;
+    pm_mode   = 1;
+    pm_cycles = 4;
+    pm_profile(4, preamble_len, seg_len, fft_log2, bin_limit);
+    pm_check.phase_tolerance = PmPhaseNoiseless;
+    starts = '{62.5, 63.0, 63.25, 63.5, 63.75, 64.0, 64.5, 0.0, 1.0, 127.0, 127.5, 128.25};
+    foreach (starts[j]) begin
+      bit  noisy;
+      real freq_bins;
+      noisy = (j == 11);
+      freq_bins = (j < 10) ? real'(int'(rng.range(0, 40)) - 20) : (j == 10) ? 7.0 : -3.4;
+      pm_check.timing_tolerance = pm_noiseless_tolerance(4) + (noisy ? PmNoiseTiming : 0.0);
+      pm_check.check_phase = !noisy;
+      run_job(preamble_len, seg_len, fft_log2, (j < 10) ? 64 : 96, bin_limit, 2000, 1, starts[j],
+              freq_bins, 0.0, !noisy, 0);
+      if (model.peak_hyp == ((j < 10) ? 63 : 127)) pm_pass_straddles++;
+    end
+    sanity_checks += 2;
+    if (pm_pass_straddles < 3)
+      sanity_fail($sformatf("only %0d peak pairs straddled two passes", pm_pass_straddles));
+    if (pm_check.checked != 12)
+      sanity_fail($sformatf("%0d of 12 boundary jobs were detected and checked", pm_check.checked));
+    $display("PM pass boundaries: %0d peak pairs across passes, worst timing error %0.4f samples",
+             pm_pass_straddles, pm_check.timing_worst);
+  endtask
+
+
+  // Threshold for the design false-alarm rate if every searched pair cell were an independent
+  // sum of two exponential cells: C (1 + 2a) exp(-2a) = DesignFalseAlarm, alpha = 256 a
+  function automatic int pm_target_alpha();
+    real cells;
+    real low;
+    real high;
+    real middle;
+    cells = real'(2 * PmTargetWindow - 1) * real'(2 * PmTargetBinLimit + 1);
+    low   = 1.0;
+    high  = 100.0;
+    repeat (60) begin
+      middle = (low + high) / 2.0;
+      if (cells * (1.0 + 2.0 * middle) * $exp(-2.0 * middle) > DesignFalseAlarm) low = middle;
+      else high = middle;
+    end
+    return int'($floor(256.0 * high + 0.5));
+  endfunction
+
+  // PM stimulus against its own mapping: noiseless, the data arm at the on-time samples must
+  // hold the fundamental's peak and the carrier arm cos m, within the loss at the symbol
+  // boundaries; noise alone must show the computed variance
+  task automatic check_pm_stimulus();
+    int length;
+    real chips[];
+    real data;
+    real carrier;
+    real power;
+    real sigma;
+    int count;
+
+    length = 64 * (PmTargetWindow >> 5) + 2 * pattern_len(PmTargetPreamble) + 64;
+    gen.present = 1;
+    gen.noise_sigma = 0.0;
+    gen.start = 40.0;
+    gen.freq = 0.0;
+    gen.phase = 0.0;
+    gen.make(length);
+    gen.pm_chip_values(chips);
+    data = 0.0;
+    carrier = 0.0;
+    for (int n = 0; n < pattern_len(PmTargetPreamble); n++) begin
+      data += chips[n] * gen.window_q[40+2*n];
+      carrier += gen.window_i[40+2*n];
+    end
+    data = data / pattern_len(PmTargetPreamble);
+    carrier = carrier / pattern_len(PmTargetPreamble);
+
+    gen.present = 0;
+    gen.set_pm_esf_n0(PmTargetEsfN0);
+    power = 0.0;
+    count = 0;
+    repeat (2) begin
+      gen.make(length);
+      for (int s = 0; s < length; s++) begin
+        power += gen.window_i[s] * gen.window_i[s] + gen.window_q[s] * gen.window_q[s];
+        count += 2;
+      end
+    end
+    sigma = $sqrt(power / count);
+    gen.present = 1;
+    $display(
+        "PM stimulus: data arm %0.1f LSB per on-time chip against a fundamental peak of %0.1f, carrier %0.1f LSB against %0.1f, noise %0.1f LSB per rail against %0.1f",
+        data, gen.pm_chip_peak(), carrier, gen.amplitude * $cos(gen.pm_index), sigma,
+        gen.pm_sigma());
+    sanity_checks += 3;
+    if (data > 1.01 * gen.pm_chip_peak() || data < 0.97 * gen.pm_chip_peak())
+      sanity_fail($sformatf("PM data arm %0.1f LSB, fundamental %0.1f", data, gen.pm_chip_peak()));
+    if (carrier > gen.amplitude * $cos(
+            gen.pm_index
+        ) + 1.0 || carrier < gen.amplitude * $cos(
+            gen.pm_index
+        ) - 1.0)
+      sanity_fail($sformatf("PM carrier arm %0.1f LSB", carrier));
+    if (sigma > 1.05 * gen.pm_sigma() || sigma < 0.95 * gen.pm_sigma())
+      sanity_fail($sformatf("PM noise %0.1f LSB per rail, %0.1f computed", sigma, gen.pm_sigma()));
+  endtask
+
+  // Trials of the PM target, each judged on the unit's own result. A detection counts when the
+  // carrier unit's grouping search, modelled on a second window, ends on the right chip
+  // grouping from the unit's timing.
+  task automatic run_pm_target(bit present, int trial_count, output int detected,
+                               output int located, output int regrouped,
+                               output real freq_error_square);
+    bdg_desc_t result;
+    real start;
+    real freq_bins;
+    real position;
+    real error_bins;
+    int shift;
+    int alpha;
+
+    alpha = pm_target_alpha();
+    pm_mode = 1;
+    pm_cycles = PmTargetCycles;
+    pm_index = PmTargetIndex;
+    gen.pm = 1;
+    gen.sc_cycles = PmTargetCycles;
+    gen.pm_index = PmTargetIndex;
+    gen.preamble_len = PmTargetPreamble;
+    gen.poly = pre_poly;
+    gen.seed = pre_seed;
+    gen.amplitude = 1.0;
+    gen.set_pm_esf_n0(PmTargetEsfN0);
+    gen.amplitude = PmTargetNoise / gen.pm_sigma();
+    pm_amplitude = gen.amplitude;
+
+    // The CORDIC bounds are left to the other PM tests, so that these figures stand alone
+    pm_check.check_cordic = 0;
+    $display(
+        "PM input: Es_f/N0 %0.2f dB (Es/N0 %0.2f dB), Nsc %0d, m %0.2f rad, envelope %0.1f LSB, on-time data arm %0.1f LSB, carrier %0.1f LSB, noise %0.1f LSB per rail, alpha %0d/256",
+        PmTargetEsfN0, gen.pm_esn0_db(PmTargetEsfN0), PmTargetCycles, PmTargetIndex, gen.amplitude,
+        gen.pm_chip_peak(), gen.amplitude * $cos(PmTargetIndex), gen.pm_sigma(), alpha);
+    check_pm_stimulus();
+    ring_model.writer_pace = 0;
+    watchdog_limit = tb.cycle + longint'(trial_count) * 120_000 + 200_000;
+    detected = 0;
+    located = 0;
+    regrouped = 0;
+    freq_error_square = 0.0;
+    for (int trial = 0; trial < trial_count; trial++) begin
+      start = present ? rng.uniform_range(0.0, real'(2 * PmTargetWindow - 1)) : 0.0;
+      freq_bins = present ? rng.uniform_range(-real'(PmTargetBinLimit), real'(PmTargetBinLimit)) :
+          0.0;
+      run_job(PmTargetPreamble, PmTargetSegment, PmTargetFftLog2, PmTargetWindow, PmTargetBinLimit,
+              alpha, present, start, freq_bins, PmTargetEsfN0, 0, 0, 1, 0);
+      result = scoreboard.seen[$];
+      if (!result.acq.detect) continue;
+      detected++;
+      if (!present) continue;
+
+      position = real'(result.acq.index) + real'(result.acq.index_frac) / 256.0;
+      shift = int'($floor((position - start) / 2.0 + 0.5));
+      if (shift != 0) regrouped++;
+      grouping.load(gen, PmTargetPreamble);
+      if (!grouping.corrects(shift)) begin
+        $display(
+            "trial %0d: detected at %0.2f samples for a start at %0.2f, %0d chips off, grouping search fails",
+            trial, position, start, shift);
+        continue;
+      end
+      located++;
+      error_bins = real'(result.acq.freq) / 4294967296.0 *
+          real'(PmTargetSegment << PmTargetFftLog2) - freq_bins;
+      freq_error_square += error_bins * error_bins;
+    end
+  endtask
+
   string test_name;
   int trials;
   real esn0_db;
@@ -490,6 +794,8 @@ module bdg_acq_tb;
     model = new(MaxFft);
     ring_model = new(ring, tb, rng);
     scoreboard = new(ring, tb, evt, rng);
+    grouping = new();
+    pm_check = new(model, gen);
     fork
       ring_model.run();
       scoreboard.run();
@@ -655,6 +961,49 @@ module bdg_acq_tb;
         job_after_reset("a skipped job's result", results_before);
       end
 
+      // PM job reset in the second pass, whose first pair holds the first pass's last
+      // hypothesis, in the final arithmetic beside the chip timing, and with its result
+      // waiting; each followed by a PM job in the first clock after the reset
+      "pm_reset": begin
+        int results_before;
+        longint due;
+        string points[3];
+        real starts[3];
+        real freqs[3];
+        points = '{"the second pass", "the final arithmetic", "a PM result waiting for res_ready"};
+        starts = '{63.5, 20.25, 40.75};
+        freqs = '{3.0, -2.0, 1.0};
+        pm_mode = 1;
+        pm_cycles = 4;
+        for (int step = 0; step < 3; step++) begin
+          results_before = scoreboard.results;
+          if (step == 2) scoreboard.res_ready_percent = 0;
+          run_job(256, 16, 8, (step == 0) ? 64 : 32, 127, 2000, 1, starts[step], freqs[step], 0.0,
+                  1, 0, 0);
+          case (step)
+            0: repeat (18 + 20_860 + 1_000) @(posedge tb.clk);
+            1: begin
+              due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
+              while (tb.cycle < due - 40) begin
+                @(posedge tb.clk);
+                due = last_job_cycle + model.acq_time(scoreboard.ring_wait);
+              end
+            end
+            default: begin
+              sanity_checks++;
+              if (!scoreboard.expected[0].acq.detect)
+                sanity_fail(
+                    "the PM job held at res_ready is not a detection, so evt.detected is not tested");
+              while (!ring.res_valid) @(posedge tb.clk);
+              repeat (5) @(posedge tb.clk);
+            end
+          endcase
+          reset_unit((step == 1) ? 1 : 2);
+          scoreboard.res_ready_percent = 100;
+          job_after_reset(points[step], results_before);
+        end
+      end
+
       // Random settings, ring gaps, result backpressure and short stored windows
       "random": begin
         ring_model.gap_percent = 25;
@@ -740,14 +1089,139 @@ module bdg_acq_tb;
           sanity_fail($sformatf("false alarms %0d of %0d, above 1%%", detected, trials));
       end
 
+      // PM chip offset in sixteenths of a chip (+sc_cycles)
+      "pm_sweep": begin
+        int cycles;
+        if (!$value$plusargs("sc_cycles=%d", cycles)) cycles = 4;
+        run_pm_sweep(cycles);
+      end
+
+      "pm_pass_boundary": run_pm_boundary();
+
+      "pm_noise_only": begin
+        pm_mode = 1;
+        for (int job = 0; job < 2; job++) begin
+          pm_cycles = (job == 0) ? 4 : 16;
+          run_job(256, (job == 0) ? 16 : 64, 8, (job == 0) ? 64 : 32, 127, 2700, 0, 0.0, 0.0, 0.0,
+                  0, 0);
+        end
+      end
+
+      // PM acquisition time: writer pace, gaps and backpressure, the clamps of Nsc and Pc,
+      // and PSK and PM jobs in turn
+      "pm_time": begin
+        bit modes[8];
+        int cycles[8];
+        int preambles[8];
+        int segments[8];
+        int fft_sizes[8];
+        int windows[8];
+        int limits[8];
+        real starts[8];
+        real freqs[8];
+        modes = '{1, 1, 1, 1, 1, 0, 1, 0};
+        cycles = '{4, 4, 0, 31, 17, 17, 2, 2};
+        preambles = '{256, 256, 512, 300, 256, 512, 256, 256};
+        segments = '{16, 16, 8, 64, 64, 16, 16, 8};
+        fft_sizes = '{8, 8, 7, 8, 8, 6, 7, 6};
+        windows = '{64, 64, 32, 32, 32, 64, 32, 32};
+        limits = '{127, 127, 63, 127, 127, 31, 63, 31};
+        starts = '{40.0, 90.0, 20.5, 10.0, 33.25, 20.0, 12.75, 5.0};
+        freqs = '{3.0, -3.0, 1.5, -2.0, 2.0, 1.0, 4.0, -1.0};
+        for (int job = 0; job < 8; job++) begin
+          ring_model.writer_pace = (job == 0);
+          ring_model.gap_percent = (job >= 1 && job <= 4) ? 20 : 0;
+          ring_model.req_ready_percent = (job >= 1 && job <= 4) ? 30 : 100;
+          scoreboard.res_ready_percent = (job >= 1 && job <= 4) ? 25 : 100;
+          pm_mode = modes[job];
+          pm_cycles = cycles[job];
+          run_job(preambles[job], segments[job], fft_sizes[job], windows[job], limits[job],
+                  modes[job] ? 2700 : 2000, 1, starts[job], freqs[job], (job == 0) ? -3.0 : 0.0, 0,
+                  0, 1, job != 3);
+          check_time();
+        end
+      end
+
+      // PM jobs with random settings, ring gaps and result backpressure
+      "pm_random": begin
+        pm_mode = 1;
+        ring_model.gap_percent = 25;
+        scoreboard.res_ready_percent = 40;
+        for (int job = 0; job < 6; job++) begin
+          int p_len;
+          int s_len;
+          int f_log2;
+          int w_sym;
+          int chips;
+          pm_cycles = (job == 5) ? rng.range(17, 31) : rng.range(1, 16);
+          s_len = 2 * rng.range(4, 32) + ((job == 4) ? 1 : 0);
+          f_log2 = rng.range(6, 9);
+          p_len = rng.range(256, 1024);
+          while (2 * longint'(clamped_cycles()) * p_len > PM_CHIPS_MAX) p_len = p_len - 32;
+          if (p_len < 64) p_len = 64;
+          chips = pattern_len(p_len);
+          while ((chips + s_len - 1) / s_len > (1 << f_log2)) f_log2++;
+          if (f_log2 > 10) f_log2 = 10;
+          while ((chips + s_len - 1) / s_len > (1 << f_log2)) s_len = s_len + 2;
+          w_sym = rng.range(1, 2) * 32 + rng.range(0, 31);
+          run_job(p_len, s_len, f_log2, w_sym, rng.range(0, 1023), rng.range(0, 8000), rng.bit1(),
+                  rng.range(0, 64 * (w_sym >> 5) - 1), rng.uniform_range(-20.0, 20.0),
+                  rng.uniform_range(-10.0, 5.0), 0, rng.range(0, 1) ? -int'(rng.range(0, 600)) : 0,
+                  1, 0);
+        end
+      end
+
+      // Feature's PM detection and frequency-error check, judged on the unit's results
+      "pm_detect_target": begin
+        int  detected;
+        int  located;
+        int  regrouped;
+        real freq_error_square;
+        real rms;
+        if (!$value$plusargs("trials=%d", trials)) trials = 200;
+        run_pm_target(1, trials, detected, located, regrouped, freq_error_square);
+        rms = (located > 0) ? $sqrt(freq_error_square / located) : 0.0;
+        $display(
+            "PM detect target: %0d of %0d detected with the right chip grouping (%0.1f%%), %0d with detect set, %0d a chip or more off, %0d left wrong by the grouping search, rms frequency error %0.3f bin, alpha %0d/256",
+            located, trials, 100.0 * located / trials, detected, regrouped, grouping.wrong, rms,
+            pm_target_alpha());
+        sanity_checks += 3;
+        if (trials < 200) sanity_fail($sformatf("%0d trials, the check needs 200", trials));
+        if (located * 100 < 95 * trials)
+          sanity_fail($sformatf("PM detection %0d of %0d, below 95%%", located, trials));
+        if (located == 0 || rms >= 0.25)
+          sanity_fail($sformatf("PM rms frequency error %0.3f bin, not under 0.25", rms));
+      end
+
+      // Feature's PM false-alarm check on noise-only windows at the same noise level
+      "pm_false_alarm_target": begin
+        int  detected;
+        int  located;
+        int  regrouped;
+        real freq_error_square;
+        if (!$value$plusargs("trials=%d", trials)) trials = 200;
+        run_pm_target(0, trials, detected, located, regrouped, freq_error_square);
+        $display(
+            "PM false-alarm target: %0d of %0d noise-only windows detected (%0.1f%%), alpha %0d/256",
+            detected, trials, 100.0 * detected / trials, pm_target_alpha());
+        sanity_checks += 2;
+        if (trials < 200) sanity_fail($sformatf("%0d trials, the check needs 200", trials));
+        if (detected * 100 > trials)
+          sanity_fail($sformatf("PM false alarms %0d of %0d, above 1%%", detected, trials));
+      end
+
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
     repeat (10) @(posedge tb.clk);
     if (scoreboard.expected.size() != 0)
       scoreboard.fail($sformatf("%0d results missing", scoreboard.expected.size()));
-    if (ring_model.errors + scoreboard.errors + sanity_errors == 0 && scoreboard.results > 0)
-      $display("TEST PASSED checks=%0d", ring_model.checks + scoreboard.checks + sanity_checks);
+    if (ring_model.errors + scoreboard.errors + sanity_errors + pm_check.errors == 0 &&
+        scoreboard.results > 0)
+      $display(
+          "TEST PASSED checks=%0d",
+          ring_model.checks + scoreboard.checks + sanity_checks + pm_check.checks
+      );
     else $display("TEST FAILED");
     $finish;
   end
