@@ -290,7 +290,11 @@ vectoring CORDIC with 21-bit signed x and y and a 16-bit angle z::
 
 with A[i] = round(65536 atan(2^-i) / (2 pi)): 8192, 4836, 2555, 1297, 651,
 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0. The angle is within 24 units
-(0.13 degree) of the exact angle whenever abs(Y.i) + abs(Y.q) is at least 64.
+(0.13 degree) of the exact angle whenever abs(Y.i) + abs(Y.q) is at least
+2,624. Smaller inputs lose low bits in the shifts, so the bound widens to 55
+units from 1,024, 176 units from 256 and 573 units from 64. These bounds were
+found by running the recipe over every input with abs(Y.i) and abs(Y.q) up to
+4,096 and a random sample of larger ones.
 
 Residual-carrier PM mode
 ------------------------
@@ -412,8 +416,8 @@ and z is 65536 atan(y / x) / (2 pi) within the CORDIC's error, so r is
 512 t, the timing error in 1/256 sample. The CORDIC is the one stated
 under Results and a model reproduces r bit for bit with it. A model that
 uses a floating-point arctangent instead gets r within one unit of
-512 atan(y / x) / pi whenever (x >> k) + abs(y >> k) >= 64, which every k
-above 0 meets. No step divides.
+512 atan(y / x) / pi whenever (x >> k) + abs(y >> k) >= 1,747, which every k
+above 0 meets, and within nine units from 64. No step divides.
 
 Results in PM mode
 ~~~~~~~~~~~~~~~~~~

@@ -48,9 +48,11 @@ class bdg_acq_model;
   longint timing_y;
   longint timing_x;
   int timing_shift;
+  longint timing_l1;
   int timing_r;
   real timing_r_float;
   bit timing_float_valid;
+  real timing_r_tolerance;
 
   // Twiddle table
   int cos_table[257];
@@ -523,8 +525,10 @@ class bdg_acq_model;
     timing_shift++;
     z = int'($signed(cordic(int'(timing_x >>> timing_shift), int'(timing_y >>> timing_shift))));
     timing_r = (timing_x == 0) ? 0 : ((z + 32) >>> 6);
-    timing_float_valid = (timing_x != 0) && ((timing_x >>> timing_shift) +
-        ((timing_y < 0) ? -(timing_y >>> timing_shift) : (timing_y >>> timing_shift)) >= 64);
+    timing_l1 = (timing_x >>> timing_shift) +
+        ((timing_y < 0) ? -(timing_y >>> timing_shift) : (timing_y >>> timing_shift));
+    timing_float_valid = (timing_x != 0) && (timing_l1 >= 64);
+    timing_r_tolerance = (timing_l1 >= 1747) ? 1.0 : 9.0;
     timing_r_float = (timing_x == 0) ? 0.0 :
         512.0 * $atan(real'(timing_y) / real'(timing_x)) / 3.141592653589793;
     pos = 256 * centre_hyp - timing_r;

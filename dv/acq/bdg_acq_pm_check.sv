@@ -39,8 +39,8 @@ class bdg_acq_pm_check;
     int difference;
     checks++;
     if (model.timing_float_valid &&
-        (real'(model.timing_r) > model.timing_r_float + 1.0 ||
-         real'(model.timing_r) < model.timing_r_float - 1.0))
+        (real'(model.timing_r) > model.timing_r_float + model.timing_r_tolerance ||
+         real'(model.timing_r) < model.timing_r_float - model.timing_r_tolerance))
       fail($sformatf(
            "chip timing: CORDIC gives r = %0d, the arctangent %0.2f (y %0d x %0d shift %0d)",
            model.timing_r,
@@ -53,7 +53,11 @@ class bdg_acq_pm_check;
       difference =
           int'($signed(16'(int'(want.acq.phase) - int'($floor(model.centre_angle_float() + 0.5)))));
       checks++;
-      if (difference > 24 || difference < -24)
+      if (difference > cordic_tolerance(
+              model.centre_l1()
+          ) || difference < -cordic_tolerance(
+              model.centre_l1()
+          ))
         fail($sformatf(
              "phase %0d is %0d units from the angle of the centre cell", want.acq.phase, difference
              ));
@@ -113,6 +117,14 @@ class bdg_acq_pm_check;
            difference,
            phase_tolerance
            ));
+  endfunction
+
+  // CORDIC angle error bound by the size of its input, abs(x) + abs(y)
+  function int cordic_tolerance(int l1);
+    if (l1 >= 2624) return 24;
+    if (l1 >= 1024) return 55;
+    if (l1 >= 256) return 176;
+    return 573;
   endfunction
 
 endclass
