@@ -136,13 +136,31 @@ def write_table(rows):
             writer.writerow(row)
 
 
+def added_lines(base):
+    """Lines of rtl/ added or changed since the commit base, as (path, line number)."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", base, "--", "rtl"], stdout=subprocess.PIPE, check=True)
+    added = set()
+    path = None
+    for line in diff.stdout.decode(errors="replace").splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            span = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first, count = int(span.group(1)), int(span.group(2) or 1)
+            added.update((path, number) for number in range(first, first + count))
+    return added
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     tests = dict(item.split("=", 1) for item in args.test)
+    since = added_lines(args.since) if args.since else None
     pools = {"control": [], "data": []}
     for unit in args.units:
         for path, number, kind in candidate_lines(unit):
+            if since is not None and (path, number) not in since:
+                continue
             if (path, str(number)) not in taken:
                 pools[kind].append(f"{unit}\t{path}\t{number}")
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
@@ -370,6 +388,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--test", action="append", default=[], help="unit=test[,test]")
+    draw_parser.add_argument("--since", help="draw only from RTL lines added or changed since this commit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", action="append")
     run_parser.add_argument("--record", action="store_true", default=os.environ.get("MUTANT_RECORD") == "1")
