@@ -94,7 +94,8 @@ function automatic bdg_profile_cfg pm_profile(int index, int n, real m);
   p.input_noise_rms = prof.input_noise_rms;
   p.preamble_len = prof.preamble_len;
 
-  // Acquisition in chips: the smallest L of at least 8 whose FFT of 64 to 1,024 covers 2NP
+  // Acquisition in chips: an FFT of 64 or 128 points, and L from 8 doubled until L x FFT
+  // covers the 2NP chips of the preamble
   chips = 2 * n * p.preamble_len;
   p.seg_len = 8;
   fft_log2 = 6;
@@ -119,6 +120,8 @@ function automatic bdg_profile_cfg pm_profile(int index, int n, real m);
   foreach (pm_fir_half[i]) p.fir_taps[i] = pm_fir_half[i];
   p.agc_target = int'(1.6 * pm_output_noise_rms(p));
   p.agc_hold = prof.agc_hold;
+
+  // Loop gains for Es_f/N0 of 6.5 dB
   p.nominal_esn0_db = 6.5 - bdg_pm_burst::fundamental_share_db(m);
   pm_profiles[index] = p;
   pm_sc_of[index] = n;
