@@ -147,10 +147,7 @@ class bdg_pm_track_model extends bdg_track_model;
 
   int sc_cycles = 1;
 
-  // Preamble loop gains per symbol; the inherited ones apply from the header on
-  real pre_k1 = 0.06;
-  real pre_k2 = 0.0007;
-
+  // The inherited preamble gains apply over the preamble and the tracking gains after it
   // Chip grouping: offset chosen over the preamble, and one entry per unique word
   int pre_offset;
   bit pre_half_turn;
@@ -161,7 +158,6 @@ class bdg_pm_track_model extends bdg_track_model;
   // (against the carrier and the noise), which sets the detector gain
   real tim_bn = 0.002;
   real data_share_db = 0.0;
-  bdg_tb_timing_loop timing;
 
   // On-time chips from the start position, one per chip, and their derotated values
   real chip_re[];

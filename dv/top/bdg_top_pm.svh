@@ -386,7 +386,7 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   trk.sc_cycles = b.sc_cycles;
   trk.tim_bn = p.tim_bn;
   trk.data_share_db = pm_data_share_db(p, b);
-  bdg_profile_cfg::third_order(p.pll_pre_bn, trk.pre_k1, trk.pre_k2, gain);
+  bdg_profile_cfg::third_order(p.pll_pre_bn, trk.pre_k1, trk.pre_k2, trk.pre_k3);
   bdg_profile_cfg::third_order(p.pll_trk_bn, trk.pll_k1, trk.pll_k2, trk.pll_k3);
   trk.run_pm(win, res.index, res.freq, res.phase, total, known, air.preamble_len, uw_at, uw);
   known_re = new[total];
@@ -398,6 +398,10 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   void'(trk.snr_known(known_re, known_im, air.preamble_len / 2, air.preamble_len));
   e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
   e.expect_slips = trk.slips;
+
+  // The scoreboard holds the block's preamble SNR to Es_f/N0 as set, because the realized
+  // value over the preamble's own symbols is worked out for PSK pulses only
+  b.pre_esn0_db  = b.esn0_db;
   $display(
       "PM model: burst %0d grouping %0d chips and half turn %0d at the preamble, slips %0d, Es_f/N0 %.2f dB, preamble SNR %.2f dB",
       b.burst_id, trk.pre_offset, trk.pre_half_turn, trk.slips, b.esn0_db, e.model_snr_db);
