@@ -84,7 +84,9 @@ sent: detection, the first chip within half a sample of the truth once the
 grouping search has moved it, the header, its SNR within 1.5 dB of
 Es_f/N0 (the payload's M2M4 estimate after an odd grouping offset, because
 the preamble is then formed one chip off), and every codeword that the test
-needs.
+needs. The scoreboard holds the block's preamble SNR to Es_f/N0 as set, within
+its 2 dB, because the realized value over the preamble's own symbols is
+worked out for PSK pulses only.
 
 Tests
 -----
