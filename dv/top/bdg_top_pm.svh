@@ -94,7 +94,8 @@ function automatic bdg_profile_cfg pm_profile(int index, int n, real m);
   p.input_noise_rms = prof.input_noise_rms;
   p.preamble_len = prof.preamble_len;
 
-  // Acquisition in chips: the smallest L of at least 8 whose FFT of 64 to 1,024 covers 2NP
+  // Acquisition in chips: an FFT of 64 or 128 points, and L from 8 doubled until L x FFT
+  // covers the 2NP chips of the preamble
   chips = 2 * n * p.preamble_len;
   p.seg_len = 8;
   fft_log2 = 6;
@@ -119,6 +120,8 @@ function automatic bdg_profile_cfg pm_profile(int index, int n, real m);
   foreach (pm_fir_half[i]) p.fir_taps[i] = pm_fir_half[i];
   p.agc_target = int'(1.6 * pm_output_noise_rms(p));
   p.agc_hold = prof.agc_hold;
+
+  // Loop gains for Es_f/N0 of 6.5 dB
   p.nominal_esn0_db = 6.5 - bdg_pm_burst::fundamental_share_db(m);
   pm_profiles[index] = p;
   pm_sc_of[index] = n;
@@ -383,7 +386,7 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   trk.sc_cycles = b.sc_cycles;
   trk.tim_bn = p.tim_bn;
   trk.data_share_db = pm_data_share_db(p, b);
-  bdg_profile_cfg::third_order(p.pll_pre_bn, trk.pre_k1, trk.pre_k2, gain);
+  bdg_profile_cfg::third_order(p.pll_pre_bn, trk.pre_k1, trk.pre_k2, trk.pre_k3);
   bdg_profile_cfg::third_order(p.pll_trk_bn, trk.pll_k1, trk.pll_k2, trk.pll_k3);
   trk.run_pm(win, res.index, res.freq, res.phase, total, known, air.preamble_len, uw_at, uw);
   known_re = new[total];
@@ -395,6 +398,10 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   void'(trk.snr_known(known_re, known_im, air.preamble_len / 2, air.preamble_len));
   e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
   e.expect_slips = trk.slips;
+
+  // The scoreboard holds the block's preamble SNR to Es_f/N0 as set, because the realized
+  // value over the preamble's own symbols is worked out for PSK pulses only
+  b.pre_esn0_db  = b.esn0_db;
   $display(
       "PM model: burst %0d grouping %0d chips and half turn %0d at the preamble, slips %0d, Es_f/N0 %.2f dB, preamble SNR %.2f dB",
       b.burst_id, trk.pre_offset, trk.pre_half_turn, trk.slips, b.esn0_db, e.model_snr_db);
