@@ -25,6 +25,20 @@ and 32 were added by::
 They replace row 21, whose copy does not build, and row 28, whose line was
 removed from the detector.
 
+The residual-carrier PM mode added about 1,440 lines of logic to ctl, acq,
+tim, pll, dmp and out, so it got 14 rows of its own, half of them control,
+drawn only from the RTL lines that the mode added or changed since release
+1.0::
+
+    python3 scripts/mutants.py draw --units ctl acq tim pll dmp out --count 14 \
+      --seed 18 --since 6b66b40 --test acq=<the acq list without its target tests>
+
+The option ``--since`` keeps a line only if ``git diff`` against that commit
+shows it added or changed. The shuffle put every control row in pll and every
+data row in acq, so the PM lines of ctl, tim, dmp and out have no row. Rows 2
+and 3 lost their lines when the timing unit's preamble logic moved into its
+own module, and row 28 is gone as before.
+
 Running the table
 -----------------
 
