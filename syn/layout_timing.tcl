@@ -22,3 +22,25 @@ puts "corner $corner setup [format %.1f [worst_slack -max]]"
 puts "corner $corner hold [format %.1f [worst_slack -min]]"
 puts "corner $corner setup total [format %.1f [total_negative_slack -max]]"
 puts "corner $corner hold total [format %.1f [total_negative_slack -min]]"
+
+# Clock insertion delay: earliest and latest flip-flop clock pin, and the macros
+set flop_latency {}
+set macro_latency {}
+foreach pin [get_pins -of_objects [all_registers -edge_triggered] -filter "is_clock==1"] {
+  set arrival [get_property $pin arrival_max_rise]
+  if {$arrival eq ""} {
+    continue
+  }
+  if {[string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend macro_latency $arrival
+  } else {
+    lappend flop_latency $arrival
+  }
+}
+foreach {kind values} [list flop $flop_latency macro $macro_latency] {
+  if {[llength $values] > 0} {
+    set sorted [lsort -real $values]
+    puts "corner $corner clock latency $kind [llength $values] pins\
+      [format %.1f [lindex $sorted 0]] to [format %.1f [lindex $sorted end]]"
+  }
+}
