@@ -546,3 +546,97 @@ equations with the loop delay, each against the prediction at the noise
 bandwidth computed from its own gains. It gave ratios of 1.032, 1.014 and
 1.051, and over 1e6 symbols of the ramp a largest excursion of 0.239 rad
 (model) and 0.262 rad (loop equations) against the 1.571 rad of a slip.
+
+Residual-carrier PM in the loop harness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_loop_pm`` (``dv/loop/tb_pm.f``) runs the timing and carrier units in
+PM mode. The START descriptor carries ``carrier.mode`` = PM and
+``carrier.sc_cycles`` = N, and its acquisition fields are in chip units, as
+acquisition reports a PM burst: the first preamble chip at sample 8 +
+100/256, the frequency in cycles per chip, and the phase of the data arm, a
+quarter turn ahead of the carrier (plus 0.02 cycles of seed error).
+
+The generator sends BPSK symbols of 2N chips, chip c of a symbol with bit d
+carrying d (-1)^c, and modulates the carrier as cos(m) + j sin(m) d s(t).
+The preamble is P symbols of the preamble LFSR (256 by default, so 2NP stays
+within 8,192 chips), then 128 header symbols and per codeword a unique word
+and the payload. The carrier has 0.0021 cycles per symbol of Doppler, an
+optional Doppler rate (``+RATE``, cycles per symbol squared) and a
+symbol-rate error of 50 ppm.
+
+No PM taps for the front end are specified yet, so the harness uses a filter
+of its own that does the same job at two samples per chip. It is a
+Blackman-windowed sinc with a cutoff of 0.8 cycles per chip, spanning 8
+chips either side. It passes the residual carrier and the subcarrier's
+fundamental (0.5 cycles per chip) flat and has its stopband from about 1
+cycle per chip, so it rejects the third harmonic and leaves nothing that
+folds onto the carrier when the timing unit takes one sample per chip. The
+chips are rectangular pulses through this filter (a table of 64 points per
+chip), and the noise is white Gaussian noise at two samples per chip through
+the same filter, 33 taps, with unit gain at DC. With sigma the white noise
+per rail, N0 is sigma^2 in chip units, so Es/N0 = 2N A^2 / sigma^2 for a
+symbol amplitude A of 125 LSB. At 0 dB and N = 8 the noise is about 450 LSB
+per rail after the filter, and no sample clips.
+
+The harness measures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Check
+   * - Channel Es/N0, from the white noise drawn
+     - within 0.1 dB of ``+ESN0``
+   * - Carrier and data arm at the carrier unit's input, against the
+       generator's carrier and chips
+     - reported
+   * - NCO phase error at every chip the derotator takes after ``+SETTLE``
+       symbols, folded to one turn
+     - RMS within ``+LIMIT`` of sqrt(Bn T / (cos^2(m) Es/N0)) with
+       ``+CHECK_JITTER``
+   * - Cycle slips (a jump of a third of a turn between chips), slips
+       counted in ``res.slips``, and blocks of 1,024 output symbols whose
+       data-aided mean is not positive (a chip grouping that is off)
+     - none with ``+CHECK_SLIPS``
+   * - Payload SNR of the carrier unit's output symbols by the demapper's
+       M2M4 estimator, and data-aided
+     - M2M4 within ``+SNR_LIMIT`` of Es_f/N0 = (8/pi^2) sin^2(m) Es/N0 with
+       ``+CHECK_SNR``
+
+The tracking gains follow the third-order design corrected for the loop
+delay, as for PSK, with the residual-carrier detector's gain taken as the
+carrier amplitude of C, 2N chips of 6A cos(m) on the rails, over
+2^``+DETECTOR_SHIFT`` (0 by default). The prediction uses the bandwidth
+recomputed with the carrier amplitude measured at the carrier unit's input.
+The timing loop runs per chip with kp Kd = 0.001 and ki Kd = 5e-7, where Kd
+is pi a^2 / 2^12 per sample for the fundamental of amplitude a = 6A sin(m)
+4/pi. The harness has no demapper, so the payload SNR is the demapper's
+estimator applied to the symbols the demapper would receive, not
+``res.snr_pay``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - loop_pm_short
+     - 6,000 payload symbols, N = 4, m = 1.0 rad, 3 dB, no slip.
+   * - loop_pm_jitter_target
+     - 100,000 payload symbols, N = 8, m = 1.0 rad, 0 dB, Bn T = 0.001,
+       6,000 symbols of settling, within 20% of 0.059 rad.
+   * - loop_pm_hold_target
+     - The same with a Doppler ramp of 1e-7 cycles per symbol squared, no
+       cycle or chip slip.
+   * - loop_pm_snr_target
+     - 20,000 payload symbols, N = 8, m = 1.2 rad, 3 dB, payload SNR within
+       0.5 dB of Es_f/N0 (1.48 dB).
+
+The theory check ``theory_pm_loop`` builds the same stimulus in NumPy with
+perfect chip timing and runs the carrier unit's loop equations on C in
+floating point, updated once per symbol with the NCO stepping per chip. It
+checks the prediction (0.0585 rad), the corrected gains and the gain words
+that the harness loads (Bn 0.001000), the RMS phase error over 94,000
+symbols (0.0632 rad, 1.080 of the prediction), the largest excursion under
+the ramp over 1e5 symbols (0.429 rad against the 3.14 rad of a slip) and
+the data arm's SNR with the carrier known (1.46 dB against 1.48 dB).
