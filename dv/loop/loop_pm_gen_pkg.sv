@@ -3,18 +3,62 @@ package loop_pm_gen_pkg;
 
   localparam real PI = 3.14159265358979;
 
-  // Front-end filter: span in chips either side of the centre, cutoff in
-  // cycles per chip, and table points per chip of the filtered chip pulse
-  localparam int FILTER_SPAN = 8;
-  localparam real FILTER_CUTOFF = 0.8;
-  localparam int FILTER_TAPS = 4 * FILTER_SPAN + 1;
+  // Stand-in for the downconverter's output at 4 samples per chip: a
+  // Blackman-windowed sinc of 1.6 cycles per chip cutoff, 4 chips either side,
+  // and the table points per chip of the chip pulse through it
+  localparam int PREFILTER_SPAN = 4;
+  localparam real PREFILTER_CUTOFF = 1.6;
   localparam int PULSE_STEPS = 64;
-  localparam int PULSE_SPAN = FILTER_SPAN + 1;
+  localparam int PULSE_SPAN = PREFILTER_SPAN + 1;
   localparam int PULSE_POINTS = 2 * PULSE_SPAN * PULSE_STEPS + 1;
+
+  // Front end's PM compensation FIR at 4 samples per chip (half taps, value
+  // / 2^16, sum of all 33 taps 262,144) and its halfband (value / 2^17)
+  localparam int FIR_TAPS = 33;
+  localparam int FIR_SUM = 262144;
+  localparam int FIR_HALF[17] = '{
+      -101,
+      -161,
+      283,
+      603,
+      -585,
+      -1568,
+      1006,
+      3393,
+      -1511,
+      -6622,
+      2036,
+      12450,
+      -2499,
+      -25068,
+      2818,
+      82492,
+      128212
+  };
+  localparam int HALFBAND_TAPS = 27;
+  localparam int HALFBAND_HALF[14] = '{
+      94,
+      0,
+      -393,
+      0,
+      1123,
+      0,
+      -2624,
+      0,
+      5558,
+      0,
+      -12047,
+      0,
+      41067,
+      65536
+  };
+
+  // Output n of the halfband is centred on input sample 2n - CHAIN_DELAY
+  localparam int CHAIN_DELAY = (FIR_TAPS - 1) / 2 + (HALFBAND_TAPS - 1) / 2 - 1;
 
   class pm_burst_gen;
     // Settings
-    real amplitude = 125.0;
+    real amplitude = 100.0;
     real esn0_db = 0.0;
     real mod_index = 1.0;  // m, rad
     int sc_cycles = 8;  // N, subcarrier cycles per symbol
@@ -22,7 +66,7 @@ package loop_pm_gen_pkg;
     real doppler_rate = 0.0;  // cycles per symbol^2
     real phase0 = 0.0;  // carrier, cycles
     real rate_ppm = 0.0;
-    real start_offset = 8.0;  // samples to the centre of chip 0
+    real start_offset = 8.0;  // output samples to the centre of chip 0
     int preamble_len = 256;
     logic [23:0] pre_poly;
     logic [23:0] pre_seed;
@@ -34,14 +78,17 @@ package loop_pm_gen_pkg;
     int chips_per_symbol;
     int total_symbols;
     int total_chips;
-    real period;  // samples per chip
+    real period;  // output samples per chip
     real sigma;
     real sym[];
     real pulse_table[PULSE_POINTS];
-    real noise_taps[FILTER_TAPS];
-    real white_i[FILTER_TAPS];
-    real white_q[FILTER_TAPS];
-    int white_next;
+    real fir[FIR_TAPS];
+    real halfband[HALFBAND_TAPS];
+    real input_i[FIR_TAPS];
+    real input_q[FIR_TAPS];
+    real fir_i[HALFBAND_TAPS];
+    real fir_q[HALFBAND_TAPS];
+    int next_input;
     int next_sample;
     logic [23:0] lfsr;
 
@@ -50,14 +97,14 @@ package loop_pm_gen_pkg;
     int noise_count = 0;
     int clipped = 0;
 
-    // Blackman-windowed sinc, the impulse response of the front end's PM filter
-    function real filter_response(real t);
-      real span = real'(FILTER_SPAN);
+    function real prefilter_response(real t);
+      real span = real'(PREFILTER_SPAN);
       real sinc, window;
       if (t >= span || t <= -span) return 0.0;
-      sinc = (t == 0.0) ? 1.0 : $sin(2.0 * PI * FILTER_CUTOFF * t) / (2.0 * PI * FILTER_CUTOFF * t);
+      sinc = (t == 0.0) ? 1.0 :
+          $sin(2.0 * PI * PREFILTER_CUTOFF * t) / (2.0 * PI * PREFILTER_CUTOFF * t);
       window = 0.42 + 0.5 * $cos(PI * t / span) + 0.08 * $cos(2.0 * PI * t / span);
-      return 2.0 * FILTER_CUTOFF * sinc * window;
+      return 2.0 * PREFILTER_CUTOFF * sinc * window;
     endfunction
 
     function void start();
@@ -81,36 +128,42 @@ package loop_pm_gen_pkg;
         end
       end
 
-      // Chip pulse through the filter
-      // The integral of the filter over one chip, normalized so that the
-      // pulses of every chip add up to exactly one and the residual carrier
-      // passes with unit gain.
+      // Chip pulse through the stand-in filter, with unit gain at DC
       step = 1.0 / real'(PULSE_STEPS);
       area = 0.0;
-      for (k = -FILTER_SPAN * PULSE_STEPS * 4; k <= FILTER_SPAN * PULSE_STEPS * 4; k++)
-      area += filter_response(real'(k) * step / 4.0) * step / 4.0;
+      for (k = -PREFILTER_SPAN * PULSE_STEPS * 4; k <= PREFILTER_SPAN * PULSE_STEPS * 4; k++)
+      area += prefilter_response(real'(k) * step / 4.0) * step / 4.0;
       for (k = 0; k < PULSE_POINTS; k++) begin
         real t = real'(k - PULSE_SPAN * PULSE_STEPS) * step;
         sum = 0.0;
-        for (int j = 0; j < 32; j++) sum += filter_response(t - 0.5 + (real'(j) + 0.5) / 32.0);
+        for (int j = 0; j < 32; j++) sum += prefilter_response(t - 0.5 + (real'(j) + 0.5) / 32.0);
         pulse_table[k] = sum / 32.0 / area;
       end
 
-      // Noise: white at two samples per chip through the same filter
-      // N0 is the white noise's variance per rail in chip units, so a symbol
-      // of 2N chips at amplitude A has Es/N0 = 2N A^2 / sigma^2.
+      // Front-end filters with unit gain at DC
+      for (k = 0; k < FIR_TAPS; k++)
+      fir[k] = real'(FIR_HALF[k<=16?k : FIR_TAPS-1-k]) / real'(FIR_SUM);
       sum = 0.0;
-      for (k = 0; k < FILTER_TAPS; k++) begin
-        noise_taps[k] = filter_response(real'(k - 2 * FILTER_SPAN) / 2.0);
-        sum += noise_taps[k];
+      for (k = 0; k < HALFBAND_TAPS; k++) begin
+        halfband[k] = real'(HALFBAND_HALF[k<=13?k : HALFBAND_TAPS-1-k]);
+        sum += halfband[k];
       end
-      for (k = 0; k < FILTER_TAPS; k++) noise_taps[k] /= sum;
-      sigma = amplitude * $sqrt(real'(chips_per_symbol) / (10.0 ** (esn0_db / 10.0)));
-      for (k = 0; k < FILTER_TAPS; k++) begin
-        white_i[k] = sigma * gauss();
-        white_q[k] = sigma * gauss();
+      for (k = 0; k < HALFBAND_TAPS; k++) halfband[k] /= sum;
+      foreach (input_i[k]) begin
+        input_i[k] = 0.0;
+        input_q[k] = 0.0;
       end
-      white_next  = 0;
+      foreach (fir_i[k]) begin
+        fir_i[k] = 0.0;
+        fir_q[k] = 0.0;
+      end
+
+      // Noise: white at 4 samples per chip ahead of the FIR
+      // Its two-sided density per rail is sigma^2 / 4 in chip units, so
+      // N0 = sigma^2 / 2 and a symbol of 2N chips at amplitude A has
+      // Es/N0 = 4N A^2 / sigma^2.
+      sigma = amplitude * $sqrt(2.0 * real'(chips_per_symbol) / (10.0 ** (esn0_db / 10.0)));
+      next_input = 0;
       next_sample = 0;
     endfunction
 
@@ -138,44 +191,65 @@ package loop_pm_gen_pkg;
       return $rtoi(start_offset + (total_chips + 8) * period);
     endfunction
 
-    // Next received sample (12-bit rails)
-    function void next(output int out_i, output int out_q);
-      real t = (next_sample - start_offset) / period;
+    // Sample j at 4 per chip into the FIR, then the FIR's output j
+    function void input_step();
+      real t = (real'(next_input + CHAIN_DELAY) - 2.0 * start_offset) / (2.0 * period);
       int  center = $rtoi($floor(t));
       real arm = 0.0;
-      real n_i = 0.0;
-      real n_q = 0.0;
-      real ph, c, s, r_i, r_q, base_i, base_q;
+      real ph, c, s, base_q, white_re, white_im, f_i, f_q;
       for (int k = center - PULSE_SPAN; k <= center + PULSE_SPAN + 1; k++)
       arm += chip_value(k) * pulse(t - real'(k));
 
-      white_i[white_next] = sigma * gauss();
-      white_q[white_next] = sigma * gauss();
-      white_power += white_i[white_next] * white_i[white_next]
-          + white_q[white_next] * white_q[white_next];
-      white_next = (white_next + 1) % FILTER_TAPS;
-      for (int k = 0; k < FILTER_TAPS; k++) begin
-        n_i += noise_taps[k] * white_i[(white_next+k)%FILTER_TAPS];
-        n_q += noise_taps[k] * white_q[(white_next+k)%FILTER_TAPS];
-      end
-      noise_count++;
-
-      // exp(j m d s) = cos(m) + j sin(m) d s, then the carrier
-      base_i = $cos(mod_index);
+      // exp(j m d s) = cos(m) + j sin(m) d s, then the carrier and noise
       base_q = $sin(mod_index) * arm;
       ph = 2.0 * PI * carrier(t);
       c = $cos(ph);
       s = $sin(ph);
-      r_i = amplitude * (base_i * c - base_q * s) + n_i;
-      r_q = amplitude * (base_i * s + base_q * c) + n_q;
-      out_i = clip12(r_i);
-      out_q = clip12(r_q);
+      white_re = sigma * gauss();
+      white_im = sigma * gauss();
+      white_power += white_re * white_re + white_im * white_im;
+      noise_count++;
+      for (int k = FIR_TAPS - 1; k > 0; k--) begin
+        input_i[k] = input_i[k-1];
+        input_q[k] = input_q[k-1];
+      end
+      input_i[0] = amplitude * ($cos(mod_index) * c - base_q * s) + white_re;
+      input_q[0] = amplitude * ($cos(mod_index) * s + base_q * c) + white_im;
+
+      f_i = 0.0;
+      f_q = 0.0;
+      for (int k = 0; k < FIR_TAPS; k++) begin
+        f_i += fir[k] * input_i[k];
+        f_q += fir[k] * input_q[k];
+      end
+      for (int k = HALFBAND_TAPS - 1; k > 0; k--) begin
+        fir_i[k] = fir_i[k-1];
+        fir_q[k] = fir_q[k-1];
+      end
+      fir_i[0] = f_i;
+      fir_q[0] = f_q;
+      next_input++;
+    endfunction
+
+    // Next received sample at 2 per chip (12-bit rails): the halfband's
+    // output n, taken after FIR output 2n + 1
+    function void next(output int out_i, output int out_q);
+      real g_i = 0.0;
+      real g_q = 0.0;
+      input_step();
+      input_step();
+      for (int k = 0; k < HALFBAND_TAPS; k++) begin
+        g_i += halfband[k] * fir_i[k];
+        g_q += halfband[k] * fir_q[k];
+      end
+      out_i = clip12(g_i);
+      out_q = clip12(g_q);
       next_sample++;
     endfunction
 
     // Es/N0 delivered by the channel, from the white noise drawn
     function real channel_esn0_db();
-      real n0 = white_power / (2.0 * real'(noise_count));
+      real n0 = white_power / (2.0 * real'(noise_count)) / 2.0;
       return 10.0 * $log10(real'(chips_per_symbol) * amplitude * amplitude / n0);
     endfunction
 

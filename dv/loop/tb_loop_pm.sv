@@ -54,7 +54,7 @@ module tb_loop_pm;
   real bn;
   real limit_ratio;
   real snr_limit_db;
-  int detector_shift;
+  int arm_shift;
   bit check_jitter;
   bit check_slips;
   bit check_snr;
@@ -206,18 +206,27 @@ module tb_loop_pm;
     return real'(g.mant) * (2.0 ** -real'(g.shift));
   endfunction
 
+  // Shift s that scales the carrier and data arms of 2N chips to the rails
+  function automatic int shift_of(int n);
+    if (n <= 1) return 1;
+    if (n <= 2) return 2;
+    if (n <= 4) return 3;
+    if (n <= 8) return 4;
+    return 5;
+  endfunction
+
   // Noise bandwidth of the carrier loop per symbol
   // The loop equations are run on an impulse at the detector with the loop
   // delay and the loaded gains. The residual-carrier detector's gain per
-  // radian is the carrier amplitude of C, 2N chips of amplitude amp, over
-  // 2^detector_shift. Bn is half the sum of the squared response.
+  // radian is |a|, 2N chips of carrier amplitude amp over 2^s. F steps the
+  // NCO 2N times per symbol, so k2 and k3 act 2N times as strongly.
   function automatic real noise_bandwidth(bdg_gain_t k1, bdg_gain_t k2, bdg_gain_t k3, real amp);
     real kd_cycle, g1, g2, g3, theta, freq, rate, delayed, sum;
     real error[LOOP_DELAY];
-    kd_cycle = 2.0 * PI * real'(gen.chips_per_symbol) * amp / (2.0 ** detector_shift);
+    kd_cycle = 2.0 * PI * real'(gen.chips_per_symbol) * amp / (2.0 ** arm_shift);
     g1 = gain_value(k1) * kd_cycle / (2.0 ** 32);
-    g2 = gain_value(k2) * kd_cycle / (2.0 ** 32);
-    g3 = gain_value(k3) * kd_cycle / (2.0 ** 32);
+    g2 = gain_value(k2) * kd_cycle * real'(gen.chips_per_symbol) / (2.0 ** 32);
+    g3 = gain_value(k3) * kd_cycle * real'(gen.chips_per_symbol) / (2.0 ** 32);
     foreach (error[j]) error[j] = 0.0;
     theta = 0.0;
     freq  = 0.0;
@@ -262,7 +271,6 @@ module tb_loop_pm;
     if (!$value$plusargs("LIMIT=%f", limit_ratio)) limit_ratio = 0.2;
     if (!$value$plusargs("SNR_LIMIT=%f", snr_limit_db)) snr_limit_db = 0.5;
     if (!$value$plusargs("SETTLE=%d", settle)) settle = 4000;
-    if (!$value$plusargs("DETECTOR_SHIFT=%d", detector_shift)) detector_shift = 0;
     check_jitter = $test$plusargs("CHECK_JITTER");
     check_slips = $test$plusargs("CHECK_SLIPS");
     check_snr = $test$plusargs("CHECK_SNR");
@@ -291,6 +299,7 @@ module tb_loop_pm;
     if (2 * gen.sc_cycles * gen.preamble_len > PM_CHIPS_MAX)
       $fatal(1, "a preamble of %0d chips is over the limit", 2 * gen.sc_cycles * gen.preamble_len);
     gen.start();
+    arm_shift = shift_of(gen.sc_cycles);
 
     // Levels on the 16-bit rails, six times the samples: residual carrier,
     // and the data arm's fundamental at the chip centres
@@ -320,19 +329,19 @@ module tb_loop_pm;
     desc.prof.tim.kp = gain_of(tim_kp / kd_tim * (2.0 ** 32));
     desc.prof.tim.ki = gain_of(tim_ki / kd_tim * (2.0 ** 32));
 
-    // Carrier loop per symbol, third order, corrected for the loop delay
-    if (!$value$plusargs("PRE_BN=%f", pre_bn)) pre_bn = 0.01;
-    scale = (2.0 ** 32) / (2.0 * PI * real'(gen.chips_per_symbol) * a_carrier
-        / (2.0 ** detector_shift));
+    // Carrier loop per symbol, third order, corrected for the loop delay,
+    // with k2 and k3 over 2N because F is in cycles per chip
+    if (!$value$plusargs("PRE_BN=%f", pre_bn)) pre_bn = 0.005;
+    scale = (2.0 ** 32) / (2.0 * PI * real'(gen.chips_per_symbol) * a_carrier / (2.0 ** arm_shift));
     wn = pre_bn / 0.7845;
     desc.prof.pll.pre_k1 = gain_of(2.4 * wn * scale);
-    desc.prof.pll.pre_k2 = gain_of(1.1 * wn * wn * scale);
+    desc.prof.pll.pre_k2 = gain_of(1.1 * wn * wn * scale / real'(gen.chips_per_symbol));
     desc.prof.pll.pre_k3 = '0;
     wn = bn / 0.7845;
     for (int pass = 0; pass < 4; pass++) begin
       desc.prof.pll.trk_k1 = gain_of(2.4 * wn * scale);
-      desc.prof.pll.trk_k2 = gain_of(1.1 * wn * wn * scale);
-      desc.prof.pll.trk_k3 = gain_of(wn * wn * wn * scale);
+      desc.prof.pll.trk_k2 = gain_of(1.1 * wn * wn * scale / real'(gen.chips_per_symbol));
+      desc.prof.pll.trk_k3 = gain_of(wn * wn * wn * scale / real'(gen.chips_per_symbol));
       bn_loaded = noise_bandwidth(desc.prof.pll.trk_k1, desc.prof.pll.trk_k2, desc.prof.pll.trk_k3,
                                   a_carrier);
       wn = wn * bn / bn_loaded;
@@ -394,7 +403,7 @@ module tb_loop_pm;
     $display(
         "loop pm: N %0d, m %.2f rad, channel Es/N0 %.2f dB (Es_f/N0 %.2f dB), %0d of %0d rail values clipped",
         gen.sc_cycles, gen.mod_index, gen.channel_esn0_db(), gen.fundamental_esn0_db(),
-        gen.clipped, 2 * gen.noise_count);
+        gen.clipped, 2 * gen.next_sample);
     $display(
         "loop pm: %0d chips into the carrier unit, carrier %.1f (%.4f of nominal), data arm %.1f (%.4f of the fundamental)",
         chip_count, carrier_seen, carrier_seen / a_carrier,
@@ -437,9 +446,9 @@ module tb_loop_pm;
       $error("channel Es/N0 %.2f dB is not the requested %.2f dB", gen.channel_esn0_db(), esn0_db);
     end
     checks++;
-    if (gen.clipped * 10000 > 2 * gen.noise_count) begin
+    if (gen.clipped * 10000 > 2 * gen.next_sample) begin
       errors++;
-      $error("%0d of %0d rail values clipped", gen.clipped, 2 * gen.noise_count);
+      $error("%0d of %0d rail values clipped", gen.clipped, 2 * gen.next_sample);
     end
     checks++;
     if (symbols_out < gen.total_symbols) begin

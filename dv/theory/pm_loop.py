@@ -15,48 +15,57 @@ import numpy as np
 
 from pll_jitter import LOOP_DELAY, impulse_bandwidth, spec_step
 
-FILTER_SPAN = 8
-FILTER_CUTOFF = 0.8
-RAIL_AMPLITUDE = 6.0 * 125.0
+PREFILTER_SPAN = 4
+PREFILTER_CUTOFF = 1.6
+RAIL_AMPLITUDE = 6.0 * 100.0
+
+# Front end's PM compensation FIR (half taps / 2^16, tap 16 the centre) and halfband (/ 2^17)
+FIR_HALF = [-101, -161, 283, 603, -585, -1568, 1006, 3393, -1511, -6622, 2036, 12450, -2499, -25068,
+            2818, 82492, 128212]
+HALFBAND_HALF = [94, 0, -393, 0, 1123, 0, -2624, 0, 5558, 0, -12047, 0, 41067, 65536]
 
 
-def filter_response(t):
+def symmetric(half):
+    taps = np.array(half + half[-2::-1], dtype=float)
+    return taps / taps.sum()
+
+
+def prefilter_response(t):
     t = np.asarray(t, dtype=float)
-    sinc = np.sinc(2.0 * FILTER_CUTOFF * t)
-    window = 0.42 + 0.5 * np.cos(np.pi * t / FILTER_SPAN) + 0.08 * np.cos(2.0 * np.pi * t / FILTER_SPAN)
-    return np.where(np.abs(t) < FILTER_SPAN, 2.0 * FILTER_CUTOFF * sinc * window, 0.0)
+    sinc = np.sinc(2.0 * PREFILTER_CUTOFF * t)
+    window = 0.42 + 0.5 * np.cos(np.pi * t / PREFILTER_SPAN) + 0.08 * np.cos(2.0 * np.pi * t / PREFILTER_SPAN)
+    return np.where(np.abs(t) < PREFILTER_SPAN, 2.0 * PREFILTER_CUTOFF * sinc * window, 0.0)
 
 
 def chip_pulse(t):
-    """One rectangular chip through the filter."""
+    """One rectangular chip through the stand-in for the downconverter, unit gain at DC."""
     offsets = (np.arange(32) + 0.5) / 32.0 - 0.5
-    return filter_response(np.subtract.outer(t, offsets)).mean(axis=-1)
+    fine = np.arange(-PREFILTER_SPAN * 256, PREFILTER_SPAN * 256 + 1) / 256.0
+    area = prefilter_response(fine).sum() / 256.0
+    return prefilter_response(np.subtract.outer(t, offsets)).mean(axis=-1) / area
 
 
 def stimulus(rng, symbols, n_cycles, index, esn0_db, freq=0.0021, ramp=0.0, phase0=0.37):
-    """On-time chips (one sample per chip, at the chip centres) of a PM burst, and its bits."""
+    """On-time chips (the front end's output at the chip centres) of a PM burst, and its bits."""
     chips_per_symbol = 2 * n_cycles
     bits = rng.choice([-1.0, 1.0], symbols)
     chips = np.repeat(bits, chips_per_symbol) * np.tile([1.0, -1.0], symbols * n_cycles)
-    taps = np.arange(-2 * (FILTER_SPAN + 1), 2 * (FILTER_SPAN + 1) + 1) / 2.0
-    pulse = chip_pulse(taps)
-    fine = np.arange(-FILTER_SPAN * 256, FILTER_SPAN * 256 + 1) / 256.0
-    pulse /= filter_response(fine).sum() / 256.0
-    upsampled = np.zeros(2 * len(chips))
-    upsampled[::2] = chips
-    arm = np.convolve(upsampled, pulse, mode="same")
+    upsampled = np.zeros(4 * len(chips))
+    upsampled[::4] = chips
+    arm = np.convolve(upsampled, chip_pulse(np.arange(-4 * (PREFILTER_SPAN + 1), 4 * (PREFILTER_SPAN + 1) + 1) / 4.0),
+                      mode="same")
 
-    noise_taps = filter_response(np.arange(-2 * FILTER_SPAN, 2 * FILTER_SPAN + 1) / 2.0)
-    noise_taps /= noise_taps.sum()
-    sigma = math.sqrt(chips_per_symbol / 10.0 ** (esn0_db / 10.0))
-    white = rng.normal(0.0, sigma, (2, len(arm)))
-    noise = np.convolve(white[0], noise_taps, mode="same") + 1j * np.convolve(white[1], noise_taps, mode="same")
-
-    t = np.arange(len(arm)) / 2.0 / chips_per_symbol
+    # White noise at 4 samples per chip: N0 = sigma^2 / 2, Es/N0 = 4N A^2 / sigma^2 at A = 1
+    sigma = math.sqrt(2.0 * chips_per_symbol / 10.0 ** (esn0_db / 10.0))
+    noise = rng.normal(0.0, sigma, len(arm)) + 1j * rng.normal(0.0, sigma, len(arm))
+    t = np.arange(len(arm)) / 4.0 / chips_per_symbol
     carrier = phase0 + freq * t + 0.5 * ramp * t * t
-    signal = (math.cos(index) + 1j * math.sin(index) * arm) * np.exp(2j * np.pi * carrier)
-    received = signal + noise
-    return received[::2].reshape(symbols, chips_per_symbol), carrier[::2].reshape(symbols, chips_per_symbol), bits
+    received = (math.cos(index) + 1j * math.sin(index) * arm) * np.exp(2j * np.pi * carrier) + noise
+
+    # FIR, then the halfband; both are symmetric, so "same" keeps chip k on input sample 4k
+    filtered = np.convolve(received, symmetric(FIR_HALF), mode="same")
+    filtered = np.convolve(filtered, symmetric(HALFBAND_HALF), mode="same")
+    return filtered[::4].reshape(symbols, chips_per_symbol), carrier[::4].reshape(symbols, chips_per_symbol), bits
 
 
 def design(bn):
@@ -119,15 +128,16 @@ def main():
     check(abs(predicted - 0.059) < 0.0005,
           f"prediction sqrt(Bn T / (cos^2(m) Es/N0)) at Bn T {bn}, m {index}, 0 dB: {predicted:.4f} rad")
 
-    # Gains as the harness loads them: detector gain 2N cos(m) A per radian on the rails
+    # Gains as the harness loads them: detector gain |a| = 2N cos(m) A / 2^s per radian on the
+    # rails (s = 4 at N = 8), k2 and k3 over 2N because F is in cycles per chip
     gains = design(bn)
     corrected = impulse_bandwidth(spec_step, gains)
     check(abs(corrected / bn - 1.0) < 0.001, f"corrected third-order gains give Bn {corrected:.6f}")
-    kd = 2 * n_cycles * math.cos(index) * RAIL_AMPLITUDE
+    kd = 2 * n_cycles * math.cos(index) * RAIL_AMPLITUDE / 2 ** 4
     loaded = []
-    for gain in gains:
-        mant, shift = gain_word(gain * 2.0 ** 32 / (2.0 * math.pi * kd))
-        loaded.append(mant * 2.0 ** -shift * 2.0 * math.pi * kd / 2.0 ** 32)
+    for gain, per_chip in zip(gains, (1, 2 * n_cycles, 2 * n_cycles)):
+        mant, shift = gain_word(gain * 2.0 ** 32 / (2.0 * math.pi * kd * per_chip))
+        loaded.append(mant * 2.0 ** -shift * 2.0 * math.pi * kd * per_chip / 2.0 ** 32)
     quantized = impulse_bandwidth(spec_step, loaded)
     check(abs(quantized / bn - 1.0) < 0.005,
           f"loaded gain words (Kd {kd:.0f} per radian) give Bn {quantized:.6f}")
