@@ -9,15 +9,27 @@ set output_delay_max [expr {0.30 * $clk_period}]
 set output_delay_min -50
 
 # Clock insertion delay of the neighbouring register
-# Each unit is laid out alone, but in the chip the register on the other side
-# of a port hangs on the same clock tree, so its data leaves, and is sampled,
-# that much after the ideal edge. Inputs are therefore launched late and
-# outputs captured late by the insertion delay, on both the minimum and the
-# maximum side. The figures are the earliest flip-flop clock pin of the routed
-# DMA unit in OpenSTA with propagated clocks: 152 ps at BC and 267 ps at WC.
-# The minimum delays take the BC figure and the maximum delays the WC figure.
-set clock_insertion_min 150
-set clock_insertion_max 265
+# A unit is laid out alone, but in the chip the register on the other side of
+# each port sits on the same clock tree, so its data leaves, and is sampled,
+# at least one insertion delay after the ideal edge. Inputs are launched late
+# and outputs captured late by the unit's own insertion delay: its earliest
+# flip-flop clock pin at BC for the minimum delays and at WC for the maximum.
+# bdg_dma: 151.9 and 267.0 ps by OpenSTA on its routed netlist. bdg_llr:
+# 276.8 ps in the BC hold path of its clock tree report and 484.3 ps, the
+# earliest sink at WC, in its clock tree log. Units without a figure take the
+# smallest. The top's ports face other chips.
+set clock_insertion {
+  bdg_top {0 0}
+  bdg_dma {150 265}
+  bdg_llr {265 480}
+}
+set design_name [current_design]
+catch {set design_name [get_name $design_name]}
+set clock_insertion_unit [dict get $clock_insertion bdg_dma]
+if {[dict exists $clock_insertion $design_name]} {
+  set clock_insertion_unit [dict get $clock_insertion $design_name]
+}
+lassign $clock_insertion_unit clock_insertion_min clock_insertion_max
 set input_delay_max [expr {$input_delay_max + $clock_insertion_max}]
 set input_delay_min [expr {$input_delay_min + $clock_insertion_min}]
 set output_delay_max [expr {$output_delay_max - $clock_insertion_max}]
