@@ -565,19 +565,20 @@ and the payload. The carrier has 0.0021 cycles per symbol of Doppler, an
 optional Doppler rate (``+RATE``, cycles per symbol squared) and a
 symbol-rate error of 50 ppm.
 
-No PM taps for the front end are specified yet, so the harness uses a filter
-of its own that does the same job at two samples per chip. It is a
-Blackman-windowed sinc with a cutoff of 0.8 cycles per chip, spanning 8
-chips either side. It passes the residual carrier and the subcarrier's
-fundamental (0.5 cycles per chip) flat and has its stopband from about 1
-cycle per chip, so it rejects the third harmonic and leaves nothing that
-folds onto the carrier when the timing unit takes one sample per chip. The
-chips are rectangular pulses through this filter (a table of 64 points per
-chip), and the noise is white Gaussian noise at two samples per chip through
-the same filter, 33 taps, with unit gain at DC. With sigma the white noise
-per rail, N0 is sigma^2 in chip units, so Es/N0 = 2N A^2 / sigma^2 for a
-symbol amplitude A of 125 LSB. At 0 dB and N = 8 the noise is about 450 LSB
-per rail after the filter, and no sample clips.
+The generator models the front end's PM path. It builds the signal at 4
+samples per chip, adds white Gaussian noise there, and passes it through the
+PM compensation FIR (the 33 taps of the specification's table, scaled to unit
+gain at DC) and the halfband, which decimates to 2 samples per chip. Ahead of
+the FIR a Blackman-windowed sinc (cutoff 1.6 cycles per chip, 4 chips either
+side) stands in for the downconverter's own filtering, so that the chips'
+harmonics above the Nyquist rate of 4 samples per chip do not fold onto the
+fundamental. It is flat from DC to beyond the third harmonic, so it changes
+nothing that the FIR passes. The chips are rectangular pulses through this
+filter (a table of 64 points per chip). With sigma the white noise per rail
+at 4 samples per chip, N0 is sigma^2 / 2 in chip units, so Es/N0 = 4N A^2 /
+sigma^2 for a symbol amplitude A of 100 LSB. At 0 dB and N = 8 the noise is
+about 400 LSB per rail at the halfband's output, and no sample clips. The
+filters run in floating point, and only the output is rounded to 12 bits.
 
 The harness measures:
 
@@ -605,13 +606,13 @@ The harness measures:
        ``+CHECK_SNR``
 
 The tracking gains follow the third-order design corrected for the loop
-delay, as for PSK, with the residual-carrier detector's gain taken as the
-carrier amplitude of C, 2N chips of 6A cos(m) on the rails, over
-2^``+DETECTOR_SHIFT`` (0 by default). The prediction uses the bandwidth
+delay, as for PSK. The residual-carrier detector's gain is |a|, 2N chips of
+6A cos(m) on the rails over 2^s (s = 4 at N = 8), and k2 and k3 are divided
+by 2N because F is in cycles per chip. The prediction uses the bandwidth
 recomputed with the carrier amplitude measured at the carrier unit's input.
 The timing loop runs per chip with kp Kd = 0.001 and ki Kd = 5e-7, where Kd
 is pi a^2 / 2^12 per sample for the fundamental of amplitude a = 6A sin(m)
-4/pi. The harness has no demapper, so the payload SNR is the demapper's
+4/pi. The preamble gains are for Bn T = 0.005 with k3 = 0. The harness has no demapper, so the payload SNR is the demapper's
 estimator applied to the symbols the demapper would receive, not
 ``res.snr_pay``.
 
@@ -637,6 +638,10 @@ perfect chip timing and runs the carrier unit's loop equations on C in
 floating point, updated once per symbol with the NCO stepping per chip. It
 checks the prediction (0.0585 rad), the corrected gains and the gain words
 that the harness loads (Bn 0.001000), the RMS phase error over 94,000
-symbols (0.0632 rad, 1.080 of the prediction), the largest excursion under
-the ramp over 1e5 symbols (0.429 rad against the 3.14 rad of a slip) and
-the data arm's SNR with the carrier known (1.46 dB against 1.48 dB).
+symbols (0.0666 rad, 1.137 of the prediction), the largest excursion under
+the ramp over 1e5 symbols (0.392 rad against the 3.14 rad of a slip) and
+the data arm's SNR with the carrier known (1.45 dB against 1.48 dB). Note that
+the FIR (7.8 dB down) and the halfband together pass noise at 1 cycle per
+chip about 14 dB down, and that noise folds onto the carrier when one sample
+per chip is taken, from both +1 and -1 cycle per chip, which adds about 4%
+to the RMS error.
