@@ -610,11 +610,13 @@ delay, as for PSK. The residual-carrier detector's gain is |a|, 2N chips of
 6A cos(m) on the rails over 2^s (s = 4 at N = 8), and k2 and k3 are divided
 by 2N because F is in cycles per chip. The prediction uses the bandwidth
 recomputed with the carrier amplitude measured at the carrier unit's input.
-The timing loop runs per chip with kp Kd = 0.001 and ki Kd = 5e-7, where Kd
+The timing loop runs per chip with kp Kd = 2e-4 and ki Kd = 2e-8, where Kd
 is pi a^2 / 2^12 per sample for the fundamental of amplitude a = 6A sin(m)
-4/pi. The preamble gains are for Bn T = 0.005 with k3 = 0. The harness has no demapper, so the payload SNR is the demapper's
-estimator applied to the symbols the demapper would receive, not
-``res.snr_pay``.
+4/pi. With kp Kd = 1e-3 and ki Kd = 5e-7 the timing loop slipped a chip at
+0 dB and N = 8, so its bandwidth was cut by five. The preamble gains are for
+Bn T = 0.005 with k3 = 0. The harness has no demapper, so the payload SNR is
+the demapper's estimator applied to the symbols the demapper would receive,
+not ``res.snr_pay``.
 
 .. list-table::
    :header-rows: 1

@@ -324,8 +324,8 @@ module tb_loop_pm;
     // e = a^2 sin(2 pi tau) / 2^12 for a timing error of tau chips, so the
     // gain is pi a^2 / 2^12 per sample.
     kd_tim = PI * a_arm * a_arm / 4096.0;
-    if (!$value$plusargs("TIM_KP=%f", tim_kp)) tim_kp = 0.001;
-    if (!$value$plusargs("TIM_KI=%f", tim_ki)) tim_ki = 0.0000005;
+    if (!$value$plusargs("TIM_KP=%f", tim_kp)) tim_kp = 0.0002;
+    if (!$value$plusargs("TIM_KI=%f", tim_ki)) tim_ki = 0.00000002;
     desc.prof.tim.kp = gain_of(tim_kp / kd_tim * (2.0 ** 32));
     desc.prof.tim.ki = gain_of(tim_ki / kd_tim * (2.0 ** 32));
 
