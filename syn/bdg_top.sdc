@@ -15,13 +15,14 @@ set output_delay_min -50
 # and outputs captured late by the unit's own insertion delay: its earliest
 # flip-flop clock pin at BC for the minimum delays and at WC for the maximum.
 # bdg_dma: 151.9 and 267.0 ps by OpenSTA on its routed netlist. bdg_llr:
-# 276.8 ps in the BC hold path of its clock tree report and 484.3 ps, the
-# earliest sink at WC, in its clock tree log. Units without a figure take the
-# smallest. The top's ports face other chips.
+# 233.2 and 388.8 ps on its second routed layout. Its first had reached its
+# registers at 276.8 ps at BC, so a tree moves by some 40 ps from one layout
+# to the next. Units without a figure take the smallest. The top's ports face
+# other chips.
 set clock_insertion {
   bdg_top {0 0}
   bdg_dma {150 265}
-  bdg_llr {265 480}
+  bdg_llr {230 385}
 }
 set design_name [current_design]
 catch {set design_name [get_name $design_name]}
