@@ -714,6 +714,148 @@ allowance for the repair, a shorter clock tree for the unit, or port
 budgets that count the clock latency, which the shared SDC does not yet
 give.
 
+Port delays with the clock insertion delay
+------------------------------------------
+
+The sign-off layouts time every port against the ideal clock edge, with a
+minimum input delay of 50 ps. Inside the unit the capturing register sees
+the propagated clock, which at BC reaches the LLR unit's registers about
+250 to 280 ps after the edge, so each of its wide inputs needed more than
+200 ps of hold buffers, and the repair ran out of buffers. In the chip the
+register on the other side of a port sits on the same clock tree, so its
+data leaves, and is sampled, at least one insertion delay after the edge.
+The SDC therefore adds the unit's own insertion delay L to its port delays,
+on both sides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Release 1.0
+     - Now
+   * - Input, minimum
+     - 50 ps
+     - 50 ps + L(BC)
+   * - Input, maximum
+     - 0.3 T
+     - 0.3 T + L(WC)
+   * - Output, minimum
+     - -50 ps
+     - -50 ps - L(BC)
+   * - Output, maximum
+     - 0.3 T
+     - 0.3 T - L(WC)
+
+L is the earliest flip-flop clock pin of the unit's own layout, at BC for
+the minimum delays (hold is signed off there) and at WC for the maximum
+delays. A path that goes straight from an input to an output keeps the same
+budget as before, because L comes back off at the output. The clock, the
+shares of the period and the false path are unchanged. The SDC picks L by
+the name of the design it constrains:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - L(BC)
+     - L(WC)
+     - Measured on
+   * - ``bdg_dma``
+     - 150 ps
+     - 265 ps
+     - the routed unit under the release's SDC, OpenSTA with propagated
+       clocks: flip-flops from 151.9 ps at BC and 267.0 ps at WC (its RAM
+       macros from 66.4 ps and 103.2 ps)
+   * - ``bdg_llr``
+     - 230 ps
+     - 385 ps
+     - the second layout below, by the clock latency lines that
+       ``layout_timing.tcl`` now prints: flip-flops from 233.2 ps at BC and
+       388.8 ps at WC
+   * - any other unit
+     - 150 ps
+     - 265 ps
+     - the smallest figure measured, that of ``bdg_dma``
+   * - ``bdg_top``
+     - 0
+     - 0
+     - the chip's ports face other chips, not this clock tree
+
+The clock tree of one unit changes from layout to layout. The first layout
+of ``bdg_llr`` below reached its sinks from 484.3 ps at WC and its
+registers at 276.8 ps at BC (in the clock tree step's report), the second
+from 388.8 ps and 233.2 ps. A figure above a layout's own tree is optimistic
+for its inputs and tight for its outputs, so each figure is rounded down
+from the smallest tree measured.
+
+Layouts with the insertion delay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit below was laid out by ``make pnr PNR_UNIT=<unit> JOBS=3`` (with
+``PNR_SMALL=1`` for ``bdg_ldp``), one at a time on a machine shared with
+other jobs, so the wall times say little about the units. Cells are
+standard cells after layout, fill excluded. Slacks are the worst by OpenSTA
+on the routed netlist with its parasitics. The last two columns give the
+unit's own clock tree in the same runs, the earliest and latest flip-flop
+clock pin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - L used (BC, WC)
+     - Cells after layout
+     - Router violations
+     - Setup (WC)
+     - Setup (BC)
+     - Hold (WC)
+     - Hold (BC)
+     - Tree (BC)
+     - Tree (WC)
+     - Result
+   * - bdg_llr, first
+     - 150, 265 ps
+     - not routed
+     - not routed
+     -
+     -
+     -
+     -
+     - 276.8 ps in the hold path
+     - sinks from 484.3 ps
+     - stopped after the clock tree
+   * - bdg_llr, second
+     - 265, 480 ps
+     - 118,836
+     - 0
+     - +436.2 ps
+     - +690.9 ps
+     - +63.5 ps
+     - -12.8 ps
+     - 233.2 to 263.8 ps
+     - 388.8 to 430.0 ps
+     - failed
+
+The first layout of ``bdg_llr`` took one figure for every unit, that of
+``bdg_dma`` (a minimum input delay of 200 ps). Its clock tree came out at
+484.3 to 501.4 ps at WC, and the hold repair after it found 4,092 endpoints
+that missed hold and stopped at its limit on buffers with misses left, as in
+the release's layouts. We stopped that run after the clock tree and gave each
+unit its own figure. The second layout took 265 ps and 480 ps from the first
+one's tree. Its hold repair needed 11,810 buffers after the clock tree and
+5,048 after global routing, within the limit, and routing ended with no
+violation and no unrouted net. Hold at BC still misses by 12.8 ps (total
+-2,384.7 ps, flow report -13.0 ps), now on outputs: every listed path runs
+from ``end_desc`` to the port ``dec_tok.desc``. This layout's own tree
+reached its flip-flops from 233.2 ps at BC, 32 ps earlier than the figure
+taken from the first tree. The outputs are sampled 315 ps after the edge in
+the model but launched from registers clocked some 32 ps sooner, so they
+need that much more hold delay than a figure at the layout's own tree would
+ask, and the repair before routing left 13 ps of it missing. The SDC now
+holds this layout's figures (230 ps and 385 ps), but after two attempts the
+unit was not laid out again. The LLR unit is listed as a miss
+(``pnr_llr_hold``), with -12.8 ps at BC as the best figure.
+
 Macro placement
 ---------------
 
