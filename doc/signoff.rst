@@ -403,6 +403,33 @@ copies of routed netlists, run with the job file of ``make equiv``:
    * - ``make equiv EQUIV_UNITS=cap``, no layout of cap
      - failed, no routed netlist
 
+Proofs of the layouts with the insertion delay
+----------------------------------------------
+
+After the port delays took the clock insertion delay (see *Synthesis and
+timing*, section "Port delays with the clock insertion delay"), the units
+below were laid out again by ``make pnr`` and proved by ``make equiv
+EQUIV_UNITS=<unit> JOBS=2``, each while the next unit's layout ran. The
+layout results are in that section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells in the routed netlist
+     - X in the reference
+     - Result
+     - Proof
+     - Unit in all
+   * - bdg_llr (second layout)
+     - full
+     - 65,038
+     - don't-care
+     - equivalent
+     - 70 s
+     - 88 s
+
 Equivalence of a restructured unit
 ----------------------------------
 
