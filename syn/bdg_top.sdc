@@ -14,19 +14,21 @@ set output_delay_min -50
 # at least one insertion delay after the ideal edge. Inputs are launched late
 # and outputs captured late by the unit's own insertion delay: its earliest
 # flip-flop clock pin at BC for the minimum delays and at WC for the maximum.
-# bdg_dma: 151.9 and 267.0 ps by OpenSTA on its routed netlist. bdg_llr:
-# 233.2 and 388.8 ps on its second routed layout. Its first had reached its
+# Earliest flip-flop clock pins by OpenSTA on routed layouts, BC and WC:
+# bdg_dma 151.9 and 267.0 ps, bdg_fe 126.8 and 215.6 ps, bdg_llr 233.2 and
+# 388.8 ps on its second layout. The first bdg_llr layout had reached its
 # registers at 276.8 ps at BC, so a tree moves by some 40 ps from one layout
 # to the next. Units without a figure take the smallest. The top's ports face
 # other chips.
 set clock_insertion {
   bdg_top {0 0}
   bdg_dma {150 265}
+  bdg_fe {125 215}
   bdg_llr {230 385}
 }
 set design_name [current_design]
 catch {set design_name [get_name $design_name]}
-set clock_insertion_unit [dict get $clock_insertion bdg_dma]
+set clock_insertion_unit [dict get $clock_insertion bdg_fe]
 if {[dict exists $clock_insertion $design_name]} {
   set clock_insertion_unit [dict get $clock_insertion $design_name]
 }
