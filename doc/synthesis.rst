@@ -766,16 +766,20 @@ the name of the design it constrains:
      - the routed unit under the release's SDC, OpenSTA with propagated
        clocks: flip-flops from 151.9 ps at BC and 267.0 ps at WC (its RAM
        macros from 66.4 ps and 103.2 ps)
+   * - ``bdg_fe``
+     - 125 ps
+     - 215 ps
+     - its layout below, by the clock latency lines that ``layout_timing.tcl``
+       now prints: flip-flops from 126.8 ps at BC and 215.6 ps at WC
    * - ``bdg_llr``
      - 230 ps
      - 385 ps
-     - the second layout below, by the clock latency lines that
-       ``layout_timing.tcl`` now prints: flip-flops from 233.2 ps at BC and
-       388.8 ps at WC
+     - the second layout below, the same way: flip-flops from 233.2 ps at BC
+       and 388.8 ps at WC
    * - any other unit
-     - 150 ps
-     - 265 ps
-     - the smallest figure measured, that of ``bdg_dma``
+     - 125 ps
+     - 215 ps
+     - the smallest figure measured, that of ``bdg_fe``
    * - ``bdg_top``
      - 0
      - 0
@@ -835,6 +839,17 @@ clock pin.
      - 233.2 to 263.8 ps
      - 388.8 to 430.0 ps
      - failed
+   * - bdg_fe
+     - 150, 265 ps
+     - 87,458
+     - 0
+     - +718.0 ps
+     - +874.9 ps
+     - +44.7 ps
+     - +14.9 ps
+     - 126.8 to 141.2 ps
+     - 215.6 to 231.0 ps
+     - passed
 
 The first layout of ``bdg_llr`` took one figure for every unit, that of
 ``bdg_dma`` (a minimum input delay of 200 ps). Its clock tree came out at
