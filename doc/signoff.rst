@@ -429,6 +429,13 @@ layout results are in that section.
      - equivalent
      - 70 s
      - 88 s
+   * - bdg_fe
+     - full
+     - 84,252
+     - free
+     - equivalent
+     - 213 s
+     - 230 s
 
 Equivalence of a restructured unit
 ----------------------------------
