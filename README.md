@@ -98,6 +98,9 @@ requirements' targets are unchanged; a missed one is listed in
 | False alarms | at most 1% on noise-only windows | 0 of 200 under the simulator, 1 of 200 under Verilator | `make test` (`acq_false_alarm_target`) |
 | Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.094 under Verilator (seed 11; earlier hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
 | Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness, under both simulators (RMS phase error 1.098 and 1.100 of the prediction); the capture ring carries windows longer than itself (top_long_burst_ring8k), but no 1e6-symbol burst was run at the top level (known issue) | `make test` (`loop_ramp_target`) |
+| PM residual-carrier loop | RMS phase error within 20% of sqrt(Bn T / (cos^2(m) Es/N0)) = 0.059 rad at Bn T = 0.001, Es/N0 0 dB, m = 1.0 rad, N = 8 | not met in the design yet: the timing and carrier units have no PM mode (known issue `loop_pm_jitter_target`); the theory check runs the harness's stimulus and the carrier unit's loop equations in floating point: 0.0666 rad, 1.137 of the prediction | `make test` (`loop_pm_jitter_target`, `theory_pm_loop`) |
+| PM subcarrier and carrier hold | 1e5 symbols at Es/N0 0 dB, N = 8, m = 1.0 rad, Doppler ramp 1e-7 cycles/symbol^2, no cycle or chip slip | not met in the design yet: no PM mode (known issue `loop_pm_hold_target`); theory check: largest excursion 0.392 rad against 3.14 rad for a slip | `make test` (`loop_pm_hold_target`, `theory_pm_loop`) |
+| PM implementation loss | demapper's payload SNR within 0.5 dB of Es_f/N0 = (8/pi^2) sin^2(m) Es/N0 at Es/N0 3 dB, m = 1.2 rad, N = 8 | not met in the design yet: no PM mode (known issue `loop_pm_snr_target`); the harness applies the demapper's M2M4 estimator to the carrier unit's output | `make test` (`loop_pm_snr_target`) |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 71 of 73 cover points hit, the other 2 (a slip and a window cut in a status record) listed as known issues | `make coverage` |
 | Clock | 425 MHz at the slow corner | the full design meets it in static timing after synthesis, +474 ps in OpenSTA and +61 ps in the path report at the sign-off RTL | `make synth` |
