@@ -850,6 +850,17 @@ clock pin.
      - 126.8 to 141.2 ps
      - 215.6 to 231.0 ps
      - passed
+   * - bdg_cap
+     - 125, 215 ps
+     - 147,923
+     - 0
+     - +36.8 ps
+     - +558.5 ps
+     - +63.8 ps
+     - +26.4 ps
+     - 303.0 to 336.9 ps
+     - 515.7 to 566.9 ps
+     - passed
 
 The first layout of ``bdg_llr`` took one figure for every unit, that of
 ``bdg_dma`` (a minimum input delay of 200 ps). Its clock tree came out at
