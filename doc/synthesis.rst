@@ -760,6 +760,11 @@ the name of the design it constrains:
      - L(BC)
      - L(WC)
      - Measured on
+   * - ``bdg_cap``
+     - 300 ps
+     - 515 ps
+     - its layout below, by the clock latency lines that ``layout_timing.tcl``
+       now prints: flip-flops from 303.0 ps at BC and 515.7 ps at WC
    * - ``bdg_dma``
      - 150 ps
      - 265 ps
@@ -769,8 +774,8 @@ the name of the design it constrains:
    * - ``bdg_fe``
      - 125 ps
      - 215 ps
-     - its layout below, by the clock latency lines that ``layout_timing.tcl``
-       now prints: flip-flops from 126.8 ps at BC and 215.6 ps at WC
+     - its layout below, the same way: flip-flops from 126.8 ps at BC and
+       215.6 ps at WC
    * - ``bdg_llr``
      - 230 ps
      - 385 ps
@@ -861,6 +866,16 @@ clock pin.
      - 303.0 to 336.9 ps
      - 515.7 to 566.9 ps
      - passed
+
+``bdg_fe`` and ``bdg_cap`` were laid out before the SDC had a figure of
+their own, so each took the smallest figure of the time, and their figures
+were taken from these layouts. For ``bdg_fe`` the figure used lies 23 ps
+(BC) and 49 ps (WC) above its own tree, and its hold slack at BC is
++14.9 ps. For ``bdg_cap`` it lies 178 ps and 300 ps below its own tree,
+which helps its input setup, and its worst setup path at WC runs from the
+input ``win_desc.desc[837]`` to ``pending_tail[3]`` with +36.8 ps. With its
+own figure that input arrives 300 ps later but needs fewer hold buffers, so
+the result of its own figure can only be told by laying it out again.
 
 The first layout of ``bdg_llr`` took one figure for every unit, that of
 ``bdg_dma`` (a minimum input delay of 200 ps). Its clock tree came out at
