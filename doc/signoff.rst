@@ -436,6 +436,13 @@ layout results are in that section.
      - equivalent
      - 213 s
      - 230 s
+   * - bdg_cap
+     - full
+     - 69,839
+     - don't-care
+     - equivalent
+     - 49 s
+     - 61 s
 
 Equivalence of a restructured unit
 ----------------------------------

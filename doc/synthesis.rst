@@ -866,6 +866,17 @@ clock pin.
      - 303.0 to 336.9 ps
      - 515.7 to 566.9 ps
      - passed
+   * - bdg_dma
+     - 150, 265 ps
+     - 17,564
+     - 0
+     - +488.9 ps
+     - +726.0 ps
+     - +40.9 ps
+     - +6.6 ps
+     - 84.1 to 93.9 ps
+     - 143.4 to 157.3 ps
+     - passed
 
 ``bdg_fe`` and ``bdg_cap`` were laid out before the SDC had a figure of
 their own, so each took the smallest figure of the time, and their figures
