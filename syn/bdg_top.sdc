@@ -15,21 +15,22 @@ set output_delay_min -50
 # and outputs captured late by the unit's own insertion delay: its earliest
 # flip-flop clock pin at BC for the minimum delays and at WC for the maximum.
 # Earliest flip-flop clock pins by OpenSTA on routed layouts, BC and WC:
-# bdg_cap 303.0 and 515.7 ps, bdg_dma 151.9 and 267.0 ps, bdg_fe 126.8 and
-# 215.6 ps, bdg_llr 233.2 and 388.8 ps on its second layout. The first
-# bdg_llr layout had reached its registers at 276.8 ps at BC, so a tree moves
-# by some 40 ps from one layout to the next. Units without a figure take the
-# smallest. The top's ports face other chips.
+# bdg_cap 303.0 and 515.7 ps, bdg_fe 126.8 and 215.6 ps, bdg_llr 233.2 and
+# 388.8 ps on its second layout and 276.8 ps at BC on its first, bdg_dma
+# 84.1 and 143.4 ps on its second layout and 151.9 and 267.0 ps on its first.
+# A tree moves from one layout to the next, so each figure is rounded down
+# from the smallest. Units without a figure take the smallest of all. The
+# top's ports face other chips.
 set clock_insertion {
   bdg_top {0 0}
   bdg_cap {300 515}
-  bdg_dma {150 265}
+  bdg_dma {80 140}
   bdg_fe {125 215}
   bdg_llr {230 385}
 }
 set design_name [current_design]
 catch {set design_name [get_name $design_name]}
-set clock_insertion_unit [dict get $clock_insertion bdg_fe]
+set clock_insertion_unit [dict get $clock_insertion bdg_dma]
 if {[dict exists $clock_insertion $design_name]} {
   set clock_insertion_unit [dict get $clock_insertion $design_name]
 }
