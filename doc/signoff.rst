@@ -443,6 +443,13 @@ layout results are in that section.
      - equivalent
      - 49 s
      - 61 s
+   * - bdg_dma
+     - full
+     - 13,152
+     - don't-care
+     - equivalent
+     - 18 s
+     - 23 s
 
 Equivalence of a restructured unit
 ----------------------------------

@@ -766,11 +766,12 @@ the name of the design it constrains:
      - its layout below, by the clock latency lines that ``layout_timing.tcl``
        now prints: flip-flops from 303.0 ps at BC and 515.7 ps at WC
    * - ``bdg_dma``
-     - 150 ps
-     - 265 ps
-     - the routed unit under the release's SDC, OpenSTA with propagated
-       clocks: flip-flops from 151.9 ps at BC and 267.0 ps at WC (its RAM
-       macros from 66.4 ps and 103.2 ps)
+     - 80 ps
+     - 140 ps
+     - its layout below: flip-flops from 84.1 ps at BC and 143.4 ps at WC.
+       Its layout under the release's SDC, from which the first figure was
+       taken (150 ps and 265 ps), had them from 151.9 ps and 267.0 ps, by
+       OpenSTA with propagated clocks
    * - ``bdg_fe``
      - 125 ps
      - 215 ps
@@ -782,9 +783,9 @@ the name of the design it constrains:
      - the second layout below, the same way: flip-flops from 233.2 ps at BC
        and 388.8 ps at WC
    * - any other unit
-     - 125 ps
-     - 215 ps
-     - the smallest figure measured, that of ``bdg_fe``
+     - 80 ps
+     - 140 ps
+     - the smallest figure measured, that of ``bdg_dma``
    * - ``bdg_top``
      - 0
      - 0
@@ -793,9 +794,11 @@ the name of the design it constrains:
 The clock tree of one unit changes from layout to layout. The first layout
 of ``bdg_llr`` below reached its sinks from 484.3 ps at WC and its
 registers at 276.8 ps at BC (in the clock tree step's report), the second
-from 388.8 ps and 233.2 ps. A figure above a layout's own tree is optimistic
-for its inputs and tight for its outputs, so each figure is rounded down
-from the smallest tree measured.
+from 388.8 ps and 233.2 ps. The DMA unit's tree was 68 ps shorter at BC in
+its second layout than in its first. A figure above a layout's own tree is
+optimistic for its inputs and tight for its outputs, so each figure is
+rounded down from the smallest tree measured. Even so, the next layout of a
+unit can come out with a shorter tree than any before it.
 
 Layouts with the insertion delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
