@@ -883,7 +883,10 @@ clock pin.
 
 ``bdg_fe`` and ``bdg_cap`` were laid out before the SDC had a figure of
 their own, so each took the smallest figure of the time, and their figures
-were taken from these layouts. For ``bdg_fe`` the figure used lies 23 ps
+were taken from these layouts. ``bdg_dma`` took the figure of its layout
+under the release's SDC, which lies 66 ps (BC) and 122 ps (WC) above the
+tree it got this time, and it still passed with +6.6 ps of hold slack at
+BC. For ``bdg_fe`` the figure used lies 23 ps
 (BC) and 49 ps (WC) above its own tree, and its hold slack at BC is
 +14.9 ps. For ``bdg_cap`` it lies 178 ps and 300 ps below its own tree,
 which helps its input setup, and its worst setup path at WC runs from the
