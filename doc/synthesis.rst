@@ -880,9 +880,20 @@ clock pin.
      - 84.1 to 93.9 ps
      - 143.4 to 157.3 ps
      - passed
+   * - bdg_ldp, reduced
+     - 125, 215 ps
+     - 187,274
+     - 0
+     - +33.1 ps
+     - +575.6 ps
+     - +40.9 ps
+     - +12.2 ps
+     - 347.2 to 390.9 ps
+     - 595.0 to 663.2 ps
+     - passed
 
-``bdg_fe`` and ``bdg_cap`` were laid out before the SDC had a figure of
-their own, so each took the smallest figure of the time, and their figures
+``bdg_fe``, ``bdg_cap`` and ``bdg_ldp`` were laid out before the SDC had a
+figure of their own, so each took the smallest figure of the time, and their figures
 were taken from these layouts. ``bdg_dma`` took the figure of its layout
 under the release's SDC, which lies 66 ps (BC) and 122 ps (WC) above the
 tree it got this time, and it still passed with +6.6 ps of hold slack at
@@ -892,7 +903,12 @@ BC. For ``bdg_fe`` the figure used lies 23 ps
 which helps its input setup, and its worst setup path at WC runs from the
 input ``win_desc.desc[837]`` to ``pending_tail[3]`` with +36.8 ps. With its
 own figure that input arrives 300 ps later but needs fewer hold buffers, so
-the result of its own figure can only be told by laying it out again.
+the result of its own figure can only be told by laying it out again. The
+decoder's worst setup path at WC, +33.1 ps, lies between registers
+(``u_core.tag[70]`` to ``u_core.u_rotate.coarse_q[183]``), where the port
+delays play no part. Its clock tree reached the RAM macros from 183.3 ps at
+BC, well before its flip-flops (347.2 ps), and spread over 340 ps in the
+clock tree step.
 
 The first layout of ``bdg_llr`` took one figure for every unit, that of
 ``bdg_dma`` (a minimum input delay of 200 ps). Its clock tree came out at
