@@ -777,6 +777,11 @@ the name of the design it constrains:
      - 215 ps
      - its layout below, the same way: flip-flops from 126.8 ps at BC and
        215.6 ps at WC
+   * - ``bdg_ldp``
+     - 345 ps
+     - 595 ps
+     - its layout at reduced size below: flip-flops from 347.2 ps at BC and
+       595.0 ps at WC (its RAM macros from 183.3 ps and 308.5 ps)
    * - ``bdg_llr``
      - 230 ps
      - 385 ps
