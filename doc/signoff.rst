@@ -450,6 +450,13 @@ layout results are in that section.
      - equivalent
      - 18 s
      - 23 s
+   * - bdg_ldp
+     - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
+     - 156,179
+     - don't-care
+     - equivalent
+     - 141 s
+     - 187 s
 
 Equivalence of a restructured unit
 ----------------------------------
