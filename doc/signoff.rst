@@ -516,6 +516,12 @@ Not run
   without timing. ``make gates`` runs ``top_smoke``, and only
   ``top_main_path`` besides it has run on a netlist, that of a commit before
   the six-bit codeword count. The other top-level tests have not.
+* With the clock insertion delay in the port delays, ``bdg_ctl``,
+  ``bdg_acq``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and ``bdg_out`` were
+  not laid out or proved again, because their RTL is being changed for PM
+  reception. Their last layouts and proofs are the release's. The top's own
+  port delays are unchanged (its figure is 0), so ``make synth`` and ``make
+  gates`` were not run again.
 
 Release 1.0
 -----------

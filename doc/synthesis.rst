@@ -1005,6 +1005,10 @@ Not run
 
 * Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
   top at reduced sizes.
+* Layout with the clock insertion delay in the port delays of ``bdg_ctl``,
+  ``bdg_acq``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and ``bdg_out``, whose
+  RTL is being changed for PM reception, and of ``bdg_llr`` with its
+  figure from its second layout.
 * ``make synth SYNTH_UNIT=<unit>`` has not been run again for the unit rows
   of "Size and setup timing", which were measured before the six-bit
   codeword count.
