@@ -436,7 +436,7 @@ layout results are in that section.
      - equivalent
      - 213 s
      - 230 s
-   * - bdg_cap
+   * - bdg_cap (first layout)
      - full
      - 69,839
      - don't-care

@@ -863,7 +863,7 @@ clock pin.
      - 126.8 to 141.2 ps
      - 215.6 to 231.0 ps
      - passed
-   * - bdg_cap
+   * - bdg_cap, first
      - 125, 215 ps
      - 147,923
      - 0
@@ -873,6 +873,17 @@ clock pin.
      - +26.4 ps
      - 303.0 to 336.9 ps
      - 515.7 to 566.9 ps
+     - passed
+   * - bdg_cap, second
+     - 300, 515 ps
+     - 142,873
+     - 0
+     - +257.7 ps
+     - +630.0 ps
+     - +66.4 ps
+     - +20.3 ps
+     - 322.8 to 350.6 ps
+     - 522.0 to 557.5 ps
      - passed
    * - bdg_dma
      - 150, 265 ps
@@ -907,8 +918,11 @@ BC. For ``bdg_fe`` the figure used lies 23 ps
 +14.9 ps. For ``bdg_cap`` it lies 178 ps and 300 ps below its own tree,
 which helps its input setup, and its worst setup path at WC runs from the
 input ``win_desc.desc[837]`` to ``pending_tail[3]`` with +36.8 ps. With its
-own figure that input arrives 300 ps later but needs fewer hold buffers, so
-the result of its own figure can only be told by laying it out again. The
+own figure that input arrives 300 ps later but needs fewer hold buffers. Its
+second layout, with its own figure, passed with more setup slack at WC
+(+257.7 ps, again from ``win_desc.desc[837]``, now to ``job_list[23]``),
+because the inputs now need far fewer hold buffers (14,527 after the clock
+tree, with no stop at the limit, against 23,385 and a stop in the first). The
 decoder's worst setup path at WC, +33.1 ps, lies between registers
 (``u_core.tag[70]`` to ``u_core.u_rotate.coarse_q[183]``), where the port
 delays play no part. Its clock tree reached the RAM macros from 183.3 ps at
