@@ -921,8 +921,8 @@ input ``win_desc.desc[837]`` to ``pending_tail[3]`` with +36.8 ps. With its
 own figure that input arrives 300 ps later but needs fewer hold buffers. Its
 second layout, with its own figure, passed with more setup slack at WC
 (+257.7 ps, again from ``win_desc.desc[837]``, now to ``job_list[23]``),
-because the inputs now need far fewer hold buffers (14,527 after the clock
-tree, with no stop at the limit, against 23,385 and a stop in the first). The
+and its hold repair after the clock tree needed 14,527 buffers, against
+23,385 and a stop at the buffer limit in the first. The
 decoder's worst setup path at WC, +33.1 ps, lies between registers
 (``u_core.tag[70]`` to ``u_core.u_rotate.coarse_q[183]``), where the port
 delays play no part. Its clock tree reached the RAM macros from 183.3 ps at
