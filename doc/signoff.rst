@@ -443,6 +443,13 @@ layout results are in that section.
      - equivalent
      - 49 s
      - 61 s
+   * - bdg_cap (second layout)
+     - full
+     - 64,789
+     - don't-care
+     - equivalent
+     - 35 s
+     - 46 s
    * - bdg_dma
      - full
      - 13,152
