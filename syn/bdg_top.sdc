@@ -15,10 +15,11 @@ set output_delay_min -50
 # and outputs captured late by the unit's own insertion delay: its earliest
 # flip-flop clock pin at BC for the minimum delays and at WC for the maximum.
 # Earliest flip-flop clock pins by OpenSTA on routed layouts, BC and WC:
-# bdg_cap 303.0 and 515.7 ps, bdg_fe 126.8 and 215.6 ps, bdg_ldp 347.2 and
-# 595.0 ps at reduced size, bdg_llr 233.2 and 388.8 ps on its second layout
-# and 276.8 ps at BC on its first, bdg_dma 84.1 and 143.4 ps on its second
-# layout and 151.9 and 267.0 ps on its first.
+# bdg_cap 303.0 and 515.7 ps, bdg_fe 126.8 and 215.6 ps, bdg_ldp 296.9 and
+# 513.4 ps at reduced size on its second layout and 347.2 and 595.0 ps on its
+# first, bdg_llr 233.2 and 388.8 ps on its second layout and 276.8 ps at BC on
+# its first, bdg_dma 84.1 and 143.4 ps on its second layout and 151.9 and
+# 267.0 ps on its first.
 # A tree moves from one layout to the next, so each figure is rounded down
 # from the smallest. Units without a figure take the smallest of all. The
 # top's ports face other chips.
@@ -27,7 +28,7 @@ set clock_insertion {
   bdg_cap {300 515}
   bdg_dma {80 140}
   bdg_fe {125 215}
-  bdg_ldp {345 595}
+  bdg_ldp {295 510}
   bdg_llr {230 385}
 }
 set design_name [current_design]
