@@ -778,10 +778,11 @@ the name of the design it constrains:
      - its layout below, the same way: flip-flops from 126.8 ps at BC and
        215.6 ps at WC
    * - ``bdg_ldp``
-     - 345 ps
-     - 595 ps
-     - its layout at reduced size below: flip-flops from 347.2 ps at BC and
-       595.0 ps at WC (its RAM macros from 183.3 ps and 308.5 ps)
+     - 295 ps
+     - 510 ps
+     - its second layout at reduced size below: flip-flops from 296.9 ps at
+       BC and 513.4 ps at WC. The first gave 347.2 ps and 595.0 ps (its RAM
+       macros from 183.3 ps and 308.5 ps)
    * - ``bdg_llr``
      - 230 ps
      - 385 ps
@@ -896,7 +897,7 @@ clock pin.
      - 84.1 to 93.9 ps
      - 143.4 to 157.3 ps
      - passed
-   * - bdg_ldp, reduced
+   * - bdg_ldp, reduced, first
      - 125, 215 ps
      - 187,274
      - 0
@@ -907,6 +908,17 @@ clock pin.
      - 347.2 to 390.9 ps
      - 595.0 to 663.2 ps
      - passed
+   * - bdg_ldp, reduced, second
+     - 345, 595 ps
+     - 171,841
+     - 0
+     - +612.8 ps
+     - +864.6 ps
+     - +42.8 ps
+     - -34.0 ps
+     - 296.9 to 324.5 ps
+     - 513.4 to 563.7 ps
+     - failed
 
 ``bdg_fe``, ``bdg_cap`` and ``bdg_ldp`` were laid out before the SDC had a
 figure of their own, so each took the smallest figure of the time, and their figures
@@ -928,6 +940,18 @@ decoder's worst setup path at WC, +33.1 ps, lies between registers
 delays play no part. Its clock tree reached the RAM macros from 183.3 ps at
 BC, well before its flip-flops (347.2 ps), and spread over 340 ps in the
 clock tree step.
+
+The decoder was laid out a second time with its own figure from the first
+layout (345 ps and 595 ps). Setup improved to +612.8 ps at WC, but its tree
+came out 50 ps shorter at BC (flip-flops from 296.9 ps), and hold at BC
+missed by 34.0 ps (total -29,285.5 ps) on outputs, from ``tok_desc`` to the
+port ``out_tok.desc``, the same failure as in the LLR unit below. The SDC
+now holds the second layout's figures (295 ps and 510 ps), with which the
+unit was not laid out. The passing layout of the decoder is the first.
+Because a unit's tree moves by up to about 70 ps from one layout to the
+next (68 ps at BC in the DMA unit), a figure taken from an earlier layout
+can exceed the next layout's own tree, and then its outputs miss hold. This
+is listed as a known issue (``pnr_insertion_delay_drift``).
 
 The first layout of ``bdg_llr`` took one figure for every unit, that of
 ``bdg_dma`` (a minimum input delay of 200 ps). Its clock tree came out at
