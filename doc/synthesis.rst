@@ -920,26 +920,26 @@ clock pin.
      - 513.4 to 563.7 ps
      - failed
 
-``bdg_fe``, ``bdg_cap`` and ``bdg_ldp`` were laid out before the SDC had a
-figure of their own, so each took the smallest figure of the time, and their figures
-were taken from these layouts. ``bdg_dma`` took the figure of its layout
-under the release's SDC, which lies 66 ps (BC) and 122 ps (WC) above the
-tree it got this time, and it still passed with +6.6 ps of hold slack at
-BC. For ``bdg_fe`` the figure used lies 23 ps
-(BC) and 49 ps (WC) above its own tree, and its hold slack at BC is
-+14.9 ps. For ``bdg_cap`` it lies 178 ps and 300 ps below its own tree,
-which helps its input setup, and its worst setup path at WC runs from the
-input ``win_desc.desc[837]`` to ``pending_tail[3]`` with +36.8 ps. With its
-own figure that input arrives 300 ps later but needs fewer hold buffers. Its
-second layout, with its own figure, passed with more setup slack at WC
-(+257.7 ps, again from ``win_desc.desc[837]``, now to ``job_list[23]``),
-and its hold repair after the clock tree needed 14,527 buffers, against
-23,385 and a stop at the buffer limit in the first. The
-decoder's worst setup path at WC, +33.1 ps, lies between registers
-(``u_core.tag[70]`` to ``u_core.u_rotate.coarse_q[183]``), where the port
-delays play no part. Its clock tree reached the RAM macros from 183.3 ps at
-BC, well before its flip-flops (347.2 ps), and spread over 340 ps in the
-clock tree step.
+The first layouts of ``bdg_fe``, ``bdg_cap`` and ``bdg_ldp`` were made
+before the SDC had a figure of their own, so each took the smallest figure
+of the time, and their own figures were then read off these layouts.
+``bdg_dma`` took the figure of its layout under the release's SDC. The
+figure used lay above the unit's own tree by 23 ps at BC for ``bdg_fe`` and
+by 66 ps for ``bdg_dma``, which still passed with +14.9 ps and +6.6 ps of
+hold slack at BC. For ``bdg_cap`` it lay 178 ps below, which helps input
+setup, and its worst setup path at WC ran from the input
+``win_desc.desc[837]`` to ``pending_tail[3]`` with +36.8 ps.
+
+The second layout of ``bdg_cap``, with its own figure, passed with more
+setup slack at WC (+257.7 ps, again from ``win_desc.desc[837]``, now to
+``job_list[23]``). Its hold repair after the clock tree needed 14,527
+buffers, against 23,385 and a stop at the buffer limit in the first.
+
+The decoder's worst setup path in its first layout, +33.1 ps at WC, lies
+between registers (``u_core.tag[70]`` to
+``u_core.u_rotate.coarse_q[183]``), where the port delays play no part.
+Its clock tree reached the RAM macros from 183.3 ps at BC, well before its
+flip-flops (347.2 ps), and spread over 340 ps in the clock tree step.
 
 The decoder was laid out a second time with its own figure from the first
 layout (345 ps and 595 ps). Setup improved to +612.8 ps at WC, but its tree
