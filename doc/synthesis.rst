@@ -773,10 +773,10 @@ the name of the design it constrains:
        taken (150 ps and 265 ps), had them from 151.9 ps and 267.0 ps, by
        OpenSTA with propagated clocks
    * - ``bdg_fe``
-     - 125 ps
-     - 215 ps
-     - its layout below, the same way: flip-flops from 126.8 ps at BC and
-       215.6 ps at WC
+     - 115 ps
+     - 205 ps
+     - its second layout below, the same way: flip-flops from 117.3 ps at BC
+       and 207.7 ps at WC (126.8 ps and 215.6 ps in the first)
    * - ``bdg_ldp``
      - 295 ps
      - 510 ps
@@ -853,7 +853,7 @@ clock pin.
      - 233.2 to 263.8 ps
      - 388.8 to 430.0 ps
      - failed
-   * - bdg_fe
+   * - bdg_fe, first
      - 150, 265 ps
      - 87,458
      - 0
@@ -863,6 +863,17 @@ clock pin.
      - +14.9 ps
      - 126.8 to 141.2 ps
      - 215.6 to 231.0 ps
+     - passed
+   * - bdg_fe, second
+     - 125, 215 ps
+     - 88,289
+     - 0
+     - +753.7 ps
+     - +889.4 ps
+     - +42.5 ps
+     - +0.4 ps
+     - 117.3 to 134.1 ps
+     - 207.7 to 221.5 ps
      - passed
    * - bdg_cap, first
      - 125, 215 ps
@@ -929,6 +940,11 @@ by 66 ps for ``bdg_dma``, which still passed with +14.9 ps and +6.6 ps of
 hold slack at BC. For ``bdg_cap`` it lay 178 ps below, which helps input
 setup, and its worst setup path at WC ran from the input
 ``win_desc.desc[837]`` to ``pending_tail[3]`` with +36.8 ps.
+
+The second layout of ``bdg_fe``, with its own figure, passed with only
++0.4 ps of hold slack at BC, on the output ``win.sample[3]`` from its
+register. Its tree again came out shorter, 7.7 ps below the figure at BC,
+so the SDC now holds 115 ps and 205 ps for it.
 
 The second layout of ``bdg_cap``, with its own figure, passed with more
 setup slack at WC (+257.7 ps, again from ``win_desc.desc[837]``, now to
