@@ -14,12 +14,13 @@ set output_delay_min -50
 # at least one insertion delay after the ideal edge. Inputs are launched late
 # and outputs captured late by the unit's own insertion delay: its earliest
 # flip-flop clock pin at BC for the minimum delays and at WC for the maximum.
-# Earliest flip-flop clock pins by OpenSTA on routed layouts, BC and WC:
-# bdg_cap 303.0 and 515.7 ps, bdg_fe 126.8 and 215.6 ps, bdg_ldp 296.9 and
-# 513.4 ps at reduced size on its second layout and 347.2 and 595.0 ps on its
-# first, bdg_llr 233.2 and 388.8 ps on its second layout and 276.8 ps at BC on
-# its first, bdg_dma 84.1 and 143.4 ps on its second layout and 151.9 and
-# 267.0 ps on its first.
+# Earliest flip-flop clock pins by OpenSTA on routed layouts, BC and WC,
+# latest layout first:
+#   bdg_cap  303.0 and 515.7 ps
+#   bdg_dma  84.1 and 143.4 ps, 151.9 and 267.0 ps
+#   bdg_fe   117.3 and 207.7 ps, 126.8 and 215.6 ps
+#   bdg_ldp  296.9 and 513.4 ps, 347.2 and 595.0 ps (reduced size)
+#   bdg_llr  233.2 and 388.8 ps, one register at 276.8 ps at BC
 # A tree moves from one layout to the next, so each figure is rounded down
 # from the smallest. Units without a figure take the smallest of all. The
 # top's ports face other chips.
@@ -27,7 +28,7 @@ set clock_insertion {
   bdg_top {0 0}
   bdg_cap {300 515}
   bdg_dma {80 140}
-  bdg_fe {125 215}
+  bdg_fe {115 205}
   bdg_ldp {295 510}
   bdg_llr {230 385}
 }
