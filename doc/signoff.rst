@@ -249,7 +249,7 @@ it stood then, whose RTL of that unit is the RTL of the sign-off commit.
      - equivalent
      - 27 s
      - 38 s
-   * - bdg_ldp
+   * - bdg_ldp (first layout)
      - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
      - 151,228
      - don't-care
@@ -315,7 +315,7 @@ that of ``c178bfa``, because the branch had taken later RTL by then.
      - equivalent
      - 263 s
      - 356 s
-   * - bdg_ldp
+   * - bdg_ldp (first layout)
      - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
      - 155,619
      - don't-care
@@ -409,8 +409,9 @@ Proofs of the layouts with the insertion delay
 After the port delays took the clock insertion delay (see *Synthesis and
 timing*, section "Port delays with the clock insertion delay"), the units
 below were laid out again by ``make pnr`` and proved by ``make equiv
-EQUIV_UNITS=<unit> JOBS=2``, each while the next unit's layout ran. The
-layout results are in that section.
+EQUIV_UNITS=<unit> JOBS=2`` (``JOBS=3`` for the second ``bdg_fe``), each
+while the next unit's layout ran. The layout results are in that section.
+The second layout of ``bdg_ldp``, which misses hold, was not proved.
 
 .. list-table::
    :header-rows: 1
@@ -429,13 +430,20 @@ layout results are in that section.
      - equivalent
      - 70 s
      - 88 s
-   * - bdg_fe
+   * - bdg_fe (first layout)
      - full
      - 84,252
      - free
      - equivalent
      - 213 s
      - 230 s
+   * - bdg_fe (second layout)
+     - full
+     - 85,083
+     - free
+     - equivalent
+     - 75 s
+     - 88 s
    * - bdg_cap (first layout)
      - full
      - 69,839
@@ -457,7 +465,7 @@ layout results are in that section.
      - equivalent
      - 18 s
      - 23 s
-   * - bdg_ldp
+   * - bdg_ldp (first layout)
      - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
      - 156,179
      - don't-care
