@@ -249,7 +249,7 @@ it stood then, whose RTL of that unit is the RTL of the sign-off commit.
      - equivalent
      - 27 s
      - 38 s
-   * - bdg_ldp
+   * - bdg_ldp (first layout)
      - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
      - 151,228
      - don't-care
@@ -315,7 +315,7 @@ that of ``c178bfa``, because the branch had taken later RTL by then.
      - equivalent
      - 263 s
      - 356 s
-   * - bdg_ldp
+   * - bdg_ldp (first layout)
      - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
      - 155,619
      - don't-care
@@ -403,6 +403,76 @@ copies of routed netlists, run with the job file of ``make equiv``:
    * - ``make equiv EQUIV_UNITS=cap``, no layout of cap
      - failed, no routed netlist
 
+Proofs of the layouts with the insertion delay
+----------------------------------------------
+
+After the port delays took the clock insertion delay (see *Synthesis and
+timing*, section "Port delays with the clock insertion delay"), the units
+below were laid out again by ``make pnr`` and proved by ``make equiv
+EQUIV_UNITS=<unit> JOBS=2`` (``JOBS=3`` for the second ``bdg_fe``), each
+while the next unit's layout ran. The layout results are in that section.
+The second layout of ``bdg_ldp``, which misses hold, was not proved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells in the routed netlist
+     - X in the reference
+     - Result
+     - Proof
+     - Unit in all
+   * - bdg_llr (second layout)
+     - full
+     - 65,038
+     - don't-care
+     - equivalent
+     - 70 s
+     - 88 s
+   * - bdg_fe (first layout)
+     - full
+     - 84,252
+     - free
+     - equivalent
+     - 213 s
+     - 230 s
+   * - bdg_fe (second layout)
+     - full
+     - 85,083
+     - free
+     - equivalent
+     - 75 s
+     - 88 s
+   * - bdg_cap (first layout)
+     - full
+     - 69,839
+     - don't-care
+     - equivalent
+     - 49 s
+     - 61 s
+   * - bdg_cap (second layout)
+     - full
+     - 64,789
+     - don't-care
+     - equivalent
+     - 35 s
+     - 46 s
+   * - bdg_dma
+     - full
+     - 13,152
+     - don't-care
+     - equivalent
+     - 18 s
+     - 23 s
+   * - bdg_ldp (first layout)
+     - reduced (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``)
+     - 156,179
+     - don't-care
+     - equivalent
+     - 141 s
+     - 187 s
+
 Equivalence of a restructured unit
 ----------------------------------
 
@@ -461,6 +531,12 @@ Not run
   without timing. ``make gates`` runs ``top_smoke``, and only
   ``top_main_path`` besides it has run on a netlist, that of a commit before
   the six-bit codeword count. The other top-level tests have not.
+* With the clock insertion delay in the port delays, ``bdg_ctl``,
+  ``bdg_acq``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and ``bdg_out`` were
+  not laid out or proved again, because their RTL is being changed for PM
+  reception. Their last layouts and proofs are the release's. The top's own
+  port delays are unchanged (its figure is 0), so ``make synth`` and ``make
+  gates`` were not run again.
 
 Release 1.0
 -----------

@@ -714,6 +714,281 @@ allowance for the repair, a shorter clock tree for the unit, or port
 budgets that count the clock latency, which the shared SDC does not yet
 give.
 
+Port delays with the clock insertion delay
+------------------------------------------
+
+The sign-off layouts time every port against the ideal clock edge, with a
+minimum input delay of 50 ps. Inside the unit the capturing register sees
+the propagated clock, which at BC reaches the LLR unit's registers about
+250 to 280 ps after the edge, so each of its wide inputs needed more than
+200 ps of hold buffers, and the repair ran out of buffers. In the chip the
+register on the other side of a port sits on the same clock tree, so its
+data leaves, and is sampled, at least one insertion delay after the edge.
+The SDC therefore adds the unit's own insertion delay L to its port delays,
+on both sides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Release 1.0
+     - Now
+   * - Input, minimum
+     - 50 ps
+     - 50 ps + L(BC)
+   * - Input, maximum
+     - 0.3 T
+     - 0.3 T + L(WC)
+   * - Output, minimum
+     - -50 ps
+     - -50 ps - L(BC)
+   * - Output, maximum
+     - 0.3 T
+     - 0.3 T - L(WC)
+
+L is the earliest flip-flop clock pin of the unit's own layout, at BC for
+the minimum delays (hold is signed off there) and at WC for the maximum
+delays. A path that goes straight from an input to an output keeps the same
+budget as before, because L comes back off at the output. The clock, the
+shares of the period and the false path are unchanged. The SDC picks L by
+the name of the design it constrains:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - L(BC)
+     - L(WC)
+     - Measured on
+   * - ``bdg_cap``
+     - 300 ps
+     - 515 ps
+     - its layout below, by the clock latency lines that ``layout_timing.tcl``
+       now prints: flip-flops from 303.0 ps at BC and 515.7 ps at WC
+   * - ``bdg_dma``
+     - 80 ps
+     - 140 ps
+     - its layout below: flip-flops from 84.1 ps at BC and 143.4 ps at WC.
+       Its layout under the release's SDC, from which the first figure was
+       taken (150 ps and 265 ps), had them from 151.9 ps and 267.0 ps, by
+       OpenSTA with propagated clocks
+   * - ``bdg_fe``
+     - 115 ps
+     - 205 ps
+     - its second layout below, the same way: flip-flops from 117.3 ps at BC
+       and 207.7 ps at WC (126.8 ps and 215.6 ps in the first)
+   * - ``bdg_ldp``
+     - 295 ps
+     - 510 ps
+     - its second layout at reduced size below: flip-flops from 296.9 ps at
+       BC and 513.4 ps at WC. The first gave 347.2 ps and 595.0 ps (its RAM
+       macros from 183.3 ps and 308.5 ps)
+   * - ``bdg_llr``
+     - 230 ps
+     - 385 ps
+     - the second layout below, the same way: flip-flops from 233.2 ps at BC
+       and 388.8 ps at WC
+   * - any other unit
+     - 80 ps
+     - 140 ps
+     - the smallest figure measured, that of ``bdg_dma``
+   * - ``bdg_top``
+     - 0
+     - 0
+     - the chip's ports face other chips, not this clock tree
+
+The clock tree of one unit changes from layout to layout. The first layout
+of ``bdg_llr`` below reached its sinks from 484.3 ps at WC and its
+registers at 276.8 ps at BC (in the clock tree step's report), the second
+from 388.8 ps and 233.2 ps. The DMA unit's tree was 68 ps shorter at BC in
+its second layout than in its first. A figure above a layout's own tree is
+optimistic for its inputs and tight for its outputs, so each figure is
+rounded down from the smallest tree measured. Even so, the next layout of a
+unit can come out with a shorter tree than any before it.
+
+Layouts with the insertion delay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit below was laid out by ``make pnr PNR_UNIT=<unit> JOBS=3`` (with
+``PNR_SMALL=1`` for ``bdg_ldp``), one at a time on a machine shared with
+other jobs, so the wall times say little about the units. Cells are
+standard cells after layout, fill excluded. Slacks are the worst by OpenSTA
+on the routed netlist with its parasitics. The last two columns give the
+unit's own clock tree in the same runs, the earliest and latest flip-flop
+clock pin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - L used (BC, WC)
+     - Cells after layout
+     - Router violations
+     - Setup (WC)
+     - Setup (BC)
+     - Hold (WC)
+     - Hold (BC)
+     - Tree (BC)
+     - Tree (WC)
+     - Result
+   * - bdg_llr, first
+     - 150, 265 ps
+     - not routed
+     - not routed
+     -
+     -
+     -
+     -
+     - 276.8 ps in the hold path
+     - sinks from 484.3 ps
+     - stopped after the clock tree
+   * - bdg_llr, second
+     - 265, 480 ps
+     - 118,836
+     - 0
+     - +436.2 ps
+     - +690.9 ps
+     - +63.5 ps
+     - -12.8 ps
+     - 233.2 to 263.8 ps
+     - 388.8 to 430.0 ps
+     - failed
+   * - bdg_fe, first
+     - 150, 265 ps
+     - 87,458
+     - 0
+     - +718.0 ps
+     - +874.9 ps
+     - +44.7 ps
+     - +14.9 ps
+     - 126.8 to 141.2 ps
+     - 215.6 to 231.0 ps
+     - passed
+   * - bdg_fe, second
+     - 125, 215 ps
+     - 88,289
+     - 0
+     - +753.7 ps
+     - +889.4 ps
+     - +42.5 ps
+     - +0.4 ps
+     - 117.3 to 134.1 ps
+     - 207.7 to 221.5 ps
+     - passed
+   * - bdg_cap, first
+     - 125, 215 ps
+     - 147,923
+     - 0
+     - +36.8 ps
+     - +558.5 ps
+     - +63.8 ps
+     - +26.4 ps
+     - 303.0 to 336.9 ps
+     - 515.7 to 566.9 ps
+     - passed
+   * - bdg_cap, second
+     - 300, 515 ps
+     - 142,873
+     - 0
+     - +257.7 ps
+     - +630.0 ps
+     - +66.4 ps
+     - +20.3 ps
+     - 322.8 to 350.6 ps
+     - 522.0 to 557.5 ps
+     - passed
+   * - bdg_dma
+     - 150, 265 ps
+     - 17,564
+     - 0
+     - +488.9 ps
+     - +726.0 ps
+     - +40.9 ps
+     - +6.6 ps
+     - 84.1 to 93.9 ps
+     - 143.4 to 157.3 ps
+     - passed
+   * - bdg_ldp, reduced, first
+     - 125, 215 ps
+     - 187,274
+     - 0
+     - +33.1 ps
+     - +575.6 ps
+     - +40.9 ps
+     - +12.2 ps
+     - 347.2 to 390.9 ps
+     - 595.0 to 663.2 ps
+     - passed
+   * - bdg_ldp, reduced, second
+     - 345, 595 ps
+     - 171,841
+     - 0
+     - +612.8 ps
+     - +864.6 ps
+     - +42.8 ps
+     - -34.0 ps
+     - 296.9 to 324.5 ps
+     - 513.4 to 563.7 ps
+     - failed
+
+The first layouts of ``bdg_fe``, ``bdg_cap`` and ``bdg_ldp`` were made
+before the SDC had a figure of their own, so each took the smallest figure
+of the time, and their own figures were then read off these layouts.
+``bdg_dma`` took the figure of its layout under the release's SDC. The
+figure used lay above the unit's own tree by 23 ps at BC for ``bdg_fe`` and
+by 66 ps for ``bdg_dma``, which still passed with +14.9 ps and +6.6 ps of
+hold slack at BC. For ``bdg_cap`` it lay 178 ps below, which helps input
+setup, and its worst setup path at WC ran from the input
+``win_desc.desc[837]`` to ``pending_tail[3]`` with +36.8 ps.
+
+The second layout of ``bdg_fe``, with its own figure, passed with only
++0.4 ps of hold slack at BC, on the output ``win.sample[3]`` from its
+register. Its tree again came out shorter, 7.7 ps below the figure at BC,
+so the SDC now holds 115 ps and 205 ps for it.
+
+The second layout of ``bdg_cap``, with its own figure, passed with more
+setup slack at WC (+257.7 ps, again from ``win_desc.desc[837]``, now to
+``job_list[23]``). Its hold repair after the clock tree needed 14,527
+buffers, against 23,385 and a stop at the buffer limit in the first.
+
+The decoder's worst setup path in its first layout, +33.1 ps at WC, lies
+between registers (``u_core.tag[70]`` to
+``u_core.u_rotate.coarse_q[183]``), where the port delays play no part.
+Its clock tree reached the RAM macros from 183.3 ps at BC, well before its
+flip-flops (347.2 ps), and spread over 340 ps in the clock tree step.
+
+The decoder was laid out a second time with its own figure from the first
+layout (345 ps and 595 ps). Setup improved to +612.8 ps at WC, but its tree
+came out 50 ps shorter at BC (flip-flops from 296.9 ps), and hold at BC
+missed by 34.0 ps (total -29,285.5 ps) on outputs, from ``tok_desc`` to the
+port ``out_tok.desc``, the same failure as in the LLR unit below. The SDC
+now holds the second layout's figures (295 ps and 510 ps), with which the
+unit was not laid out. The passing layout of the decoder is the first.
+Because a unit's tree moves by up to about 70 ps from one layout to the
+next (68 ps at BC in the DMA unit), a figure taken from an earlier layout
+can exceed the next layout's own tree, and then its outputs miss hold. This
+is listed as a known issue (``pnr_insertion_delay_drift``).
+
+The first layout of ``bdg_llr`` took one figure for every unit, that of
+``bdg_dma`` (a minimum input delay of 200 ps). Its clock tree came out at
+484.3 to 501.4 ps at WC, and the hold repair after it found 4,092 endpoints
+that missed hold and stopped at its limit on buffers with misses left, as in
+the release's layouts. We stopped that run after the clock tree and gave each
+unit its own figure. The second layout took 265 ps and 480 ps from the first
+one's tree. Its hold repair needed 11,810 buffers after the clock tree and
+5,048 after global routing, within the limit, and routing ended with no
+violation and no unrouted net. Hold at BC still misses by 12.8 ps (total
+-2,384.7 ps, flow report -13.0 ps), now on outputs: every listed path runs
+from ``end_desc`` to the port ``dec_tok.desc``. This layout's own tree
+reached its flip-flops from 233.2 ps at BC, 32 ps earlier than the figure
+taken from the first tree. The outputs are sampled 315 ps after the edge in
+the model but launched from registers clocked some 32 ps sooner, so they
+need that much more hold delay than a figure at the layout's own tree would
+ask, and the repair before routing left 13 ps of it missing. The SDC now
+holds this layout's figures (230 ps and 385 ps), but after two attempts the
+unit was not laid out again. The LLR unit is listed as a miss
+(``pnr_llr_hold``), with -12.8 ps at BC as the best figure.
+
 Macro placement
 ---------------
 
@@ -784,6 +1059,10 @@ Not run
 
 * Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
   top at reduced sizes.
+* Layout with the clock insertion delay in the port delays of ``bdg_ctl``,
+  ``bdg_acq``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and ``bdg_out``, whose
+  RTL is being changed for PM reception, and of ``bdg_llr`` with its
+  figure from its second layout.
 * ``make synth SYNTH_UNIT=<unit>`` has not been run again for the unit rows
   of "Size and setup timing", which were measured before the six-bit
   codeword count.

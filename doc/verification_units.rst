@@ -757,3 +757,104 @@ equations with the loop delay, each against the prediction at the noise
 bandwidth computed from its own gains. It gave ratios of 1.032, 1.014 and
 1.051, and over 1e6 symbols of the ramp a largest excursion of 0.239 rad
 (model) and 0.262 rad (loop equations) against the 1.571 rad of a slip.
+
+Residual-carrier PM in the loop harness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_loop_pm`` (``dv/loop/tb_pm.f``) runs the timing and carrier units in
+PM mode. The START descriptor carries ``carrier.mode`` = PM and
+``carrier.sc_cycles`` = N, and its acquisition fields are in chip units, as
+acquisition reports a PM burst: the first preamble chip at sample 8 +
+100/256, the frequency in cycles per chip, and the phase of the data arm, a
+quarter turn ahead of the carrier (plus 0.02 cycles of seed error).
+
+The generator sends BPSK symbols of 2N chips, chip c of a symbol with bit d
+carrying d (-1)^c, and modulates the carrier as cos(m) + j sin(m) d s(t).
+The preamble is P symbols of the preamble LFSR (256 by default, so 2NP stays
+within 8,192 chips), then 128 header symbols and per codeword a unique word
+and the payload. The carrier has 0.0021 cycles per symbol of Doppler, an
+optional Doppler rate (``+RATE``, cycles per symbol squared) and a
+symbol-rate error of 50 ppm.
+
+The generator models the front end's PM path. It builds the signal at 4
+samples per chip, adds white Gaussian noise there, and passes it through the
+PM compensation FIR (the 33 taps of the specification's table, scaled to unit
+gain at DC) and the halfband, which decimates to 2 samples per chip. Ahead of
+the FIR a Blackman-windowed sinc (cutoff 1.6 cycles per chip, 4 chips either
+side) stands in for the downconverter's own filtering, so that the chips'
+harmonics above the Nyquist rate of 4 samples per chip do not fold onto the
+fundamental. It is flat from DC to beyond the third harmonic, so it changes
+nothing that the FIR passes. The chips are rectangular pulses through this
+filter (a table of 64 points per chip). With sigma the white noise per rail
+at 4 samples per chip, N0 is sigma^2 / 2 in chip units, so Es/N0 = 4N A^2 /
+sigma^2 for a symbol amplitude A of 100 LSB. At 0 dB and N = 8 the noise is
+about 400 LSB per rail at the halfband's output, and no sample clips. The
+filters run in floating point, and only the output is rounded to 12 bits.
+
+The harness measures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Check
+   * - Channel Es/N0, from the white noise drawn
+     - within 0.1 dB of ``+ESN0``
+   * - Carrier and data arm at the carrier unit's input, against the
+       generator's carrier and chips
+     - reported
+   * - NCO phase error at every chip the derotator takes after ``+SETTLE``
+       symbols, folded to one turn
+     - RMS within ``+LIMIT`` of sqrt(Bn T / (cos^2(m) Es/N0)) with
+       ``+CHECK_JITTER``
+   * - Cycle slips (a jump of a third of a turn between chips), slips
+       counted in ``res.slips``, and blocks of 1,024 output symbols whose
+       data-aided mean is not positive (a chip grouping that is off)
+     - none with ``+CHECK_SLIPS``
+   * - Payload SNR of the carrier unit's output symbols by the demapper's
+       M2M4 estimator, and data-aided
+     - M2M4 within ``+SNR_LIMIT`` of Es_f/N0 = (8/pi^2) sin^2(m) Es/N0 with
+       ``+CHECK_SNR``
+
+The tracking gains follow the third-order design corrected for the loop
+delay, as for PSK. The residual-carrier detector's gain is |a|, 2N chips of
+6A cos(m) on the rails over 2^s (s = 4 at N = 8), and k2 and k3 are divided
+by 2N because F is in cycles per chip. The prediction uses the bandwidth
+recomputed with the carrier amplitude measured at the carrier unit's input.
+The timing loop runs per chip with kp Kd = 2e-4 and ki Kd = 2e-8, where Kd
+is pi a^2 / 2^12 per sample for the fundamental of amplitude a = 6A sin(m)
+4/pi. With kp Kd = 1e-3 and ki Kd = 5e-7 the timing loop slipped a chip at
+0 dB and N = 8, so its bandwidth was cut by five. The preamble gains are for
+Bn T = 0.005 with k3 = 0. The harness has no demapper, so the payload SNR is
+the demapper's estimator applied to the symbols the demapper would receive,
+not ``res.snr_pay``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - loop_pm_short
+     - 6,000 payload symbols, N = 4, m = 1.0 rad, 3 dB, no slip.
+   * - loop_pm_jitter_target
+     - 100,000 payload symbols, N = 8, m = 1.0 rad, 0 dB, Bn T = 0.001,
+       6,000 symbols of settling, within 20% of 0.059 rad.
+   * - loop_pm_hold_target
+     - The same with a Doppler ramp of 1e-7 cycles per symbol squared, no
+       cycle or chip slip.
+   * - loop_pm_snr_target
+     - 20,000 payload symbols, N = 8, m = 1.2 rad, 3 dB, payload SNR within
+       0.5 dB of Es_f/N0 (1.48 dB).
+
+The theory check ``theory_pm_loop`` builds the same stimulus in NumPy with
+perfect chip timing and runs the carrier unit's loop equations on C in
+floating point, updated once per symbol with the NCO stepping per chip. It
+checks the prediction (0.0585 rad), the corrected gains and the gain words
+that the harness loads (Bn 0.001000), the RMS phase error over 94,000
+symbols (0.0666 rad, 1.137 of the prediction), the largest excursion under
+the ramp over 1e5 symbols (0.392 rad against the 3.14 rad of a slip) and
+the data arm's SNR with the carrier known (1.45 dB against 1.48 dB). Note that
+the FIR (7.8 dB down) and the halfband together pass noise at 1 cycle per
+chip about 14 dB down, and that noise folds onto the carrier when one sample
+per chip is taken, from both +1 and -1 cycle per chip, which adds about 4%
+to the RMS error.

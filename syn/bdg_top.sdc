@@ -8,6 +8,42 @@ set input_delay_min 50
 set output_delay_max [expr {0.30 * $clk_period}]
 set output_delay_min -50
 
+# Clock insertion delay of the neighbouring register
+# A unit is laid out alone, but in the chip the register on the other side of
+# each port sits on the same clock tree, so its data leaves, and is sampled,
+# at least one insertion delay after the ideal edge. Inputs are launched late
+# and outputs captured late by the unit's own insertion delay: its earliest
+# flip-flop clock pin at BC for the minimum delays and at WC for the maximum.
+# Earliest flip-flop clock pins by OpenSTA on routed layouts, BC and WC,
+# latest layout first:
+#   bdg_cap  303.0 and 515.7 ps
+#   bdg_dma  84.1 and 143.4 ps, 151.9 and 267.0 ps
+#   bdg_fe   117.3 and 207.7 ps, 126.8 and 215.6 ps
+#   bdg_ldp  296.9 and 513.4 ps, 347.2 and 595.0 ps (reduced size)
+#   bdg_llr  233.2 and 388.8 ps, one register at 276.8 ps at BC
+# A tree moves from one layout to the next, so each figure is rounded down
+# from the smallest. Units without a figure take the smallest of all. The
+# top's ports face other chips.
+set clock_insertion {
+  bdg_top {0 0}
+  bdg_cap {300 515}
+  bdg_dma {80 140}
+  bdg_fe {115 205}
+  bdg_ldp {295 510}
+  bdg_llr {230 385}
+}
+set design_name [current_design]
+catch {set design_name [get_name $design_name]}
+set clock_insertion_unit [dict get $clock_insertion bdg_dma]
+if {[dict exists $clock_insertion $design_name]} {
+  set clock_insertion_unit [dict get $clock_insertion $design_name]
+}
+lassign $clock_insertion_unit clock_insertion_min clock_insertion_max
+set input_delay_max [expr {$input_delay_max + $clock_insertion_max}]
+set input_delay_min [expr {$input_delay_min + $clock_insertion_min}]
+set output_delay_max [expr {$output_delay_max - $clock_insertion_max}]
+set output_delay_min [expr {$output_delay_min - $clock_insertion_min}]
+
 create_clock -name clk -period $clk_period [get_ports clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]

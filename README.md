@@ -99,11 +99,14 @@ requirements' targets are unchanged; a missed one is listed in
 | False alarms | at most 1% on noise-only windows | 0 of 200 under the simulator, 1 of 200 under Verilator | `make test` (`acq_false_alarm_target`) |
 | Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.094 under Verilator (seed 11; earlier hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
 | Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness, under both simulators (RMS phase error 1.098 and 1.100 of the prediction); at the top level the same burst at Es/N0 2 dB, with the residual carrier ramping from 0.0014 to 0.103 cycles per symbol, crossed the whole block under Verilator with no slip, locked, all 31 frames with parity and CRC ok as the model predicts and no overrun, status record read at clock 17,373,961 after 26 minutes on a shared machine | `make test` (`loop_ramp_target`), `make test-long` (`top_burst_1e6_symbols`) |
+| PM residual-carrier loop | RMS phase error within 20% of sqrt(Bn T / (cos^2(m) Es/N0)) = 0.059 rad at Bn T = 0.001, Es/N0 0 dB, m = 1.0 rad, N = 8 | not met in the design yet: the timing and carrier units have no PM mode (known issue `loop_pm_jitter_target`); the theory check runs the harness's stimulus and the carrier unit's loop equations in floating point: 0.0666 rad, 1.137 of the prediction | `make test` (`loop_pm_jitter_target`, `theory_pm_loop`) |
+| PM subcarrier and carrier hold | 1e5 symbols at Es/N0 0 dB, N = 8, m = 1.0 rad, Doppler ramp 1e-7 cycles/symbol^2, no cycle or chip slip | not met in the design yet: no PM mode (known issue `loop_pm_hold_target`); theory check: largest excursion 0.392 rad against 3.14 rad for a slip | `make test` (`loop_pm_hold_target`, `theory_pm_loop`) |
+| PM implementation loss | demapper's payload SNR within 0.5 dB of Es_f/N0 = (8/pi^2) sin^2(m) Es/N0 at Es/N0 3 dB, m = 1.2 rad, N = 8 | not met in the design yet: no PM mode (known issue `loop_pm_snr_target`); the harness applies the demapper's M2M4 estimator to the carrier unit's output | `make test` (`loop_pm_snr_target`) |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 71 of 73 cover points hit in the release's run; the other 2 (a slip and a window cut in a status record) are hit by top_status_slip and top_status_win_cut under Verilator, in those tests' own coverage data, and the whole of `make coverage` has not been rerun since | `make coverage` |
 | Clock | 425 MHz at the slow corner | the full design meets it in static timing after synthesis, +474 ps in OpenSTA and +61 ps in the path report at the sign-off RTL | `make synth` |
-| Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | at the sign-off RTL ten units pass, ctl, acq and ldp at reduced sizes (`PNR_SMALL=1`); llr misses hold after two attempts, best -54.5 ps at BC and -62.6 ps at WC, with every net routed and setup met (known issue `pnr_llr_hold`); the top was not laid out | `make pnr` |
-| Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | all eleven routed units proved equal to the sign-off RTL; top_smoke and the reset check pass on the full-size netlist | `make equiv`, `make gates` |
+| Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | with each unit's clock insertion delay in its port delays (`syn/bdg_top.sdc`): fe, cap, dma and ldp (at reduced size, `PNR_SMALL=1`) pass, worst setup at WC +753.7, +257.7, +488.9 and +33.1 ps and worst hold at BC +0.4, +20.3, +6.6 and +12.2 ps, no router violation (fe and cap with their own figures, ldp with the smallest figure of the time, dma with that of an earlier layout); llr misses hold at BC by 12.8 ps after two attempts, every net routed and setup met (known issue `pnr_llr_hold`); a second ldp layout with its own figure missed hold at BC by 34.0 ps on outputs, because its clock tree came out 50 ps shorter than the first's (known issue `pnr_insertion_delay_drift`); ctl, acq, tim, pll, dmp and out were not laid out with these delays, because their changes for PM were not merged yet (their release layouts passed under the earlier delays); the top was not laid out | `make pnr` |
+| Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | the routed llr, fe, cap, dma and ldp of the layouts above proved equal to their RTL; at the release all eleven routed units were proved, and top_smoke and the reset check passed on the full-size netlist | `make equiv`, `make gates` |
 | Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay (windows of two ring laps, release checked against the replay), record order and the tail pointer bounded at 18, 27 and 22 clocks, exact ring reads at 16; all 10 planted faults fail their proofs; 17.2 min in the release's CI run, alongside `make test` | `make formal` |
 | Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 32 rows: 26 killed, 2 proved equivalent by eqy, 2 waived, 1 does not build, 1 line gone; 10.0 min with four jobs in the release's CI run | `make mutants` |
 
