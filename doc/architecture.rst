@@ -105,6 +105,34 @@ host ring travels back through the DMA, the output unit, the banks, the
 decoder, the LLR unit, the demapper and the loops to the replay, and stops at
 the ring, which absorbs it until it fills and then reports overrun.
 
+Residual-carrier PM
+-------------------
+
+A profile's carrier mode chooses, per burst, between the suppressed-carrier
+PSK above and residual-carrier PCM/PSK/PM, in which BPSK symbols on a
+square-wave subcarrier of N cycles per symbol (N from 1 to 16) phase-modulate
+a residual carrier. We treat a PM burst as a BPSK burst of chips, a chip being
+one subcarrier half-cycle and a symbol 2N chips, so the front end, the ring
+and the replay are unchanged and run at two samples per chip. The front end's
+FIR passes the residual carrier and the subcarrier's fundamental, which gives
+up 0.91 dB against a square-wave matched filter but keeps every unit at two
+samples per chip.
+
+Acquisition correlates against the preamble's chip pattern and searches in
+chips. Two timing hypotheses half a chip apart are in quadrature through the
+fundamental, so the detector adds the magnitudes of the two cells and takes
+the fraction of a chip from an arctangent of the signed neighbours. The
+timing loop tracks chips, which is the subcarrier loop. The carrier unit
+derotates every chip, sums each symbol's chips twice into a carrier arm and a
+data arm, tracks the residual carrier on the carrier arm with the same
+third-order loop and hands the data arm to the demapper as a BPSK symbol.
+Because acquisition can land a chip or two off, and the timing loop can slip
+a chip, the carrier unit also searches the grouping of chips into symbols over
+the preamble and again at every unique word, where a regrouping counts as a
+slip. Everything after the carrier unit sees PSK symbols, apart from the
+demapper, which aborts a PM burst whose header names a QPSK entry, and the
+status record, which carries the carrier mode.
+
 Descriptors and links
 ---------------------
 
@@ -132,6 +160,9 @@ Memories
    * - Corner turn
      - 4 banks of 16 x 1,024 x 36 bits
      - single port each
+   * - PM pair-cell hold (acquisition)
+     - 1,024 x 72 bits
+     - 1R1W
    * - LLR banks
      - 3 x 768 x 640 bits
      - 1R1W
