@@ -8,10 +8,12 @@ and carrier, decodes accumulate-repeat-jagged-accumulate LDPC codewords with a
 64-lane layered decoder, and writes frame and status records into two host
 rings over AXI4. Everything runs on one 425 MHz clock.
 
-This is release 1.0. Every feature of the specification is in, and the
-results below come from the release's runs. `dv/known_issues.list` lists the
-verification gaps and test-stimulus faults that remain, and
-`doc/signoff.rst` says what was run for the release and what was not.
+This is release 1.0 with one feature added since: residual-carrier PCM/PM
+reception with subcarrier tracking, chosen per burst by the receive profile.
+The results below come from the release's runs, apart from the PM rows and
+the rows that name a later run. `dv/known_issues.list` lists the
+verification gaps and design notes that remain, and `doc/signoff.rst` says what
+was run for sign-off and what was not.
 
 ```
             +----+   +-----+  replay  +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+
@@ -42,6 +44,11 @@ irq <-------+-----+  registers, schedule, time counter, modcod and code tables
   16,384 information bits)
 - Derandomizer, CRC-32, frame and status records, 128-bit AXI4 write DMA over
   two rings with up to eight bursts outstanding
+- Residual-carrier PCM/PSK/PM bursts, BPSK on a square-wave subcarrier of 1
+  to 16 cycles per symbol with a modulation index of 0.2 to 1.4 rad: chip-pattern
+  acquisition with pair-cell detection and arctangent chip timing, chip timing
+  as the subcarrier loop, residual-carrier tracking on the carrier arm, and a
+  chip-grouping search over the preamble and at every unique word
 
 ## Layout
 
@@ -99,9 +106,11 @@ requirements' targets are unchanged; a missed one is listed in
 | False alarms | at most 1% on noise-only windows | 0 of 200 under the simulator, 1 of 200 under Verilator | `make test` (`acq_false_alarm_target`) |
 | Carrier loop jitter | within 20% of the linearized prediction at Bn = 0.001, BPSK, 0 dB | 1.023 of the prediction under the simulator, 1.094 under Verilator (seed 11; earlier hand runs of seeds 12 and 13 gave 0.984 to 1.041) | `make test` (`loop_jitter_target`) |
 | Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 measured symbols of a 1,018,944-symbol burst (31 codewords of r12_k16384, BPSK) in the carrier loop harness, under both simulators (RMS phase error 1.098 and 1.100 of the prediction); at the top level the same burst at Es/N0 2 dB, with the residual carrier ramping from 0.0014 to 0.103 cycles per symbol, crossed the whole block under Verilator with no slip, locked, all 31 frames with parity and CRC ok as the model predicts and no overrun, status record read at clock 17,373,961 after 26 minutes on a shared machine | `make test` (`loop_ramp_target`), `make test-long` (`top_burst_1e6_symbols`) |
-| PM residual-carrier loop | RMS phase error within 20% of sqrt(Bn T / (cos^2(m) Es/N0)) = 0.059 rad at Bn T = 0.001, Es/N0 0 dB, m = 1.0 rad, N = 8 | not met in the design yet: the timing and carrier units have no PM mode (known issue `loop_pm_jitter_target`); the theory check runs the harness's stimulus and the carrier unit's loop equations in floating point: 0.0666 rad, 1.137 of the prediction | `make test` (`loop_pm_jitter_target`, `theory_pm_loop`) |
-| PM subcarrier and carrier hold | 1e5 symbols at Es/N0 0 dB, N = 8, m = 1.0 rad, Doppler ramp 1e-7 cycles/symbol^2, no cycle or chip slip | not met in the design yet: no PM mode (known issue `loop_pm_hold_target`); theory check: largest excursion 0.392 rad against 3.14 rad for a slip | `make test` (`loop_pm_hold_target`, `theory_pm_loop`) |
-| PM implementation loss | demapper's payload SNR within 0.5 dB of Es_f/N0 = (8/pi^2) sin^2(m) Es/N0 at Es/N0 3 dB, m = 1.2 rad, N = 8 | not met in the design yet: no PM mode (known issue `loop_pm_snr_target`); the harness applies the demapper's M2M4 estimator to the carrier unit's output | `make test` (`loop_pm_snr_target`) |
+| PM acquisition | N = 4, P = 1,024, m = 1.2 rad, Es_f/N0 -10 dB: detection at least 95% (a grouping still wrong after the carrier unit's search is a miss), RMS frequency error under 0.25 bin, false alarms at most 1%, 200 trials each | detection 198 of 200 under the simulator and 200 of 200 under Verilator, RMS frequency error 0.107 and 0.110 bin, false alarms 1 of 200 and 0 of 200 (Es_f/N0 = (8/pi^2) sin^2(m) Es/N0 throughout the PM rows) | `make test` (`acq_pm_detect_target`, `acq_pm_false_alarm_target`) |
+| PM residual-carrier loop | RMS phase error within 20% of sqrt(Bn T / (cos^2(m) Es/N0)) = 0.059 rad at Bn T = 0.001, Es/N0 0 dB, m = 1.0 rad, N = 8 | 0.934 of the prediction under the simulator, 1.131 under Verilator, over 1,512,192 chips; the NumPy check confirms the prediction and the loop gains | `make test` (`loop_pm_jitter_target`, `theory_pm_loop`) |
+| PM subcarrier and carrier hold | 1e5 symbols at Es/N0 0 dB, N = 8, m = 1.0 rad, Doppler ramp 1e-7 cycles/symbol^2, no cycle or chip slip | 100,512 symbols with no cycle or chip slip and lock held under both simulators (RMS phase error 1.062 and 1.068 of the prediction) | `make test` (`loop_pm_hold_target`) |
+| PM implementation loss | demapper's payload SNR within 0.5 dB of Es_f/N0 at Es/N0 3 dB, m = 1.2 rad, N = 8 | 1.23 dB under the simulator and 1.49 dB under Verilator for 1.48 dB, over 16,448 symbols; measured by the demapper's M2M4 estimator applied in the loop harness to the carrier unit's output, not by the demapper itself, which the harness does not hold | `make test` (`loop_pm_snr_target`) |
+| PM end to end | PM bursts at N = 1, 2, 8 and 16 decode with exact records, interleaved with PSK bursts | top_pm_n1, top_pm_n2, top_pm_n8, top_pm_n16, top_pm_mixed (PM and PSK back to back), top_pm_off_grid, top_pm_chip_slip, top_pm_qpsk_header, top_pm_rx_reset and top_pm_random pass under both simulators, every frame and status record checked against the model | `make test` |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches, and the test plan's cover points | 99.0% of lines, 98.6% of branches; 71 of 73 cover points hit in the release's run; the other 2 (a slip and a window cut in a status record) are hit by top_status_slip and top_status_win_cut under Verilator, in those tests' own coverage data, and the whole of `make coverage` has not been rerun since | `make coverage` |
 | Clock | 425 MHz at the slow corner | the full design meets it in static timing after synthesis, +474 ps in OpenSTA and +61 ps in the path report at the sign-off RTL | `make synth` |
