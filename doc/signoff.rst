@@ -562,3 +562,40 @@ We did not run the layout of the top, of ``bdg_ctl``, ``bdg_acq`` and
 with timing, top-level tests other than ``top_smoke`` on the release's
 netlist, or ``make model`` on the decoder pipeline model (the ring and bank
 model was run after the change to the capture ring's release).
+
+Residual-carrier PM mode
+------------------------
+
+The PM mode changed the RTL of ``bdg_ctl``, ``bdg_acq``, ``bdg_tim``,
+``bdg_pll``, ``bdg_dmp`` and ``bdg_out``. ``make synth`` of the full design
+ran on commit ``1a250b4``, whose synthesized RTL is that of the PM landing
+(later commits add checker assertions and tests only), with three threads on
+a machine shared with the tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Cells, registers, area
+     - 516,594 cells, 113,574 registers, 524,046 um² (release: 501,747,
+       111,259, 510,933 um²)
+   * - Synthesis estimate of the layout
+     - +275 ps, latest path in the acquisition unit's chip timing
+       (``u_acq/u_post.u_chip``, a 38-bit add)
+   * - Synthesis path report
+     - -27.8 ps (total -61.6 ps) on the timing unit's midpoint interpolator,
+       ``u_tim/u_mid.mu_pipe`` to ``u_tim/u_mid.s4_low_i``, a path the PM
+       mode did not change (release: +60.7 ps)
+   * - OpenSTA on the synthesized netlist
+     - +418.6 ps, no negative slack (release: +474 ps)
+
+The path report's miss is listed as ``synth_tim_midpoint_path``. The unit
+runs before the landing gave ``make synth SYNTH_UNIT=acq`` +396.5 ps and
+``make synth SYNTH_UNIT=pll`` +107.5 ps in the path report (+436 ps in
+OpenSTA), both at the slow corner.
+
+Not run for the PM mode: ``make pnr`` and ``make equiv`` of ``bdg_acq``,
+``bdg_pll``, ``bdg_ctl``, ``bdg_dmp`` and ``bdg_out``, ``make gates``, and
+``make model``. The layout of ``bdg_tim`` was started and is recorded below
+only if it finished.
