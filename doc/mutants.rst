@@ -166,6 +166,74 @@ such a partition to ABC's PDR engine through SymbiYosys, which proves it
 for every depth. A partition that either engine finds different fails the
 job.
 
+Faults caught by the checker
+----------------------------
+
+A fault that cannot reach the unit's ports can still break a rule that the
+unit's bound checker states. A failed assertion is a testbench verdict, so
+such a row is killed by the test that runs into it. Rows 34, 36 and 39 of
+the carrier unit are killed this way.
+
+In PM mode the carrier unit's arms (``bdg_pll_arms``) close a symbol one
+clock after its last derotated chip (``closed``), scale it in the next clock
+(``scaled_valid``) and hand it out one clock later (``arm_valid``). Their
+``busy`` flag is set while any of the three stages holds a symbol, and the
+unit waits for it before it sends END.
+
+.. list-table:: Rows of the PM arms
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Effect inside the arms
+   * - 34
+     - ``closed`` resets to 1
+     - a symbol without chips passes through the arms after reset
+   * - 36
+     - ``arm_valid`` resets to 1
+     - a symbol without chips leaves the arms in the first clock after reset
+   * - 39
+     - ``busy`` becomes ``closed && scaled_valid || arm_valid``
+     - the flag drops while a symbol is in the first two stages
+
+We found no way for these faults to reach the ports. Reset clears the
+burst settings, which selects PSK, and in PSK the output buffer takes the
+derotated symbol and ignores ``arm_valid``. The stray symbol of rows 34 and
+36 leaves the arms within three clocks of reset, and a START in that time
+clears the stages before PM is selected. In row 39 the drain also waits
+until every symbol taken in has reached the output buffer, which covers
+every symbol in the arms. This rests on reading the RTL, and no eqy job was
+written for these rows. The faults are hidden by state elsewhere in the unit
+(the cleared burst settings and the count of symbols taken in), which a
+partition between matched registers treats as free, and we did not try
+such a proof.
+
+The checker counts the PM symbols whose last chip has been derotated and
+that have not yet left the arms. The count is cleared at reset and at
+START. Two assertions follow from the rule that one symbol leaves per
+symbol (Symbol timing and carrier tracking, section Residual-carrier PM
+mode).
+
+.. list-table:: Checker assertions on the PM arms
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+     - Rows
+   * - ``a_pm_one_symbol_out``
+     - a symbol leaves the arms only while the count is not zero
+     - 36
+   * - ``a_pm_arms_busy``
+     - the arms are busy exactly while the count is not zero
+     - 34, 36, 39
+
+Rows 34 and 36 fail in the first clock after reset, so every test of the
+unit catches them. Row 39 fails in the clock after the first PM symbol
+closes. ``python3 scripts/mutants.py run --unit pll --jobs 2`` reported rows
+34 and 36 killed by ``pll_track`` and row 39 by ``pll_pm_track``, and no
+survivor among the unit's 8 rows. The test column of the three rows is
+unchanged, because no test was added.
+
 Results
 -------
 

@@ -34,5 +34,8 @@ bind bdg_pll bdg_pll_chk #(
     .group_offset  (group_offset),
     .pm_measured   (pm_measured),
     .measured      (measured),
-    .group_slip    (group_slip)
+    .group_slip    (group_slip),
+    .arm_close     (z_valid && pm && z_side.chip_last),
+    .arm_valid     (arm_valid),
+    .arms_busy     (arms_busy)
 );

@@ -38,7 +38,10 @@ module bdg_pll_chk
     input logic signed [2:0] group_offset,
     input logic        [1:0] pm_measured,
     input logic        [1:0] measured,
-    input logic              group_slip
+    input logic              group_slip,
+    input logic              arm_close,
+    input logic              arm_valid,
+    input logic              arms_busy
 );
 
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
@@ -112,5 +115,17 @@ module bdg_pll_chk
   assert property (@(posedge clk) disable iff (!rst_n) pm |-> measured == 2'd0);
   a_pm_slip_in_pm :
   assert property (@(posedge clk) disable iff (!rst_n) group_slip |-> pm);
+
+  // PM symbols past their last derotated chip and not yet out of the arms
+  logic [2:0] arm_symbols;
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) arm_symbols <= '0;
+    else arm_symbols <= arm_symbols + 3'(arm_close) - 3'(arm_valid);
+  end
+
+  a_pm_one_symbol_out :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> arm_symbols != '0);
+  a_pm_arms_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) arms_busy == (arm_symbols != '0));
 
 endmodule
