@@ -432,7 +432,7 @@ class bdg_top_env;
              trk.timing.rate, 2.0e-6 * real'(b.rate_error_ppm));
     void'(trk.snr_known(known_re, known_im, prof.preamble_len / 2, prof.preamble_len));
     e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
-    e.model_slips  = trk.slips;
+    e.model_slips = trk.slips;
     b.pre_esn0_db =
         realized_esn0(b, n0, skip, truth_index, prof.preamble_len / 2, prof.preamble_len);
     $display("model: burst %0d preamble SNR %.2f dB, sent %.2f dB over the same symbols",
