@@ -595,7 +595,29 @@ runs before the landing gave ``make synth SYNTH_UNIT=acq`` +396.5 ps and
 ``make synth SYNTH_UNIT=pll`` +107.5 ps in the path report (+436 ps in
 OpenSTA), both at the slow corner.
 
+``make pnr PNR_UNIT=tim`` on the same commit, with three threads, took the
+default port figure of the constraints (80 ps at BC, 140 ps at WC, below its
+own tree, whose flip-flops see the clock from 88.2 ps at BC and 151.9 ps at
+WC):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Setup WC / BC
+     - Hold WC / BC
+     - Router
+   * - ``bdg_tim``
+     - 34,829
+     - +354.2 / +733.5 ps
+     - +22.6 / +20.1 ps
+     - no violation, every net routed
+
+``make equiv EQUIV_UNITS=tim`` then proved the routed ``bdg_tim`` equal to
+its RTL (proof 54 s, 74 s in all, with the reference's x as don't-care).
+
 Not run for the PM mode: ``make pnr`` and ``make equiv`` of ``bdg_acq``,
-``bdg_pll``, ``bdg_ctl``, ``bdg_dmp`` and ``bdg_out``, ``make gates``, and
-``make model``. The layout of ``bdg_tim`` was started and is recorded below
-only if it finished.
+``bdg_pll``, ``bdg_ctl``, ``bdg_dmp`` and ``bdg_out`` (the layout of
+``bdg_pll`` was started and stopped to keep the machine free for the CI
+time measurement), ``make gates``, and ``make model``.
