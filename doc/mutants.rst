@@ -180,6 +180,44 @@ such a partition to ABC's PDR engine through SymbiYosys, which proves it
 for every depth. A partition that either engine finds different fails the
 job.
 
+Open survivors
+--------------
+
+Rows 41 and 45 survive their tests and have neither a killing test nor a
+proof, so ``make mutants`` fails on the acquisition unit until they are
+settled. Both look equivalent at the unit's ports for the reasons below, but
+these are arguments on paper, not proofs, and neither row is waived.
+
+Row 41 (``bdg_acq_mag``)
+  The fault narrows the earlier cell's magnitude to 35 bits in the pair sum
+  M2 (Residual-carrier PM mode, Pair cells, in the Acquisition
+  specification). The sum changes only when that magnitude reaches 2^35,
+  which needs both rails of the earlier cell at -131,072. We found no input
+  that gets there. With an even L a PM segment holds as many chips of each
+  sign, so each rail of a segment sum lies within L/2 x 4,095, at most
+  131,040 (an odd L gives less), and a segment sum is at most 185,319 long.
+  The FFT stages lengthen a value only through rounding (at most 0.71 per
+  stage) and through the twiddle table, whose rounded pairs are at most
+  1 + 4.2e-5 long (four twiddle stages at N = 1,024). That bounds every FFT
+  output at 185,360 against the 185,364 (131,072 x sqrt(2)) that both rails
+  at -131,072 need. The hold buffer is written in PM mode only, so the
+  -131,072 segment sums of PSK mode never reach it. If this is right, no
+  test can kill the row. An eqy job on ``bdg_acq_mag`` alone cannot prove
+  it either, because the hold buffer's read data is a free value there and
+  the range argument runs through the lanes and the FFT.
+
+Row 45 (``bdg_acq_mag``)
+  The fault sets ``cell_early_larger`` to 0 instead of 1 outside PM mode.
+  The detector uses the flag only in ``centre_late = pm_mode &&
+  !peak.early_larger``, so a PSK result cannot change. A PM job could only
+  see a flag left in ``peak`` by an earlier PSK job, and it never does,
+  because the job's start clears ``peak_valid``, bin 0 is searched in every
+  frame and the first merge of the job then overwrites ``peak`` with a PM
+  cell. An eqy job does not follow this. After a PSK job the register
+  ``peak.early_larger`` differs between the two sides, so its partition is
+  not equivalent, and the reason it is overwritten lies in the job sequence
+  of ``bdg_acq``, which the induction depth does not reach.
+
 Results
 -------
 
