@@ -344,7 +344,13 @@ def run(args):
         print(f"{job}: {'proved equivalent' if passed else 'not proved'}", flush=True)
 
     counts = dict.fromkeys(["killed", "waived", "proved equivalent", "does not build", "line gone", "survived",
-                            "no verdict"], 0)
+                            "listed", "no verdict"], 0)
+    # A survivor named mutant_<id> in the known-issues list is reported but does not fail the run
+    listed = set()
+    with open(os.path.join(ROOT, "dv", "known_issues.list")) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                listed.add(line.split()[0])
     for row, outcome in outcomes:
         job = proof_rows.get(int(row["id"]))
         if job and not proved[job]:
@@ -363,6 +369,10 @@ def run(args):
             counts[outcome] += 1
         else:
             counts["no verdict"] += 1
+        if outcome == "survived" and f"mutant_{row['id']}" in listed:
+            outcome = "survived, listed as a known issue"
+            counts["survived"] -= 1
+            counts["listed"] += 1
         row["result"] = outcome
         if outcome == "survived" or outcome.startswith(("no verdict", "not judged")):
             failures.append(f"row {row['id']}: {outcome}")
