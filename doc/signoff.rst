@@ -617,6 +617,13 @@ WC):
 ``make equiv EQUIV_UNITS=tim`` then proved the routed ``bdg_tim`` equal to
 its RTL (proof 54 s, 74 s in all, with the reference's x as don't-care).
 
+``bash .ci/run`` on a clean clone of ``d778b4a``, the last commit of the
+PM landing with RTL, tests or scripts, passed in 1,397 s with an empty home
+folder on eight cores with nothing else running: 370 test runs passed with
+none failing, 98.9% of lines and 98.4% of branches, 81 of 81 cover points,
+every formal task and planted fault, and 46 mutant rows with two survivors
+listed as known issues.
+
 Not run for the PM mode: ``make pnr`` and ``make equiv`` of ``bdg_acq``,
 ``bdg_pll``, ``bdg_ctl``, ``bdg_dmp`` and ``bdg_out`` (the layout of
 ``bdg_pll`` was started and stopped to keep the machine free for the CI

@@ -89,10 +89,10 @@ by side: `make test` and then `make coverage`, and `make lint`, `make elab`,
 `make formal` and `make mutants`. `make test` builds the Verilator models with
 coverage, so `make coverage` reruns only the tests whose data is missing or
 stale. A step may fail only if it is named in `dv/known_issues.list`.
-`tools/README.rst` says which tool runs each step. On eight cores with nothing else running, `bash .ci/run` on a clean clone
-with an empty home folder took 1,397 s (23 min): test 1,380 s, coverage
-14 s, lint 22 s, elab 1 s, formal 493 s and mutants 765 s, the last four in
-the second lane.
+`tools/README.rst` says which tool runs each step. On eight cores with
+nothing else running, `bash .ci/run` on a clean clone of `d778b4a` with an
+empty home folder took 1,397 s (23 min): test 1,380 s and coverage 14 s in
+one lane, lint 22 s, elab 1 s, formal 493 s and mutants 765 s in the other.
 
 ## Results
 
