@@ -595,27 +595,51 @@ runs before the landing gave ``make synth SYNTH_UNIT=acq`` +396.5 ps and
 ``make synth SYNTH_UNIT=pll`` +107.5 ps in the path report (+436 ps in
 OpenSTA), both at the slow corner.
 
-``make pnr PNR_UNIT=tim`` on the same commit, with three threads, took the
-default port figure of the constraints (80 ps at BC, 140 ps at WC, below its
-own tree, whose flip-flops see the clock from 88.2 ps at BC and 151.9 ps at
-WC):
+``make pnr`` on the same commit, with three threads a unit, took the default
+port figure of the constraints (80 ps at BC, 140 ps at WC) for these units,
+each below the unit's own tree, whose first flip-flops see the clock from the
+latency given in the table:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
+     - Clock latency BC / WC
      - Setup WC / BC
      - Hold WC / BC
      - Router
+     - ``make equiv``
    * - ``bdg_tim``
      - 34,829
+     - 88.2 / 151.9 ps
      - +354.2 / +733.5 ps
      - +22.6 / +20.1 ps
      - no violation, every net routed
+     - equivalent, proof 54 s
+   * - ``bdg_pll``
+     - 44,656
+     - 107.1 / 174.9 ps
+     - +458.1 / +733.5 ps
+     - +44.0 / +23.6 ps
+     - no violation, every net routed
+     - equivalent, proof 52 s
+   * - ``bdg_dmp``
+     - 30,963
+     - 88.5 / 148.6 ps
+     - +368.1 / +685.9 ps
+     - +18.6 / +17.3 ps
+     - no violation, every net routed
+     - equivalent, proof 38 s
+   * - ``bdg_out``
+     - 25,845
+     - 85.8 / 145.1 ps
+     - +553.6 / +768.1 ps
+     - +21.1 / +21.6 ps
+     - no violation, every net routed
+     - equivalent, proof 13 s
 
-``make equiv EQUIV_UNITS=tim`` then proved the routed ``bdg_tim`` equal to
-its RTL (proof 54 s, 74 s in all, with the reference's x as don't-care).
+The proofs take the reference's x as don't-care, as for the release.
 
 ``bash .ci/run`` on a clean clone of ``d778b4a``, the last commit of the
 PM landing with RTL, tests or scripts, passed in 1,397 s with an empty home
@@ -624,7 +648,6 @@ none failing, 98.9% of lines and 98.4% of branches, 81 of 81 cover points,
 every formal task and planted fault, and 46 mutant rows with two survivors
 listed as known issues.
 
-Not run for the PM mode: ``make pnr`` and ``make equiv`` of ``bdg_acq``,
-``bdg_pll``, ``bdg_ctl``, ``bdg_dmp`` and ``bdg_out`` (the layout of
-``bdg_pll`` was started and stopped to keep the machine free for the CI
-time measurement), ``make gates``, and ``make model``.
+Not run for the PM mode: ``make pnr`` and ``make equiv`` of ``bdg_acq`` and
+``bdg_ctl`` (both started at reduced sizes after the CI run and recorded
+here only if they finished), ``make gates``, and ``make model``.
