@@ -638,6 +638,20 @@ latency given in the table:
      - +21.1 / +21.6 ps
      - no violation, every net routed
      - equivalent, proof 13 s
+   * - ``bdg_acq`` (``MAX_FFT=64``)
+     - 74,747
+     - 145.2 / 242.5 ps
+     - +420.1 / +732.8 ps
+     - +58.9 / +9.4 ps
+     - no violation, every net routed
+     - equivalent, proof 33 s
+   * - ``bdg_ctl`` (``CODE_TABLE_DEPTH=256``)
+     - 99,544
+     - 154.7 / 263.6 ps
+     - +420.9 / +722.8 ps
+     - +54.4 / +21.7 ps
+     - no violation, every net routed
+     - equivalent, proof 59 s
 
 The proofs take the reference's x as don't-care, as for the release.
 
@@ -648,6 +662,6 @@ none failing, 98.9% of lines and 98.4% of branches, 81 of 81 cover points,
 every formal task and planted fault, and 46 mutant rows with two survivors
 listed as known issues.
 
-Not run for the PM mode: ``make pnr`` and ``make equiv`` of ``bdg_acq`` and
-``bdg_ctl`` (both started at reduced sizes after the CI run and recorded
-here only if they finished), ``make gates``, and ``make model``.
+Not run for the PM mode: ``make gates``, ``make model``, and layouts with
+the per-unit figures that the constraints now hold for ``bdg_ldp``,
+``bdg_llr``, ``bdg_fe`` and ``bdg_dma`` (see ``pnr_insertion_delay_drift``).
