@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/acq.f
+dv/acq/bdg_acq_mag_tb.sv
