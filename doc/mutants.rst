@@ -83,6 +83,9 @@ options below can also be set for ``make mutants`` through the environment.
    * - ``--unit U``
      -
      - only the rows of unit U (repeatable)
+   * - ``--row N``
+     -
+     - only row N of the table (repeatable)
 
 .. list-table:: Results of a row
    :header-rows: 1
@@ -248,33 +251,60 @@ closes. ``python3 scripts/mutants.py run --unit pll --jobs 2`` reported rows
 survivor among the unit's 8 rows. The test column of the three rows is
 unchanged, because no test was added.
 
-Open survivors
---------------
+Faults at the edge of a module's range
+--------------------------------------
 
-Rows 41 and 45 survive their tests and have neither a killing test nor a
-proof. They stand in the known-issues list as ``mutant_41`` and
-``mutant_45``, and ``scripts/mutants.py run`` reports a survivor listed under
-its row's name as "survived, listed as a known issue" without failing the
-target. Any other survivor still fails it. Both look equivalent at the unit's ports for the reasons below, but
-these are arguments on paper, not proofs, and neither row is waived.
+A fault can be out of reach through the unit and still change a module's
+output for an input that the module's ports allow. Such a row is killed by a
+test of the module on its own, driven over its whole input range.
 
 Row 41 (``bdg_acq_mag``)
   The fault narrows the earlier cell's magnitude to 35 bits in the pair sum
-  M2 (Residual-carrier PM mode, Pair cells, in the Acquisition
-  specification). The sum changes only when that magnitude reaches 2^35,
-  which needs both rails of the earlier cell at -131,072. We found no input
-  that gets there. With an even L a PM segment holds as many chips of each
-  sign, so each rail of a segment sum lies within L/2 x 4,095, at most
-  131,040 (an odd L gives less), and a segment sum is at most 185,319 long.
-  The FFT stages lengthen a value only through rounding (at most 0.71 per
-  stage) and through the twiddle table, whose rounded pairs are at most
-  1 + 4.2e-5 long (four twiddle stages at N = 1,024). That bounds every FFT
-  output at 185,360 against the 185,364 (131,072 x sqrt(2)) that both rails
-  at -131,072 need. The hold buffer is written in PM mode only, so the
-  -131,072 segment sums of PSK mode never reach it. If this is right, no
-  test can kill the row. An eqy job on ``bdg_acq_mag`` alone cannot prove
-  it either, because the hold buffer's read data is a free value there and
-  the range argument runs through the lanes and the FFT.
+  M2 (Acquisition, Residual-carrier PM mode, Pair cells). The magnitude
+  reaches 2^35 only when both rails of the earlier cell are at -131,072, and
+  the narrowed sum then drops that 2^35. ``acq_mag_rails`` drives the
+  magnitude stage alone with FFT words from its port range and checks every
+  output against a reference written from the specification (the cell
+  magnitude, M2 with its clamp, the larger cell of the pair, both data
+  words, bins, bin limit and frame ends, and that no cell is lost or
+  added). In its first PM job one frame cycles through eight corner words
+  (both rails at -131,072 or at +131,071, zero, one rail at an extreme) in
+  delivery order and the next frame holds each corner for eight cells in a
+  row, so at N = 64 every corner meets every other as the earlier and as the
+  later cell. Pairs of frames with every rail at -131,072 follow, also
+  across a pass boundary, where the clamp gives 2^36 - 1.
+  ``python3 scripts/mutants.py run --row 41 --record --jobs 2`` reported the
+  row killed by ``acq_mag_rails``, after the clean tree had passed the row's
+  23 tests. The other 22 tests, which run the whole unit, also pass on the
+  fault under the simulator.
+
+  Note that the corner is not reached through the unit's FFT. With an even
+  L a PM segment holds as many chips of each sign, so each rail of a segment
+  sum lies within L/2 x 4,095, at most 131,040 (an odd L gives less), and a
+  segment sum is at most 185,319 long. The FFT stages lengthen a value only
+  through rounding (at most 0.71 per stage) and through the twiddle table,
+  whose rounded pairs are at most 1 + 4.2e-5 long (four twiddle stages at
+  N = 1,024). That bounds every FFT output at 185,360 against the 185,364
+  (131,072 x sqrt(2)) that both rails at -131,072 need. The hold buffer is
+  written in PM mode only, so the -131,072 segment sums of PSK mode never
+  reach it. By this argument, which was worked out on paper and not proved,
+  no test of the whole unit can kill the row.
+
+  As a check that the test sees the clamp at all, the same line was also
+  changed, on a copy and outside the table, to wrap the sum at 36 bits,
+  which drops the clamp. This is a deliberate test fault like the rows.
+  ``acq_mag_rails`` failed on that copy under the simulator and under
+  Verilator, at the first pair of cells with every rail at -131,072.
+
+Open survivors
+--------------
+
+Row 45 survives its tests and has neither a killing test nor a proof. It
+stands in the known-issues list as ``mutant_45``, and ``scripts/mutants.py
+run`` reports a survivor listed under its row's name as "survived, listed as
+a known issue" without failing the target. Any other survivor still fails
+it. The row looks equivalent at the unit's ports for the reasons below, but
+this is an argument on paper, not a proof, and the row is not waived.
 
 Row 45 (``bdg_acq_mag``)
   The fault sets ``cell_early_larger`` to 0 instead of 1 outside PM mode.

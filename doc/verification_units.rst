@@ -531,6 +531,50 @@ pair-cell energy to vary by less than 0.5 dB over the offsets.
    * - acq_pm_detect_target, acq_pm_false_alarm_target
      - The feature's acquisition check, 200 trials each (see below).
 
+Magnitude stage
+~~~~~~~~~~~~~~~
+
+``acq_mag_rails`` tests ``bdg_acq_mag`` on its own, because its port range
+holds FFT words that the unit's FFT never produces, such as both rails at
+-131,072. The testbench runs PSK and PM jobs, each started by ``clear``, at
+FFT sizes from 64 to 1,024 and bin limits from 0 to 1,023, with a pause
+after every few frames as between passes and, in some jobs, random gaps in
+the stream. The words are random, small, or corners of the rail range (both
+rails at -131,072 or at +131,071, zero, one rail at an extreme). Fixed jobs
+pair every corner with every other in PM mode and repeat frames with every
+rail at -131,072, where M2 is clamped. Eight random jobs follow.
+
+The expected values come from the Acquisition specification. Cell t of a
+frame has bin bitrev_m(t) and is searched when abs(bs) <= B. In PSK mode it
+carries M and its own word. In PM mode the first frame after ``clear`` gives
+no cell, and every later frame gives the pair cell of the previous and the
+current hypothesis, with M2 and its clamp and the flag M(h) >= M(h + 1) that
+picks the centre cell for the chip timing. The pair is kept across pauses.
+The specification does not describe the stage's own ports, so the meaning
+of some of them is taken from their names and their use in the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Expected
+   * - ``cell_valid``
+     - one cell for every expected cell, in order
+   * - ``cell_data``
+     - the word of hypothesis h (in PSK mode the cell's own word)
+   * - ``cell_data_late``
+     - the word of hypothesis h + 1, checked in PM mode only
+   * - ``cell_early_larger``
+     - M(h) >= M(h + 1), checked in PM mode only
+   * - ``cell_end``
+     - set on the last cell of every frame
+   * - ``busy``
+     - high in every clock in which a cell is still due, low once the stage
+       is empty
+
+A cell that is still due 4,000 clocks after the last one stops the test
+with a watchdog error. A reset during a job is not tested at this level.
+
 PM acquisition check
 ~~~~~~~~~~~~~~~~~~~~
 
