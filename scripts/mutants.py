@@ -304,7 +304,7 @@ def run_clean(tests, build, number):
 
 
 def prove(job, build):
-    """An equivalence proof of formal/mutants/; passes only on the proof script's own verdict."""
+    """An equivalence proof of formal/mutants/ (eqy or SymbiYosys); passes only on the proof script's own verdict."""
     result = subprocess.run([sys.executable, os.path.join(PROOFS, "run.py"), "--build", os.path.join(build, "formal"),
                              job], stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
     text = result.stdout.decode(errors="replace")
@@ -317,9 +317,11 @@ def run(args):
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
     rows = read_table()
-    selected = [row for row in rows if not args.unit or row["unit"] in args.unit]
+    selected = [row for row in rows if (not args.unit or row["unit"] in args.unit)
+                and (not args.row or int(row["id"]) in args.row)]
     numbers = {int(row["id"]) for row in rows}
-    jobs = sorted(os.path.basename(path) for path in glob.glob(os.path.join(PROOFS, "m*.eqy")))
+    jobs = sorted(os.path.basename(path) for pattern in ("m*.eqy", "m*.sby")
+                  for path in glob.glob(os.path.join(PROOFS, pattern)))
     proof_rows = {int(re.search(r"\d+", job).group()): job for job in jobs}
     failures = []
     for number in sorted(set(proof_rows) - numbers):
@@ -401,6 +403,7 @@ def main():
     draw_parser.add_argument("--since", help="draw only from RTL lines added or changed since this commit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", action="append")
+    run_parser.add_argument("--row", action="append", type=int, help="only this row of the table (repeatable)")
     run_parser.add_argument("--record", action="store_true", default=os.environ.get("MUTANT_RECORD") == "1")
     run_parser.add_argument("--jobs", type=int,
                             default=int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2))))

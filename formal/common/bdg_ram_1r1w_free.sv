@@ -1,6 +1,7 @@
 // Formal stand-in for the two-port RAM wrapper. Read data is left undriven,
-// so the solver picks any value on every read. The proofs that use it are
-// about pointers and handshakes, never about the data.
+// so the solver picks any value on every read. Most proofs that use it are
+// about pointers and handshakes, never about the data. The row 45 miter of
+// formal/mutants ties the read data of its two sides together instead.
 module bdg_ram_1r1w #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32
