@@ -44,6 +44,10 @@ bind bdg_acq bdg_acq_chk #(
     .angle_fits(u_post.u_chip.fits),
     .divisions_done(u_post.div_t_done && u_post.div_f_done),
     .chip_done(u_post.u_chip.done),
+    .fft_log2(fft_log2),
+    .post_active(state == ACQ_POST),
+    .det_done(det_done),
+    .peak_valid(u_det.peak_valid),
     .delay_en({
       u_fft.g_stage[5].u_stage.u_delay.en,
       u_fft.g_stage[4].u_stage.u_delay.en,

@@ -48,6 +48,10 @@ module bdg_acq_chk
     input logic                angle_fits,
     input logic                divisions_done,
     input logic                chip_done,
+    input logic [         3:0] fft_log2,
+    input logic                post_active,
+    input logic                det_done,
+    input logic                peak_valid,
 
     // Delay lines of the first six FFT stages, which every size has
     input logic [5:0]             delay_en,
@@ -189,6 +193,27 @@ module bdg_acq_chk
   // The normalized values fit the CORDIC when it starts
   a_chip_fits :
   assert property (@(posedge clk) disable iff (!rst_n) angle_start |-> angle_fits);
+
+  // The job's settings hold from the latch until the result is taken, and
+  // the clamp keeps the FFT size inside the supported range. Both test the
+  // sampled rst_n as well, because disable iff sees the new rst_n in the
+  // clock that leaves reset, while job_ready is still low and no job is held.
+  a_job_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !job_ready |=> $stable(
+      pm_mode
+  ) && $stable(
+      fft_log2
+  ));
+
+  a_fft_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && !job_ready |-> fft_log2 >= 4'd6 && int'(fft_log2) <= MAX_LOG2);
+
+  // PM: the end-of-job arithmetic and the chip timing read the detector's
+  // peak only once it is final and holds a merged cell
+  a_pm_peak_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pm_mode && post_active |-> det_done && peak_valid);
 
   // Chip timing ends before the divisions, so PM adds no clock to the final arithmetic
   a_chip_in_time :
