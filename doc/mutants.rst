@@ -62,7 +62,7 @@ error, a crash without such a verdict and the runner's wall-clock limit give
 "no verdict" instead, which fails the target.
 
 The copies go to ``build/mutants/`` and the script runs half as many jobs as
-the machine has cores. Every job is one simulator or one eqy run. The
+the machine has cores. Every job is one simulator run or one proof. The
 options below can also be set for ``make mutants`` through the environment.
 
 .. list-table:: Options of ``scripts/mutants.py run``
@@ -83,6 +83,9 @@ options below can also be set for ``make mutants`` through the environment.
    * - ``--unit U``
      -
      - only the rows of unit U (repeatable)
+   * - ``--row N``
+     -
+     - only row N of the table (repeatable)
 
 .. list-table:: Results of a row
    :header-rows: 1
@@ -95,7 +98,7 @@ options below can also be set for ``make mutants`` through the environment.
      - *test* failed with a testbench verdict
      - passes
    * - survived, proved equivalent by *job*
-     - every test passed, and the eqy job proves the copy equal to the design
+     - every test passed, and the proof job shows the copy equal to the design
      - passes
    * - survived, waived
      - every test passed, and the row carries a written reason
@@ -110,7 +113,7 @@ options below can also be set for ``make mutants`` through the environment.
      - the row could not be decided
      - fails
 
-The target also fails when an eqy job does not end with the designs proved
+The target also fails when a proof job does not end with the designs proved
 equivalent, when a job proves a killed row equivalent (one of the two is
 then wrong), or when more than two rows of the table carry a waiver.
 
@@ -119,13 +122,22 @@ Equivalent faults
 
 A survivor gets a new test written from the specification, or a proof that
 the fault cannot change anything seen at the unit's ports. The proofs are
-eqy jobs in ``formal/mutants/``, one per row (``m019.eqy``).
-``formal/mutants/run.py`` writes the row's file as it is (``gold.sv``) and
-with the row applied (``gate.sv``), lists the unit's other sources and runs
-eqy. A job passes only when eqy exits cleanly and reports the designs
-equivalent. Each job runs both sides through the same script, and eqy
-proves every partition between matched registers and memories by induction
-with the ``sat`` strategy.
+jobs in ``formal/mutants/``, one per row, either for eqy (``m019.eqy``) or,
+where the two sides do not keep matching registers, for SymbiYosys
+(``m045.sby``). ``formal/mutants/run.py`` writes the row's file as it is
+(``gold.sv``) and with the row applied (``gate.sv``) and runs the job.
+
+For an eqy job the script also lists the unit's other sources. Each eqy job
+runs both sides through the same script, and eqy proves every partition
+between matched registers and memories by induction with the ``sat``
+strategy. A job passes only when eqy exits cleanly and reports the designs
+equivalent.
+
+A SymbiYosys job is a miter that holds both copies in one design, so the
+script adds ``_gate`` to the module names of ``gate.sv``. The job passes only
+when SymbiYosys exits cleanly with the proof passed. With ``--fault OLD NEW``
+the script applies that line change instead of the row and passes only when
+the job finds a counterexample, which is how a control fault is run.
 
 Row 19 (``bdg_acq_fft_stage``)
   The stage halves each butterfly output with ``R(x) = sat18((x + 1) >> 1)``
@@ -157,9 +169,9 @@ Row 30 (``bdg_acq``)
   gives equal submodule inputs and equal ports for any sequence, which is
   the whole unit's equivalence.
 
-Both proofs hold at the shipped sizes only. The reduced sizes of the formal
-and layout builds (``MAX_FFT`` of 64) were not proved, although the argument
-above does not depend on the size.
+The proofs of rows 19 and 30 hold at the shipped sizes only. The reduced
+sizes of the formal and layout builds (``MAX_FFT`` of 64) were not proved,
+although the argument above does not depend on the size.
 
 A proof that cannot fail would prove nothing, so each job was also run,
 outside the target, on a fault that does change the output. For row 19 the
@@ -175,10 +187,115 @@ in two parts on one work folder).
 
 A few wide partitions of the whole unit without black boxes (the lanes' segment select) keep
 Yosys's SAT solver busy for many minutes although both sides hold the same
-logic. Both jobs therefore stop the SAT strategy after 20 seconds and hand
+logic. Both eqy jobs therefore stop the SAT strategy after 20 seconds and hand
 such a partition to ABC's PDR engine through SymbiYosys, which proves it
 for every depth. A partition that either engine finds different fails the
 job.
+
+Row 45, the early flag of a PM pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In PM mode the magnitude stage (``bdg_acq_mag``) tells the detector which
+cell of a pair is the larger (``cell_early_larger``). Outside PM mode the flag
+means nothing and the stage drives it to 1. Row 45 drives it to 0 there. The
+detector copies the flag into its frame maximum, its waiting candidate and
+its peak, and reads it only in ``centre_late = pm_mode && !peak.early_larger``,
+which picks the peak value and the chip timing cells. A PSK result cannot
+change, but after a PSK job the register ``peak.early_larger`` differs
+between the two copies. An eqy job matches that register and finds its
+partition not equivalent, because the reason the old flag never reaches a PM
+result lies in the job sequence.
+
+``m045.sby`` is a miter of the magnitude stage and the detector, wired as in
+``bdg_acq`` at the shipped sizes (``MAX_LOG2`` 10, ``RAIL_W`` 18), once with
+``gold.sv`` and once with ``gate.sv`` (harness ``m045_side.sv`` and
+``m045_miter.sv``). Both sides share every input, which is free in every
+clock: the clear, ``pm_mode``, ``fft_log2``, ``bin_limit``, the FFT output and
+``finish``. The RAMs (the stage's hold buffer and the detector's magnitude
+buffer) are the formal stand-in with free read data, and the job's script
+ties the gate side's read data to the gold side's. The miter asserts that the
+two sides' RAMs see the same read and write ports in every clock, so the
+shared data stands for two real RAMs with the same contents.
+
+We call the clocks since the last clear or reset in which ``pm_mode`` has
+been high in every clock a PM run. A PM run is the only place where the
+detector reads the flag. The miter asserts the following.
+
+.. list-table:: Assertions of ``m045.sby``
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Group
+     - Assertion
+   * - same state
+     - every register of both units is equal on the two sides, except the
+       three early flags of the detector
+   * - RAM ports
+     - both RAMs of each side see the same ports as on the other side
+   * - frame order
+     - in a PM run, the first cell that reaches the detector after the clear
+       and after every frame end is bin 0, which every FFT size searches, so
+       the detector's frame maximum is written before it is used
+   * - early flags
+     - in a PM run, each early flag is equal while its holder is valid
+       (``frame_max_valid``, ``wait_valid``, ``peak_valid``)
+   * - stage outputs
+     - every output is equal, ``cell_early_larger`` only in PM mode
+   * - detector outputs
+     - every output is equal, and ``peak_re``, ``peak_im``, ``chip_hyp``,
+       ``chip_centre``, ``chip_early`` and ``chip_late`` only outside PM mode
+       or in a PM run once ``peak_valid`` is set
+
+The frame order takes nine assertions on the stage's pipeline registers,
+the detector's ``frame_max_valid`` and two flags of the harness, which
+record whether the last cell that left stage 3, or reached the detector,
+ended a frame. SymbiYosys proves every assertion by k-induction at depth 1
+with smtbmc and Yices, so each holds in every reachable state of the miter.
+It took 84 s in the run of rows 19, 30 and 45 given under Results. The job
+makes these assumptions.
+
+.. list-table:: Assumptions of ``m045.sby``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption
+     - Why it holds
+   * - ``fft_log2`` is never 0
+     - ``bdg_acq`` clamps the size to 64 to 1,024 points (Acquisition
+       specification, Settings), and the checker assertion ``a_fft_size``
+       states it
+   * - both sides start in the same state, RAM contents included
+     - the two copies are the same hardware apart from the row
+   * - the gate side's RAM read data is the gold side's
+     - the RAM ports are asserted equal, and the contents start equal
+
+The miter stops at the detector's outputs, and the step to the unit's ports
+rests on the RTL and on checker assertions, not on the formal job. In
+``bdg_acq`` the peak value and the chip timing cells go only to
+``bdg_acq_post``, which reads them in the state ``ACQ_POST`` (the CORDIC's
+start and the chip timing unit's first two states) and keeps its results in
+registers. Two more assertions of the unit's checker, ``a_job_steady`` and
+``a_pm_peak_final``, state that ``pm_mode`` and ``fft_log2`` do not change
+while a job is held (from its latch past the detector's clear to its
+result), and that in PM mode the unit is in ``ACQ_POST`` only while the
+detector is done and holds a peak. At every such read the unit is therefore
+either in PSK mode or in a PM run with a peak, where the miter shows the
+read values equal. Every simulation of the unit runs these assertions. The
+22 tests of the row's list passed with them under the simulator and under
+Verilator.
+
+The control fault changes the PM branch of the same ``always_comb``
+(``cell_early_larger = early_larger4;`` to ``cell_early_larger = 1'b0;``)::
+
+    python3 formal/mutants/run.py --build build/formal_controls \
+      --fault "cell_early_larger = early_larger4;" "cell_early_larger = 1'b0;" m045.sby
+
+The base case fails at step 0 on the stage's output assertion, after 4 s,
+and the script prints "control fault rejected". As a check that the miter sees the
+old flag at all, the job was also run once, outside the target, with the
+condition dropped from the assertions on the peak value and chip timing
+cells and SymbiYosys in BMC mode at depth 20. It found a counterexample at
+step 2, a PSK peak that is still held when ``pm_mode`` rises.
 
 Faults caught by the checker
 ----------------------------
@@ -251,12 +368,13 @@ unchanged, because no test was added.
 Open survivors
 --------------
 
-Rows 41 and 45 survive their tests and have neither a killing test nor a
-proof. They stand in the known-issues list as ``mutant_41`` and
-``mutant_45``, and ``scripts/mutants.py run`` reports a survivor listed under
-its row's name as "survived, listed as a known issue" without failing the
-target. Any other survivor still fails it. Both look equivalent at the unit's ports for the reasons below, but
-these are arguments on paper, not proofs, and neither row is waived.
+Row 41 survives its tests and has neither a killing test nor a proof. It
+stands in the known-issues list as ``mutant_41``, and
+``scripts/mutants.py run`` reports a survivor listed under its row's name as
+"survived, listed as a known issue" without failing the target. Any other
+survivor still fails it. The row looks equivalent at the unit's ports for
+the reasons below, but this is an argument on paper, not a proof, and the
+row is not waived.
 
 Row 41 (``bdg_acq_mag``)
   The fault narrows the earlier cell's magnitude to 35 bits in the pair sum
@@ -275,18 +393,6 @@ Row 41 (``bdg_acq_mag``)
   test can kill the row. An eqy job on ``bdg_acq_mag`` alone cannot prove
   it either, because the hold buffer's read data is a free value there and
   the range argument runs through the lanes and the FFT.
-
-Row 45 (``bdg_acq_mag``)
-  The fault sets ``cell_early_larger`` to 0 instead of 1 outside PM mode.
-  The detector uses the flag only in ``centre_late = pm_mode &&
-  !peak.early_larger``, so a PSK result cannot change. A PM job could only
-  see a flag left in ``peak`` by an earlier PSK job, and it never does,
-  because the job's start clears ``peak_valid``, bin 0 is searched in every
-  frame and the first merge of the job then overwrites ``peak`` with a PM
-  cell. An eqy job does not follow this. After a PSK job the register
-  ``peak.early_larger`` differs between the two sides, so its partition is
-  not equivalent, and the reason it is overwritten lies in the job sequence
-  of ``bdg_acq``, which the induction depth does not reach.
 
 Results
 -------
@@ -322,3 +428,10 @@ The recorded run (``MUTANT_RECORD=1 MUTANT_JOBS=6 make mutants``) took
 4.9 minutes for the 32 rows and the two proofs, with six jobs on a shared
 eight-core machine, and exited with 0. ``make mutants`` without options runs
 half as many jobs as the machine has cores.
+
+Row 45 was recorded later, together with rows 19 and 30, by
+``python3 scripts/mutants.py run --row 19 --row 30 --row 45 --jobs 2
+--record``, the script behind ``make mutants``. All three rows survived
+their tests and were proved equivalent by their jobs (``m019.eqy``,
+``m030.eqy`` and ``m045.sby``), and the run reported no failure. It took
+15.4 minutes with two jobs on a shared eight-core machine.
