@@ -16,7 +16,7 @@ import mutants  # noqa: E402
 
 
 def sby_job(job, folder):
-    """Copy a SymbiYosys job with its [files] made absolute, except the copies written here."""
+    """Copy a SymbiYosys job with its [files] made absolute, except bare names of files written here."""
     out = []
     section = None
     with open(job) as handle:
@@ -24,8 +24,10 @@ def sby_job(job, folder):
             heading = re.match(r"^\[(\w+)\]", line)
             if heading:
                 section = heading.group(1)
-            elif section == "files" and line.strip() and not os.path.exists(os.path.join(folder, line.strip())):
-                line = os.path.normpath(os.path.join(HERE, line.strip()))
+            elif section == "files" and line.strip():
+                name = line.strip()
+                if os.path.dirname(name) or not os.path.exists(os.path.join(folder, name)):
+                    line = os.path.normpath(os.path.join(HERE, name))
             out.append(line)
     with open(os.path.join(folder, os.path.basename(job)), "w") as handle:
         handle.write("\n".join(out))
