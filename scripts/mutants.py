@@ -304,7 +304,7 @@ def run_clean(tests, build, number):
 
 
 def prove(job, build):
-    """An equivalence proof of formal/mutants/; passes only on the proof script's own verdict."""
+    """An equivalence proof of formal/mutants/ (eqy or SymbiYosys); passes only on the proof script's own verdict."""
     result = subprocess.run([sys.executable, os.path.join(PROOFS, "run.py"), "--build", os.path.join(build, "formal"),
                              job], stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
     text = result.stdout.decode(errors="replace")
@@ -320,7 +320,8 @@ def run(args):
     selected = [row for row in rows
                 if (not args.unit or row["unit"] in args.unit) and (not args.row or int(row["id"]) in args.row)]
     numbers = {int(row["id"]) for row in rows}
-    jobs = sorted(os.path.basename(path) for path in glob.glob(os.path.join(PROOFS, "m*.eqy")))
+    jobs = sorted(os.path.basename(path) for pattern in ("m*.eqy", "m*.sby")
+                  for path in glob.glob(os.path.join(PROOFS, pattern)))
     proof_rows = {int(re.search(r"\d+", job).group()): job for job in jobs}
     failures = []
     for number in sorted(set(proof_rows) - numbers):
