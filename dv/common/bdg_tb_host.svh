@@ -120,6 +120,7 @@ class bdg_scoreboard;
   int status_sequence;
   int frames_seen;
   int status_seen;
+  bdg_status_rec status_records[$];
 
   // Receive reset: bursts it dropped, whose whole frame records may still come, in codeword
   // order and ahead of every record of a later burst, but never their status record
@@ -342,6 +343,7 @@ class bdg_scoreboard;
           "status seq_number %0d, expected %0d", s.seq_number, status_sequence));
     status_sequence++;
     status_seen++;
+    status_records.push_back(s);
     if (after_reset && dropped_index(
             s.burst_id, s.entry
         ) >= 0 && (expected.size() == 0 || expected[0].burst_id != s.burst_id ||
@@ -557,6 +559,7 @@ class bdg_scoreboard;
     status_sequence = 0;
     frames_seen = 0;
     status_seen = 0;
+    status_records.delete();
     dropped_sequence = 0;
     dropped_frames_seen = 0;
     last_dropped_order = -1;

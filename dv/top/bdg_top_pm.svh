@@ -6,11 +6,16 @@ int pm_sc_of[int];
 real pm_mod_of[int];
 bdg_tb_code pm_code;
 bdg_tb_code pm_code_qpsk;
+bdg_tb_code pm_snr_code;
 
 // Header indices and code table place of the small PM codes
 localparam int PmModcod = 6;
 localparam int PmQpskModcod = 9;
 localparam int PmCodeBase = 1024;
+localparam int PmSnrModcod = 10;
+
+// Payload SNR of the demapper against Es_f/N0, in dB
+localparam real PmSnrLimitDb = 0.5;
 
 // Front-end taps of the PM table (scripts/pm_fir_taps.py at R = 1, DC gain 4.0)
 localparam real PmFirGain = 4.0;
@@ -234,6 +239,7 @@ task automatic pm_program(bdg_burst b[$]);
   load_code(codes[0], 0, 5);
   load_code(pm_code, 0, PmModcod);
   regs.write_modcod(0, PmQpskModcod, pm_code_qpsk.entry());
+  if (pm_snr_code != null) load_code(pm_snr_code, 0, PmSnrModcod);
   bus.write(REG_DEC_CTRL, 32'h0000_0C19);
   foreach (b[i])
     if (b[i] != null) begin
@@ -250,7 +256,7 @@ endtask
 // PM burst on a profile: total Es/N0 in hundredths of a dB, m in milliradians
 function automatic bdg_pm_burst pm_new_burst(int profile, int es_centi_db, int mod_milli_rad,
                                              bit doppler_on, int rate_error_max_ppm = 10,
-                                             bit qpsk_entry = 0);
+                                             bit qpsk_entry = 0, int code_pick = -1);
   bdg_pm_burst b;
   b = new();
   b.code_count = gen.codes.size();
@@ -268,7 +274,7 @@ function automatic bdg_pm_burst pm_new_burst(int profile, int es_centi_db, int m
   b.mod_max_milli_rad = mod_milli_rad;
   b.srandom(rng.range(1, 32'h7FFF_FFFF));
   if (!b.randomize()) $fatal(1, "PM burst randomization failed");
-  b.code_pick = qpsk_entry ? 2 : 1;
+  b.code_pick = (code_pick >= 0) ? code_pick : (qpsk_entry ? 2 : 1);
   b.arrival_half_symbols += 20;
   b.entry_profile = profile;
   pm_gen.build_pm(b);
@@ -519,6 +525,7 @@ task automatic test_pm();
     "qpsk_header": test_pm_qpsk_header();
     "rx_reset": test_pm_rx_reset();
     "random": test_pm_random();
+    "snr_target": test_pm_snr_target();
     default: $fatal(1, "unknown PM case %s", name);
   endcase
 endtask
@@ -794,4 +801,236 @@ task automatic test_pm_random();
   expect_reg(REG_CNT_CRC_FAIL, 32'hFFFF_FFFF, 32'h0, "CNT_CRC_FAIL");
   expect_reg(REG_CNT_PARITY_FAIL, 32'hFFFF_FFFF, 32'h0, "CNT_PARITY_FAIL");
   expect_reg(REG_CNT_OVERRUN, 32'hFFFF_FFFF, 32'h0, "CNT_OVERRUN");
+endtask
+
+// Burst symbol of payload symbol p, counted across codewords with the unique words skipped
+function automatic int pm_payload_symbol(bdg_pm_burst b, int p);
+  int per_codeword;
+  per_codeword = b.code.tx_bits();
+  return air.preamble_len + HEADER_SYMBOLS + (p / per_codeword) * (UW_SYMBOLS + per_codeword) +
+      UW_SYMBOLS + p % per_codeword;
+endfunction
+
+// Es_f/N0 realized over the given burst symbols of a PM burst, as a linear ratio. The
+// fundamental's energy comes from the burst's amplitude and m. The noise is the generator's own
+// draw, derotated by the channel phase and projected on each symbol's fundamental, so a block
+// whose noise runs high or low moves the target with it.
+function automatic real pm_realized_esf(bdg_pm_burst b, int symbols[$]);
+  int chips;
+  longint n_first;
+  longint n_last;
+  real start;
+  real stop;
+  real t;
+  real rel;
+  real weight;
+  real elapsed;
+  real phase;
+  real nr;
+  real ni;
+  real wr;
+  real wi;
+  real norm;
+  real noise;
+  real energy;
+
+  chips = b.chips_per_symbol();
+  noise = 0.0;
+  foreach (symbols[i]) begin
+    start = b.arrival_time + (real'(chips * symbols[i]) - 0.5) * b.symbol_period;
+    n_first = longint'($ceil((start - iq.t0) / air.clocks_per_sample));
+    stop = start + real'(chips) * b.symbol_period;
+    n_last = longint'($ceil((stop - iq.t0) / air.clocks_per_sample)) - 1;
+    wr = 0.0;
+    wi = 0.0;
+    norm = 0.0;
+    for (longint n = n_first; n <= n_last; n++) begin
+      t = iq.t0 + real'(n) * air.clocks_per_sample;
+      rel = (t - b.arrival_time) / b.symbol_period;
+      weight = $cos(bdg_dsp::pi() * rel);
+      elapsed = t - real'(b.win_start);
+      phase = 2.0 * bdg_dsp::pi() *
+          (b.phase0 + b.true_freq * elapsed + 0.5 * b.true_rate * elapsed * elapsed);
+      nr = air.noise_rms * bdg_rng::gauss_at(iq.noise_seed, n, 0);
+      ni = air.noise_rms * bdg_rng::gauss_at(iq.noise_seed, n, 1);
+      wr += weight * (nr * $cos(phase) + ni * $sin(phase));
+      wi += weight * (ni * $cos(phase) - nr * $sin(phase));
+      norm += weight * weight;
+    end
+    noise += (wr * wr + wi * wi) / norm;
+  end
+
+  // Data arm of sin(m) A per input sample over 2N chips, 8 / pi^2 of it in the fundamental
+  energy = 8.0 / (bdg_dsp::pi() * bdg_dsp::pi()) * ($sin(b.mod_index) * b.amplitude) ** 2 *
+      real'(chips) * b.symbol_period / air.clocks_per_sample;
+  return energy * real'(symbols.size()) / noise;
+endfunction
+
+// Energy of the sent signal on the same fundamentals against the burst's setting, in dB, so
+// the signal term of the realized Es_f/N0 is known to be what went on the air
+function automatic real pm_sent_fundamental_db(bdg_pm_burst b, int symbols[$]);
+  int span;
+  int chips;
+  longint n_first;
+  longint n_last;
+  real start;
+  real stop;
+  real t;
+  real weight;
+  real elapsed;
+  real phase;
+  real sr;
+  real si;
+  real wr;
+  real wi;
+  real norm;
+  real energy;
+  real expected;
+
+  span = -1;
+  foreach (iq.bursts[i]) if (iq.bursts[i] == b) span = i;
+  if (span < 0) $fatal(1, "PM burst %0d is not on the sample source", b.burst_id);
+  chips  = b.chips_per_symbol();
+  energy = 0.0;
+  foreach (symbols[i]) begin
+    start = b.arrival_time + (real'(chips * symbols[i]) - 0.5) * b.symbol_period;
+    n_first = longint'($ceil((start - iq.t0) / air.clocks_per_sample));
+    stop = start + real'(chips) * b.symbol_period;
+    n_last = longint'($ceil((stop - iq.t0) / air.clocks_per_sample)) - 1;
+    wr = 0.0;
+    wi = 0.0;
+    norm = 0.0;
+    for (longint n = n_first; n <= n_last; n++) begin
+      t = iq.t0 + real'(n) * air.clocks_per_sample;
+      weight = $cos(bdg_dsp::pi() * (t - b.arrival_time) / b.symbol_period);
+      elapsed = t - real'(b.win_start);
+      phase = 2.0 * bdg_dsp::pi() *
+          (b.phase0 + b.true_freq * elapsed + 0.5 * b.true_rate * elapsed * elapsed);
+      sr = iq.span_re[span][n-iq.span_first[span]];
+      si = iq.span_im[span][n-iq.span_first[span]];
+      wr += weight * (sr * $cos(phase) + si * $sin(phase));
+      wi += weight * (si * $cos(phase) - sr * $sin(phase));
+      norm += weight * weight;
+    end
+    energy += (wr * wr + wi * wi) / norm;
+  end
+  expected = 8.0 / (bdg_dsp::pi() * bdg_dsp::pi()) * ($sin(b.mod_index) * b.amplitude) ** 2 *
+      real'(chips) * b.symbol_period / air.clocks_per_sample * real'(symbols.size());
+  return 10.0 * $log10(energy / expected);
+endfunction
+
+// Implementation loss at Es/N0 3 dB, m = 1.2 rad, N = 8. Every burst carries two codewords
+// of r12_k4096, 16,384 BPSK payload symbols, and the M2M4 block is as long as the payload, so
+// each status record's payload SNR covers the whole payload of its burst. The records are
+// averaged as linear ratios, and so is the realized Es_f/N0 of the same blocks.
+task automatic test_pm_snr_target();
+  bdg_burst b[$];
+  bdg_expect e[$];
+  bdg_pm_burst sent[$];
+  bdg_pm_burst pb;
+  bdg_profile_cfg p;
+  bdg_status_rec record;
+  longint unsigned s;
+  int bursts;
+  int payload;
+  int block;
+  int block_log2;
+  int block_first;
+  int found;
+  int matched;
+  real realized[$];
+  int symbols[$];
+  real measured;
+  real target;
+  real measured_db;
+  real target_db;
+  real sent_db;
+
+  pm_setup();
+  if (!$value$plusargs("bursts=%d", bursts)) bursts = 2;
+  pm_snr_code = shipped_code(1, 0, 2);
+  gen.add_code(pm_snr_code, PmSnrModcod);
+  // The longest preamble that N = 8 allows, 8,192 chips, gives the carrier loop time to settle
+  // before the preamble SNR is taken over its second half
+  prof.preamble_len = 512;
+  air.preamble_len = 512;
+  p = pm_profile(1, 8, 1.2);
+  p.nominal_esn0_db = 3.0;
+
+  // The carrier arm is at -5.8 dB per symbol here, so the carrier loop is that of the loop
+  // harness at this point (Bn T of 0.005 over the preamble and 0.001 after it). The lock ratio
+  // then averages about 103 with a deviation of 15 (the tracking chapter's level table worked
+  // out at -5.8 dB), and the threshold is that mean less five deviations.
+  p.pll_pre_bn = 0.005;
+  p.pll_trk_bn = 0.001;
+  p.lock_threshold = 28;
+
+  // Largest M2M4 block that one burst's payload fills
+  payload = pm_snr_code.codewords * pm_snr_code.tx_bits();
+  block_log2 = 7;
+  while (block_log2 < 15 && (1 << (block_log2 + 1)) <= payload) block_log2++;
+  p.m2m4_log2 = block_log2;
+  block = 1 << block_log2;
+  block_first = (payload / block - 1) * block;
+
+  s = 40_000;
+  for (int i = 0; i < bursts; i++) begin
+    pb = pm_new_burst(1, 300, 1200, 1, 10, 0, gen.codes.size() - 1);
+    b.push_back(pb);
+    e.push_back(pm_burst_at(pb, s));
+    sent.push_back(pb);
+    s += pb.win_length + 64'(int'(64.0 * air.clocks_per_symbol()));
+  end
+  pm_run(b, e, s);
+
+  // Payload SNR of each status record against the realized Es_f/N0 of its block
+  measured = 0.0;
+  target   = 0.0;
+  matched  = 0;
+  foreach (sent[i]) begin
+    symbols.delete();
+    for (int k = block_first; k < block_first + block; k++)
+    symbols.push_back(pm_payload_symbol(sent[i], k));
+    realized.push_back(pm_realized_esf(sent[i], symbols));
+    sent_db = pm_sent_fundamental_db(sent[i], symbols);
+    sb.check(
+        bdg_dsp::abs_real(sent_db) <= 0.05, $sformatf(
+        "PM SNR: burst %0d sent its fundamental %.3f dB from the setting", sent[i].burst_id, sent_db
+        ));
+    found = 0;
+    foreach (sb.status_records[r]) begin
+      if (sb.status_records[r].burst_id != sent[i].burst_id) continue;
+      record = sb.status_records[r];
+      found++;
+    end
+    sb.check(found == 1, $sformatf(
+             "PM SNR: %0d status records of burst %0d, expected 1", found, sent[i].burst_id));
+    if (found != 1) continue;
+    sb.check(record.snr_pay > 0, $sformatf("PM SNR: burst %0d has no payload SNR", sent[i].burst_id
+             ));
+    $display(
+        "PM SNR: burst %0d payload SNR %0d (%.2f dB), Es_f/N0 %.2f dB over payload symbols %0d to %0d (set %.2f dB), fundamental sent %.3f dB",
+        sent[i].burst_id, record.snr_pay, 10.0 * $log10(real'(record.snr_pay) / 256.0),
+        10.0 * $log10(realized[i]), block_first, block_first + block - 1, sent[i].esn0_db, sent_db);
+    measured += real'(record.snr_pay) / 256.0;
+    target += realized[i];
+    matched++;
+  end
+  if (matched == 0) begin
+    sb.check(0, "PM SNR: no status record to measure");
+    return;
+  end
+
+  measured_db = 10.0 * $log10(measured / real'(matched));
+  target_db   = 10.0 * $log10(target / real'(matched));
+  $display(
+      "PM SNR: payload SNR %.2f dB, Es_f/N0 %.2f dB realized (%.2f dB set), loss %.2f dB within %.2f dB, %0d bursts of %0d symbols, M2M4 block %0d",
+      measured_db, target_db, sent[0].esn0_db, target_db - measured_db, PmSnrLimitDb, matched,
+      payload, block);
+  sb.check(bdg_dsp::abs_real(measured_db - target_db) <= PmSnrLimitDb, $sformatf(
+           "PM SNR: payload SNR %.2f dB, Es_f/N0 %.2f dB realized, more than %.2f dB apart",
+           measured_db,
+           target_db,
+           PmSnrLimitDb
+           ));
 endtask
