@@ -276,7 +276,7 @@ changes, and against the budgets. The plan was changed for every finding.
      - The loss is accepted and stated, because keeping the third harmonic
        would double ring use and acquisition time for 0.46 dB. Every PM
        figure is referenced to Es_f/N0 = (8/pi^2) sin^2(m) Es/N0.
-     - ``loop_pm_snr_target``
+     - ``loop_pm_snr_target``; ``top_pm_snr_target``
    * - PM-4
      - Through the fundamental the correlation goes as cos(pi t) for a timing
        offset of t chips, so a quarter-chip offset costs 3 dB at half-chip

@@ -147,6 +147,79 @@ regroups falsely in a few percent of unique words at 6 dB (a known issue).
        host readiness and poll interval
      - random
      - 0.5 dB below to 2 dB above the directed value
+   * - ``top_pm_snr_target``
+     - two PM bursts of two r12_k4096 codewords (16,384 payload symbols)
+       with Doppler, P = 512, payload SNR against Es_f/N0 (see below)
+     - 8, 1.2 rad
+     - 1.48 dB, 3.00 dB
+
+Implementation loss
+-------------------
+
+The requirements hold the demapper's payload SNR within 0.5 dB of Es_f/N0 at
+Es/N0 3 dB, m = 1.2 rad and N = 8. ``top_pm_snr_target`` reads that SNR
+(``res.snr_pay``) from the status records, so the figure comes from the
+whole chain and the demapper's own estimator. Because ``res.snr_pay`` is the
+M2M4 estimate of the last complete block only, the profile sets m2m4_log2 to
+14 and each burst carries exactly one block: two codewords of r12_k4096 in
+BPSK, 16,384 payload symbols. The LLR gain then comes from the preamble
+estimate for the whole payload.
+
+The test averages the two records as linear ratios (the Q8.8 value over
+256), averages the realized Es_f/N0 of the same two blocks the same way, and
+checks that the two means are within 0.5 dB of each other. The realized
+value works on the generator's own samples:
+
+* the fundamental's energy per symbol is (8/pi^2) sin^2(m) A^2 times the
+  symbol's input samples, from the burst's amplitude A and m;
+* N0 is the mean squared magnitude of the input noise of each payload
+  symbol, derotated by the channel phase and projected on that symbol's
+  fundamental (cos(pi t) over its 2N chips, t in chips from the first chip's
+  centre, scaled to unit energy).
+
+The same projection of the burst's noise-free samples must come within
+0.05 dB of the energy above, which shows that the signal term is what went
+on the air. Over 16,384 symbols at 1.48 dB the noise term moves by about
+0.03 dB from block to block, while one M2M4 block spreads by about 0.14 dB
+(one standard deviation, worked out from the estimator's statistics for BPSK
+in Gaussian noise, not measured on the unit), so the mean of two blocks
+spreads by about 0.1 dB.
+
+At this point the carrier arm is at -5.8 dB per symbol, and the settings of
+the other PM tests do not hold the carrier. The test therefore uses the
+longest preamble that N = 8 allows (P = 512, 8,192 chips), the carrier loop
+of the loop harness (Bn T of 0.005 over the preamble and 0.001 after it), a
+lock threshold of 28 (the mean of the lock ratio less five deviations at
+-5.8 dB, worked out as for the tracking chapter's level table), and loop
+gains computed for Es/N0 3 dB. With the preamble at 256 symbols and the
+preamble loop at Bn T 0.02 (the other PM tests' settings), one of the two
+bursts of ``top_pm_snr_target`` slipped twice and lost the carrier under the
+simulator.
+
+The check was run against two deliberate test bugs, each on a copy of the
+testbench (never a switch in the testbench itself), where the generator
+sends something other than what the check assumes. On both copies
+``top_pm_snr_target`` fails its payload SNR check under the simulator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Payload SNR against realized Es_f/N0
+   * - The generator's data arm at m - 0.2 rad (1.0 rad), the carrier arm
+       and the check at 1.2 rad
+     - 0.60 dB against 1.51 dB, 0.91 dB apart (the fundamental sent also
+       misses its setting by -0.89 dB)
+   * - The generator's noise 1.1 times the level the check recomputes
+     - 0.66 dB against 1.51 dB, 0.85 dB apart
+
+The test fails at present on its preamble SNR and decoding checks, while its
+payload SNR check passes, as the known issues describe.
+
+Note that M2M4 uses only the magnitude of each symbol, so a carrier phase
+error does not lower the payload SNR. The figure shows what the front end,
+the interpolator and the chip combining take from the data arm and the noise
+they add, and carrier phase errors show in the decoded frames only.
 
 Cover points
 ------------

@@ -828,6 +828,10 @@ is pi a^2 / 2^12 per sample for the fundamental of amplitude a = 6A sin(m)
 Bn T = 0.005 with k3 = 0. The harness has no demapper, so the payload SNR is
 the demapper's estimator applied to the symbols the demapper would receive,
 not ``res.snr_pay``.
+The requirement's figure is measured at the top level by
+``top_pm_snr_target``, which reads ``res.snr_pay`` from the status records
+(see the PM verification page), and ``loop_pm_snr_target`` stays as the
+harness's own check of the carrier unit's output.
 
 .. list-table::
    :header-rows: 1
