@@ -830,8 +830,9 @@ the demapper's estimator applied to the symbols the demapper would receive,
 not ``res.snr_pay``.
 The requirement's figure is measured at the top level by
 ``top_pm_snr_target``, which reads ``res.snr_pay`` from the status records
-(see the PM verification page), and ``loop_pm_snr_target`` stays as the
-harness's own check of the carrier unit's output.
+(Verification of residual-carrier PM, section Implementation loss), and
+``loop_pm_snr_target`` stays as the harness's own check of the carrier
+unit's output.
 
 .. list-table::
    :header-rows: 1
