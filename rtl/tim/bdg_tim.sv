@@ -22,6 +22,8 @@ module bdg_tim
   localparam int NCO_W = FRAC_W + 4;
   localparam int PERIOD_W = FRAC_W + 3;
   localparam int ERR_W = 18;
+  localparam int ERR_HALF_W = ERR_W / 2;
+  localparam int GAIN_PART_W = ERR_HALF_W + 1 + 9;
   localparam int TERM_W = 36;
   localparam int INT_W = 32;
   localparam logic signed [INT_W-1:0] INT_LIMIT = 32'sd67108864;
@@ -235,10 +237,8 @@ module bdg_tim
   logic g4_valid;
   logic signed [ERR_W-1:0] g4_error;
   logic g5_valid;
-  logic signed [ERR_W+8:0] g5_ki_high;
-  logic signed [ERR_W+8:0] g5_ki_low;
-  logic signed [ERR_W+8:0] g5_kp_high;
-  logic signed [ERR_W+8:0] g5_kp_low;
+  logic signed [GAIN_PART_W-1:0] g5_ki[4];
+  logic signed [GAIN_PART_W-1:0] g5_kp[4];
   logic g6_valid;
   logic signed [TERM_W-1:0] g6_ki;
   logic signed [TERM_W-1:0] g6_kp;
@@ -257,6 +257,27 @@ module bdg_tim
   bdg_gain_t kp_gain;
   assign ki_gain = start_desc.prof.tim.ki;
   assign kp_gain = start_desc.prof.tim.kp;
+
+  // The mantissas feed the gain products from their own registers, one clock
+  // behind START, to keep the wide descriptor register off those paths. The
+  // first loop error of a burst reaches them many clocks later.
+  logic [15:0] ki_mant;
+  logic [15:0] kp_mant;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ki_mant <= '0;
+      kp_mant <= '0;
+    end else begin
+      ki_mant <= ki_gain.mant;
+      kp_mant <= kp_gain.mant;
+    end
+  end
+
+  // Error halves: a signed high part and an unsigned low part
+  logic signed [ERR_W-ERR_HALF_W-1:0] error_high;
+  logic signed [ERR_HALF_W:0] error_low;
+  assign error_high = $signed(g4_error[ERR_W-1:ERR_HALF_W]);
+  assign error_low  = $signed({1'b0, g4_error[ERR_HALF_W-1:0]});
 
   bdg_tim_pattern u_pattern (
       .clk         (clk),
@@ -295,10 +316,10 @@ module bdg_tim
       g4_valid <= 1'b0;
       g4_error <= '0;
       g5_valid <= 1'b0;
-      g5_ki_high <= '0;
-      g5_ki_low <= '0;
-      g5_kp_high <= '0;
-      g5_kp_low <= '0;
+      for (int p = 0; p < 4; p++) begin
+        g5_ki[p] <= '0;
+        g5_kp[p] <= '0;
+      end
       g6_valid <= 1'b0;
       g6_ki <= '0;
       g6_kp <= '0;
@@ -340,16 +361,22 @@ module bdg_tim
       else if (gardner_scaled < -(2 * SYMBOL_W + 2)'(131071)) g4_error <= -18'sd131071;
       else g4_error <= ERR_W'(gardner_scaled);
 
-      // Gain products in halves of the mantissa
+      // Gain products in quarters, {error half, mantissa byte}
       g5_valid <= g4_valid;
-      g5_ki_high <= g4_error * byte_low(ki_gain.mant[15:8]);
-      g5_ki_low <= g4_error * byte_low(ki_gain.mant[7:0]);
-      g5_kp_high <= g4_error * byte_low(kp_gain.mant[15:8]);
-      g5_kp_low <= g4_error * byte_low(kp_gain.mant[7:0]);
+      g5_ki[0] <= error_high * byte_low(ki_mant[15:8]);
+      g5_ki[1] <= error_high * byte_low(ki_mant[7:0]);
+      g5_ki[2] <= error_low * byte_low(ki_mant[15:8]);
+      g5_ki[3] <= error_low * byte_low(ki_mant[7:0]);
+      g5_kp[0] <= error_high * byte_low(kp_mant[15:8]);
+      g5_kp[1] <= error_high * byte_low(kp_mant[7:0]);
+      g5_kp[2] <= error_low * byte_low(kp_mant[15:8]);
+      g5_kp[3] <= error_low * byte_low(kp_mant[7:0]);
 
       g6_valid <= g5_valid;
-      g6_ki <= (TERM_W'(g5_ki_high) <<< 8) + TERM_W'(g5_ki_low);
-      g6_kp <= (TERM_W'(g5_kp_high) <<< 8) + TERM_W'(g5_kp_low);
+      g6_ki <= (TERM_W'(g5_ki[0]) <<< (ERR_HALF_W + 8)) + (TERM_W'(g5_ki[1]) <<< ERR_HALF_W)
+          + (TERM_W'(g5_ki[2]) <<< 8) + TERM_W'(g5_ki[3]);
+      g6_kp <= (TERM_W'(g5_kp[0]) <<< (ERR_HALF_W + 8)) + (TERM_W'(g5_kp[1]) <<< ERR_HALF_W)
+          + (TERM_W'(g5_kp[2]) <<< 8) + TERM_W'(g5_kp[3]);
 
       // END can leave while the last errors of a burst are still in these
       // stages. They are dropped between bursts, because a burst that follows

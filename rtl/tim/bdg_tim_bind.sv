@@ -26,7 +26,9 @@ bind bdg_tim bdg_tim_chk u_tim_chk (
     .error_valid   (g6_valid),
     .head_valid    (head_valid),
     .periods_made  (periods_made),
-    .integrator    (integrator)
+    .integrator    (integrator),
+    .gain_valid    (g4_valid),
+    .gain_current  (ki_mant == ki_gain.mant && kp_mant == kp_gain.mant)
 );
 
 bind bdg_tim_pattern bdg_tim_pattern_chk u_pattern_chk (

@@ -28,7 +28,9 @@ module bdg_tim_chk
     input logic               error_valid,
     input logic               head_valid,
     input logic        [ 3:0] periods_made,
-    input logic signed [31:0] integrator
+    input logic signed [31:0] integrator,
+    input logic               gain_valid,
+    input logic               gain_current
 );
 
   a_out_hold :
@@ -63,6 +65,11 @@ module bdg_tim_chk
   a_due_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
     ontime_due && period_count == 2'd0 |-> !in_ready);
+
+  // The registered gain mantissas match the START descriptor wherever an
+  // error meets them
+  a_gain_current :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_valid |-> gain_current);
 
   // Midpoint countdown
   a_mid_wait_bound :

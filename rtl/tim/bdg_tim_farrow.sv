@@ -1,10 +1,10 @@
 // Cubic Lagrange Farrow interpolator for both rails, evaluated in Horner form.
-// Each multiply by mu is split into two partial products on the high and low
-// bytes of mu, and the next stage adds them together with the following
-// coefficient, so no stage holds more than a short product or one three-input
-// add. The output is six times the interpolated sample, which keeps the 1/6 of
-// the cubic coefficients out of the datapath. Partial sums carry four fraction
-// bits.
+// Each multiply by mu is split four ways, the operand in two halves and mu in
+// two bytes, and the next stage adds the four short products together with the
+// following coefficient. No stage holds more than a short product or one
+// five-input add. The output is six times the interpolated sample, which keeps
+// the 1/6 of the cubic coefficients out of the datapath. Partial sums carry
+// four fraction bits.
 module bdg_tim_farrow
   import bdg_pkg::*;
 (
@@ -21,13 +21,18 @@ module bdg_tim_farrow
     output logic signed [SYMBOL_W-1:0] out_q
 );
 
+  localparam int RAILS = 2;
+  localparam int PARTS = 4;
   localparam int COEF_W = 16;
   localparam int BYTE_W = 9;
   localparam int V1_W = 22;
   localparam int V2_W = 24;
-  localparam int P1_W = COEF_W + BYTE_W;
-  localparam int P2_W = V1_W + BYTE_W;
-  localparam int P3_W = V2_W + BYTE_W;
+  localparam int HALF0_W = COEF_W / 2;
+  localparam int HALF1_W = V1_W / 2;
+  localparam int HALF2_W = V2_W / 2;
+  localparam int P1_W = HALF0_W + 1 + BYTE_W;
+  localparam int P2_W = HALF1_W + 1 + BYTE_W;
+  localparam int P3_W = HALF2_W + 1 + BYTE_W;
   localparam int S1_W = COEF_W + 18;
   localparam int S2_W = V1_W + 18;
   localparam int S3_W = V2_W + 18;
@@ -69,92 +74,78 @@ module bdg_tim_farrow
     return $signed({1'b0, value});
   endfunction
 
+  // Rails 0 and 1 are I and Q
+  logic signed [SAMPLE_W-1:0] rail_old [RAILS];
+  logic signed [SAMPLE_W-1:0] rail_base[RAILS];
+  logic signed [SAMPLE_W-1:0] rail_next[RAILS];
+  logic signed [SAMPLE_W-1:0] rail_far [RAILS];
+  assign rail_old[0]  = tap_old.i;
+  assign rail_old[1]  = tap_old.q;
+  assign rail_base[0] = tap_base.i;
+  assign rail_base[1] = tap_base.q;
+  assign rail_next[0] = tap_next.i;
+  assign rail_next[1] = tap_next.q;
+  assign rail_far[0]  = tap_far.i;
+  assign rail_far[1]  = tap_far.q;
+
   logic [15:0] mu_pipe[5];
   logic [5:0] valid_pipe;
 
-  coef_t s1_i;
-  coef_t s1_q;
-  logic signed [P1_W-1:0] s2_high_i;
-  logic signed [P1_W-1:0] s2_high_q;
-  logic signed [P1_W-1:0] s2_low_i;
-  logic signed [P1_W-1:0] s2_low_q;
-  coef_t s2_i;
-  coef_t s2_q;
-  logic signed [V1_W-1:0] s3_v_i;
-  logic signed [V1_W-1:0] s3_v_q;
-  coef_t s3_i;
-  coef_t s3_q;
-  logic signed [P2_W-1:0] s4_high_i;
-  logic signed [P2_W-1:0] s4_high_q;
-  logic signed [P2_W-1:0] s4_low_i;
-  logic signed [P2_W-1:0] s4_low_q;
+  // Products are indexed {operand half, mu byte}: 0 high x high, 1 high x
+  // low, 2 low x high, 3 low x low
+  coef_t s1[RAILS];
+  logic signed [P1_W-1:0] s2_part[RAILS][PARTS];
+  coef_t s2[RAILS];
+  logic signed [V1_W-1:0] s3_v[RAILS];
+  coef_t s3[RAILS];
+  logic signed [P2_W-1:0] s4_part[RAILS][PARTS];
   /* verilator lint_off UNUSEDSIGNAL */
   // The last coefficient records are carried whole, later stages use fewer fields
-  coef_t s4_i;
-  coef_t s4_q;
+  coef_t s4[RAILS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [V2_W-1:0] s5_v_i;
-  logic signed [V2_W-1:0] s5_v_q;
-  logic signed [COEF_W-1:0] s5_c0_i;
-  logic signed [COEF_W-1:0] s5_c0_q;
-  logic signed [P3_W-1:0] s6_high_i;
-  logic signed [P3_W-1:0] s6_high_q;
-  logic signed [P3_W-1:0] s6_low_i;
-  logic signed [P3_W-1:0] s6_low_q;
-  logic signed [COEF_W-1:0] s6_c0_i;
-  logic signed [COEF_W-1:0] s6_c0_q;
+  logic signed [V2_W-1:0] s5_v[RAILS];
+  logic signed [COEF_W-1:0] s5_c0[RAILS];
+  logic signed [P3_W-1:0] s6_part[RAILS][PARTS];
+  logic signed [COEF_W-1:0] s6_c0[RAILS];
 
-  // Each sum is exact before its shift, so splitting mu changes no bit
+  // Each sum is exact before its shift, so splitting the products changes no bit
   /* verilator lint_off UNUSEDSIGNAL */
   // Bits below each shift only carry into the kept part
-  logic signed [S1_W-1:0] v1_i;
-  logic signed [S1_W-1:0] v1_q;
-  logic signed [S2_W-1:0] v2_i;
-  logic signed [S2_W-1:0] v2_q;
-  logic signed [S3_W-1:0] v3_i;
-  logic signed [S3_W-1:0] v3_q;
+  logic signed [S1_W-1:0] v1[RAILS];
+  logic signed [S2_W-1:0] v2[RAILS];
+  logic signed [S3_W-1:0] v3[RAILS];
   /* verilator lint_on UNUSEDSIGNAL */
-  assign v1_i = (S1_W'(s2_high_i) <<< 8) + S1_W'(s2_low_i) + (S1_W'(s2_i.c2) <<< 16);
-  assign v1_q = (S1_W'(s2_high_q) <<< 8) + S1_W'(s2_low_q) + (S1_W'(s2_q.c2) <<< 16);
-  assign v2_i = (S2_W'(s4_high_i) <<< 8) + S2_W'(s4_low_i) + (S2_W'(s4_i.c1) <<< 20);
-  assign v2_q = (S2_W'(s4_high_q) <<< 8) + S2_W'(s4_low_q) + (S2_W'(s4_q.c1) <<< 20);
-  assign v3_i = (S3_W'(s6_high_i) <<< 8) + S3_W'(s6_low_i)
-      + ((S3_W'(s6_c0_i) <<< 20) | (S3_W'(1) <<< 19));
-  assign v3_q = (S3_W'(s6_high_q) <<< 8) + S3_W'(s6_low_q)
-      + ((S3_W'(s6_c0_q) <<< 20) | (S3_W'(1) <<< 19));
+  always_comb begin
+    for (int r = 0; r < RAILS; r++) begin
+      v1[r] = (S1_W'(s2_part[r][0]) <<< (HALF0_W + 8)) + (S1_W'(s2_part[r][1]) <<< HALF0_W)
+          + (S1_W'(s2_part[r][2]) <<< 8) + S1_W'(s2_part[r][3]) + (S1_W'(s2[r].c2) <<< 16);
+      v2[r] = (S2_W'(s4_part[r][0]) <<< (HALF1_W + 8)) + (S2_W'(s4_part[r][1]) <<< HALF1_W)
+          + (S2_W'(s4_part[r][2]) <<< 8) + S2_W'(s4_part[r][3]) + (S2_W'(s4[r].c1) <<< 20);
+      v3[r] = (S3_W'(s6_part[r][0]) <<< (HALF2_W + 8)) + (S3_W'(s6_part[r][1]) <<< HALF2_W)
+          + (S3_W'(s6_part[r][2]) <<< 8) + S3_W'(s6_part[r][3])
+          + ((S3_W'(s6_c0[r]) <<< 20) | (S3_W'(1) <<< 19));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_pipe <= '0;
       for (int s = 0; s < 5; s++) mu_pipe[s] <= '0;
-      s1_i <= '0;
-      s1_q <= '0;
-      s2_high_i <= '0;
-      s2_high_q <= '0;
-      s2_low_i <= '0;
-      s2_low_q <= '0;
-      s2_i <= '0;
-      s2_q <= '0;
-      s3_v_i <= '0;
-      s3_v_q <= '0;
-      s3_i <= '0;
-      s3_q <= '0;
-      s4_high_i <= '0;
-      s4_high_q <= '0;
-      s4_low_i <= '0;
-      s4_low_q <= '0;
-      s4_i <= '0;
-      s4_q <= '0;
-      s5_v_i <= '0;
-      s5_v_q <= '0;
-      s5_c0_i <= '0;
-      s5_c0_q <= '0;
-      s6_high_i <= '0;
-      s6_high_q <= '0;
-      s6_low_i <= '0;
-      s6_low_q <= '0;
-      s6_c0_i <= '0;
-      s6_c0_q <= '0;
+      for (int r = 0; r < RAILS; r++) begin
+        s1[r] <= '0;
+        s2[r] <= '0;
+        s3_v[r] <= '0;
+        s3[r] <= '0;
+        s4[r] <= '0;
+        s5_v[r] <= '0;
+        s5_c0[r] <= '0;
+        s6_c0[r] <= '0;
+        for (int p = 0; p < PARTS; p++) begin
+          s2_part[r][p] <= '0;
+          s4_part[r][p] <= '0;
+          s6_part[r][p] <= '0;
+        end
+      end
       out_valid <= 1'b0;
       out_i <= '0;
       out_q <= '0;
@@ -163,50 +154,44 @@ module bdg_tim_farrow
       mu_pipe[0] <= mu;
       for (int s = 1; s < 5; s++) mu_pipe[s] <= mu_pipe[s-1];
 
-      // Coefficients
-      s1_i <= coefficients(tap_old.i, tap_base.i, tap_next.i, tap_far.i);
-      s1_q <= coefficients(tap_old.q, tap_base.q, tap_next.q, tap_far.q);
+      for (int r = 0; r < RAILS; r++) begin
+        // Coefficients
+        s1[r] <= coefficients(rail_old[r], rail_base[r], rail_next[r], rail_far[r]);
 
-      // c3 mu
-      s2_high_i <= s1_i.c3 * mu_byte(mu_pipe[0][15:8]);
-      s2_high_q <= s1_q.c3 * mu_byte(mu_pipe[0][15:8]);
-      s2_low_i <= s1_i.c3 * mu_byte(mu_pipe[0][7:0]);
-      s2_low_q <= s1_q.c3 * mu_byte(mu_pipe[0][7:0]);
-      s2_i <= s1_i;
-      s2_q <= s1_q;
+        // c3 mu
+        s2_part[r][0] <= $signed(s1[r].c3[COEF_W-1:HALF0_W]) * mu_byte(mu_pipe[0][15:8]);
+        s2_part[r][1] <= $signed(s1[r].c3[COEF_W-1:HALF0_W]) * mu_byte(mu_pipe[0][7:0]);
+        s2_part[r][2] <= $signed({1'b0, s1[r].c3[HALF0_W-1:0]}) * mu_byte(mu_pipe[0][15:8]);
+        s2_part[r][3] <= $signed({1'b0, s1[r].c3[HALF0_W-1:0]}) * mu_byte(mu_pipe[0][7:0]);
+        s2[r] <= s1[r];
 
-      // + c2
-      s3_v_i <= V1_W'(v1_i >>> 12);
-      s3_v_q <= V1_W'(v1_q >>> 12);
-      s3_i <= s2_i;
-      s3_q <= s2_q;
+        // + c2
+        s3_v[r] <= V1_W'(v1[r] >>> 12);
+        s3[r] <= s2[r];
 
-      // x mu
-      s4_high_i <= s3_v_i * mu_byte(mu_pipe[2][15:8]);
-      s4_high_q <= s3_v_q * mu_byte(mu_pipe[2][15:8]);
-      s4_low_i <= s3_v_i * mu_byte(mu_pipe[2][7:0]);
-      s4_low_q <= s3_v_q * mu_byte(mu_pipe[2][7:0]);
-      s4_i <= s3_i;
-      s4_q <= s3_q;
+        // x mu
+        s4_part[r][0] <= $signed(s3_v[r][V1_W-1:HALF1_W]) * mu_byte(mu_pipe[2][15:8]);
+        s4_part[r][1] <= $signed(s3_v[r][V1_W-1:HALF1_W]) * mu_byte(mu_pipe[2][7:0]);
+        s4_part[r][2] <= $signed({1'b0, s3_v[r][HALF1_W-1:0]}) * mu_byte(mu_pipe[2][15:8]);
+        s4_part[r][3] <= $signed({1'b0, s3_v[r][HALF1_W-1:0]}) * mu_byte(mu_pipe[2][7:0]);
+        s4[r] <= s3[r];
 
-      // + c1
-      s5_v_i <= V2_W'(v2_i >>> 16);
-      s5_v_q <= V2_W'(v2_q >>> 16);
-      s5_c0_i <= s4_i.c0;
-      s5_c0_q <= s4_q.c0;
+        // + c1
+        s5_v[r] <= V2_W'(v2[r] >>> 16);
+        s5_c0[r] <= s4[r].c0;
 
-      // x mu
-      s6_high_i <= s5_v_i * mu_byte(mu_pipe[4][15:8]);
-      s6_high_q <= s5_v_q * mu_byte(mu_pipe[4][15:8]);
-      s6_low_i <= s5_v_i * mu_byte(mu_pipe[4][7:0]);
-      s6_low_q <= s5_v_q * mu_byte(mu_pipe[4][7:0]);
-      s6_c0_i <= s5_c0_i;
-      s6_c0_q <= s5_c0_q;
+        // x mu
+        s6_part[r][0] <= $signed(s5_v[r][V2_W-1:HALF2_W]) * mu_byte(mu_pipe[4][15:8]);
+        s6_part[r][1] <= $signed(s5_v[r][V2_W-1:HALF2_W]) * mu_byte(mu_pipe[4][7:0]);
+        s6_part[r][2] <= $signed({1'b0, s5_v[r][HALF2_W-1:0]}) * mu_byte(mu_pipe[4][15:8]);
+        s6_part[r][3] <= $signed({1'b0, s5_v[r][HALF2_W-1:0]}) * mu_byte(mu_pipe[4][7:0]);
+        s6_c0[r] <= s5_c0[r];
+      end
 
       // + c0, round and saturate
       out_valid <= valid_pipe[5];
-      out_i <= saturate(OUT_W'(v3_i >>> 20));
-      out_q <= saturate(OUT_W'(v3_q >>> 20));
+      out_i <= saturate(OUT_W'(v3[0] >>> 20));
+      out_q <= saturate(OUT_W'(v3[1] >>> 20));
     end
   end
 
