@@ -590,7 +590,8 @@ a machine shared with the tests:
    * - OpenSTA on the synthesized netlist
      - +418.6 ps, no negative slack (release: +474 ps)
 
-The path report's miss is listed as ``synth_tim_midpoint_path``. The unit
+The path report's miss was in the timing unit, which has since been
+pipelined further (below). The unit
 runs before the landing gave ``make synth SYNTH_UNIT=acq`` +396.5 ps and
 ``make synth SYNTH_UNIT=pll`` +107.5 ps in the path report (+436 ps in
 OpenSTA), both at the slow corner.
@@ -610,13 +611,13 @@ latency given in the table:
      - Hold WC / BC
      - Router
      - ``make equiv``
-   * - ``bdg_tim``
-     - 34,829
-     - 88.2 / 151.9 ps
-     - +354.2 / +733.5 ps
-     - +22.6 / +20.1 ps
+   * - ``bdg_tim`` (pipelined, below)
+     - 36,516
+     - 95.3 / 156.4 ps
+     - +401.2 / +685.2 ps
+     - +25.3 / +21.7 ps
      - no violation, every net routed
-     - equivalent, proof 54 s
+     - equivalent, proof 40 s
    * - ``bdg_pll``
      - 44,656
      - 107.1 / 174.9 ps
@@ -654,6 +655,57 @@ latency given in the table:
      - equivalent, proof 59 s
 
 The proofs take the reference's x as don't-care, as for the release.
+
+The ``bdg_tim`` row is a later layout, on commit ``1baef3e``. The first
+layout of the PM mode (34,829 cells, setup +354.2 / +733.5 ps, hold +22.6 /
++20.1 ps, proof 54 s) came from a netlist whose full-design path report
+missed the clock in the midpoint interpolator and in the loop gain. In that
+commit every multiply by mu in the interpolator, and every loop gain product,
+was split into four short products (two halves of the operand against the
+two bytes of mu or of the gain mantissa), which the following add stage sums
+with the next term, and the gain mantissas were given registers of their own,
+loaded one clock after START. The stage count, the 7-clock engine latency and
+the 15-clock path from an on-time instant to its period did not change. The
+figures of that commit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+     - Target
+   * - ``make synth SYNTH_UNIT=tim JOBS=2``: cells, path report
+     - 28,342 cells, +32.7 ps
+     - 29,628 cells, +31.3 ps (``u_ontime.s2_part``)
+     - no negative slack
+   * - ``make synth JOBS=2``: path report, timing unit's worst endpoint
+     - -27.8 ps (commit ``1a250b4``, above)
+     - +121.2 ps (``u_dmp/u_hdr.walsh``), the timing unit's worst +132.4 ps
+       (``u_tim/u_mid.s6_part``)
+     - no negative slack
+   * - ``make synth JOBS=2``: OpenSTA, cells
+     - +418.6 ps, 516,594 cells
+     - +491.7 ps, 516,548 cells
+     - no negative slack
+   * - ``make pnr PNR_UNIT=tim JOBS=2`` and ``make equiv EQUIV_UNITS=tim
+       JOBS=2``
+     - see above
+     - the ``bdg_tim`` row
+     - as for every unit
+
+The unit synthesis before the change ran on commit ``091a0eb``. The
+full-design figures before it are those of ``1a250b4`` in the first table,
+whose timing unit RTL is the same.
+
+The change must not move any output by a value or a clock. We traced the
+unit cycle by cycle under Verilator with ``scripts/tim_trace.py`` (accepted
+samples and descriptors, both engines' outputs, loop errors, periods taken,
+output symbols and descriptors with ``res.tim_rate``), on ``091a0eb`` and on
+``1baef3e``, in every test of ``dv/tim/tests.list`` and ``dv/loop/tests.list``
+and in top_smoke, top_main_path, top_pm_n1, top_pm_n8, top_pm_mixed and
+top_random_1. All 25 pairs of traces were identical, 35.0 million lines in
+all. The same tests pass under both simulators on ``1baef3e``.
 
 ``bash .ci/run`` on a clean clone of ``d778b4a``, the last commit of the
 PM landing with RTL, tests or scripts, passed in 1,397 s with an empty home
