@@ -679,10 +679,11 @@ figures of that commit:
      - 28,342 cells, +32.7 ps
      - 29,628 cells, +31.3 ps (``u_ontime.s2_part``)
      - no negative slack
-   * - ``make synth JOBS=2``: path report, timing unit's worst endpoint
-     - -27.8 ps (commit ``1a250b4``, above)
-     - +121.2 ps (``u_dmp/u_hdr.walsh``), the timing unit's worst +132.4 ps
-       (``u_tim/u_mid.s6_part``)
+   * - ``make synth JOBS=2``: path report
+     - -27.8 ps (total -61.6 ps), five timing unit endpoints and one of the
+       carrier unit (-0.5 ps) below zero
+     - +121.2 ps (``u_dmp/u_hdr.walsh``), no endpoint below zero, the timing
+       unit's worst +132.4 ps (``u_tim/u_mid.s6_part``)
      - no negative slack
    * - ``make synth JOBS=2``: OpenSTA, cells
      - +418.6 ps, 516,594 cells
@@ -694,9 +695,20 @@ figures of that commit:
      - the ``bdg_tim`` row
      - as for every unit
 
-The unit synthesis before the change ran on commit ``091a0eb``. The
-full-design figures before it are those of ``1a250b4`` in the first table,
-whose timing unit RTL is the same.
+In the unit's own synthesis the worst endpoint stays in the first product
+stage, before and after, where the coefficient registers that synthesis
+merges between the two engines drive both engines' products. Both runs
+before the change were on commit ``091a0eb``, whose RTL differs from
+``1a250b4`` only in checker files of the carrier unit, and the full design
+gave the same figures as in the first table. The five timing unit endpoints
+below zero were ``u_mid.s4_low_i`` (-27.8 ps), ``g5_ki_high`` (-20.7 ps,
+from the START descriptor), ``u_mid.s4_high_q`` (-6.2 ps),
+``u_mid.s6_low_q`` (-5.8 ps) and ``u_mid.s4_high_i`` (-0.5 ps).
+
+The assertion ``a_gain_current`` of the unit's checker requires the gain
+registers to match the START descriptor whenever a loop error reaches them.
+On a copy of the RTL with ``kp_mant`` never loaded, a deliberate test bug,
+tim_track failed on that assertion under both simulators.
 
 The change must not move any output by a value or a clock. We traced the
 unit cycle by cycle under Verilator with ``scripts/tim_trace.py`` (accepted
