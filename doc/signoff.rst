@@ -695,15 +695,15 @@ figures of that commit:
      - the ``bdg_tim`` row
      - as for every unit
 
-In the unit's own synthesis the worst endpoint stays in the first product
-stage, before and after, where the coefficient registers that synthesis
-merges between the two engines drive both engines' products. Both runs
-before the change were on commit ``091a0eb``, whose RTL differs from
-``1a250b4`` only in checker files of the carrier unit, and the full design
-gave the same figures as in the first table. The five timing unit endpoints
-below zero were ``u_mid.s4_low_i`` (-27.8 ps), ``g5_ki_high`` (-20.7 ps,
-from the START descriptor), ``u_mid.s4_high_q`` (-6.2 ps),
-``u_mid.s6_low_q`` (-5.8 ps) and ``u_mid.s4_high_i`` (-0.5 ps).
+The worst endpoint of the unit's own synthesis is in the first product
+stage, before and after. After the change its path starts at a coefficient
+register that synthesis merged between the two engines, so it drives the
+products of both. Both runs before the change were on commit ``091a0eb``,
+whose RTL differs from ``1a250b4`` only in checker files of the carrier
+unit, and the full design gave the same figures as in the first table. The
+five timing unit endpoints below zero were ``u_mid.s4_low_i`` (-27.8 ps),
+``g5_ki_high`` (-20.7 ps, from the START descriptor), ``u_mid.s4_high_q``
+(-6.2 ps), ``u_mid.s6_low_q`` (-5.8 ps) and ``u_mid.s4_high_i`` (-0.5 ps).
 
 The assertion ``a_gain_current`` of the unit's checker requires the gain
 registers to match the START descriptor whenever a loop error reaches them.
