@@ -711,13 +711,18 @@ On a copy of the RTL with ``kp_mant`` never loaded, a deliberate test bug,
 tim_track failed on that assertion under both simulators.
 
 The change must not move any output by a value or a clock. We traced the
-unit cycle by cycle under Verilator with ``scripts/tim_trace.py`` (accepted
-samples and descriptors, both engines' outputs, loop errors, periods taken,
-output symbols and descriptors with ``res.tim_rate``), on ``091a0eb`` and on
-``1baef3e``, in every test of ``dv/tim/tests.list`` and ``dv/loop/tests.list``
-and in top_smoke, top_main_path, top_pm_n1, top_pm_n8, top_pm_mixed and
-top_random_1. All 25 pairs of traces were identical, 35.0 million lines in
-all. The same tests pass under both simulators on ``1baef3e``.
+unit cycle by cycle with ``scripts/tim_trace.py`` (accepted samples and
+descriptors, both engines' outputs, loop errors, periods taken, output
+symbols and descriptors with ``res.tim_rate``), on ``091a0eb`` and on
+``1baef3e``, in every test of ``dv/tim/tests.list`` and
+``dv/loop/tests.list`` and in top_smoke, top_main_path, top_pm_n1,
+top_pm_n8, top_pm_mixed and top_random_1. Under each simulator all 25 pairs
+of traces were identical, 35.0 million lines under Verilator and 34.9
+million under the simulator. Between the two simulators, 24 of the 25 pairs
+differ from the first interpolated symbol on, at the same clocks, because
+the testbenches' stimulus differs between the simulators, and the script
+reports each of them as different. The same tests pass under both simulators
+on ``1baef3e``.
 
 ``bash .ci/run`` on a clean clone of ``d778b4a``, the last commit of the
 PM landing with RTL, tests or scripts, passed in 1,397 s with an empty home
