@@ -718,11 +718,11 @@ symbols and descriptors with ``res.tim_rate``), on ``091a0eb`` and on
 ``dv/loop/tests.list`` and in top_smoke, top_main_path, top_pm_n1,
 top_pm_n8, top_pm_mixed and top_random_1. Under each simulator all 25 pairs
 of traces were identical, 35.0 million lines under Verilator and 34.9
-million under the simulator. Between the two simulators, 24 of the 25 pairs
-differ from the first interpolated symbol on, at the same clocks, because
-the testbenches' stimulus differs between the simulators, and the script
-reports each of them as different. The same tests pass under both simulators
-on ``1baef3e``.
+million under the simulator. Between the two simulators the script reports
+24 of the 25 pairs as different. In the two pairs we looked at (tim_track
+and loop_jitter_target), the first difference is in the values of the first
+symbol at the same clock, so the stimulus differs between the simulators.
+The same tests pass under both simulators on ``1baef3e``.
 
 ``bash .ci/run`` on a clean clone of ``d778b4a``, the last commit of the
 PM landing with RTL, tests or scripts, passed in 1,397 s with an empty home
