@@ -590,7 +590,8 @@ a machine shared with the tests:
    * - OpenSTA on the synthesized netlist
      - +418.6 ps, no negative slack (release: +474 ps)
 
-The path report's miss is listed as ``synth_tim_midpoint_path``. The unit
+The path report's miss was in the timing unit, which has since been
+pipelined further (below). The unit
 runs before the landing gave ``make synth SYNTH_UNIT=acq`` +396.5 ps and
 ``make synth SYNTH_UNIT=pll`` +107.5 ps in the path report (+436 ps in
 OpenSTA), both at the slow corner.
@@ -610,13 +611,13 @@ latency given in the table:
      - Hold WC / BC
      - Router
      - ``make equiv``
-   * - ``bdg_tim``
-     - 34,829
-     - 88.2 / 151.9 ps
-     - +354.2 / +733.5 ps
-     - +22.6 / +20.1 ps
+   * - ``bdg_tim`` (pipelined, below)
+     - 36,516
+     - 95.3 / 156.4 ps
+     - +401.2 / +685.2 ps
+     - +25.3 / +21.7 ps
      - no violation, every net routed
-     - equivalent, proof 54 s
+     - equivalent, proof 40 s
    * - ``bdg_pll``
      - 44,656
      - 107.1 / 174.9 ps
@@ -654,6 +655,74 @@ latency given in the table:
      - equivalent, proof 59 s
 
 The proofs take the reference's x as don't-care, as for the release.
+
+The ``bdg_tim`` row is a later layout, on commit ``1baef3e``. The first
+layout of the PM mode (34,829 cells, setup +354.2 / +733.5 ps, hold +22.6 /
++20.1 ps, proof 54 s) came from a netlist whose full-design path report
+missed the clock in the midpoint interpolator and in the loop gain. In that
+commit every multiply by mu in the interpolator, and every loop gain product,
+was split into four short products (two halves of the operand against the
+two bytes of mu or of the gain mantissa), which the following add stage sums
+with the next term, and the gain mantissas were given registers of their own,
+loaded one clock after START. The stage count, the 7-clock engine latency and
+the 15-clock path from an on-time instant to its period did not change. The
+figures of that commit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+     - Target
+   * - ``make synth SYNTH_UNIT=tim JOBS=2``: cells, path report
+     - 28,342 cells, +32.7 ps
+     - 29,628 cells, +31.3 ps (``u_ontime.s2_part``)
+     - no negative slack
+   * - ``make synth JOBS=2``: path report
+     - -27.8 ps (total -61.6 ps), five timing unit endpoints and one of the
+       carrier unit (-0.5 ps) below zero
+     - +121.2 ps (``u_dmp/u_hdr.walsh``), no endpoint below zero, the timing
+       unit's worst +132.4 ps (``u_tim/u_mid.s6_part``)
+     - no negative slack
+   * - ``make synth JOBS=2``: OpenSTA, cells
+     - +418.6 ps, 516,594 cells
+     - +491.7 ps, 516,548 cells
+     - no negative slack
+   * - ``make pnr PNR_UNIT=tim JOBS=2`` and ``make equiv EQUIV_UNITS=tim
+       JOBS=2``
+     - see above
+     - the ``bdg_tim`` row
+     - as for every unit
+
+The worst endpoint of the unit's own synthesis is in the first product
+stage, before and after. After the change its path starts at a coefficient
+register that synthesis merged between the two engines, so it drives the
+products of both. Both runs before the change were on commit ``091a0eb``,
+whose RTL differs from ``1a250b4`` only in checker files of the carrier
+unit, and the full design gave the same figures as in the first table. The
+five timing unit endpoints below zero were ``u_mid.s4_low_i`` (-27.8 ps),
+``g5_ki_high`` (-20.7 ps, from the START descriptor), ``u_mid.s4_high_q``
+(-6.2 ps), ``u_mid.s6_low_q`` (-5.8 ps) and ``u_mid.s4_high_i`` (-0.5 ps).
+
+The assertion ``a_gain_current`` of the unit's checker requires the gain
+registers to match the START descriptor whenever a loop error reaches them.
+On a copy of the RTL with ``kp_mant`` never loaded, a deliberate test bug,
+tim_track failed on that assertion under both simulators.
+
+The change must not move any output by a value or a clock. We traced the
+unit cycle by cycle with ``scripts/tim_trace.py`` (accepted samples and
+descriptors, both engines' outputs, loop errors, periods taken, output
+symbols and descriptors with ``res.tim_rate``), on ``091a0eb`` and on
+``1baef3e``, in every test of ``dv/tim/tests.list`` and
+``dv/loop/tests.list`` and in top_smoke, top_main_path, top_pm_n1,
+top_pm_n8, top_pm_mixed and top_random_1. Under each simulator all 25 pairs
+of traces were identical, 35.0 million lines under Verilator and 34.9
+million under the simulator. Between the two simulators the script reports
+24 of the 25 pairs as different. In the two pairs we looked at (tim_track
+and loop_jitter_target), the first difference is in the values of the first
+symbol at the same clock, so the stimulus differs between the simulators.
+The same tests pass under both simulators on ``1baef3e``.
 
 ``bash .ci/run`` on a clean clone of ``d778b4a``, the last commit of the
 PM landing with RTL, tests or scripts, passed in 1,397 s with an empty home
