@@ -33,11 +33,12 @@ module tb_pll;
   int checks = 0;
   int errors = 0;
   int cycle = 0;
+  int watchdog_limit = WATCHDOG_CYCLES;
   bdg_cfg_t cfg_value;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    if (cycle > watchdog_limit) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
   end
 
   task automatic fail(string what);
@@ -409,6 +410,8 @@ module tb_pll;
   int slip_symbol;  // symbol whose first chip is dropped or repeated, -1 for none
   int slip_dir;  // -1 drops a chip, +1 repeats one
   real seed_error = 0.02;  // acquisition's phase error, cycles
+  real seed_freq_error = 0.00002;  // acquisition's frequency error, cycles per chip
+  int noisy_chips = -1;  // chips from the burst's first that carry noise, -1 for all
   real chip_amplitude = AMPLITUDE;
   int scramble_from = -1;  // preamble symbols from here on carry random bits
   int pm_bits[$];
@@ -463,9 +466,15 @@ module tb_pll;
     for (int n = 0; n < chips_i.size(); n++) begin
       real c_re = chip_amplitude * $cos(mod_index);
       real c_im = chip_amplitude * $sin(mod_index) * chips_i[n];
+      real noise_i = 0.0;
+      real noise_q = 0.0;
       ph = 2.0 * PI * (phase0 + freq * n + 0.5 * doppler_rate * n * n);
-      in_i.push_back(sat16(c_re * $cos(ph) - c_im * $sin(ph) + sigma * gauss()));
-      in_q.push_back(sat16(c_re * $sin(ph) + c_im * $cos(ph) + sigma * gauss()));
+      if (noisy_chips < 0 || n < noisy_chips) begin
+        noise_i = sigma * gauss();
+        noise_q = sigma * gauss();
+      end
+      in_i.push_back(sat16(c_re * $cos(ph) - c_im * $sin(ph) + noise_i));
+      in_q.push_back(sat16(c_re * $sin(ph) + c_im * $cos(ph) + noise_q));
     end
   endfunction
 
@@ -495,7 +504,7 @@ module tb_pll;
     start_desc.prof.pll.trk_k3 = k3;
     // Acquisition reports the data arm's phase on its own chip grid, half a
     // turn off for an odd lead, and the frequency per chip
-    start_desc.acq.freq = 32'($rtoi((freq + 0.00002) * (2.0 ** 32)));
+    start_desc.acq.freq = 32'($rtoi((freq + seed_freq_error) * (2.0 ** 32)));
     start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + 0.5 * (lead & 1) + seed_error) * 65536.0));
   endfunction
 
@@ -592,6 +601,85 @@ module tb_pll;
         label, wrong, counted, expected, 10.0 * $log10(esn0_symbol), end_seen_desc.res.slips,
         end_seen_desc.res.locked);
     burst_id++;
+  endtask
+
+  // Data arm of symbol k formed t chips late on the burst's own chips, in chips
+  function automatic int pm_data_arm(int k, int t);
+    int sum = 0;
+    for (int c = 0; c < 2 * sc_n; c++) begin
+      int n = 2 * sc_n * k + t + c;
+      int value = pm_bits[n/(2*sc_n)] * (((n % (2 * sc_n)) % 2) ? -1 : 1);
+      sum += (c % 2) ? -value : value;
+    end
+    return sum;
+  endfunction
+
+  // Grouping of the header, from the magnitudes of its symbols: the offset whose data-arm
+  // magnitudes fit best, and the RMS misfit of that fit and of the next best
+  function automatic int header_grouping(output real misfit, output real runner_up);
+    int best = 0;
+    int reach = (sc_n == 1) ? 1 : 2;
+    real fits[5];
+    misfit = -1.0;
+    runner_up = -1.0;
+    for (int t = -reach; t <= reach; t++) begin
+      real product = 0.0;
+      real power = 0.0;
+      real residual = 0.0;
+      real gain;
+      int  count = 0;
+      for (int k = preamble_len + 4; k < preamble_len + HEADER_SYMBOLS - 1; k++) begin
+        real model = real'(pm_data_arm(k, t) < 0 ? -pm_data_arm(k, t) : pm_data_arm(k, t));
+        product += model * $sqrt(out_i[k] ** 2 + out_q[k] ** 2);
+        power += model * model;
+      end
+      gain = product / power;
+      for (int k = preamble_len + 4; k < preamble_len + HEADER_SYMBOLS - 1; k++) begin
+        real model = real'(pm_data_arm(k, t) < 0 ? -pm_data_arm(k, t) : pm_data_arm(k, t));
+        residual += ($sqrt(out_i[k] ** 2 + out_q[k] ** 2) - gain * model) ** 2;
+        count++;
+      end
+      fits[t+2] = $sqrt(residual / count);
+    end
+    for (int t = -reach; t <= reach; t++) if (fits[t+2] < fits[best+2]) best = t;
+    misfit = fits[best+2];
+    for (int t = -reach; t <= reach; t++)
+    if (t != best && (runner_up < 0.0 || fits[t+2] < runner_up)) runner_up = fits[t+2];
+    return best;
+  endfunction
+
+  // Probability that a binomial count of n trials at rate p is at most k, and at least k
+  function automatic void binomial_tails(int n, real p, int k, output real at_most,
+                                         output real at_least);
+    real term = (1.0 - p) ** n;
+    at_most  = 0.0;
+    at_least = 0.0;
+    for (int j = 0; j <= n; j++) begin
+      if (j <= k) at_most += term;
+      if (j >= k) at_least += term;
+      if (p >= 1.0) term = (j + 1 == n) ? 1.0 : 0.0;
+      else term = term * real'(n - j) / real'(j + 1) * p / (1.0 - p);
+    end
+  endfunction
+
+  // A count must lie inside the two-sided 3-sigma range of its predicted binomial law
+  task automatic check_rate(string what, int count, int trials, real rate);
+    real at_most;
+    real at_least;
+    binomial_tails(trials, rate, count, at_most, at_least);
+    check(at_most >= 0.00135 && at_least >= 0.00135, $sformatf(
+          "%s: %0d of %0d, predicted %.4f (P(X <= %0d) %.2g, P(X >= %0d) %.2g)",
+          what,
+          count,
+          trials,
+          rate,
+          count,
+          at_most,
+          count,
+          at_least
+          ));
+    $display("%s: %0d of %0d (%.4f), predicted %.4f, expected %.1f", what, count, trials,
+             real'(count) / trials, rate, rate * trials);
   endtask
 
   // Second half of the preamble, symbols P2 to P-2: each on its own chips, so
@@ -860,6 +948,87 @@ module tb_pll;
         start_desc.prof.acq.preamble_len = 14'(preamble_len);
         pm_profile(0.02, 0.005);
         pm_run_and_count("pm unique words at 3 dB", 0);
+      end
+      "pm_search": begin
+        // Preamble searches at low SNR on acquisition's own grid: noise on the
+        // preamble only, so the header shows the grouping that the final
+        // search chose. A small index puts most of the power on the carrier
+        // arm and the preamble loop is narrow, so the carrier phase noise stays
+        // small, because the prediction assumes a clean derotation.
+        int trial_count;
+        int picks[5];
+        int wrong;
+        real worst_fit;
+        real wrong_rate;
+        real rate_early;
+        real rate_late;
+        real target_db;
+        real chip_db;
+        if (!$value$plusargs("SC_CYCLES=%d", sc_n)) sc_n = 16;
+        if (!$value$plusargs("PREAMBLE=%d", preamble_len)) preamble_len = 256;
+        if (!$value$plusargs("ESN0=%f", target_db)) target_db = -10.0;
+        if (!$value$plusargs("TRIALS=%d", trial_count)) trial_count = 100;
+        if (!$value$plusargs("WRONG_RATE=%f", wrong_rate)) $fatal(1, "pm_search needs +WRONG_RATE");
+        if (!$value$plusargs("RATE_EARLY=%f", rate_early)) $fatal(1, "pm_search needs +RATE_EARLY");
+        if (!$value$plusargs("RATE_LATE=%f", rate_late)) $fatal(1, "pm_search needs +RATE_LATE");
+        qpsk = 1'b0;
+        abort_burst = 1'b1;
+        mod_index = 0.5;
+        freq = 0.00007;
+        lead = 0;
+        slip_symbol = -1;
+        seed_error = 0.0;
+        seed_freq_error = 0.0;
+        noisy_chips = 2 * sc_n * preamble_len;
+
+        // Noise at most 6,000 per rail and the chips at most 4,000, clear of the rails
+        chip_db = target_db - 10.0 * $log10(2.0 * sc_n * $sin(mod_index) ** 2);
+        esn0_db = chip_db;
+        chip_amplitude = 6000.0 * $sqrt(2.0 * (10.0 ** (chip_db / 10.0)));
+        if (chip_amplitude > 4000.0) chip_amplitude = 4000.0;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.002, 0.005);
+        watchdog_limit = cycle + trial_count * (6 * sc_n * (preamble_len + HEADER_SYMBOLS) + 2000) +
+            100_000;
+        foreach (picks[i]) picks[i] = 0;
+        wrong = 0;
+        worst_fit = 0.0;
+
+        for (int trial = 0; trial < trial_count; trial++) begin
+          int  grouping;
+          real misfit;
+          real runner_up;
+          out_i.delete();
+          out_q.delete();
+          generate_pm_burst();
+          starts = 0;
+          ends   = 0;
+          drive_burst();
+          while (ends == 0) drive_tick();
+          check(out_i.size() == total, $sformatf(
+                "pm search trial %0d: %0d symbols out, expected %0d", trial, out_i.size(), total));
+          grouping = header_grouping(misfit, runner_up);
+          // The next best offset misses by about a sixteenth of the amplitude at N = 16
+          check(misfit < 0.25 * runner_up, $sformatf(
+                "pm search trial %0d: header grouping %0d undecided, misfit %.1f against %.1f",
+                trial,
+                grouping,
+                misfit,
+                runner_up
+                ));
+          if (misfit / runner_up > worst_fit) worst_fit = misfit / runner_up;
+          picks[grouping+2]++;
+          if (grouping != 0) wrong++;
+          burst_id++;
+        end
+
+        $display(
+            "pm search N=%0d P=%0d data arm %.2f dB: picks -2..+2 %0d %0d %0d %0d %0d, worst header fit %.3f of the next offset's",
+            sc_n, preamble_len, target_db, picks[0], picks[1], picks[2], picks[3], picks[4],
+            worst_fit);
+        check_rate("pm search wrong grouping", wrong, trial_count, wrong_rate);
+        check_rate("pm search one chip early", picks[1], trial_count, rate_early);
+        check_rate("pm search one chip late", picks[3], trial_count, rate_late);
       end
       "pm_slip": begin
         // One chip dropped or repeated in codeword 0's payload: the next
