@@ -135,11 +135,13 @@ module bdg_acq_tb;
                   ));
   endtask
 
+  bdg_desc_t model_result;
+
   // One job from window build to result; wait_result = 0 returns after the job is taken
   task automatic run_job(int preamble_len, int seg_len, int fft_log2, int win_sym, int bin_limit,
                          int alpha, bit present, real start, real freq_bins, real esn0_db,
                          bit noiseless, int stored_extra, bit wait_result = 1,
-                         bit check_position = 1);
+                         bit check_position = 1, bit model_only = 0);
     bdg_desc_t desc;
     bdg_desc_t want;
     int passes;
@@ -182,6 +184,8 @@ module bdg_acq_tb;
     gen.make(length);
 
     model.search(desc, pre_poly, pre_seed, gen.window_i, gen.window_q, 1, want);
+    model_result = want;
+    if (model_only) return;
     scoreboard.expected.push_back(want);
     ring_model.load(gen.window_i, gen.window_q, length, chips, passes);
     ring_model.written_at_start = rng.range(0, 64);
@@ -775,6 +779,100 @@ module bdg_acq_tb;
     end
   endtask
 
+  // PM CFAR window sweep: P = 256, L and the FFT as in the top-level PM profiles, B = 8 and
+  // m = 0.8 rad. Every window gets model trials with a burst and without, and its first
+  // rtl_trials of each kind also run on the unit, whose results the scoreboard holds to the
+  // model's bit for bit.
+  localparam int WindowBinLimit = 8;
+  localparam real WindowIndex = 0.8;
+  localparam int WindowNoiseless = 20;
+  int pm_windows[4] = '{32, 64, 128, 256};
+
+  task automatic run_pm_window(int cycles, int trial_count, int rtl_trials, real esf_db, int alpha,
+                               output int detected[4], output int false_alarms[4]);
+    int preamble_len;
+    int seg_len;
+    int fft_log2;
+    int chips;
+    pm_mode = 1;
+    pm_cycles = cycles;
+    pm_index = WindowIndex;
+    pm_amplitude = 400.0;
+    preamble_len = 256;
+    chips = pattern_len(preamble_len);
+    seg_len = 8;
+    fft_log2 = 6;
+    while (seg_len * (1 << fft_log2) < chips) begin
+      if (fft_log2 < 7) fft_log2++;
+      else seg_len = 2 * seg_len;
+    end
+    pm_check.check_cordic = 0;
+    ring_model.writer_pace = 0;
+    watchdog_limit = tb.cycle + longint'(rtl_trials) * 2 * 8 * 60_000 + 200_000;
+
+    foreach (pm_windows[w]) begin
+      real ratio_sum;
+      real ratio_low;
+      real ratio_high;
+      real limit_low;
+      int  window;
+      window = pm_windows[w];
+      detected[w] = 0;
+      false_alarms[w] = 0;
+      ratio_sum = 0.0;
+      ratio_low = -1.0;
+      ratio_high = 0.0;
+
+      // Noiseless bursts give the ratio's ceiling, which higher SNR approaches from below
+      limit_low = -1.0;
+      for (int trial = 0; trial < WindowNoiseless; trial++) begin
+        real ratio;
+        run_job(preamble_len, seg_len, fft_log2, window, WindowBinLimit, alpha, 1,
+                rng.uniform_range(0.0, real'(2 * window - 1)), rng.uniform_range(
+                -real'(WindowBinLimit), real'(WindowBinLimit)), 0.0, 1, 0, 1, 0, 1);
+        ratio = real'(model.cells) * real'(model.peak_mag) /
+            (real'(model.mag_sum - model.hood) * real'(alpha) / 256.0);
+        if (limit_low < 0.0 || ratio < limit_low) limit_low = ratio;
+      end
+
+      for (int trial = 0; trial < 2 * trial_count; trial++) begin
+        bit  present;
+        bit  on_unit;
+        real start;
+        real freq_bins;
+        real position;
+        real ratio;
+        int  shift;
+        present = (trial < trial_count);
+        on_unit = ((present ? trial : trial - trial_count) < rtl_trials);
+        start = present ? rng.uniform_range(0.0, real'(2 * window - 1)) : 0.0;
+        freq_bins = present ? rng.uniform_range(-real'(WindowBinLimit), real'(WindowBinLimit)) :
+            0.0;
+        run_job(preamble_len, seg_len, fft_log2, window, WindowBinLimit, alpha, present, start,
+                freq_bins, esf_db, 0, 0, 1, 0, !on_unit);
+        if (!present) begin
+          if (model_result.acq.detect) false_alarms[w]++;
+          continue;
+        end
+
+        // Peak over the mean noise pair cell, in units of alpha
+        ratio = real'(model.cells) * real'(model.peak_mag) /
+            (real'(model.mag_sum - model.hood) * real'(alpha) / 256.0);
+        ratio_sum += ratio;
+        if (ratio_low < 0.0 || ratio < ratio_low) ratio_low = ratio;
+        if (ratio > ratio_high) ratio_high = ratio;
+        if (!model_result.acq.detect) continue;
+        position = real'(model_result.acq.index) + real'(model_result.acq.index_frac) / 256.0;
+        shift = int'($floor((position - start) / 2.0 + 0.5));
+        if (shift >= -2 && shift <= 2) detected[w]++;
+      end
+      $display(
+          "PM window N=%0d W=%0d chips (%0d per subcarrier cycle): detected %0d of %0d within two chips, false alarms %0d of %0d, CFAR ratio over alpha mean %0.2f min %0.2f max %0.2f, noiseless min %0.2f",
+          cycles, window, window / cycles, detected[w], trial_count, false_alarms[w], trial_count,
+          ratio_sum / trial_count, ratio_low, ratio_high, limit_low);
+    end
+  endtask
+
   string test_name;
   int trials;
   real esn0_db;
@@ -1208,6 +1306,43 @@ module bdg_acq_tb;
         if (trials < 200) sanity_fail($sformatf("%0d trials, the check needs 200", trials));
         if (detected * 100 > trials)
           sanity_fail($sformatf("PM false alarms %0d of %0d, above 1%%", detected, trials));
+      end
+
+      // PM detection and false alarms against the CFAR window. Every window of at least 8 Nsc
+      // chips must detect 95% of bursts and raise at most 1% false alarms.
+      "pm_window": begin
+        int cycles;
+        int rtl_trials;
+        int alpha;
+        real esf_db;
+        int detected[4];
+        int false_alarms[4];
+        if (!$value$plusargs("sc_cycles=%d", cycles)) cycles = 16;
+        if (!$value$plusargs("trials=%d", trials)) trials = 100;
+        if (!$value$plusargs("rtl_trials=%d", rtl_trials)) rtl_trials = 2;
+        if (!$value$plusargs("alpha=%d", alpha)) alpha = 4096;
+        if (!$value$plusargs("esf=%f", esf_db)) esf_db = 6.0;
+        run_pm_window(cycles, trials, rtl_trials, esf_db, alpha, detected, false_alarms);
+        foreach (pm_windows[w]) begin
+          if (pm_windows[w] < 8 * cycles) continue;
+          sanity_checks += 2;
+          if (detected[w] * 100 < 95 * trials)
+            sanity_fail($sformatf(
+                        "PM window %0d chips at Nsc %0d: detection %0d of %0d, below 95%%",
+                        pm_windows[w],
+                        cycles,
+                        detected[w],
+                        trials
+                        ));
+          if (false_alarms[w] * 100 > trials)
+            sanity_fail($sformatf(
+                        "PM window %0d chips at Nsc %0d: false alarms %0d of %0d, above 1%%",
+                        pm_windows[w],
+                        cycles,
+                        false_alarms[w],
+                        trials
+                        ));
+        end
       end
 
       default: $fatal(1, "unknown test %s", test_name);
