@@ -94,9 +94,8 @@ Tests
 Every PM test uses the PSK reference rates (100 Msps, R = 1, halfband on), so
 a chip lasts as long as a PSK symbol, a preamble of 256 symbols, and a small
 code of its own (Z = 64, 128 information bits, 320 bits sent, rate 2/5) at
-header index 6. W is 32 chips for every four subcarrier cycles, rounded up
-(32 chips up to N = 4, 128 at N = 16), because the chip pattern correlates at (1 - r/2N) r chips off and a
-narrow window at large N leaves the CFAR's noise sum full of signal. At N of
+header index 6. W follows the acquisition chapter's rule for PM windows
+(32 chips up to N = 4, 128 at N = 16). At N of
 9 and above the bursts are sent 3 dB higher, because the unique-word search
 regroups falsely in a few percent of unique words at 6 dB (a known issue).
 
@@ -147,6 +146,115 @@ regroups falsely in a few percent of unique words at 6 dB (a known issue).
        host readiness and poll interval
      - random
      - 0.5 dB below to 2 dB above the directed value
+
+Chip-grouping search at low SNR
+-------------------------------
+
+The carrier unit's two preamble searches (tracking chapter, section Chip
+grouping) tell a grouping one chip off from the right one only by the two
+boundary chips of each symbol. At large N and low SNR they therefore leave a
+correctly timed burst on a wrong grouping quite often. We predict how often
+in ``dv/theory/pm_search.py`` and measure it on the carrier unit.
+
+The prediction applies both searches as the tracking chapter states them
+(the score, the tie order, the second search's sums over both halves and its
+reach around the first choice) to the correlations M_r of each half. These
+are drawn from their exact joint Gaussian law for the testbench's preamble
+LFSR, with a perfect derotation and no rounding, 400,000 times per point. A
+plain simulation of the same searches on 4,000 noisy preambles agrees with
+the Gaussian law within its binomial spread wherever the rate is above 1%
+(``theory_pm_search``, which also holds the rates in the pll test list to
+the prediction).
+
+The tests ``pll_pm_search_*`` send bursts on acquisition's own grid (no lead)
+that end after the header. Only the preamble carries noise, so the header's
+symbol magnitudes show exactly which grouping the final search chose. We fit
+the magnitudes of header symbols P + 4 to P + 126 with those of the data arm
+at each offset from -2 to +2 chips, and a trial whose best fit is not four
+times better than the next fails. The modulation index is 0.5 rad and the
+preamble loop bandwidth 0.002 per symbol, with exact acquisition seeds,
+because the prediction assumes a clean derotation. A test passes when the
+count of wrong groupings, and the counts one chip early and one chip late,
+each lie in the two-sided 3-sigma range of the predicted binomial law (both
+tails at least 0.00135). A search that never regroups, or regroups at random,
+fails this.
+
+Es/N0 below is the data arm's per symbol. The carrier unit sums whole chips,
+so its data arm collects pi^2 / 8 times the fundamental's energy (0.91 dB
+more), and Es_f/N0 = -10 dB is a data arm of -9.09 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N, P
+     - Es/N0
+     - Predicted wrong (-2, -1, +1, +2)
+     - Simulator
+     - Verilator
+     - Test
+   * - 16, 256
+     - -10.00 dB
+     - 0.480 (0.087, 0.154, 0.152, 0.086)
+     - 264 of 600 (45, 93, 82, 44)
+     - 313 of 600 (54, 105, 101, 53)
+     - ``pll_pm_search_n16``
+   * - 8, 512
+     - -10.00 dB
+     - 0.183 (0.016, 0.076, 0.076, 0.015)
+     - 90 of 600 (3, 49, 34, 4)
+     - 105 of 600 (7, 53, 35, 10)
+     - ``pll_pm_search_n8``
+   * - 4, 1,024
+     - -10.00 dB
+     - 0.0076 (0.00002, 0.0039, 0.0036, 0.00004)
+     - 8 of 600 (1, 4, 3, 0)
+     - 6 of 600 (0, 2, 4, 0)
+     - ``pll_pm_search_n4``
+   * - 4, 1,024
+     - -9.09 dB
+     - 0.0031 (0, 0.0016, 0.0016, 0.00001)
+     - 1 of 600 (0, 1, 0, 0)
+     - 2 of 600 (0, 2, 0, 0)
+     - ``pll_pm_search_acq_point``
+   * - 16, 256
+     - -9.09 dB
+     - 0.445 (0.076, 0.147, 0.147, 0.075)
+     - not run
+     - not run
+     -
+
+The figures come from ``make test`` with the tests named. Every checked
+count lies within its 3-sigma range. The largest departures are 313 of 600
+at N = 16 under Verilator (2.1 sigma above the prediction), 264 of 600
+under the simulator (2.0 sigma below) and 90 of 600 at N = 8 under the
+simulator (2.1 sigma below). Two things were not investigated further. At
+N = 8 the one-chip-late count came out 69 of 1,200 over both simulators
+against 91 predicted (2.4 sigma low), while the early count was 1.2 sigma
+high. One pick of -2 chips, which no test checks, came at N = 4 and -10 dB,
+where the prediction gives 0.00002 per burst. More trials would show whether
+the unit favours the early neighbour.
+
+The unit's rates agree with those of the stated rule, so the weakness lies
+in the rule and not in the RTL. The rate goes with P Es/N0 / N, and
+Pc = 2 N P is at most 8,192 chips, so at large N only a higher SNR helps.
+At N = 16 and P = 256 the data arm needs about 12 dB more than at N = 4 and
+P = 1,024 for the same margin. At the requirement's acquisition point
+(N = 4, P = 1,024, Es_f/N0 = -10 dB) the searches cost about 0.3% of
+detections, well inside what the 95% leaves. The known issue
+``pll_pm_search_low_snr`` keeps the case of large N.
+
+CFAR window
+-----------
+
+The tests ``acq_pm_window_n1``, ``acq_pm_window_n4`` and
+``acq_pm_window_n16`` run the acquisition model over windows of 32 to 256
+chips, with 200 bursts and 200 noise-only windows for each, and run the first
+two of each kind on the unit as well, whose results the scoreboard compares
+with the model bit for bit. They check detection (a detection counts when
+the first chip lies within two chips of the truth, the reach of the carrier
+unit's preamble search) of at least 95% and false alarms of at most 1% for
+every window of at least 8 Nsc chips, and only report the narrower ones. The
+acquisition chapter gives the results and the rule for W that they support.
 
 Cover points
 ------------

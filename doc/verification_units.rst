@@ -530,6 +530,11 @@ pair-cell energy to vary by less than 0.5 dB over the offsets.
        and time.
    * - acq_pm_detect_target, acq_pm_false_alarm_target
      - The feature's acquisition check, 200 trials each (see below).
+   * - acq_pm_window_n1, acq_pm_window_n4, acq_pm_window_n16
+     - Nsc = 1, 4 and 16, P = 256 and W from 32 to 256 chips, 200 bursts at
+       Es_f/N0 = 6 dB and 200 noise-only windows per W on the model, and two
+       of each on the unit (Verification of residual-carrier PM, section CFAR
+       window).
 
 PM acquisition check
 ~~~~~~~~~~~~~~~~~~~~
