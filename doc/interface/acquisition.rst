@@ -388,7 +388,7 @@ The chip pattern still correlates at (1 - abs(r) / (2 Nsc)) of the peak r
 chips off, so at large Nsc a burst fills the pair cells for about 2 Nsc chips
 on either side of its peak. E removes only five of them, and the rest go
 into the noise sum S. The ratio C x M2(peak) / (S - E) then has a ceiling,
-reached without noise, that depends on W / Nsc. Higher SNR only brings the
+reached without noise, that depends mainly on W / Nsc. Higher SNR only brings the
 ratio closer to that ceiling, so a window that is too narrow can miss a
 strong burst.
 
@@ -396,9 +396,11 @@ A PM profile should therefore use W of at least 8 Nsc chips, that is
 32 chips for every four subcarrier cycles, rounded up to a multiple of 32.
 For example Nsc = 16 needs W = 128 chips. The control unit does not check
 this. With P = 256, B = 8, alpha = 4,096 (16 times the mean) and m = 0.8 rad,
-the model measured the following over 200 bursts at Es_f/N0 = 6 dB and
-200 noise-only windows per setting, the bursts placed anywhere in the window
-and anywhere within the bin limit.
+the model gave the following for 200 bursts at Es_f/N0 = 6 dB, placed
+anywhere in the window and within the bin limit, and for 20 noiseless
+bursts, under Verilator and under the simulator (each draws its own bursts).
+The ratios C x M2(peak) / (S - E) are given over alpha / 256, so a
+detection needs more than 1.
 
 .. list-table::
    :header-rows: 1
@@ -406,42 +408,45 @@ and anywhere within the bin limit.
    * - Nsc
      - W (chips)
      - Detected
-     - Lowest ratio / alpha at 6 dB
-     - Lowest ceiling / alpha
+     - Lowest ratio at 6 dB
+     - Lowest ratio without noise
    * - 16
      - 32 (2 Nsc)
-     - 186
-     - 0.79
-     - 1.11
+     - 186, 188
+     - 0.79, 0.80
+     - 1.11, 0.83
    * - 16
      - 64 (4 Nsc)
-     - 200
-     - 1.28
-     - 1.43
+     - 200, 200
+     - 1.28, 1.27
+     - 1.43, 1.40
    * - 16
      - 128 (8 Nsc)
-     - 200
-     - 2.07
-     - 2.76
+     - 200, 200
+     - 2.07, 1.97
+     - 2.76, 3.23
    * - 4
      - 32 (8 Nsc)
-     - 200
-     - 2.29
-     - 2.76
+     - 200, 200
+     - 2.29, 2.19
+     - 2.76, 2.92
    * - 1
      - 32 (32 Nsc)
-     - 200
-     - 4.23
-     - 6.43
+     - 200, 200
+     - 4.23, 4.19
+     - 6.43, 6.58
 
-At W = 8 Nsc the ceiling is 2.76 times alpha at both Nsc = 4 and Nsc = 16.
-No noise-only window raised a detection at any W from 32 to 256 chips, as
-expected at this alpha. C counts every searched bin while the leaked energy
-stays mostly in the peak's own bins, so the ceiling should grow with B. Only
-B = 8 was measured, and a profile with fewer bins or a larger alpha should be
-checked against the model before use. The figures come from
-``make test`` (``acq_pm_window_n1``, ``acq_pm_window_n4`` and
-``acq_pm_window_n16``, which also run every setting twice on the unit).
+At W = 2 Nsc a burst in the wrong part of the window stays below the
+threshold even without noise. At W = 8 Nsc the lowest noiseless ratio is
+2.76 or more at both Nsc = 4 and Nsc = 16, so strong bursts clear the
+threshold by a factor of almost 3. No noise-only window raised a
+detection at any W from 32 to 256 chips, as expected at this alpha. C counts
+every searched bin while the leaked energy stays mostly in the peak's own
+bins, so the ceiling should grow with B. Only B = 8 was measured, and a
+profile with fewer bins or a larger alpha should be checked against the
+model before use. The figures come from ``make test`` (``acq_pm_window_n1``,
+``acq_pm_window_n4`` and ``acq_pm_window_n16``, which also run two bursts
+and two noise-only windows of every setting on the unit).
 
 Chip timing
 ~~~~~~~~~~~
