@@ -643,22 +643,30 @@ module tb_pll;
     end
     for (int t = -reach; t <= reach; t++) if (fits[t+2] < fits[best+2]) best = t;
     misfit = fits[best+2];
-    for (int t = -reach; t <= reach; t++)
-    if (t != best && (runner_up < 0.0 || fits[t+2] < runner_up)) runner_up = fits[t+2];
+    for (int t = -reach; t <= reach; t++) begin
+      if (t != best && (runner_up < 0.0 || fits[t+2] < runner_up)) runner_up = fits[t+2];
+    end
     return best;
   endfunction
 
-  // Probability that a binomial count of n trials at rate p is at most k, and at least k
+  // Probability that a binomial count of n trials at rate p is at most k, and at least k. The
+  // terms are stepped in logarithms, because (1 - p)^n underflows for a few thousand trials.
   function automatic void binomial_tails(int n, real p, int k, output real at_most,
                                          output real at_least);
-    real term = (1.0 - p) ** n;
+    real log_term = real'(n) * $ln(1.0 - p);
+    real term;
     at_most  = 0.0;
     at_least = 0.0;
+    if (p <= 0.0) begin
+      at_most  = 1.0;
+      at_least = (k == 0) ? 1.0 : 0.0;
+      return;
+    end
     for (int j = 0; j <= n; j++) begin
+      term = $exp(log_term);
       if (j <= k) at_most += term;
       if (j >= k) at_least += term;
-      if (p >= 1.0) term = (j + 1 == n) ? 1.0 : 0.0;
-      else term = term * real'(n - j) / real'(j + 1) * p / (1.0 - p);
+      if (j < n) log_term += $ln(real'(n - j)) - $ln(real'(j + 1)) + $ln(p) - $ln(1.0 - p);
     end
   endfunction
 
