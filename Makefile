@@ -38,9 +38,11 @@ PNR_SIZES = $(PNR_WORK)/sizes.txt
 
 # Netlist checks (outside CI). make gates synthesizes the top and runs
 # GATES_TEST and the reset check from X on the netlist, at full size or, with
-# GATES_SMALL=1, at SMALL_PARAMS. make equiv proves every routed unit in
-# SYN_BUILD (at least EQUIV_REQUIRED) equal to its RTL, at the sizes its
-# layout recorded, or at EQUIV_PARAMS for every unit where that is given.
+# GATES_SMALL=1, at SMALL_PARAMS. make gates-sim runs the two simulations again
+# on the netlist that make gates left, such as for another GATES_TEST.
+# make equiv proves every routed unit in SYN_BUILD (at least EQUIV_REQUIRED)
+# equal to its RTL, at the sizes its layout recorded, or at EQUIV_PARAMS for
+# every unit where that is given.
 GATES_SMALL ?=
 GATES_TEST ?= top_smoke
 GATES_RESET_CLOCKS ?= 1
@@ -50,6 +52,9 @@ GATES_NETLIST = $(GATES_WORK)/bdg_top_gates.v
 GATES_DEFINES = $(foreach param,$(GATES_PARAMS),+define+BDG_GATES_$(param)) \
   $(foreach param,$(filter RING_SAMPLES=%,$(GATES_PARAMS)),+define+BDG_TB_$(param))
 GATES_TEST_LINE = $(shell awk '$$1 == "$(GATES_TEST)"' dv/top/tests.list)
+# The commit and RTL state the netlist was built from, which make gates-sim prints
+GATES_SOURCE = $(GATES_WORK)/source.txt
+GATES_DESCRIBE = git -C $(ROOT) describe --always --dirty
 EQUIV_REQUIRED := tim pll dmp out
 EQUIV_UNITS ?= $(sort $(EQUIV_REQUIRED) $(patsubst pnr_%,%,$(notdir $(wildcard $(SYN_BUILD)/pnr_*))))
 EQUIV_PARAMS ?=
@@ -74,7 +79,7 @@ FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 COVERAGE_DIR := $(BUILD)/coverage
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-long elab model formal coverage mutants clean \
-  synth pnr gates equiv equiv-rtl
+  synth pnr gates gates-sim equiv equiv-rtl
 
 all: lint test elab
 
@@ -115,7 +120,7 @@ elab:
 	$(ELAB_CMD) --top bdg_top -f $(TOP_F)
 
 model:
-	$(MAKE) -C model
+	$(MAKE) -C model THREADS=$(JOBS)
 
 formal:
 	$(MAKE) -C formal -j $(JOBS)
@@ -146,9 +151,17 @@ pnr:
 	  $(PNR_WORK)/layout_timing_WC.log $(PNR_WORK)/layout_timing_BC.log
 
 gates:
+	test -n "$(GATES_TEST_LINE)"
+	rm -f $(GATES_NETLIST) $(GATES_SOURCE)
 	$(call synth_run,bdg_top,$(TOP_F) rtl/ram_macros.f,$(GATES_PARAMS),$(GATES_WORK))
 	sed 's/^module bdg_top(/module bdg_top_gates(/' $(GATES_WORK)/bdg_top_flat.v > $(GATES_NETLIST)
+	$(GATES_DESCRIBE) > $(GATES_SOURCE)
+	$(MAKE) gates-sim
+
+gates-sim:
 	test -n "$(GATES_TEST_LINE)"
+	@test -f $(GATES_NETLIST) || { echo "no netlist in $(GATES_WORK), run make gates first"; exit 1; }
+	@echo "netlist of $$(cat $(GATES_SOURCE)), current tree $$($(GATES_DESCRIBE))"
 	$(call gates_sim,dv/gates/reset_gates.f,bdg_gates_reset_tb,$(GATES_NETLIST),1,$(GATES_WORK)/reset_check.log,$(GATES_DEFINES) +reset_clocks=$(GATES_RESET_CLOCKS))
 	$(call gates_sim,dv/gates/tb_top_gates.f,$(word 3,$(GATES_TEST_LINE)),$(GATES_NETLIST),$(word 4,$(GATES_TEST_LINE)),$(GATES_WORK)/$(GATES_TEST).log,$(GATES_DEFINES) $(wordlist 5,99,$(GATES_TEST_LINE)))
 

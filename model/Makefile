@@ -3,6 +3,8 @@
 BUILD ?= $(abspath ../build/model)
 MODELS := ring_banks decoder_hazard
 LIMIT := 300
+# Checker threads, 0 for one a core
+THREADS ?= 0
 
 .PHONY: all $(MODELS)
 
@@ -10,7 +12,7 @@ all: $(MODELS)
 
 $(MODELS):
 	@mkdir -p $(BUILD)
-	rumur $@.m --output $(BUILD)/$@.c
+	rumur $@.m --threads $(THREADS) --output $(BUILD)/$@.c
 	cc -O2 -mcx16 -o $(BUILD)/$@ $(BUILD)/$@.c -lpthread
 	timeout $(LIMIT) $(BUILD)/$@ > $(BUILD)/$@.log 2>&1; status=$$?; \
 	  tail -4 $(BUILD)/$@.log; \
