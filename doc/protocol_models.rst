@@ -69,6 +69,50 @@ once. It covers about one million states.
 It leaves out the message arithmetic, the check-message RAM, early
 termination, and codes with more than two words per column.
 
+Results
+-------
+
+``make model JOBS=1`` ran on the models of commit ``091a0eb``, after the PM
+mode landed, with one checker thread a model (rumur v2025.02.02) on a
+machine shared with other jobs. Both models ran to completion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Properties
+     - Result
+     - Time
+   * - ``ring_banks``
+     - 564,897
+     - 1,416,659
+     - 3 invariants, 1 liveness property, 4 assertions and 19 error checks
+       in the rules, the deadlock check
+     - no error found
+     - 15 s
+   * - ``decoder_hazard``
+     - 1,000,740
+     - 1,000,740
+     - 1 invariant, 1 liveness property, 1 assertion and 1 error check in
+       the rules, the deadlock check
+     - no error found
+     - 9 s
+
+The target took 37 s in all, with the generation and compilation of both
+checkers. The target passes only where the checker exits 0 and reports no
+error within ``LIMIT`` (300 s).
+
+The models were not changed for the PM mode. Its RTL changes are in the
+control, acquisition, timing, carrier, demapper and output units, and the
+ring, the LLR banks and the decoder are as before. Note that a detected burst
+in ``ring_banks`` always yields one codeword. The model therefore has no burst
+that is replayed and then ended by the demapper without frames, which is what
+the PM mode does with a PM burst whose header names a QPSK entry. At the top
+level ``top_pm_qpsk_header`` runs that case, but no model checks the ring and
+bank protocol for it.
+
 Counterexamples as tests
 ------------------------
 
