@@ -54,6 +54,13 @@ test`` does (exit 0, a ``TEST PASSED`` line with checks, no error):
   ``rst_n``, which is synchronous and resets everything, so one clock must be
   enough. ``GATES_RESET_CLOCKS`` sets another length.
 * ``top_smoke`` runs with the seed and plusargs of the top-level test list.
+  ``GATES_TEST`` names another test of that list.
+
+``make gates-sim`` runs the two simulations again on the netlist that the
+last ``make gates`` left, so a further test needs no second synthesis (for
+example ``make gates-sim GATES_TEST=top_pm_n1``). It prints the commit the
+netlist was built from beside the current one, and it fails where there is no
+netlist.
 
 Results of ``make gates JOBS=3`` at full size on commit ``b2b0f17``, on a
 machine shared with other jobs:
@@ -528,15 +535,16 @@ Not run
   ``bdg_out`` were not laid out or proved again. Their last proofs are the
   earlier ones above.
 * The netlist simulation runs the synthesized netlist, not a routed one, and
-  without timing. ``make gates`` runs ``top_smoke``, and only
-  ``top_main_path`` besides it has run on a netlist, that of a commit before
-  the six-bit codeword count. The other top-level tests have not.
+  without timing. ``make gates`` runs ``top_smoke``. Besides it, only
+  ``top_main_path`` (on a netlist from before the six-bit codeword count) and
+  the PM tests listed in *Residual-carrier PM mode* have run on a netlist.
+  The other top-level tests have not.
 * With the clock insertion delay in the port delays, ``bdg_ctl``,
   ``bdg_acq``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and ``bdg_out`` were
   not laid out or proved again, because their RTL is being changed for PM
   reception. Their last layouts and proofs are the release's. The top's own
   port delays are unchanged (its figure is 0), so ``make synth`` and ``make
-  gates`` were not run again.
+  gates`` were not run for that change. Both ran later on the PM mode's RTL.
 
 Release 1.0
 -----------
@@ -662,6 +670,48 @@ none failing, 98.9% of lines and 98.4% of branches, 81 of 81 cover points,
 every formal task and planted fault, and 46 mutant rows with two survivors
 listed as known issues.
 
-Not run for the PM mode: ``make gates``, ``make model``, and layouts with
-the per-unit figures that the constraints now hold for ``bdg_ldp``,
-``bdg_llr``, ``bdg_fe`` and ``bdg_dma`` (see ``pnr_insertion_delay_drift``).
+``make gates JOBS=2`` ran at full size on commit ``091a0eb``, whose
+synthesized RTL is that of ``1a250b4``, with two threads on a machine shared
+with other jobs. Synthesis gave the same figures as ``make synth`` above.
+PM tests then ran on the same netlist by ``make gates-sim
+GATES_TEST=<test> JOBS=2``, each after the reset check again:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - Synthesis of ``bdg_top``
+     - 516,594 cells, 113,574 registers, 524,046 um², path report slack
+       -27.8 ps (``synth_tim_midpoint_path``), estimate +275 ps
+     - about 209 s
+   * - Reset check, one clock of reset
+     - passed, 640 checks, all ten outputs known in each of the 64 clocks
+     - 7.5 s
+   * - ``top_smoke``
+     - passed, 79 checks
+     - 7.5 s
+   * - ``make gates`` in all
+     - passed
+     - 226 s
+   * - ``top_pm_n1``
+     - passed, 72 checks, both codewords of the N = 1 burst decoded
+     - 331 s (342 s with the reset check)
+   * - ``top_pm_qpsk_header``
+     - passed, 91 checks, the burst with a QPSK entry ended with no frames
+       and its status flag set, the next burst decoded with two frames
+     - 1,399 s (1,409 s with the reset check)
+
+The simulator's RTL runs of the same tests (``dv/run_tests.py --test <test>
+--sim sim``, 12.2 s for ``top_pm_n1`` and 26.1 s for ``top_pm_qpsk_header``)
+printed the same lines as the netlist runs, with the same checks and the
+same status records, field for field.
+
+``make model`` ran on the models of the same commit and passed (see
+*Protocol models*, section "Results").
+
+Not run for the PM mode: the other PM tests and the other top-level tests on
+the netlist, and layouts with the per-unit figures that the constraints now
+hold for ``bdg_ldp``, ``bdg_llr``, ``bdg_fe`` and ``bdg_dma`` (see
+``pnr_insertion_delay_drift``).
