@@ -105,8 +105,9 @@ checkers. The target passes only where the checker exits 0 and reports no
 error within ``LIMIT`` (300 s).
 
 The models were not changed for the PM mode. Its RTL changes are in the
-control, acquisition, timing, carrier, demapper and output units, and the
-ring, the LLR banks and the decoder are as before. Note that a detected burst
+control, acquisition, timing, carrier, demapper and output units, and the RTL
+of the capture ring, the LLR unit and the decoder is that of the release.
+Note that a detected burst
 in ``ring_banks`` always yields one codeword. The model therefore has no burst
 that is replayed and then ended by the demapper without frames, which is what
 the PM mode does with a PM burst whose header names a QPSK entry. At the top
