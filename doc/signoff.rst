@@ -702,10 +702,14 @@ GATES_TEST=<test> JOBS=2``, each after the reset check again:
      - passed, 91 checks, the burst with a QPSK entry ended with no frames
        and its status flag set, the next burst decoded with two frames
      - 1,399 s (1,409 s with the reset check)
+   * - ``top_pm_mixed``
+     - passed, 256 checks, PSK, PM at N = 2, PSK and PM at N = 16 back to
+       back, each burst decoded with two frames
+     - 1,896 s (1,904 s with the reset check)
 
 The simulator's RTL runs of the same tests (``dv/run_tests.py --test <test>
---sim sim``, 12.2 s for ``top_pm_n1`` and 26.1 s for ``top_pm_qpsk_header``)
-printed the same lines as the netlist runs, with the same checks and the
+--sim sim``, 12.2 s for ``top_pm_n1``, 26.1 s for ``top_pm_qpsk_header`` and
+26.6 s for ``top_pm_mixed``) printed the same lines as the netlist runs, with the same checks and the
 same status records, field for field.
 
 ``make model`` ran on the models of the same commit and passed (see
