@@ -708,11 +708,16 @@ GATES_TEST=<test> JOBS=2``, each after the reset check again:
      - 1,896 s (1,904 s with the reset check)
 
 The simulator's RTL runs of the same tests (``dv/run_tests.py --test <test>
---sim sim``, 12.2 s for ``top_pm_n1``, 26.1 s for ``top_pm_qpsk_header`` and
-26.6 s for ``top_pm_mixed``) printed the same lines as the netlist runs, with the same checks and the
-same status records, field for field.
+--sim sim``, 12.2 s for ``top_pm_n1``, 26.1 s for ``top_pm_qpsk_header``
+and 26.6 s for ``top_pm_mixed``) printed the same lines as the netlist runs,
+with the same checks and the same status records, field for field.
 
-``make model`` ran on the models of the same commit and passed (see
+Once ``make gates-sim`` had been split out of it, ``make gates JOBS=2`` ran
+again on commit ``2ffc0e4``, whose synthesized RTL is the same. It built a
+netlist with the same figures, and the reset check (640 checks) and
+``top_smoke`` (79 checks) passed, in 176 s in all.
+
+``make model`` ran on the models of commit ``091a0eb`` and passed (see
 *Protocol models*, section "Results").
 
 Not run for the PM mode: the other PM tests and the other top-level tests on
