@@ -112,7 +112,7 @@ in ``ring_banks`` always yields one codeword. The model therefore has no burst
 that is replayed and then ended by the demapper without frames, which is what
 the PM mode does with a PM burst whose header names a QPSK entry. At the top
 level ``top_pm_qpsk_header`` runs that case, but no model checks the ring and
-bank protocol for it.
+bank protocol for it (known issue ``model_ring_burst_without_frames``).
 
 Counterexamples as tests
 ------------------------
