@@ -77,9 +77,11 @@ module bdg_pll_nco
   logic [ACC_W-1:0] head_term3;
   logic [QUARTER_W-1:0] head_rot;
 
+  // The update of a symbol past the loop delay needs its error. The flag is
+  // registered when the symbol is taken rather than decoded from the count,
+  // because the decode sat ahead of the low-half adders on the worst path.
   logic need_error;
   logic low_step;
-  assign need_error = (accepted == DELAY_COUNT_W'(LOOP_DELAY)) && step_symbol;
   assign low_step   = (upd_state == UPD_LOW) && (!need_error || head_valid);
   assign head_free  = !head_valid || (low_step && need_error);
   assign queue_pop  = head_free && (queue_count != '0);
@@ -169,6 +171,7 @@ module bdg_pll_nco
       nco_quarters <= '0;
       accepted <= '0;
       step_symbol <= 1'b0;
+      need_error <= 1'b0;
     end else begin
       // Update between symbols, low halves first
       case (upd_state)
@@ -211,9 +214,11 @@ module bdg_pll_nco
         nco_quarters <= '0;
         accepted <= '0;
         step_symbol <= 1'b0;
+        need_error <= 1'b0;
       end else if (accept) begin
         upd_state   <= UPD_LOW;
         step_symbol <= accept_last;
+        need_error  <= accept_last && accepted >= DELAY_COUNT_W'(LOOP_DELAY - 1);
         if (accept_last && accepted != DELAY_COUNT_W'(LOOP_DELAY))
           accepted <= accepted + DELAY_COUNT_W'(1);
       end
