@@ -594,6 +594,41 @@ module tb_pll;
     burst_id++;
   endtask
 
+  // A PM burst whose END comes keep_symbols symbols and extra_chips chips
+  // after its first chip: only the whole symbols leave, each on its bit
+  task automatic pm_run_truncated(string label, int keep_symbols, int extra_chips);
+    real amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    int  keep_chips = keep_symbols * 2 * sc_n + extra_chips;
+    int  wrong = 0;
+    real sum_amp = 0.0;
+    out_i.delete();
+    out_q.delete();
+    generate_pm_burst();
+    while (in_i.size() > keep_chips) begin
+      void'(in_i.pop_back());
+      void'(in_q.pop_back());
+    end
+    starts = 0;
+    ends   = 0;
+    drive_burst();
+    while (ends == 0) drive_tick();
+    check(starts == 1, {label, ": one START"});
+    check(out_i.size() == keep_symbols, $sformatf(
+          "%s: %0d symbols out, expected %0d", label, out_i.size(), keep_symbols));
+    for (int k = preamble_len; k < out_i.size(); k++) begin
+      if (out_i[k] * pm_bits[k] <= 0.0) wrong++;
+      sum_amp += out_i[k] * pm_bits[k];
+      checks++;
+    end
+    check(wrong == 0, $sformatf("%s: %0d symbols on the wrong bit", label, wrong));
+    sum_amp = sum_amp / ((out_i.size() > preamble_len) ? out_i.size() - preamble_len : 1);
+    check(sum_amp > 0.9 * amp_model && sum_amp < 1.1 * amp_model, $sformatf(
+          "%s: mean amplitude %.0f, model %.0f", label, sum_amp, amp_model));
+    $display("%s: %0d symbols out of %0d chips, amplitude %.0f (model %.0f)", label, out_i.size(),
+             keep_chips, sum_amp, amp_model);
+    burst_id++;
+  endtask
+
   // Second half of the preamble, symbols P2 to P-2: each on its own chips, so
   // at full amplitude up to the noise, with one sign against the bits (the
   // half turn comes only at P-1)
@@ -917,6 +952,35 @@ module tb_pll;
         check(longest_wait >= 1000, $sformatf(
               "pm stalled: longest output stall with data waiting %0d clocks", longest_wait));
         check(refused_in_stall > 0, "pm stalled: input never held during an output stall");
+      end
+      "pm_edges": begin
+        // The longest preamble at N = 1 (2NP = 8,192 chips) one chip off
+        // acquisition's grid, then a burst at N = 3 cut short by END in the
+        // middle of a payload symbol, then one at N = 5 two chips behind
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00011;
+        slip_symbol = -1;
+        codewords = 1;
+        pay_symbols = 192;
+        sc_n = 1;
+        lead = 1;
+        preamble_len = 4096;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.02, 0.005);
+        pm_run_and_check("pm N=1 P=4096 lead 1", preamble_len, 0, 0, 0);
+
+        sc_n = 3;
+        lead = 0;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.02, 0.005);
+        pm_run_truncated("pm N=3 cut", preamble_len + HEADER_SYMBOLS + UW_SYMBOLS + 40, 4);
+
+        sc_n = 5;
+        lead = -2;
+        pm_profile(0.02, 0.005);
+        pm_run_and_check("pm N=5 lead -2 after the cut", preamble_len, 0, 0, 0);
       end
       "pm_reset": begin
         // Reset in the middle of a PM burst's preamble search, then a PM
