@@ -595,7 +595,66 @@ runs before the landing gave ``make synth SYNTH_UNIT=acq`` +396.5 ps and
 ``make synth SYNTH_UNIT=pll`` +107.5 ps in the path report (+436 ps in
 OpenSTA), both at the slow corner.
 
-``make pnr`` on the same commit, with three threads a unit, took the default
+The full design's path report also misses the clock by 0.5 ps in the
+carrier unit's NCO, at ``u_pll/u_nco.carry_theta[0]``, the carry out of the
+low half of the phase add. That path started at the count of symbols taken, whose comparison
+with the loop delay chose between the loop terms and zero ahead of the
+three-input add. The choice is now a flag that is registered when the symbol
+is taken, from the same count, so the NCO computes the same values in the
+same clocks (commit ``8201006``). ``make synth SYNTH_UNIT=pll JOBS=2`` shows
+no miss in the carrier unit before or after the change:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``091a0eb``
+     - ``8201006``
+   * - Cells, registers
+     - 36,112, 7,307
+     - 36,028, 7,308
+   * - Path report, worst path
+     - +68.2 ps
+     - +74.4 ps
+   * - Path report, ``u_nco.carry_theta[0]``
+     - +161.4 ps, from ``u_nco.accepted[2]``
+     - +207.2 ps, from ``u_nco.need_error``
+   * - OpenSTA on the netlist
+     - +401.3 ps
+     - +423.7 ps
+
+The full design was not synthesized again after the change, so its path
+report for this endpoint is not measured.
+
+To show that the change keeps the unit's behaviour, ``scripts/pll_trace.py
+run`` records, under the simulator, every clock in which the carrier unit's
+outputs (input and descriptor ready, header ready, output valid, symbol,
+burst id and descriptor) or the NCO's phase, frequency, rate and quarter
+turns change, from the first reset on. ``scripts/pll_trace.py compare``
+compares two such runs line by line. The same testbenches were run on a tree
+of ``091a0eb`` and on one of ``8201006``, which differ only in the NCO file:
+the 19 carrier-unit tests and ``top_smoke``, ``top_pm_n1``, ``top_pm_n8`` and
+``top_pm_chip_slip``. All 23 traces were identical, 1,027,442 lines over
+1,711,755 clocks. Note that ``top_smoke`` sends no burst data through the
+carrier unit (one entry is missed and the other is a configuration error, so
+both pass as skipped bursts), and its trace holds only the reset and two
+START and END pairs.
+
+The comparison can fail. A copy of the new NCO whose flag is set one symbol
+early (a deliberate test bug, a loop delay of 7) changed every carrier-unit
+trace of an earlier run of 18 tests, although all 18 tests passed on it.
+``pll_loop_delay`` was added for that reason. It sends a noise-free burst
+with a phase error and only the phase term of the loop, in PSK and in PM at
+N = 2, and checks that symbols 0 to 7 leave at the seed's phase and that
+symbol 8 is the first one turned. It fails on that copy and on a copy that
+counts chips in place of symbols toward the loop delay (both deliberate test
+bugs), and passes on the design.
+
+``make equiv-rtl UNIT=pll REF=091a0eb`` was started as well and stopped after
+11 minutes of its first proof, before any answer, to free the cores. It gives
+no result. The new flag has no partner register in the earlier netlist.
+
+``make pnr`` on commit ``1a250b4``, with three threads a unit, took the default
 port figure of the constraints (80 ps at BC, 140 ps at WC) for these units,
 each below the unit's own tree, whose first flip-flops see the clock from the
 latency given in the table:
@@ -617,13 +676,13 @@ latency given in the table:
      - +22.6 / +20.1 ps
      - no violation, every net routed
      - equivalent, proof 54 s
-   * - ``bdg_pll``
-     - 44,656
-     - 107.1 / 174.9 ps
-     - +458.1 / +733.5 ps
-     - +44.0 / +23.6 ps
+   * - ``bdg_pll`` (``8201006``)
+     - 43,618
+     - 101.9 / 174.0 ps
+     - +445.7 / +734.3 ps
+     - +20.6 / +24.4 ps
      - no violation, every net routed
-     - equivalent, proof 52 s
+     - equivalent, proof 97 s
    * - ``bdg_dmp``
      - 30,963
      - 88.5 / 148.6 ps
@@ -654,6 +713,12 @@ latency given in the table:
      - equivalent, proof 59 s
 
 The proofs take the reference's x as don't-care, as for the release.
+
+The carrier unit's row comes from ``make pnr PNR_UNIT=pll JOBS=2`` and
+``make equiv EQUIV_UNITS=pll JOBS=2`` on commit ``8201006``, with the NCO
+change above. On ``1a250b4`` the same unit gave 44,656 cells, first clock
+arrivals of 107.1 / 174.9 ps, setup +458.1 / +733.5 ps, hold +44.0 / +23.6 ps
+and a proof of 52 s.
 
 ``bash .ci/run`` on a clean clone of ``d778b4a``, the last commit of the
 PM landing with RTL, tests or scripts, passed in 1,397 s with an empty home

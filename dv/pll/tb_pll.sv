@@ -629,6 +629,48 @@ module tb_pll;
     burst_id++;
   endtask
 
+  // Loop delay: with no noise, no frequency error and only the phase term,
+  // symbols 0 to 7 leave at the seed's phase, and symbol 8 is the first that
+  // the correction of symbol 0 has turned. One NCO step is 0.35 degrees, and
+  // the derotation's rounding moves a symbol by under 0.02 degrees.
+  task automatic check_loop_delay(string label, bit pm_mode);
+    real first_angle;
+    real angle[9];
+    int sign;
+    out_i.delete();
+    out_q.delete();
+    if (pm_mode) generate_pm_burst();
+    else generate_burst();
+    starts = 0;
+    ends   = 0;
+    drive_burst();
+    while (ends == 0) drive_tick();
+    check(out_i.size() > 8, $sformatf("%s: %0d symbols out", label, out_i.size()));
+    if (out_i.size() <= 8) return;
+    for (int k = 0; k < 9; k++) begin
+      sign = pm_mode ? pm_bits[k] : ((ref_i[k] < 0.0) ? -1 : 1);
+      angle[k] = $atan2(out_q[k] * sign, out_i[k] * sign) * 180.0 / PI;
+    end
+    first_angle = angle[0];
+    check(first_angle > 5.0 || first_angle < -5.0, $sformatf(
+          "%s: symbol 0 at %.2f degrees, the seed error does not show", label, first_angle));
+    for (int k = 1; k < 8; k++) begin
+      check(angle[k] - first_angle < 0.1 && angle[k] - first_angle > -0.1, $sformatf(
+            "%s: symbol %0d at %.2f degrees, symbol 0 at %.2f, before the loop delay",
+            label,
+            k,
+            angle[k],
+            first_angle
+            ));
+    end
+    check(
+        (angle[8] - first_angle) * first_angle < 0.0
+          && (angle[8] - first_angle > 1.0 || angle[8] - first_angle < -1.0),
+        $sformatf("%s: symbol 8 at %.2f degrees, symbol 0 at %.2f", label, angle[8], first_angle));
+    $display("%s: symbols 0 to 7 at %.2f degrees, symbol 8 at %.2f", label, first_angle, angle[8]);
+    burst_id++;
+  endtask
+
   // Second half of the preamble, symbols P2 to P-2: each on its own chips, so
   // at full amplitude up to the noise, with one sign against the bits (the
   // half turn comes only at P-1)
@@ -953,10 +995,39 @@ module tb_pll;
               "pm stalled: longest output stall with data waiting %0d clocks", longest_wait));
         check(refused_in_stall > 0, "pm stalled: input never held during an output stall");
       end
+      "loop_delay": begin
+        // The correction of symbol 0 turns symbol 8 first, in PSK and in PM
+        qpsk = 1'b0;
+        codewords = 1;
+        pay_symbols = 64;
+        freq = 0.0;
+        phase0 = 0.13;
+        esn0_db = 200.0;
+        start_desc.acq.freq = '0;
+        start_desc.acq.phase = 16'($rtoi((phase0 + 0.05) * 65536.0));
+        start_desc.prof.pll.pre_k1 = gain_of(0.3 * (2.0 ** 32) / (2.0 * PI * AMPLITUDE));
+        start_desc.prof.pll.pre_k2 = '0;
+        start_desc.prof.pll.pre_k3 = '0;
+        check_loop_delay("psk loop delay", 1'b0);
+
+        sc_n = 2;
+        lead = 0;
+        slip_symbol = -1;
+        mod_index = 1.0;
+        seed_error = 0.05;
+        pm_profile(0.02, 0.005);
+        start_desc.acq.freq = '0;
+        start_desc.prof.pll.pre_k1 =
+            gain_of(0.3 * (2.0 ** 32) / (2.0 * PI * AMPLITUDE * $cos(mod_index)));
+        start_desc.prof.pll.pre_k2 = '0;
+        start_desc.prof.pll.pre_k3 = '0;
+        check_loop_delay("pm loop delay N=2", 1'b1);
+      end
       "pm_edges": begin
         // The longest preamble at N = 1 (2NP = 8,192 chips) one chip off
-        // acquisition's grid, then a burst at N = 3 cut short by END in the
-        // middle of a payload symbol, then one at N = 5 two chips behind
+        // acquisition's grid, a burst at N = 3 cut short by END in the middle
+        // of a payload symbol, one at N = 5 two chips behind, and one at
+        // N = 16 two chips ahead
         qpsk = 1'b0;
         mod_index = 1.0;
         freq = 0.00011;
@@ -968,7 +1039,12 @@ module tb_pll;
         preamble_len = 4096;
         start_desc.prof.acq.preamble_len = 14'(preamble_len);
         pm_profile(0.02, 0.005);
+        // At N = 1 and 20 dB the final frequency scattered by about 1.5e-5 of
+        // a cycle per chip over six seeds, close to the check's bound of 2e-5,
+        // so this burst is sent at 30 dB to keep it about the preamble length
+        esn0_db = 30.0;
         pm_run_and_check("pm N=1 P=4096 lead 1", preamble_len, 0, 0, 0);
+        esn0_db = 20.0;
 
         sc_n = 3;
         lead = 0;
@@ -981,6 +1057,12 @@ module tb_pll;
         lead = -2;
         pm_profile(0.02, 0.005);
         pm_run_and_check("pm N=5 lead -2 after the cut", preamble_len, 0, 0, 0);
+
+        // The longest symbol, 34 chips, at the preamble's regrouping
+        sc_n = 16;
+        lead = 2;
+        pm_profile(0.02, 0.005);
+        pm_run_and_check("pm N=16 lead 2", preamble_len, 0, 0, 0);
       end
       "pm_reset": begin
         // Reset in the middle of a PM burst's preamble search, then a PM
