@@ -595,9 +595,9 @@ runs before the landing gave ``make synth SYNTH_UNIT=acq`` +396.5 ps and
 ``make synth SYNTH_UNIT=pll`` +107.5 ps in the path report (+436 ps in
 OpenSTA), both at the slow corner.
 
-The full design's path report also misses the clock by 0.5 ps in the
-carrier unit's NCO, at ``u_pll/u_nco.carry_theta[0]``, the carry out of the
-low half of the phase add. That path started at the count of symbols taken, whose comparison
+A path report of the full design before the change below showed the carrier
+unit's NCO at -0.5 ps, at ``u_pll/u_nco.carry_theta[0]``, the carry out of
+the low half of the phase add. That path started at the count of symbols taken, whose comparison
 with the loop delay chose between the loop terms and zero ahead of the
 three-input add. The choice is now a flag that is registered when the symbol
 is taken, from the same count, so the NCO computes the same values in the
@@ -623,8 +623,29 @@ no miss in the carrier unit before or after the change:
      - +401.3 ps
      - +423.7 ps
 
-The full design was not synthesized again after the change, so its path
-report for this endpoint is not measured.
+``make synth JOBS=2`` of the full design on commit ``e0bdb93``, whose RTL is
+that of ``8201006``, gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Cells, registers, area
+     - 515,984 cells, 113,575 registers, 524,027 um²
+   * - Synthesis estimate of the layout
+     - +288 ps, latest path in ``u_acq/u_post.u_chip``
+   * - Synthesis path report
+     - +55.4 ps, no negative slack, worst path ``u_tim/u_mid.mu_pipe`` to
+       ``u_tim/u_mid.s6_high_q``; ``u_pll/u_nco.carry_theta[0]`` is not among
+       the 500 worst endpoints, the last of which has +251.6 ps
+   * - OpenSTA on the synthesized netlist
+     - +434.7 ps, no negative slack; +657.0 ps at
+       ``u_pll/u_nco.carry_theta[0]``
+
+Since ``1a250b4`` the synthesized RTL has changed only in the carrier unit's
+NCO (the checkers are not synthesized). The timing unit's midpoint path, which
+missed by 27.8 ps in the path report of ``1a250b4``, met the clock in this run.
 
 To show that the change keeps the unit's behaviour, ``scripts/pll_trace.py
 run`` records, under the simulator, every clock in which the carrier unit's
