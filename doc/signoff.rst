@@ -671,9 +671,14 @@ symbol 8 is the first one turned. It fails on that copy and on a copy that
 counts chips in place of symbols toward the loop delay (both deliberate test
 bugs), and passes on the design.
 
-``make equiv-rtl UNIT=pll REF=091a0eb`` was started as well and stopped after
-11 minutes of its first proof, before any answer, to free the cores. It gives
-no result. The new flag has no partner register in the earlier netlist.
+``make equiv-rtl UNIT=pll REF=091a0eb JOBS=2`` gives no result for this
+change. Both proofs ended with no answer (exit 2), the new RTL against the
+earlier netlist after 923 s and the earlier RTL against the new netlist after
+835 s. The checker found no run in which the two designs differ, but it also
+found no relation between the registers, and 380 registers had no partner.
+The new flag is the one register of the new netlist without a partner of the
+same name. A first run of the target, stopped after 11 minutes of its first
+proof, gave no answer either.
 
 ``make pnr`` on commit ``1a250b4``, with three threads a unit, took the default
 port figure of the constraints (80 ps at BC, 140 ps at WC) for these units,
