@@ -436,6 +436,7 @@ output is Im(a), the sine of the carrier phase error times abs(a):
      - a_q
      - abs(a)
 
+Here sgn is that of the PSK phase detector, so a_i = 0 counts as positive.
 With a carrier amplitude A_c per chip, abs(a) is about 2N A_c / 2^s. Over the
 preamble the sign of a_i is taken out, because the NCO can sit half a turn
 off until the preamble search below has decided, and the plain a_q would
