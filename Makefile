@@ -69,12 +69,18 @@ layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spe
   LIB_FILES="$(2)" sta -no_init -exit syn/layout_timing.tcl > $(PNR_WORK)/layout_timing_$(1).log 2>&1 \
   || { tail -20 $(PNR_WORK)/layout_timing_$(1).log; exit 1; }
 
+# Early clock arrival and port hold of a routed unit at BC
+layout_arrival = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spef \
+  SDC=$(PNR_RESULTS)/6_final.sdc TOP=bdg_$(PNR_UNIT) CORNER=BC LIB_FILES="$(PNR_BC_LIBS)" \
+  sta -no_init -exit syn/clock_arrival.tcl > $(PNR_WORK)/clock_arrival_BC.log 2>&1 \
+  || { tail -20 $(PNR_WORK)/clock_arrival_BC.log; exit 1; }
+
 # Every SystemVerilog source under rtl/ and dv/, checked against Verible's formatting
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 COVERAGE_DIR := $(BUILD)/coverage
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-long elab model formal coverage mutants clean \
-  synth pnr gates equiv equiv-rtl
+  synth pnr pnr-arrival gates equiv equiv-rtl
 
 all: lint test elab
 
@@ -144,6 +150,12 @@ pnr:
 	$(call layout_timing,BC,$(PNR_BC_LIBS))
 	$(PYTHON) scripts/check_layout.py --work $(PNR_WORK) --design bdg_$(PNR_UNIT) \
 	  $(PNR_WORK)/layout_timing_WC.log $(PNR_WORK)/layout_timing_BC.log
+
+pnr-arrival:
+	test -f $(PNR_RESULTS)/6_final.v -a -f $(PNR_RESULTS)/6_final.spef
+	$(layout_arrival)
+	grep '^corner BC \(flop clock\|hold\) ' $(PNR_WORK)/clock_arrival_BC.log
+	test $$(grep -c '^corner BC \(flop clock\|hold\) ' $(PNR_WORK)/clock_arrival_BC.log) -eq 4
 
 gates:
 	$(call synth_run,bdg_top,$(TOP_F) rtl/ram_macros.f,$(GATES_PARAMS),$(GATES_WORK))
