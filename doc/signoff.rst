@@ -662,6 +662,177 @@ none failing, 98.9% of lines and 98.4% of branches, 81 of 81 cover points,
 every formal task and planted fault, and 46 mutant rows with two survivors
 listed as known issues.
 
-Not run for the PM mode: ``make gates``, ``make model``, and layouts with
-the per-unit figures that the constraints now hold for ``bdg_ldp``,
-``bdg_llr``, ``bdg_fe`` and ``bdg_dma`` (see ``pnr_insertion_delay_drift``).
+Not run for the PM mode: ``make gates`` and ``make model``.
+
+Layouts with the units' own insertion delays
+--------------------------------------------
+
+The decoder, the LLR unit, the front end and the DMA unit were laid out on
+commit ``091a0eb`` with the figures that the constraints hold for them (see
+*Synthesis and timing*, section "Port delays with the clock insertion
+delay"), by ``make pnr PNR_UNIT=<unit> JOBS=2``, and ``bdg_ldp`` with
+``PNR_SMALL=1`` (``MAX_Z=128``, ``CODE_TABLE_DEPTH=256``). Two layouts ran at
+a time, on three cores of a machine shared with other jobs. Cells are
+standard cells after layout, fill excluded. Slacks are by OpenSTA on the
+routed netlist with its parasitics. Each unit was then proved by ``make
+equiv EQUIV_UNITS=<unit> JOBS=2`` at the sizes of its layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - L in the SDC (BC / WC)
+     - Cells
+     - Setup WC / BC
+     - Hold WC / BC
+     - Total negative slack
+     - Router
+     - ``make pnr``
+     - ``make equiv``
+   * - ``bdg_ldp`` (reduced)
+     - 295 / 510 ps
+     - 174,254
+     - +389.0 / +719.5 ps
+     - +39.5 / +11.0 ps
+     - none
+     - no violation, every net routed, no antenna violation
+     - passed
+     - equivalent, proof 108 s (192 s in all)
+   * - ``bdg_llr``
+     - 230 / 385 ps
+     - 121,337
+     - +338.7 / +638.8 ps
+     - +49.4 / -0.2 ps
+     - hold at BC -0.2 ps, one endpoint
+     - no violation, every net routed, no antenna violation
+     - failed
+     - equivalent, proof 73 s (97 s in all)
+   * - ``bdg_fe``
+     - 115 / 205 ps
+     - 88,510
+     - +774.3 / +883.0 ps
+     - +48.2 / +15.5 ps
+     - none
+     - no violation, every net routed, no antenna violation
+     - passed
+     - equivalent, proof 106 s (124 s in all)
+   * - ``bdg_dma``
+     - 80 / 140 ps
+     - 17,813
+     - +473.5 / +723.8 ps
+     - +49.2 / +18.6 ps
+     - none
+     - no violation, every net routed, no antenna violation
+     - passed
+     - equivalent, proof 6 s (10 s in all)
+
+The proofs of ``bdg_ldp``, ``bdg_llr`` and ``bdg_dma`` take the reference's
+x as don't-care, and that of ``bdg_fe`` leaves it free, as ``make equiv``
+chooses from the reference's findings.
+
+The clock trees of the same runs, as the clock latency lines of ``make pnr``
+give them (each clock pin's late arrival), are below. Every figure in the
+SDC lies below the earliest flip-flop of its unit's new tree, by the margin
+in the last column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flip-flops at BC
+     - Flip-flops at WC
+     - RAM macros at BC
+     - RAM macros at WC
+     - Figure below the tree (BC / WC)
+   * - ``bdg_ldp`` (reduced)
+     - 306.5 to 343.6 ps
+     - 516.6 to 569.5 ps
+     - 157.4 to 333.7 ps
+     - 260.1 to 553.3 ps
+     - 11.5 / 6.6 ps
+   * - ``bdg_llr``
+     - 234.0 to 266.5 ps
+     - 399.8 to 439.3 ps
+     - 237.4 to 266.4 ps
+     - 400.0 to 445.6 ps
+     - 4.0 / 14.8 ps
+   * - ``bdg_fe``
+     - 128.5 to 140.6 ps
+     - 214.9 to 227.8 ps
+     - none
+     - none
+     - 13.5 / 9.9 ps
+   * - ``bdg_dma``
+     - 133.1 to 143.5 ps
+     - 236.1 to 245.0 ps
+     - 74.5 to 112.8 ps
+     - 115.7 to 193.5 ps
+     - 53.1 / 96.1 ps
+
+The decoder, the front end and the DMA unit pass at both corners. The
+decoder's worst hold at BC is on an output, from
+``u_core.u_pass2.u_rotate.data_out[463]`` to the port ``bank.wr_data[463]``,
+and its worst setup at WC runs from the input ``in_tok.kind[0]`` to
+``iter_cap[0]``. Its hold repair needed 12,399 buffers after the clock tree
+and 5,770 after global routing. The worst hold paths at BC of the front end
+(``u_halfband.bypass_q``) and of the DMA unit (``u_issue.size_slot_q[44]``
+to ``u_issue.ring_size_slot[12]``) run between registers. The DMA unit's
+tree came out 49 ps longer at BC than in its last layout (flip-flops from
+84.1 ps), so its figure of 80 ps now lies 53 ps below it.
+
+The LLR unit misses hold at BC by 0.2 ps at one endpoint, on a path inside
+the unit that the port delays do not touch: from the register
+``u_banks.ram_wr_data[1303]`` to the write data pin ``wdata_in[23]`` of the
+bank RAM macro ``u_banks.g_bank[2].u_ram.g_macro.u_tiled.g_row[5].g_col[0].u_macro``.
+The macro's clock arrives 45.5 ps after the register's (265.1 ps against
+219.6 ps) and the macro asks for 50 ps of hold. The next nine endpoints of
+the report are pins of the same bank's macros, with +0.4 to +2.7 ps. The
+ports pass with +9.1 ps on the worst output (``dec_tok.desc[149]``), where
+the last layout missed by 12.8 ps, and +107.4 ps from the worst input, as
+``make pnr-arrival`` gives them below. The hold repair needed 15,709
+buffers after the clock tree and 4,165 after global routing, within its
+limit. Setup is met and WC hold passes. The unit stays listed as a miss
+(``pnr_llr_hold``), now with -0.2 ps as its best figure.
+
+The tree figures above, like those the SDC was read from, take each clock
+pin's late arrival. A register that launches data sees its early arrival,
+which is lower, so we also ran ``make pnr-arrival PNR_UNIT=<unit>`` on each
+layout. It times the same netlist, parasitics and SDC at BC, and gives the
+early arrivals and the worst hold to an output and from an input:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - L(BC) in the SDC
+     - Early arrival at BC
+     - Worst hold to an output
+     - Worst hold from an input
+   * - ``bdg_ldp`` (reduced)
+     - 295 ps
+     - 294.8 to 330.1 ps
+     - +11.0 ps (``bank.wr_data[463]``)
+     - +52.6 ps (``rst_n`` to ``in_tok.ready``)
+   * - ``bdg_llr``
+     - 230 ps
+     - 215.8 to 245.6 ps
+     - +9.1 ps (``dec_tok.desc[149]`` from ``end_desc[149]``)
+     - +107.4 ps (``in_link.desc[917]`` to ``in_link.ready``)
+   * - ``bdg_fe``
+     - 115 ps
+     - 114.9 to 127.2 ps
+     - +54.8 ps (``rst_n`` to ``s_axis_iq_tready``)
+     - +54.8 ps (the same path)
+   * - ``bdg_dma``
+     - 80 ps
+     - 120.6 to 131.9 ps
+     - +54.2 ps (``ctl.err_addr[23]``)
+     - +41.4 ps (``rec.data[97]`` to a write data pin of a RAM macro)
+
+In the chip the register on the far side of an input launches at its own
+early arrival. For the LLR unit that can be up to 14.2 ps before its figure,
+and for the decoder and the front end 0.2 ps and 0.1 ps before, if the
+neighbour's tree is like the unit's own. The minimum input delays are then
+optimistic by that much. Every input still has at least +41.4 ps of hold
+slack at BC, well above it, but the margin is not part of the figures (see
+``pnr_insertion_delay_drift``).

@@ -962,8 +962,9 @@ layout (345 ps and 595 ps). Setup improved to +612.8 ps at WC, but its tree
 came out 50 ps shorter at BC (flip-flops from 296.9 ps), and hold at BC
 missed by 34.0 ps (total -29,285.5 ps) on outputs, from ``tok_desc`` to the
 port ``out_tok.desc``, the same failure as in the LLR unit below. The SDC
-now holds the second layout's figures (295 ps and 510 ps), with which the
-unit was not laid out. The passing layout of the decoder is the first.
+now holds the second layout's figures (295 ps and 510 ps). A third layout
+with them passed (see "Sign-off checks", section "Layouts with the units'
+own insertion delays").
 Because a unit's tree moves by up to about 70 ps from one layout to the
 next (68 ps at BC in the DMA unit), a figure taken from an earlier layout
 can exceed the next layout's own tree, and then its outputs miss hold. This
@@ -985,9 +986,11 @@ taken from the first tree. The outputs are sampled 315 ps after the edge in
 the model but launched from registers clocked some 32 ps sooner, so they
 need that much more hold delay than a figure at the layout's own tree would
 ask, and the repair before routing left 13 ps of it missing. The SDC now
-holds this layout's figures (230 ps and 385 ps), but after two attempts the
-unit was not laid out again. The LLR unit is listed as a miss
-(``pnr_llr_hold``), with -12.8 ps at BC as the best figure.
+holds this layout's figures (230 ps and 385 ps). A third layout with them
+passes hold on every port but misses by 0.2 ps at BC inside the unit, on a
+path into a bank RAM macro (see "Sign-off checks", section "Layouts with
+the units' own insertion delays"). The LLR unit is listed as a miss
+(``pnr_llr_hold``).
 
 Macro placement
 ---------------
@@ -1059,10 +1062,10 @@ Not run
 
 * Layout of ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp`` at full size, and of the
   top at reduced sizes.
-* Layout with the clock insertion delay in the port delays of ``bdg_ctl``,
-  ``bdg_acq``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and ``bdg_out``, whose
-  RTL is being changed for PM reception, and of ``bdg_llr`` with its
-  figure from its second layout.
+* Layout of ``bdg_ctl``, ``bdg_acq``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp``
+  and ``bdg_out`` with a figure of their own. Their layouts with the PM mode
+  took the default figure (see "Sign-off checks", section "Residual-carrier
+  PM mode").
 * ``make synth SYNTH_UNIT=<unit>`` has not been run again for the unit rows
   of "Size and setup timing", which were measured before the six-bit
   codeword count.
