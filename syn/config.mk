@@ -47,9 +47,16 @@ endif
 # Decoder hold margin
 # The decoder ended at +4.9 ps of hold slack at BC with a repair aimed at
 # zero, so it aims at 10 ps. As for the capture unit, the margin only sets
-# what the repair aims at, and every check still times against zero. The
-# LLR unit has no margin, because with 10 ps its repair reached its limit
-# on hold buffers and left hold misses at BC.
+# what the repair aims at, and every check still times against zero.
 ifeq ($(BDG_UNIT),ldp)
 export HOLD_SLACK_MARGIN = 10
+endif
+
+# LLR unit hold margin
+# A repair aimed at zero left one write data pin of a bank RAM macro 0.2 ps
+# short at BC, so it aims at 5 ps. With 10 ps, under port delays without
+# the insertion delay, the repair once reached its limit on hold buffers.
+# With the unit's own figure it stays well within it.
+ifeq ($(BDG_UNIT),llr)
+export HOLD_SLACK_MARGIN = 5
 endif
