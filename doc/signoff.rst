@@ -551,7 +551,8 @@ the Makefile. For the release we ran:
   from X and ``top_smoke`` on the synthesized top).
 * ``make pnr`` of all eleven units, ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp``
   at reduced sizes. Ten pass. ``bdg_llr`` misses hold in two attempts
-  (known issue ``pnr_llr_hold``).
+  (then listed as ``pnr_llr_hold``, and closed by the layouts in "Layouts
+  with the units' own insertion delays" below).
 * ``make equiv`` of every routed unit, all eleven proved equal to the
   release's RTL, ``bdg_llr`` on its first layout of that RTL.
 * ``make equiv-rtl UNIT=pll``, which proves the split carrier unit equal to
@@ -675,7 +676,9 @@ delay"), by ``make pnr PNR_UNIT=<unit> JOBS=2``, and ``bdg_ldp`` with
 a time, on three cores of a machine shared with other jobs. Cells are
 standard cells after layout, fill excluded. Slacks are by OpenSTA on the
 routed netlist with its parasitics. Each unit was then proved by ``make
-equiv EQUIV_UNITS=<unit> JOBS=2`` at the sizes of its layout.
+equiv EQUIV_UNITS=<unit> JOBS=2`` at the sizes of its layout. The LLR unit
+was laid out twice, first with its hold repair aimed at zero slack and then,
+on the same RTL and SDC, at 5 ps (the layout settings' hold margin).
 
 .. list-table::
    :header-rows: 1
@@ -698,7 +701,7 @@ equiv EQUIV_UNITS=<unit> JOBS=2`` at the sizes of its layout.
      - no violation, every net routed, no antenna violation
      - passed
      - equivalent, proof 108 s (192 s in all)
-   * - ``bdg_llr``
+   * - ``bdg_llr``, repair at 0 ps
      - 230 / 385 ps
      - 121,337
      - +338.7 / +638.8 ps
@@ -707,6 +710,15 @@ equiv EQUIV_UNITS=<unit> JOBS=2`` at the sizes of its layout.
      - no violation, every net routed, no antenna violation
      - failed
      - equivalent, proof 73 s (97 s in all)
+   * - ``bdg_llr``, repair at 5 ps
+     - 230 / 385 ps
+     - 121,004
+     - +283.1 / +627.4 ps
+     - +57.5 / +3.0 ps
+     - none
+     - no violation, every net routed, no antenna violation
+     - passed
+     - equivalent, proof 26 s (35 s in all)
    * - ``bdg_fe``
      - 115 / 205 ps
      - 88,510
@@ -750,12 +762,18 @@ in the last column.
      - 157.4 to 333.7 ps
      - 260.1 to 553.3 ps
      - 11.5 / 6.6 ps
-   * - ``bdg_llr``
+   * - ``bdg_llr``, repair at 0 ps
      - 234.0 to 266.5 ps
      - 399.8 to 439.3 ps
      - 237.4 to 266.4 ps
      - 400.0 to 445.6 ps
      - 4.0 / 14.8 ps
+   * - ``bdg_llr``, repair at 5 ps
+     - 233.0 to 263.0 ps
+     - 395.5 to 431.3 ps
+     - 236.3 to 265.6 ps
+     - 399.8 to 438.8 ps
+     - 3.0 / 10.5 ps
    * - ``bdg_fe``
      - 128.5 to 140.6 ps
      - 214.9 to 227.8 ps
@@ -769,8 +787,9 @@ in the last column.
      - 115.7 to 193.5 ps
      - 53.1 / 96.1 ps
 
-The decoder, the front end and the DMA unit pass at both corners. The
-decoder's worst hold at BC is on an output, from
+The decoder, the front end and the DMA unit pass at both corners, and so
+does the LLR unit with its repair aimed at 5 ps. The decoder's worst hold
+at BC is on an output, from
 ``u_core.u_pass2.u_rotate.data_out[463]`` to the port ``bank.wr_data[463]``,
 and its worst setup at WC runs from the input ``in_tok.kind[0]`` to
 ``iter_cap[0]``. Its hold repair needed 12,399 buffers after the clock tree
@@ -780,19 +799,28 @@ to ``u_issue.ring_size_slot[12]``) run between registers. The DMA unit's
 tree came out 49 ps longer at BC than in its last layout (flip-flops from
 84.1 ps), so its figure of 80 ps now lies 53 ps below it.
 
-The LLR unit misses hold at BC by 0.2 ps at one endpoint, on a path inside
-the unit that the port delays do not touch: from the register
+With its repair aimed at zero, the LLR unit missed hold at BC by 0.2 ps at
+one endpoint, on a path inside the unit that the port delays do not touch,
+from the register
 ``u_banks.ram_wr_data[1303]`` to the write data pin ``wdata_in[23]`` of the
 bank RAM macro ``u_banks.g_bank[2].u_ram.g_macro.u_tiled.g_row[5].g_col[0].u_macro``.
 The macro's clock arrives 45.5 ps after the register's (265.1 ps against
 219.6 ps) and the macro asks for 50 ps of hold. The next nine endpoints of
-the report are pins of the same bank's macros, with +0.4 to +2.7 ps. The
-ports pass with +9.1 ps on the worst output (``dec_tok.desc[149]``), where
-the last layout missed by 12.8 ps, and +107.4 ps from the worst input, as
-``make pnr-arrival`` gives them below. The hold repair needed 15,709
-buffers after the clock tree and 4,165 after global routing, within its
-limit. Setup is met and WC hold passes. The unit stays listed as a miss
-(``pnr_llr_hold``), now with -0.2 ps as its best figure.
+the report were pins of the same bank's macros, with +0.4 to +2.7 ps. The
+ports passed with +9.1 ps on the worst output (``dec_tok.desc[149]``),
+where the layout before missed by 12.8 ps, and +107.4 ps from the worst
+input, as ``make pnr-arrival`` gives them below. The hold repair needed
+15,709 buffers after the clock tree and 4,165 after global routing, within
+its limit. Setup was met and WC hold passed.
+
+The LLR unit was therefore laid out again with its hold repair aimed at
+5 ps, which the layout settings now hold for it. The margin sets only what
+the repair aims at, and every check still times against zero. The repair
+needed 14,873 buffers after the clock tree and 4,485 after global routing,
+within its limit. The same path is now the worst at BC, with +3.0 ps, and
+the worst output has +5.3 ps (``dec_tok.desc[305]``). Its worst setup at WC
+runs from the input ``in_link.desc_valid`` to the output ``in_link.ready``
+through the unit. This is the LLR unit's passing layout.
 
 The tree figures above, like those the SDC was read from, take each clock
 pin's late arrival. A register that launches data sees its early arrival,
@@ -813,11 +841,16 @@ early arrivals and the worst hold to an output and from an input:
      - 294.8 to 330.1 ps
      - +11.0 ps (``bank.wr_data[463]``)
      - +52.6 ps (``rst_n`` to ``in_tok.ready``)
-   * - ``bdg_llr``
+   * - ``bdg_llr``, repair at 0 ps
      - 230 ps
      - 215.8 to 245.6 ps
      - +9.1 ps (``dec_tok.desc[149]`` from ``end_desc[149]``)
      - +107.4 ps (``in_link.desc[917]`` to ``in_link.ready``)
+   * - ``bdg_llr``, repair at 5 ps
+     - 230 ps
+     - 214.7 to 242.1 ps
+     - +5.3 ps (``dec_tok.desc[305]`` from ``end_desc[305]``)
+     - +128.1 ps (``ldp_bank.wr_data[531]`` to ``u_banks.ram_wr_data[531]``)
    * - ``bdg_fe``
      - 115 ps
      - 114.9 to 127.2 ps
@@ -830,7 +863,7 @@ early arrivals and the worst hold to an output and from an input:
      - +41.4 ps (``rec.data[97]`` to a write data pin of a RAM macro)
 
 In the chip the register on the far side of an input launches at its own
-early arrival. For the LLR unit that can be up to 14.2 ps before its figure,
+early arrival. For the LLR unit that can be up to 15.3 ps before its figure,
 and for the decoder and the front end 0.2 ps and 0.1 ps before, if the
 neighbour's tree is like the unit's own. The minimum input delays are then
 optimistic by that much. Every input still has at least +41.4 ps of hold

@@ -708,11 +708,11 @@ and +529.0 ps at BC, but hold slack is -62.6 ps at WC (total -7,122 ps) and
 final report. The misses are on paths from the unit's wide input ports
 (the descriptor and the decoder's bank write data) into registers, where
 the propagated clock arrives some 270 ps after the edge and the port's
-minimum input delay is 50 ps. After two attempts this is listed as a miss (``pnr_llr_hold``),
-with -54.5 ps at BC as the best figure. A fix needs either a larger buffer
-allowance for the repair, a shorter clock tree for the unit, or port
-budgets that count the clock latency, which the shared SDC does not yet
-give.
+minimum input delay is 50 ps. After two attempts this was listed as a miss
+(``pnr_llr_hold``), with -54.5 ps at BC as the best figure. A fix needed
+either a larger buffer allowance for the repair, a shorter clock tree for
+the unit, or port budgets that count the clock latency. The SDC now counts
+it (below), and the unit passes with it.
 
 Port delays with the clock insertion delay
 ------------------------------------------
@@ -987,10 +987,10 @@ the model but launched from registers clocked some 32 ps sooner, so they
 need that much more hold delay than a figure at the layout's own tree would
 ask, and the repair before routing left 13 ps of it missing. The SDC now
 holds this layout's figures (230 ps and 385 ps). A third layout with them
-passes hold on every port but misses by 0.2 ps at BC inside the unit, on a
-path into a bank RAM macro (see "Sign-off checks", section "Layouts with
-the units' own insertion delays"). The LLR unit is listed as a miss
-(``pnr_llr_hold``).
+passed hold on every port but missed by 0.2 ps at BC inside the unit, on a
+path into a bank RAM macro, and a fourth with the hold repair aimed at 5 ps
+passed (see "Sign-off checks", section "Layouts with the units' own
+insertion delays").
 
 Macro placement
 ---------------
