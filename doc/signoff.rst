@@ -539,12 +539,8 @@ Not run
   ``top_main_path`` (on a netlist from before the six-bit codeword count) and
   the PM tests listed in *Residual-carrier PM mode* have run on a netlist.
   The other top-level tests have not.
-* With the clock insertion delay in the port delays, ``bdg_ctl``,
-  ``bdg_acq``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and ``bdg_out`` were
-  not laid out or proved again, because their RTL is being changed for PM
-  reception. Their last layouts and proofs are the release's. The top's own
-  port delays are unchanged (its figure is 0), so ``make synth`` and ``make
-  gates`` were not run for that change. Both ran later on the PM mode's RTL.
+* The top was not laid out, and ``bdg_ctl``, ``bdg_acq`` and ``bdg_ldp``
+  were laid out only at reduced sizes.
 
 Release 1.0
 -----------
