@@ -531,9 +531,6 @@ equivalent at ``out_link.desc[88]``, the ``res.locked`` bit (exit 1, 243 s).
 Not run
 -------
 
-* On commit ``c178bfa``, ``bdg_tim``, ``bdg_pll``, ``bdg_dmp`` and
-  ``bdg_out`` were not laid out or proved again. Their last proofs are the
-  earlier ones above.
 * The netlist simulation runs the synthesized netlist, not a routed one, and
   without timing. ``make gates`` runs ``top_smoke``. Besides it, only
   ``top_main_path`` (on a netlist from before the six-bit codeword count) and
