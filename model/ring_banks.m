@@ -7,7 +7,8 @@ const
   WINLEN: 4;       -- window length in samples
   QDEPTH: 2;       -- window queue slots
   LEAD: 1;         -- replay lead-in ahead of the preamble
-  NEED: 2;         -- samples the demapper needs from the preamble start
+  HDR: 1;          -- samples from the preamble start to the end of the header
+  MAXCW: 2;        -- codewords a header can name
   NBANK: 3;
   CHAN: 2;         -- replay to demapper samples in flight
   QTOK: 2;         -- token queue depth between bank units
@@ -21,6 +22,7 @@ type
   wcount_t: 0..MAXWORD;
   slot_t: 0..SPW-1;
   bank_t: 0..NBANK-1;
+  cw_t: 0..MAXCW;
   pos_t: -LEAD..WINLEN;
 
   tag_t: record
@@ -63,8 +65,11 @@ type
     pre: 0..1;
     rp: rp_e;
     rp_pos: pos_t;
+    skip: boolean;       -- replay START with no data beats
     dmp_count: cnt_t;
     dmp_done: boolean;   -- demapper has all it needs or saw END
+    header: boolean;     -- header decoded
+    codewords: cw_t;     -- codewords the demapper sends to the LLR unit
     truncated: boolean;
     status: boolean;
     stop: boolean;       -- burst done seen, END still to send
@@ -101,9 +106,11 @@ var
   fill_ptr: bank_t;
   dec_ptr: bank_t;
   drain_ptr: bank_t;
+  drain_burst: burst_t;
   out_next: bcount_t;   -- next burst whose status record is due
-  frames: array [burst_t] of 0..1;
-  cw_pending: array [burst_t] of boolean;
+  frames: array [burst_t] of cw_t;
+  filled: array [burst_t] of cw_t;
+  cw_pending: array [burst_t] of cw_t;
   idle: boolean;
 
 -- Helpers
@@ -133,6 +140,44 @@ function stored_final(b: burst_t): boolean;
 begin
   return (win[b].arrived = WINLEN | win[b].cut) & !(writing & cur = b)
          & win[b].stored = win[b].buffered;
+end;
+
+-- The demapper's next item decides the header
+function header_due(): boolean;
+var it: item_t;
+begin
+  if chan_count = 0 then return false; endif;
+  it := chan[0];
+  if win[it.burst].skip | win[it.burst].header then return false; endif;
+  switch it.kind
+  case I_SAMPLE:
+    return !win[it.burst].dmp_done & it.index >= win[it.burst].pre
+           & win[it.burst].dmp_count + 1 = HDR;
+  case I_END:
+    return true;
+  else
+    return false;
+  endswitch;
+end;
+
+function banks_in_use(): 0..NBANK;
+var n: 0..NBANK;
+begin
+  n := 0;
+  for k: bank_t do
+    if bank[k] != B_FREE then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function codewords_in_flight(): -NBURST * MAXCW..NBURST * MAXCW;
+var n: -NBURST * MAXCW..NBURST * MAXCW;
+begin
+  n := 0;
+  for b: burst_t do
+    n := n + filled[b] - frames[b];
+  endfor;
+  return n;
 end;
 
 procedure push(kind: item_e; b: burst_t; i: idx_t);
@@ -223,13 +268,17 @@ begin
     win[b].pre := 0;
     win[b].rp := R_WAIT;
     win[b].rp_pos := 0;
+    win[b].skip := false;
     win[b].dmp_count := 0;
     win[b].dmp_done := false;
+    win[b].header := false;
+    win[b].codewords := 0;
     win[b].truncated := false;
     win[b].status := false;
     win[b].stop := false;
     frames[b] := 0;
-    cw_pending[b] := false;
+    filled[b] := 0;
+    cw_pending[b] := 0;
   endfor;
   for s: slot_t do
     buf[s].valid := false;
@@ -261,6 +310,7 @@ begin
   fill_ptr := 0;
   dec_ptr := 0;
   drain_ptr := 0;
+  undefine drain_burst;
   out_next := 0;
   idle := false;
   for c: 0..QTOK-1 do
@@ -407,7 +457,9 @@ var start: 0..WINLEN;
 begin
   b := rp_next;
   push(I_START, b, 0);
-  if win[b].missed | !win[b].detect then
+  -- START is skipped when no data beat can follow
+  win[b].skip := win[b].missed | !win[b].detect | win[b].pre - LEAD >= win[b].stored;
+  if win[b].skip then
     win[b].rp := R_RUN;
     end_replay(b);
   else
@@ -472,50 +524,76 @@ begin
 end;
 
 -- Demapper
-rule "demapper takes"
-  chan_count > 0 & !done_valid
-==>
-var it: item_t;
-var b: burst_t;
-begin
-  it := chan[0];
-  for c: 0..CHAN-2 do
-    chan[c] := chan[c + 1];
-  endfor;
-  undefine chan[CHAN - 1];
-  chan_count := chan_count - 1;
-  b := it.burst;
-  switch it.kind
-  case I_START:
-    if dmp_active then error "START inside a burst"; endif;
-    if b != dmp_cur then error "bursts out of order"; endif;
-    dmp_active := true;
-  case I_ZERO:
-    if !dmp_active | b != dmp_cur then error "sample outside its burst"; endif;
-  case I_SAMPLE:
-    if !dmp_active | b != dmp_cur then error "sample outside its burst"; endif;
-    if !win[b].dmp_done & it.index >= win[b].pre then
-      if it.index != win[b].pre + win[b].dmp_count then error "sample skipped or repeated"; endif;
-      win[b].dmp_count := win[b].dmp_count + 1;
-      if win[b].dmp_count = NEED then
-        win[b].dmp_done := true;
+-- The header names up to MAXCW codewords, or none for an empty entry or a QPSK
+-- entry in a PM burst. Such a burst is aborted with burst done and sends no LLRs.
+ruleset named: cw_t do
+  rule "demapper takes"
+    chan_count > 0 & !done_valid & (named = 0 | header_due())
+  ==>
+  var it: item_t;
+  var b: burst_t;
+  var decide: boolean;
+  begin
+    decide := header_due();
+    it := chan[0];
+    for c: 0..CHAN-2 do
+      chan[c] := chan[c + 1];
+    endfor;
+    undefine chan[CHAN - 1];
+    chan_count := chan_count - 1;
+    b := it.burst;
+    switch it.kind
+    case I_START:
+      if dmp_active then error "START inside a burst"; endif;
+      if b != dmp_cur then error "bursts out of order"; endif;
+      dmp_active := true;
+
+    case I_ZERO:
+      if !dmp_active | b != dmp_cur then error "sample outside its burst"; endif;
+      if win[b].skip then error "data after a skipped START"; endif;
+
+    case I_SAMPLE:
+      if !dmp_active | b != dmp_cur then error "sample outside its burst"; endif;
+      if win[b].skip then error "data after a skipped START"; endif;
+      if !win[b].dmp_done & it.index >= win[b].pre then
+        if it.index != win[b].pre + win[b].dmp_count then error "sample skipped or repeated"; endif;
+        win[b].dmp_count := win[b].dmp_count + 1;
+        if decide then
+          win[b].header := true;
+          win[b].codewords := named;
+        endif;
+        if win[b].header & win[b].dmp_count = HDR + win[b].codewords then
+          win[b].dmp_done := true;
+          done_valid := true;
+          done_id := b;
+        endif;
+      endif;
+
+    case I_END:
+      if !dmp_active | b != dmp_cur then error "END outside its burst"; endif;
+
+      -- END first: the header is decoded from what arrived, and burst done
+      -- still follows, which the ring must ignore
+      if !win[b].skip & !win[b].dmp_done then
+        if win[b].rp_pos < win[b].stored then error "burst ended before its stored samples"; endif;
+        win[b].truncated := true;
+        if decide then
+          win[b].header := true;
+          win[b].codewords := named;
+        endif;
         done_valid := true;
         done_id := b;
       endif;
-    endif;
-  case I_END:
-    if !dmp_active | b != dmp_cur then error "END outside its burst"; endif;
-    if win[b].detect & !win[b].dmp_done then
-      win[b].truncated := true;
-    endif;
-    win[b].dmp_done := true;
-    dmp_active := false;
-    dmp_cur := dmp_cur + 1;
-    cw_pending[b] := win[b].detect;
-  endswitch;
-end;
 
--- LLR unit: bursts in order, START, one codeword into a bank when decoded, END
+      win[b].dmp_done := true;
+      dmp_active := false;
+      dmp_cur := dmp_cur + 1;
+      cw_pending[b] := win[b].codewords;
+    endswitch;
+  end;
+endruleset;
+
+-- LLR unit: bursts in order, START, each codeword into a bank, END
 rule "llr token"
   llr_cur < dmp_cur & q1_count < QTOK
 ==>
@@ -525,7 +603,7 @@ begin
   switch llr_phase
   case 0:
     push_tok(1, T_START, b, 0);
-    if cw_pending[b] then llr_phase := 1; else llr_phase := 2; endif;
+    if cw_pending[b] > 0 then llr_phase := 1; else llr_phase := 2; endif;
   case 1:
     if bank[fill_ptr] = B_FREE then
       if owner[fill_ptr] != O_NONE then error "bank filled while owned"; endif;
@@ -533,8 +611,9 @@ begin
       owner[fill_ptr] := O_LDP;
       push_tok(1, T_CW, b, fill_ptr);
       fill_ptr := (fill_ptr + 1) % NBANK;
-      cw_pending[b] := false;
-      llr_phase := 2;
+      filled[b] := filled[b] + 1;
+      cw_pending[b] := cw_pending[b] - 1;
+      if cw_pending[b] = 0 then llr_phase := 2; endif;
     endif;
   case 2:
     push_tok(1, T_END, b, 0);
@@ -563,7 +642,7 @@ end;
 
 -- Output unit drains frames and writes one status record per burst
 rule "output token"
-  q2_count > 0
+  q2_count > 0 & bank[drain_ptr] != B_DRAINING
 ==>
 var t: tok_t;
 var b: burst_t;
@@ -577,16 +656,28 @@ begin
   case T_CW:
     if t.bank != drain_ptr then error "drain out of order"; endif;
     if owner[t.bank] != O_OUT | bank[t.bank] != B_DECODED then error "drain without ownership"; endif;
-    frames[b] := frames[b] + 1;
-    bank[t.bank] := B_FREE;
-    owner[t.bank] := O_NONE;
-    drain_ptr := (drain_ptr + 1) % NBANK;
+    bank[t.bank] := B_DRAINING;
+    drain_burst := b;
   case T_END:
-    if win[b].detect & !win[b].missed & frames[b] != 1 then error "frame count wrong"; endif;
-    if (!win[b].detect | win[b].missed) & frames[b] != 0 then error "frames for a burst not decoded"; endif;
+    if frames[b] != win[b].codewords then error "frame count wrong"; endif;
+    if (!win[b].detect | win[b].missed | win[b].skip) & frames[b] != 0 then
+      error "frames for a burst not decoded";
+    endif;
     win[b].status := true;
     out_next := out_next + 1;
   endswitch;
+end;
+
+rule "output frees bank"
+  bank[drain_ptr] = B_DRAINING
+==>
+begin
+  if owner[drain_ptr] != O_OUT then error "drain without ownership"; endif;
+  frames[drain_burst] := frames[drain_burst] + 1;
+  undefine drain_burst;
+  bank[drain_ptr] := B_FREE;
+  owner[drain_ptr] := O_NONE;
+  drain_ptr := (drain_ptr + 1) % NBANK;
 end;
 
 -- The finished scenario idles, so the stuttering deadlock check stays on
@@ -608,3 +699,41 @@ invariant "release never passes the writer"
 
 invariant "ring never holds more than it can"
   wr_word - release <= WORDS;
+
+invariant "banks in use match the codewords in flight"
+  banks_in_use() = codewords_in_flight();
+
+invariant "a burst takes no more banks than its codewords"
+  forall b: burst_t do filled[b] <= win[b].codewords endforall;
+
+invariant "every bank is free at the end"
+  out_next = NBURST -> banks_in_use() = 0;
+
+invariant "the window of an ended burst is released"
+  forall b: burst_t do
+    win[b].rp = R_DONE & !win[b].missed
+    -> release >= win[b].first + (win[b].stored + SPW - 1) / SPW
+  endforall;
+
+-- Cases the scenario must reach
+cover "a burst aborted at its header gets its status record"
+  exists b: burst_t do
+    win[b].status & win[b].header & win[b].codewords = 0 & !win[b].truncated
+  endexists;
+
+cover "a burst whose header arrived incomplete gets no frames"
+  exists b: burst_t do
+    win[b].status & win[b].header & win[b].codewords = 0 & win[b].truncated
+  endexists;
+
+cover "a burst gets two frames"
+  exists b: burst_t do win[b].status & frames[b] = 2 endexists;
+
+cover "a detected burst is skipped at replay"
+  exists b: burst_t do win[b].skip & win[b].detect & !win[b].missed endexists;
+
+cover "burst done for an ended burst while the next one replays"
+  done_valid & replaying & rp_cur != done_id;
+
+cover "every bank in use"
+  banks_in_use() = NBANK;
