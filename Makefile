@@ -78,7 +78,7 @@ layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spe
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-long elab model formal coverage mutants clean \
+.PHONY: all lint lint-verilator lint-slang lint-format test test-long elab model model-faults formal coverage mutants clean \
   synth pnr gates gates-sim equiv equiv-rtl
 
 all: lint test elab
@@ -121,6 +121,9 @@ elab:
 
 model:
 	$(MAKE) -C model THREADS=$(JOBS)
+
+model-faults:
+	$(MAKE) -C model faults THREADS=$(JOBS)
 
 formal:
 	$(MAKE) -C formal -j $(JOBS)

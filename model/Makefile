@@ -6,7 +6,7 @@ LIMIT := 300
 # Checker threads, 0 for one a core
 THREADS ?= 0
 
-.PHONY: all $(MODELS)
+.PHONY: all faults $(MODELS)
 
 all: $(MODELS)
 
@@ -17,3 +17,7 @@ $(MODELS):
 	timeout $(LIMIT) $(BUILD)/$@ > $(BUILD)/$@.log 2>&1; status=$$?; \
 	  tail -4 $(BUILD)/$@.log; \
 	  grep -q "No error found" $(BUILD)/$@.log && test $$status -eq 0
+
+# Deliberate test bugs in copies of ring_banks.m, each of which the checker must find
+faults:
+	python3 plant_faults.py --threads $(THREADS) --limit $(LIMIT)

@@ -77,6 +77,7 @@ Outside CI:
 
 ```
 make model                 # Murphi models of the ring, bank and decoder protocols
+make model-faults          # deliberate test bugs in copies of the ring and bank model
 make synth                 # synthesis and static timing of the full design
 make pnr PNR_UNIT=dma      # layout of one unit (PNR_SMALL=1 for reduced sizes)
 make gates                 # synthesized top: one top-level test, reset from X
