@@ -32,10 +32,15 @@ FAULTS = [
         "  if replaying then\n    b := rp_cur;\n",
     ),
     (
-        "skipped_start_sends_data",
-        "the replay sends data after a START that has skip set",
-        "  if win[b].skip then\n    win[b].rp := R_RUN;\n",
-        "  if win[b].missed | !win[b].detect then\n    win[b].rp := R_RUN;\n",
+        "frameless_moves_fill_pointer",
+        "the LLR unit steps its fill pointer for a burst without codewords",
+        "    if cw_pending[b] > 0 then llr_phase := 1; else llr_phase := 2; endif;\n",
+        "    if cw_pending[b] > 0 then\n"
+        "      llr_phase := 1;\n"
+        "    else\n"
+        "      llr_phase := 2;\n"
+        "      fill_ptr := (fill_ptr + 1) % NBANK;\n"
+        "    endif;\n",
     ),
     (
         "end_keeps_window",
