@@ -3,7 +3,8 @@ Protocol models
 
 Two Murphi models check the parts of the design where ordering and ownership
 matter most. ``make model`` builds them with rumur and runs each to
-completion. They run outside CI and take seconds each.
+completion. They run outside CI. ``ring_banks`` takes a few minutes and
+``decoder_hazard`` a few seconds.
 
 Capture ring, replay and banks
 ------------------------------
@@ -15,17 +16,50 @@ demapper, three banks and token queues of two between the bank units. Each
 window is opened by control (or taken as missed), its samples arrive in real
 time and can never wait, the writer packs them into whole words, acquisition
 reads the window and reports a detection with the preamble at one of two
-positions or none, the replay runs from the preamble minus the lead-in, the
-demapper raises burst done after two samples, and the LLR, decoder and output
-units pass the bursts through the banks in order.
+positions or none, and the replay runs from the preamble minus the lead-in.
+
+The demapper decodes the header from the first sample at the preamble, and
+the model tries every answer: two codewords, one, or none. A burst with no
+codeword stands for an empty modcod entry and for a QPSK entry in a PM burst,
+which look the same to the ring and the banks. The demapper aborts such a
+burst with burst done at once, drops the rest of its samples and sends the
+LLR unit a START and an END with nothing between. A burst with codewords gets
+burst done after one more sample per codeword. If END comes before the header
+is complete, the header is decoded from what arrived, again with all three
+answers, and burst done still follows the END as the specification asks. The
+ring must ignore that late burst done, because the replay of that burst has
+ended and the next burst may already be replaying. A detected burst whose
+replay would start at or past its stored samples gets a START with ``skip``
+set and no data, and no codeword.
+
+The LLR unit fills one bank per codeword, the decoder decodes it in place, and
+the output unit holds the bank while it drains it, so all three banks can be
+in use at once.
 
 It checks that no stored sample is overwritten before its burst's replay has
 passed it, that acquisition and replay read exactly the sample they expect
 (so nothing is replayed twice or skipped), that release never passes the
 writer, that every bank has exactly one owner, that frames and status records
-leave in burst order with exact counts, that every burst gets its status
-record (a liveness property), and that no state is stuck. The state space is
-about 565,000 states.
+leave in burst order, that every burst gets its status record (a liveness
+property), and that no state is stuck. With bursts of two codewords and of
+none it also checks the following:
+
+* Each status record counts exactly the codewords its header named, so none
+  for an aborted, skipped, missed or undetected burst.
+* The banks in use always equal the codewords filled and not yet drained, no
+  burst fills more banks than its codewords, and every bank is free once the
+  last status record is out.
+* The window of every ended burst is released up to its last stored word.
+* No data follows a START with ``skip`` set.
+* A burst reaches its END before the demapper has every sample it needs only
+  when the replay has sent all its stored samples, so a late burst done never
+  cuts the next burst short.
+
+Six cover properties make the checker fail if a case is never reached: a
+burst aborted at its header and a burst whose header arrived incomplete, each
+with its status record, a burst with two frames, a detected burst skipped at
+replay, a late burst done while the next burst replays, and all three banks in
+use. The state space is about 7.1 million states.
 
 What the model had to decide, now in the specification:
 
@@ -51,7 +85,11 @@ capture ring unit tests of long windows and by ``top_long_burst_ring8k``.
 
 The model leaves out the sample values, the window timing against the time
 counter, receive and DMA resets, the DMA and the host ring, multiple
-acquisition passes, and bursts with more than one codeword.
+acquisition passes, and bursts with more than two codewords. The timing and
+carrier units are left out too, so the demapper takes the replay's samples
+directly and the carrier unit's header result is not modelled. The status
+record carries only its frame count, so the ``empty entry``, ``QPSK in PM``
+and ``truncated`` bits are not checked by the model.
 
 Decoder read-to-write pipeline
 ------------------------------
@@ -72,9 +110,9 @@ termination, and codes with more than two words per column.
 Results
 -------
 
-``make model JOBS=1`` ran on the models of commit ``091a0eb``, after the PM
-mode landed, with one checker thread a model (rumur v2025.02.02) on a
-machine shared with other jobs. Both models ran to completion:
+``make model JOBS=2`` ran on the models of commit ``6a638e6``, with two
+checker threads a model (rumur v2025.02.02), on a machine shared with other
+jobs (load average about 30 on eight cores). Both models ran to completion:
 
 .. list-table::
    :header-rows: 1
@@ -86,33 +124,75 @@ machine shared with other jobs. Both models ran to completion:
      - Result
      - Time
    * - ``ring_banks``
-     - 564,897
-     - 1,416,659
-     - 3 invariants, 1 liveness property, 4 assertions and 19 error checks
-       in the rules, the deadlock check
-     - no error found
-     - 15 s
+     - 7,064,325
+     - 18,250,321
+     - 7 invariants, 1 liveness property, 6 cover properties, 4 assertions
+       and 23 error checks in the rules, the deadlock check
+     - no error found, every cover property reached
+     - 196 s
    * - ``decoder_hazard``
      - 1,000,740
      - 1,000,740
      - 1 invariant, 1 liveness property, 1 assertion and 1 error check in
        the rules, the deadlock check
      - no error found
-     - 9 s
+     - 6 s
 
-The target took 37 s in all, with the generation and compilation of both
+The target took 219 s in all, with the generation and compilation of both
 checkers. The target passes only where the checker exits 0 and reports no
-error within ``LIMIT`` (300 s).
+error within ``LIMIT`` (300 s). Of the 196 s of ``ring_banks``, 89 s went to
+the search with two threads and the rest to the liveness proof, which ran on
+one core. With one thread (``make -C model ring_banks THREADS=1``) the same
+model passed in 272 s under the same load, 146 s of it in the search, which
+leaves little room under ``LIMIT`` (known issue ``model_ring_banks_time``).
 
-The models were not changed for the PM mode. Its RTL changes are in the
-control, acquisition, timing, carrier, demapper and output units, and the RTL
-of the capture ring, the LLR unit and the decoder is that of the release.
-Note that a detected burst
-in ``ring_banks`` always yields one codeword. The model therefore has no burst
-that is replayed and then ended by the demapper without frames, which is what
-the PM mode does with a PM burst whose header names a QPSK entry. At the top
-level ``top_pm_qpsk_header`` runs that case, but no model checks the ring and
-bank protocol for it (known issue ``model_ring_burst_without_frames``).
+The PM mode did not change the RTL of the capture ring, the LLR unit or the
+decoder. It does end some replayed bursts with no frames (a PM burst whose
+header names a QPSK entry), which ``ring_banks`` covers as a burst with no
+codeword. At the top level ``top_pm_qpsk_header`` runs that case.
+
+Planted faults
+--------------
+
+``make model-faults`` applies each of the deliberate test bugs below to its
+own copy of ``ring_banks.m`` in the build folder and runs the checker on it.
+The model itself holds none of them. The target passes only when the checker
+reports an error for every bug within ``LIMIT``. ``make model-faults
+JOBS=1`` ran on commit ``6a638e6`` with one checker thread and found all five
+in 60 s in all, each checker stopping within 1 s. The states are those the checker
+had reached when it stopped at the error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Change in the copy
+     - Found by
+     - States
+   * - ``frameless_takes_bank``
+     - a burst whose header names no codeword still fills a bank
+     - invariant "a burst takes no more banks than its codewords"
+     - 3,057
+   * - ``frameless_status_skipped``
+     - the output unit writes no status record for a burst without frames
+     - error check "record out of burst order"
+     - 25,772
+   * - ``done_id_ignored``
+     - the ring stops the running replay on a burst done for any burst id
+     - error check "burst ended before its stored samples"
+     - 28,769
+   * - ``frameless_moves_fill_pointer``
+     - the LLR unit steps its fill pointer for a burst without codewords
+     - error check "decoder takes a bank out of order"
+     - 27,771
+   * - ``end_keeps_window``
+     - the ring does not release the window when the burst's END leaves
+     - invariant "the window of an ended burst is released"
+     - 317
+
+A bug that replays a detected burst after a START with ``skip`` set is not in
+the table. The ring sets ``skip`` only when no stored sample is left to send,
+so in this model such a copy behaves exactly like the original.
 
 Counterexamples as tests
 ------------------------

@@ -877,8 +877,12 @@ again on commit ``2ffc0e4``, whose synthesized RTL is the same. It built a
 netlist with the same figures, and the reset check (640 checks) and
 ``top_smoke`` (79 checks) passed, in 176 s in all.
 
-``make model`` ran on the models of commit ``091a0eb`` and passed (see
-*Protocol models*, section "Results").
+``make model JOBS=2`` ran on the models of commit ``6a638e6`` and passed in
+219 s (see *Protocol models*, section "Results"). Its ring and bank model now
+has bursts that are replayed and then end with no codeword, which is what the
+demapper does with a PM burst whose header names a QPSK entry, and bursts of
+two codewords. ``make model-faults`` found each of its five deliberate test
+bugs in copies of that model (*Protocol models*, section "Planted faults").
 
 Not run for the PM mode: the other PM tests and the other top-level tests on
 the netlist, and layouts with the per-unit figures that the constraints now
