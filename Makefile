@@ -84,7 +84,7 @@ layout_arrival = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.sp
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-long elab model formal coverage mutants clean \
+.PHONY: all lint lint-verilator lint-slang lint-format test test-long elab model model-faults formal coverage mutants clean \
   synth pnr pnr-arrival gates gates-sim equiv equiv-rtl
 
 all: lint test elab
@@ -127,6 +127,9 @@ elab:
 
 model:
 	$(MAKE) -C model THREADS=$(JOBS)
+
+model-faults:
+	$(MAKE) -C model faults THREADS=$(JOBS)
 
 formal:
 	$(MAKE) -C formal -j $(JOBS)

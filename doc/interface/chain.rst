@@ -74,7 +74,9 @@ first it sends zero LLRs for the missing payload symbols and sets the
 
 On the dmp to llr link the START carries the modcod entry, and exactly C x
 (transmitted bits per codeword) LLRs follow in air order. A burst that is not
-decoded (empty entry, no detection, missed) has ``skip`` set.
+decoded (no detection, missed, a replay that would start past the stored
+samples, an empty modcod entry, or a QPSK entry in a PM burst) has ``skip``
+set.
 
 Header result
 -------------
