@@ -154,6 +154,12 @@ class bdg_pm_track_model extends bdg_track_model;
   int uw_offset[$];
   real carrier_amp;
 
+  // Carrier detector gain per radian, the programmed abs(a) of the carrier arm in the model's
+  // units (2N chips on the 12-bit scale), over the preamble and after it
+  real carrier_kd_pre = 0.0;
+  real carrier_kd_trk = 0.0;
+  int loop_delay = 8;
+
   // Chip timing: noise bandwidth per chip, and the data arm's share of the on-time power in dB
   // (against the carrier and the noise), which sets the detector gain
   real tim_bn = 0.002;
@@ -258,9 +264,12 @@ class bdg_pm_track_model extends bdg_track_model;
     real cr;
     real ci;
     real err;
+    real applied;
     real corr;
     real amp_sum;
 
+    if (carrier_kd_pre <= 0.0 || carrier_kd_trk <= 0.0)
+      $fatal(1, "PM carrier model: detector gains not set");
     chips_per_symbol = 2 * sc_cycles;
     chips = count * chips_per_symbol + 4 * chips_per_symbol;
     chip_samples(x, start_pos, chips, known, preamble_symbols);
@@ -327,18 +336,24 @@ class bdg_pm_track_model extends bdg_track_model;
         cr += rot_re[c];
         ci += rot_im[c];
       end
-      if (k < preamble_symbols) err = (cr != 0.0) ? $atan(ci / cr) : 0.0;
-      else err = $atan2(ci, cr);
+      if (k < preamble_symbols) err = ((cr < 0.0) ? -ci : ci) / carrier_kd_pre;
+      else err = ci / carrier_kd_trk;
       amp_sum += $sqrt(cr * cr + ci * ci);
       phase_err[k]  = err;
       theta_hist[k] = theta;
-      if (k < preamble_symbols) begin
-        f_sym += pre_k2 * err;
-        theta += pre_k1 * err;
-      end else begin
-        r_int += pll_k3 * err;
-        f_sym += pll_k2 * err + r_int;
-        theta += pll_k1 * err;
+
+      // Loop update at the next symbol's first chip, from the error and gain set of the
+      // symbol loop_delay - 1 before that
+      if (k + 1 >= loop_delay) begin
+        applied = phase_err[k+1-loop_delay];
+        if (k + 1 - loop_delay < preamble_symbols) begin
+          f_sym += pre_k2 * applied;
+          theta += pre_k1 * applied;
+        end else begin
+          r_int += pll_k3 * applied;
+          f_sym += pll_k2 * applied + r_int;
+          theta += pll_k1 * applied;
+        end
       end
       data_arm(boundary, len, sym_re[k], sym_im[k]);
       boundary += len;

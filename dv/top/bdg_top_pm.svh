@@ -333,6 +333,8 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   int errors;
   real aligned;
   real snr_db;
+  int window[$];
+  real window_db;
 
   if (!$cast(b, e.burst)) $fatal(1, "pm_predict: burst %0d is not a PM burst", e.burst_id);
   p = e.prof;
@@ -392,6 +394,10 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   trk.sc_cycles = b.sc_cycles;
   trk.tim_bn = p.tim_bn;
   trk.data_share_db = pm_data_share_db(p, b);
+  // Detector gains as programmed, from the profile's nominal Es/N0 and m
+  trk.carrier_kd_pre = real'(2 * b.sc_cycles) *
+      pm_carrier_rail(p, pm_sc_of[b.entry_profile], pm_mod_of[b.entry_profile]) / 6.0;
+  trk.carrier_kd_trk = trk.carrier_kd_pre * p.agc_payload_gain;
   bdg_profile_cfg::third_order(p.pll_pre_bn, trk.pre_k1, trk.pre_k2, trk.pre_k3);
   bdg_profile_cfg::third_order(p.pll_trk_bn, trk.pll_k1, trk.pll_k2, trk.pll_k3);
   trk.run_pm(win, res.index, res.freq, res.phase, total, known, air.preamble_len, uw_at, uw);
@@ -408,9 +414,12 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   // The scoreboard holds the block's preamble SNR to Es_f/N0 as set, because the realized
   // value over the preamble's own symbols is worked out for PSK pulses only
   b.pre_esn0_db  = b.esn0_db;
+  for (int k = air.preamble_len / 2; k < air.preamble_len; k++) window.push_back(k);
+  window_db = 10.0 * $log10(pm_realized_esf(b, window));
   $display(
-      "PM model: burst %0d grouping %0d chips and half turn %0d at the preamble, slips %0d, Es_f/N0 %.2f dB, preamble SNR %.2f dB",
-      b.burst_id, trk.pre_offset, trk.pre_half_turn, trk.slips, b.esn0_db, e.model_snr_db);
+      "PM model: burst %0d grouping %0d chips and half turn %0d at the preamble, slips %0d, Es_f/N0 %.2f dB (%.2f dB realized over symbols %0d to %0d), preamble SNR %.2f dB",
+      b.burst_id, trk.pre_offset, trk.pre_half_turn, trk.slips, b.esn0_db, window_db, window[0],
+      window[$], e.model_snr_db);
 
   // Header
   foreach (header[i]) header[i] = 0.0;
