@@ -205,9 +205,11 @@ class bdg_pm_track_model extends bdg_track_model;
   endfunction
 
   // Grouping search over symbols from to to: the offset r whose data arms correlate best with
-  // the known signs by |Re M| + |Im M|, ties to the earlier of 0, -1, +1, -2, +2
+  // the known signs, ties to the earlier of 0, -1, +1, -2, +2. The preamble scores by
+  // |Re M| + |Im M|, because the carrier can still be half a turn off, and a unique word by the
+  // signed Re M, which keeps an odd offset (a negated data arm) from winning on magnitude.
   function int group_search(int sym_first[], int from, int to, real known[], int known_from,
-                            int reach, output real best_re);
+                            int reach, bit use_sign, output real best_re);
     int  order  [5];
     int  r;
     int  best_r;
@@ -217,9 +219,8 @@ class bdg_pm_track_model extends bdg_track_model;
     real re;
     real im;
     real q;
-    order = '{0, -1, 1, -2, 2};
-    best = -1.0;
-    best_r = 0;
+    order   = '{0, -1, 1, -2, 2};
+    best_r  = 0;
     best_re = 0.0;
     for (int o = 0; o < 2 * reach + 1; o++) begin
       r  = order[o];
@@ -230,8 +231,8 @@ class bdg_pm_track_model extends bdg_track_model;
         mr += known[known_from+k-from] * re;
         mi += known[known_from+k-from] * im;
       end
-      q = bdg_dsp::abs_real(mr) + bdg_dsp::abs_real(mi);
-      if (q > best) begin
+      q = use_sign ? mr : bdg_dsp::abs_real(mr) + bdg_dsp::abs_real(mi);
+      if (o == 0 || q > best) begin
         best    = q;
         best_r  = r;
         best_re = mr;
@@ -300,7 +301,7 @@ class bdg_pm_track_model extends bdg_track_model;
 
       // Preamble search before its last symbol, which is regrouped
       if (k == preamble_symbols - 1) begin
-        r = group_search(sym_first, 1, preamble_symbols - 3, known, 1, (sc_cycles == 1) ? 1 : 2,
+        r = group_search(sym_first, 1, preamble_symbols - 3, known, 1, (sc_cycles == 1) ? 1 : 2, 0,
                          corr);
         pre_offset = r;
         pre_half_turn = corr < 0.0;
@@ -310,7 +311,7 @@ class bdg_pm_track_model extends bdg_track_model;
 
       // Unique-word search before the word's last symbol; a regrouping is a slip
       if (uw_next < uw_at.size() && k == uw_at[uw_next] + UW_SYMBOLS - 1) begin
-        r = group_search(sym_first, uw_at[uw_next], uw_at[uw_next] + UW_SYMBOLS - 3, uw, 0, 1,
+        r = group_search(sym_first, uw_at[uw_next], uw_at[uw_next] + UW_SYMBOLS - 3, uw, 0, 1, 1,
                          corr);
         uw_offset.push_back(r);
         if (r != 0) slips++;
