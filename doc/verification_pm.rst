@@ -60,24 +60,39 @@ of the front-end model, which loads the PM taps of the front-end chapter.
        and a delay of 8 chips. Its gains follow the data arm's share of the
        on-time power.
    * - Carrier unit
-     - Per-chip derotation, carrier arm C and data arm D per symbol, a
-       detector blind to a half turn over the preamble and atan2(C) after it,
-       the preamble and tracking gains of the profile, the grouping searches
-       over the preamble (offsets up to 2 chips, 1 at N = 1) and at every
-       unique word (-1 to +1, a move counted as a slip) with the metric
-       ``|Re M| + |Im M|`` and the specified tie order, and D turned by -90
-       degrees as the output symbol.
+     - Per-chip derotation, carrier arm C and data arm D per symbol, the
+       specified detectors (sgn(C_i) C_q over the preamble and C_q after it,
+       divided by the abs(a) that the profile's gains were computed for), the
+       loop delay of 8 symbols, the preamble and tracking gains of the
+       profile, the grouping searches over the preamble (offsets up to 2
+       chips, 1 at N = 1, metric ``|Re M| + |Im M|``) and at every unique word
+       (-1 to +1, metric ``Re M``, a move counted as a slip) with the
+       specified tie order, and D turned by -90 degrees as the output
+       symbol.
    * - Demapper and decoder
      - The PSK model's data-aided SNR over the second half of the preamble,
        LLRs with ``4 |A| / N0``, and the bit-exact header and LDPC decoders.
 
 The model takes the carrier's half turn at the end of the preamble from the
-sign of the preamble correlation at the chosen offset, where the carrier
-unit's specification takes it from the offset's parity. The two agree
-whenever the loop holds the acquisition seed, and differ when it settles half
-a turn off from a seed that is up to a quarter turn out, because acquisition
-does not correct its phase for the frequency fraction. The known issues list
-the case.
+sign of the preamble correlation at the chosen offset, as the carrier unit
+does. It searches the preamble once, over symbols 1 to P - 3, and regroups
+symbol P - 1 only, where the carrier unit's first search already regroups
+symbol P2 - 1. The two differ only for a burst a chip or more off
+acquisition's grouping, whose symbols P2 - 1 to P - 2 the model still forms
+on the old grouping. The known issues list this gap.
+
+The carrier detectors must be those of the specification, because at low
+carrier SNR their slopes differ widely. At a carrier arm of -5.8 dB per
+symbol the mean slope of sgn(C_i) C_q is erf(sqrt(Es_c/N0)), 0.53 of
+abs(a), that of atan(C_q / C_i) 0.22 and that of atan2(C) 0.64, while C_q
+keeps a slope of 1 (``theory_pm_carrier_detector``, by Monte Carlo over
+2 x 10^6 symbols). A model with the two arctangents ran its preamble loop at
+less than half the carrier unit's gain, and its third-order tracking loop at
+0.64 of its gain, near the 0.38 where that loop becomes unstable (in the
+continuous-time approximation), so its carrier wandered by 0.3 to 0.45 rad
+over the payload at seed 41. Likewise a unique-word search scored by
+magnitude lets an odd offset, which negates the data arm, win by noise alone
+(the margin is 1/2N), and the model then inverted whole codewords.
 
 Before its predictions are used the model must recover what the generator
 sent: detection, the first chip within half a sample of the truth once the
@@ -212,8 +227,91 @@ sends something other than what the check assumes. On both copies
    * - The generator's noise 1.1 times the level the check recomputes
      - 0.66 dB against 1.51 dB, 0.85 dB apart
 
-The test fails at present on its preamble SNR and decoding checks, while its
-payload SNR check passes, as the known issues describe.
+The test fails at present on its preamble SNR checks, and at some seeds on
+decoding, while its payload SNR check passes. The model and the block agree
+on these failures, as the table shows for ``top_pm_snr_target`` at its seed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Realized over symbols 256 to 511
+     - Preamble SNR, model
+     - Preamble SNR, block
+     - Payload SNR from realized
+   * - Simulator
+     - 1.70 and 1.30 dB
+     - 0.98 and -0.12 dB
+     - 0.90 and -0.19 dB
+     - 0.02 dB
+   * - Verilator
+     - 1.69 and 1.99 dB
+     - 0.38 and -2.04 dB
+     - 0.30 and -2.10 dB
+     - -0.31 dB
+
+Under Verilator neither the model nor the block decodes codeword 0 of
+burst 1. The cause follows.
+
+Preamble SNR at this point
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The preamble estimate is data-aided over symbols 256 to 511. At a carrier arm
+of -5.8 dB per symbol it comes out about 1.4 dB below the realized Es_f/N0
+of those symbols on average, in the model and in the block alike, because
+the carrier phase error over the window is not small. Acquisition hands over
+a frequency that is off by up to 0.3 of an FFT bin (the bin is 1.22e-4
+cycles per chip at L = 64 and 128 points), which is up to 3.5 mrad per
+symbol. The preamble loop then carries that error on its proportional path
+for longer than the preamble, because the detector sgn(C_i) C_q has only
+about 0.53 of the slope that the gains assume at this carrier SNR (the sign
+of C_i is wrong in about a quarter of the symbols). Over the window the
+phase error is nearly constant, up to about 0.6 rad, and its sign is
+opposite to that of the frequency error in 9 of the 11 bursts without a half
+turn. The estimate loses cos^2 of
+it from the signal and counts the quadrature part as noise.
+
+The figures below come from the model alone (``top_pm_snr_target`` with
+``+model_only`` at seeds 41 to 46 under the simulator, 12 bursts). The
+second and third rows were run on a copy of the model with one change each,
+which is not kept in the testbench. Loss is the realized Es_f/N0 over
+symbols 256 to 511 less the preamble estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Carrier loop
+     - Mean loss
+     - Range
+     - Below 1.5 dB under the set Es_f/N0
+   * - As specified, acquisition's frequency
+     - 1.43 dB
+     - 0.44 to 3.65 dB
+     - 5 of 12
+   * - Generator's true frequency handed over
+     - 0.87 dB
+     - 0.07 to 2.20 dB
+     - 1 of 12
+   * - Acquisition's frequency, preamble gains doubled
+     - 1.31 dB
+     - 0.55 to 2.64 dB
+     - 4 of 12
+
+We also turned each symbol of the window back by the true carrier phase
+error, fitted on the whole burst from a per-symbol dump of the model (not
+kept in the testbench). On the 9 bursts where that fit was clean (no half
+turn and no unique-word regrouping) the mean loss fell from 1.26 dB to
+0.08 dB, so the loss is the carrier phase and not the estimator. A wider preamble loop pulls in sooner but adds
+jitter, so it helps little, and the preamble cannot be longer at N = 8.
+The rule of the specification (a data-aided estimate over the second half of
+the preamble) therefore cannot hold a 1.5 dB tolerance at this point.
+
+Because one M2M4 block is the whole payload here, the LLR gain of the whole
+payload comes from this estimate. In the run at seed 45, burst 1 had a
+preamble estimate of -2.17 dB against 1.48 dB realized, and the model left
+codeword 0 undecoded (268 bit errors after 25 iterations). The same LLRs
+scaled by 2, on a copy of the model, decoded in 5 iterations, so the
+decoding failures follow from the low estimate.
 
 Note that M2M4 uses only the magnitude of each symbol, so a carrier phase
 error does not lower the payload SNR. The figure shows what the front end,

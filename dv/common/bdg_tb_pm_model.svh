@@ -248,8 +248,7 @@ class bdg_pm_track_model extends bdg_track_model;
   // seeds the carrier half a turn off. The half turn is then taken from the sign of the
   // preamble correlation at the chosen offset, which also covers a loop that settled half a
   // turn off from a seed up to a quarter turn out (acquisition's phase is not corrected for
-  // the frequency fraction). The carrier unit's specification takes it from the offset's
-  // parity alone, which misses that second case.
+  // the frequency fraction).
   function void run_pm(bdg_cvec x, real start_pos, real freq, real phase, int count, real known[],
                        int preamble_symbols, int uw_at[$], real uw[]);
     int chips_per_symbol;

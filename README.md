@@ -113,7 +113,7 @@ requirements' targets are unchanged; a missed one is listed in
 | PM acquisition | N = 4, P = 1,024, m = 1.2 rad, Es_f/N0 -10 dB: detection at least 95% (a grouping still wrong after the carrier unit's search is a miss), RMS frequency error under 0.25 bin, false alarms at most 1%, 200 trials each | detection 198 of 200 under the simulator and 200 of 200 under Verilator, RMS frequency error 0.107 and 0.110 bin, false alarms 1 of 200 and 0 of 200 (Es_f/N0 = (8/pi^2) sin^2(m) Es/N0 throughout the PM rows) | `make test` (`acq_pm_detect_target`, `acq_pm_false_alarm_target`) |
 | PM residual-carrier loop | RMS phase error within 20% of sqrt(Bn T / (cos^2(m) Es/N0)) = 0.059 rad at Bn T = 0.001, Es/N0 0 dB, m = 1.0 rad, N = 8 | 0.934 of the prediction under the simulator, 1.131 under Verilator, over 1,512,192 chips; the NumPy check confirms the prediction and the loop gains | `make test` (`loop_pm_jitter_target`, `theory_pm_loop`) |
 | PM subcarrier and carrier hold | 1e5 symbols at Es/N0 0 dB, N = 8, m = 1.0 rad, Doppler ramp 1e-7 cycles/symbol^2, no cycle or chip slip | 100,512 symbols with no cycle or chip slip and lock held under both simulators (RMS phase error 1.062 and 1.068 of the prediction) | `make test` (`loop_pm_hold_target`) |
-| PM implementation loss | demapper's payload SNR within 0.5 dB of Es_f/N0 at Es/N0 3 dB, m = 1.2 rad, N = 8 | the status records' payload SNR, averaged as linear ratios over two bursts of 16,384 payload symbols, each one M2M4 block: 1.49 dB under the simulator and 1.78 dB under Verilator against a realized Es_f/N0 of 1.51 and 1.47 dB (1.48 dB set), a loss of 0.02 dB and -0.31 dB; the test itself fails on the model's preamble SNR and decoding checks at this point, because the carrier loop has not settled over the 512-symbol preamble (known issue `top_pm_snr_target`) | `make test` (`top_pm_snr_target`) |
+| PM implementation loss | demapper's payload SNR within 0.5 dB of Es_f/N0 at Es/N0 3 dB, m = 1.2 rad, N = 8 | the status records' payload SNR, averaged as linear ratios over two bursts of 16,384 payload symbols, each one M2M4 block: 1.49 dB under the simulator and 1.78 dB under Verilator against a realized Es_f/N0 of 1.51 and 1.47 dB (1.48 dB set), a loss of 0.02 dB and -0.31 dB; the test itself fails on the preamble SNR checks (and under Verilator on one codeword that neither the model nor the block decodes), because at this point the specified preamble estimate comes out 1.4 dB low on average from the carrier phase error over its window (known issue `top_pm_snr_target`) | `make test` (`top_pm_snr_target`) |
 | PM end to end | PM bursts at N = 1, 2, 8 and 16 decode with exact records, interleaved with PSK bursts | top_pm_n1, top_pm_n2, top_pm_n8, top_pm_n16, top_pm_mixed (PM and PSK back to back), top_pm_off_grid, top_pm_chip_slip, top_pm_qpsk_header, top_pm_rx_reset and top_pm_random pass under both simulators, every frame and status record checked against the model | `make test` |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches, and the test plan's cover points | 98.9% of lines and 98.4% of branches with the PM mode; all 81 cover points hit, the PM cover points among them (release: 99.0%, 98.6%, 71 of 73) | `make coverage` |
