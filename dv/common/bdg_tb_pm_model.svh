@@ -154,6 +154,12 @@ class bdg_pm_track_model extends bdg_track_model;
   int uw_offset[$];
   real carrier_amp;
 
+  // Carrier detector gain per radian, the programmed abs(a) of the carrier arm in the model's
+  // units (2N chips on the 12-bit scale), over the preamble and after it
+  real carrier_kd_pre = 0.0;
+  real carrier_kd_trk = 0.0;
+  int loop_delay = 8;
+
   // Chip timing: noise bandwidth per chip, and the data arm's share of the on-time power in dB
   // (against the carrier and the noise), which sets the detector gain
   real tim_bn = 0.002;
@@ -199,9 +205,11 @@ class bdg_pm_track_model extends bdg_track_model;
   endfunction
 
   // Grouping search over symbols from to to: the offset r whose data arms correlate best with
-  // the known signs by |Re M| + |Im M|, ties to the earlier of 0, -1, +1, -2, +2
+  // the known signs, ties to the earlier of 0, -1, +1, -2, +2. The preamble scores by
+  // |Re M| + |Im M|, because the carrier can still be half a turn off, and a unique word by the
+  // signed Re M, which keeps an odd offset (a negated data arm) from winning on magnitude.
   function int group_search(int sym_first[], int from, int to, real known[], int known_from,
-                            int reach, output real best_re);
+                            int reach, bit use_sign, output real best_re);
     int  order  [5];
     int  r;
     int  best_r;
@@ -211,9 +219,8 @@ class bdg_pm_track_model extends bdg_track_model;
     real re;
     real im;
     real q;
-    order = '{0, -1, 1, -2, 2};
-    best = -1.0;
-    best_r = 0;
+    order   = '{0, -1, 1, -2, 2};
+    best_r  = 0;
     best_re = 0.0;
     for (int o = 0; o < 2 * reach + 1; o++) begin
       r  = order[o];
@@ -224,8 +231,8 @@ class bdg_pm_track_model extends bdg_track_model;
         mr += known[known_from+k-from] * re;
         mi += known[known_from+k-from] * im;
       end
-      q = bdg_dsp::abs_real(mr) + bdg_dsp::abs_real(mi);
-      if (q > best) begin
+      q = use_sign ? mr : bdg_dsp::abs_real(mr) + bdg_dsp::abs_real(mi);
+      if (o == 0 || q > best) begin
         best    = q;
         best_r  = r;
         best_re = mr;
@@ -241,8 +248,7 @@ class bdg_pm_track_model extends bdg_track_model;
   // seeds the carrier half a turn off. The half turn is then taken from the sign of the
   // preamble correlation at the chosen offset, which also covers a loop that settled half a
   // turn off from a seed up to a quarter turn out (acquisition's phase is not corrected for
-  // the frequency fraction). The carrier unit's specification takes it from the offset's
-  // parity alone, which misses that second case.
+  // the frequency fraction).
   function void run_pm(bdg_cvec x, real start_pos, real freq, real phase, int count, real known[],
                        int preamble_symbols, int uw_at[$], real uw[]);
     int chips_per_symbol;
@@ -258,9 +264,12 @@ class bdg_pm_track_model extends bdg_track_model;
     real cr;
     real ci;
     real err;
+    real applied;
     real corr;
     real amp_sum;
 
+    if (carrier_kd_pre <= 0.0 || carrier_kd_trk <= 0.0)
+      $fatal(1, "PM carrier model: detector gains not set");
     chips_per_symbol = 2 * sc_cycles;
     chips = count * chips_per_symbol + 4 * chips_per_symbol;
     chip_samples(x, start_pos, chips, known, preamble_symbols);
@@ -291,7 +300,7 @@ class bdg_pm_track_model extends bdg_track_model;
 
       // Preamble search before its last symbol, which is regrouped
       if (k == preamble_symbols - 1) begin
-        r = group_search(sym_first, 1, preamble_symbols - 3, known, 1, (sc_cycles == 1) ? 1 : 2,
+        r = group_search(sym_first, 1, preamble_symbols - 3, known, 1, (sc_cycles == 1) ? 1 : 2, 0,
                          corr);
         pre_offset = r;
         pre_half_turn = corr < 0.0;
@@ -301,7 +310,7 @@ class bdg_pm_track_model extends bdg_track_model;
 
       // Unique-word search before the word's last symbol; a regrouping is a slip
       if (uw_next < uw_at.size() && k == uw_at[uw_next] + UW_SYMBOLS - 1) begin
-        r = group_search(sym_first, uw_at[uw_next], uw_at[uw_next] + UW_SYMBOLS - 3, uw, 0, 1,
+        r = group_search(sym_first, uw_at[uw_next], uw_at[uw_next] + UW_SYMBOLS - 3, uw, 0, 1, 1,
                          corr);
         uw_offset.push_back(r);
         if (r != 0) slips++;
@@ -327,18 +336,24 @@ class bdg_pm_track_model extends bdg_track_model;
         cr += rot_re[c];
         ci += rot_im[c];
       end
-      if (k < preamble_symbols) err = (cr != 0.0) ? $atan(ci / cr) : 0.0;
-      else err = $atan2(ci, cr);
+      if (k < preamble_symbols) err = ((cr < 0.0) ? -ci : ci) / carrier_kd_pre;
+      else err = ci / carrier_kd_trk;
       amp_sum += $sqrt(cr * cr + ci * ci);
       phase_err[k]  = err;
       theta_hist[k] = theta;
-      if (k < preamble_symbols) begin
-        f_sym += pre_k2 * err;
-        theta += pre_k1 * err;
-      end else begin
-        r_int += pll_k3 * err;
-        f_sym += pll_k2 * err + r_int;
-        theta += pll_k1 * err;
+
+      // Loop update at the next symbol's first chip, from the error and gain set of the
+      // symbol loop_delay - 1 before that
+      if (k + 1 >= loop_delay) begin
+        applied = phase_err[k+1-loop_delay];
+        if (k + 1 - loop_delay < preamble_symbols) begin
+          f_sym += pre_k2 * applied;
+          theta += pre_k1 * applied;
+        end else begin
+          r_int += pll_k3 * applied;
+          f_sym += pll_k2 * applied + r_int;
+          theta += pll_k1 * applied;
+        end
       end
       data_arm(boundary, len, sym_re[k], sym_im[k]);
       boundary += len;
