@@ -817,6 +817,56 @@ change above. On ``1a250b4`` the same unit gave 44,656 cells, first clock
 arrivals of 107.1 / 174.9 ps, setup +458.1 / +733.5 ps, hold +44.0 / +23.6 ps
 and a proof of 52 s.
 
+Full design after the timing and carrier changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The path report of the full design moves by tens of picoseconds from one
+synthesis run to the next whenever some unit's RTL changes, because
+synthesis trades the spare time of every path for area. A path that sits
+near zero in one run can miss in the next although its own logic is the
+same. These are the full-design runs (``make synth JOBS=2``, slow corner,
+425 MHz) since the PM landing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Path report
+     - OpenSTA
+   * - PM landing (``1a250b4``)
+     - -27.8 ps, timing unit midpoint interpolator
+     - +418.6 ps
+   * - carrier NCO change only (``e0bdb93``)
+     - +55.4 ps
+     - +434.7 ps
+   * - timing unit change only (``1baef3e``)
+     - +121.2 ps
+     - +491.7 ps
+   * - both changes, the RTL of this release (``e8956ea``)
+     - -15.8 ps (total -31.5 ps) at ``u_cap/u_writer.dropped[30]`` and
+       ``dropped[190]`` from ``u_cap/pending_tail[0]``, a capture unit path
+       that no change touched
+     - +463.7 ps, no negative slack
+
+The last run gave 516,900 cells, 113,831 registers and 524,157 um², and a
+synthesis estimate of the layout of +256 ps. A second attempt pipelined the
+capture writer on a separate branch. It registered the pending count and
+kept the open window's drop count in a register of its own, with the unit's
+port traces unchanged over the capture tests and four top-level tests. The
+unit's own path report went from -19.5 ps to +2.1 ps, but the full design's
+path report then missed by 36.2 ps (total -70.9 ps) in the carrier unit's
+grouping search (``u_pll/u_group.abs_i[28]`` from ``scan_index[2]``) and by
+0.3 ps in the demapper, paths that change had not touched, and the capture
+unit's layout missed hold at BC by 18.7 ps on its outputs. That change was
+not taken. The miss of -15.8 ps stands after two attempts and is listed as
+``synth_cap_writer_path``. OpenSTA on the same netlist meets the clock in
+every run.
+
+``make gates JOBS=2`` on the release's RTL (``966ad1b``, whose RTL is that
+of ``e8956ea``) built the same netlist, and the reset check (640 checks) and
+``top_smoke`` passed on it. ``make gates-sim GATES_TEST=top_pm_n1 JOBS=2``
+then passed on that netlist too (72 checks, 902 s on a loaded machine).
+
 ``bash .ci/run`` on a clean clone of ``d778b4a``, the last commit of the
 PM landing with RTL, tests or scripts, passed in 1,397 s with an empty home
 folder on eight cores with nothing else running: 370 test runs passed with
