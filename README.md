@@ -119,7 +119,7 @@ requirements' targets are unchanged; a missed one is listed in
 | PM end to end | PM bursts at N = 1, 2, 8 and 16 decode with exact records, interleaved with PSK bursts | top_pm_n1, top_pm_n2, top_pm_n8, top_pm_n16, top_pm_mixed (PM and PSK back to back), top_pm_off_grid, top_pm_chip_slip, top_pm_qpsk_header, top_pm_rx_reset and top_pm_random pass under both simulators, every frame and status record checked against the model | `make test` |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2 (k = 1,024, rate 1/2, 25 iterations) | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches, and the test plan's cover points | 98.9% of lines and 98.4% of branches with the PM mode; all 81 cover points hit, the PM cover points among them (release: 99.0%, 98.6%, 71 of 73) | `make coverage` |
-| Clock | 425 MHz at the slow corner | with the PM mode and the timing unit's interpolator and loop gain pipelined further, the full design meets it after synthesis in the path report (+121.2 ps, where it had missed by 27.8 ps in the timing unit before) and in OpenSTA (+491.7 ps); at the release's sign-off RTL +474 ps in OpenSTA and +60.7 ps in the path report | `make synth` |
+| Clock | 425 MHz at the slow corner | met in OpenSTA after synthesis of the full design (+463.7 ps); the synthesis path report misses by 15.8 ps on a capture writer path that no change since the release touched, after two attempts (the timing unit's interpolator and loop gain pipelined, which removed its -27.8 ps miss; a capture writer change that moved the miss into the carrier unit, not taken; known issue `synth_cap_writer_path`); at the release's sign-off RTL +474 ps in OpenSTA and +60.7 ps in the path report | `make synth` |
 | Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | with each unit's clock insertion delay in its port delays (`syn/bdg_top.sdc`), every net routed and no router violation in every unit laid out; with their own figures, fe, dma, llr and ldp (at reduced size, `PNR_SMALL=1`) pass with worst setup at WC +774.3, +473.5, +283.1 and +389.0 ps and worst hold at BC +15.5, +18.6, +3.0 and +11.0 ps, and so does cap (+257.7 ps, +20.3 ps); llr passes with its hold repair aimed at 5 ps, after a layout aimed at zero missed hold at BC by 0.2 ps at one pin of a RAM macro inside the unit; the figures are each unit's earliest flip-flop clock pin at its late arrival, and the early arrival at BC lies up to 15.3 ps lower (known issue `pnr_insertion_delay_drift`); with the PM mode, tim, pll, dmp and out pass with the default figure, and so do acq and ctl at reduced sizes (worst setup +354.2 ps at WC, worst hold +9.4 ps at BC); the top was not laid out | `make pnr`, `make pnr-arrival` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | the routed llr, fe, cap, dma, ldp and, with the PM mode, tim, pll, dmp, out, acq and ctl of the layouts above proved equal to their RTL; at the release all eleven routed units were proved; with the PM mode the reset check, top_smoke, top_pm_n1, top_pm_qpsk_header and top_pm_mixed pass on the full-size synthesized netlist, the other top-level tests not run on it (release: the reset check and top_smoke) | `make equiv`, `make gates`, `make gates-sim` |
 | Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay (windows of two ring laps, release checked against the replay), record order and the tail pointer bounded at 18, 27 and 22 clocks, exact ring reads at 16; all 10 planted faults fail their proofs; 8.2 min in the last clean-clone CI run, alongside `make test` | `make formal` |
