@@ -413,41 +413,35 @@ Row 41 (``bdg_acq_mag``)
 Results
 -------
 
-The table holds the result of the last recorded run, which covered every
-row and both proofs. Of its 32 rows, 30 count (16 in control logic and 14 in
-data paths), because row 21 does not build (the narrowed coefficient no
-longer matches the array it is connected to) and the line of row 28 is gone.
+The last full run covered all 46 rows and the three proofs. It was the
+``make mutants`` step of ``bash .ci/run`` on a clean clone of ``966ad1b``,
+whose RTL is that of this release, with four jobs on a shared eight-core
+machine, and it took 21.8 minutes and exited with 0. Of the 46 rows, 41
+count, because rows 21 and 42 do not build (row 21's narrowed coefficient no
+longer matches the array it is connected to, and row 42 gives the
+hold buffer a depth of 0) and the lines of rows 2, 3 and 28 are gone.
 
-.. list-table:: Outcome of the 32 rows
+.. list-table:: Outcome of the 46 rows
    :header-rows: 1
 
    * - Outcome
      - Rows
      - Count
    * - killed
-     - 1 to 8, 10 to 18, 22 to 27, 29, 31, 32
-     - 26
-   * - survived, proved equivalent by eqy
-     - 19, 30
-     - 2
+     - 1, 4 to 8, 10 to 18, 22 to 27, 29, 31 to 41, 43, 44, 46
+     - 36
+   * - survived, proved equivalent
+     - 19, 30 (eqy), 45 (SymbiYosys miter)
+     - 3
    * - survived, waived
      - 9, 20
      - 2
    * - does not build
-     - 21
-     - 1
+     - 21, 42
+     - 2
    * - line gone
-     - 28
-     - 1
+     - 2, 3, 28
+     - 3
 
-The recorded run (``MUTANT_RECORD=1 MUTANT_JOBS=6 make mutants``) took
-4.9 minutes for the 32 rows and the two proofs, with six jobs on a shared
-eight-core machine, and exited with 0. ``make mutants`` without options runs
-half as many jobs as the machine has cores.
-
-Row 45 was recorded later, together with rows 19 and 30, by
-``python3 scripts/mutants.py run --row 19 --row 30 --row 45 --jobs 2
---record``, the script behind ``make mutants``. All three rows survived
-their tests and were proved equivalent by their jobs (``m019.eqy``,
-``m030.eqy`` and ``m045.sby``), and the run reported no failure. It took
-15.4 minutes with two jobs on a shared eight-core machine.
+No row survives without a proof or a waiver. ``make mutants`` without
+options runs half as many jobs as the machine has cores.
