@@ -414,9 +414,10 @@ Results
 -------
 
 The last full run covered all 46 rows and the three proofs. It was the
-``make mutants`` step of ``bash .ci/run`` on a clean clone of ``966ad1b``,
-whose RTL is that of this release, with four jobs on a shared eight-core
-machine, and it took 21.8 minutes and exited with 0. Of the 46 rows, 41
+``make mutants`` step of ``bash .ci/run`` on a clean clone of ``8a61feb``,
+with four jobs on a shared eight-core machine, and it took 18.0 minutes and
+exited with 0. An earlier CI run on ``966ad1b``, with the same RTL, gave the
+same outcome for every row. Of the 46 rows, 41
 count, because rows 21 and 42 do not build (row 21's narrowed coefficient no
 longer matches the array it is connected to, and row 42 gives the
 hold buffer a depth of 0) and the lines of rows 2, 3 and 28 are gone.

@@ -92,10 +92,15 @@ by side: `make test` and then `make coverage`, and `make lint`, `make elab`,
 `make formal` and `make mutants`. `make test` builds the Verilator models with
 coverage, so `make coverage` reruns only the tests whose data is missing or
 stale. A step may fail only if it is named in `dv/known_issues.list`.
-`tools/README.rst` says which tool runs each step. On eight cores with
-nothing else running, `bash .ci/run` on a clean clone of `d778b4a` with an
-empty home folder took 1,397 s (23 min): test 1,380 s and coverage 14 s in
-one lane, lint 22 s, elab 1 s, formal 493 s and mutants 765 s in the other.
+`tools/README.rst` says which tool runs each step. The last clean-clone run
+of `bash .ci/run`, on `8a61feb` with an empty home folder, passed in 2,720 s
+(45 min) on eight cores shared with another CI run for its first 17 minutes
+and with layout and test jobs: test 2,695 s (392 runs passed, the two runs of
+`top_pm_snr_target` failed as listed) and coverage 19 s in one lane, lint
+48 s, elab 4 s, formal 842 s and mutants 1,082 s in the other. On eight
+cores with nothing else running, `d778b4a` took 1,397 s (23 min), before
+`top_pm_snr_target` and the PM grouping-search and window tests were added;
+the half-hour aim has not been measured since.
 
 ## Results
 
@@ -123,7 +128,7 @@ requirements' targets are unchanged; a missed one is listed in
 | Layout | every net routed, no router violation, no negative setup or hold slack at WC and BC | with each unit's clock insertion delay in its port delays (`syn/bdg_top.sdc`), every net routed and no router violation in every unit laid out; with their own figures, fe, dma, llr and ldp (at reduced size, `PNR_SMALL=1`) pass with worst setup at WC +774.3, +473.5, +283.1 and +389.0 ps and worst hold at BC +15.5, +18.6, +3.0 and +11.0 ps, and so does cap (+257.7 ps, +20.3 ps); llr passes with its hold repair aimed at 5 ps, after a layout aimed at zero missed hold at BC by 0.2 ps at one pin of a RAM macro inside the unit; the figures are each unit's earliest flip-flop clock pin at its late arrival, and the early arrival at BC lies up to 15.3 ps lower (known issue `pnr_insertion_delay_drift`); with the PM mode, tim, pll, dmp and out pass with the default figure, and so do acq and ctl at reduced sizes (worst setup +354.2 ps at WC, worst hold +9.4 ps at BC); the top was not laid out | `make pnr`, `make pnr-arrival` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a top-level test and leaves reset from X with known control outputs | the routed llr, fe, cap, dma, ldp and, with the PM mode, tim, pll, dmp, out, acq and ctl of the layouts above proved equal to their RTL; at the release all eleven routed units were proved; with the PM mode the reset check, top_smoke, top_pm_n1, top_pm_qpsk_header and top_pm_mixed pass on the full-size synthesized netlist, the other top-level tests not run on it (release: the reset check and top_smoke) | `make equiv`, `make gates`, `make gates-sim` |
 | Formal | the four invariants proved at small sizes | bank ownership and two DMA bus rules proved unbounded; ring replay (windows of two ring laps, release checked against the replay), record order and the tail pointer bounded at 18, 27 and 22 clocks, exact ring reads at 16; all 10 planted faults fail their proofs; 8.2 min in the last clean-clone CI run, alongside `make test` | `make formal` |
-| Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 46 rows, 14 of them drawn over the PM lines: 36 killed, 3 proved equivalent (two by eqy, one by a SymbiYosys miter whose last step to the unit's ports rests on checker assertions, known issue `m045_unit_ports`), 2 waived, 2 do not build, 3 lines gone, none surviving; 21.8 min with four jobs in a clean-clone CI run on a shared machine | `make mutants` |
+| Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 46 rows, 14 of them drawn over the PM lines: 36 killed, 3 proved equivalent (two by eqy, one by a SymbiYosys miter whose last step to the unit's ports rests on checker assertions, known issue `m045_unit_ports`), 2 waived, 2 do not build, 3 lines gone, none surviving; 18.0 min with four jobs in a clean-clone CI run on a shared machine | `make mutants` |
 
 The acquisition targets take Es/N0 as symbol energy over N0 at the block's
 input. Their stimulus is shaped with root-raised-cosine pulses and passed
