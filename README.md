@@ -95,12 +95,12 @@ stale. A step may fail only if it is named in `dv/known_issues.list`.
 `tools/README.rst` says which tool runs each step. The last clean-clone run
 of `bash .ci/run`, on `8a61feb` with an empty home folder, passed in 2,720 s
 (45 min) on eight cores shared with another CI run for its first 17 minutes
-and with layout and test jobs: test 2,695 s (392 runs passed, the two runs of
+and with other jobs: test 2,695 s (392 runs passed, the two runs of
 `top_pm_snr_target` failed as listed) and coverage 19 s in one lane, lint
 48 s, elab 4 s, formal 842 s and mutants 1,082 s in the other. On eight
 cores with nothing else running, `d778b4a` took 1,397 s (23 min), before
-`top_pm_snr_target` and the PM grouping-search and window tests were added;
-the half-hour aim has not been measured since.
+`top_pm_snr_target` and the PM grouping-search and window tests were added.
+The present tree has not been timed on a machine with nothing else running.
 
 ## Results
 
