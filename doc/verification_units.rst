@@ -866,7 +866,7 @@ The harness measures:
        ``+CHECK_SNR``
 
 The tracking gains follow the third-order design corrected for the loop
-delay, as for PSK. The residual-carrier detector's gain is |a|, 2N chips of
+delay, as for PSK. The residual-carrier detector's gain is abs(a), 2N chips of
 6A cos(m) on the rails over 2^s (s = 4 at N = 8), and k2 and k3 are divided
 by 2N because F is in cycles per chip. The prediction uses the bandwidth
 recomputed with the carrier amplitude measured at the carrier unit's input.

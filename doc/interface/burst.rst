@@ -73,7 +73,7 @@ for i from 0 to 31, is::
 The 32 bits are sent in order of i, and the block of 32 symbols is sent four
 times, identical each time. The receiver sums the four soft copies, takes the
 32-point Walsh-Hadamard transform W[a] = sum over i of y[i] (-1)^parity(a & i),
-picks the a with the largest |W[a]| (the lowest a on a tie), and sets
+picks the a with the largest abs(W[a]) (the lowest a on a tie), and sets
 h[5:1] = a and h[0] = 1 when W[a] is negative, else 0.
 
 Codeword bit order

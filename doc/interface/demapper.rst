@@ -27,9 +27,9 @@ The in-phase rails of the four header repetitions are summed,
 y_i = sum over r of z_i[P + 32 r + i] for i from 0 to 31 (18 bits, a missing
 symbol counts 0). The 32-point Walsh-Hadamard transform
 W[a] = sum over i of y_i (-1)^parity(a & i) is computed exactly, and a is
-the index of the largest |W[a]|, the lowest a on a tie. The modcod index is
+the index of the largest abs(W[a]), the lowest a on a tie. The modcod index is
 h = 2 a + (1 when W[a] < 0, else 0). ``res.hdr_margin`` is
-min(65,535, (|W[a]| - |W[b]|) >> 6), where |W[b]| is the largest magnitude
+min(65,535, (abs(W[a]) - abs(W[b])) >> 6), where abs(W[b]) is the largest magnitude
 among the other 31 indices.
 
 The entry is read once per burst over ``modcod_rd`` at address

@@ -100,7 +100,7 @@ the on-time instant of symbol k from the integrator I (signed, units of
     I_k = clamp(u, -2^26, 2^26)
     P_k = 2 + (u - ((e_k-8 x kp.mant) >> kp.shift)) x 2^-32
 
-with e_j = 0 for j < 1 and I_-1 = 0. ``res.tim_rate`` is the last I_k, the
+with e_j = 0 for j < 1 and ``I_-1 = 0``. ``res.tim_rate`` is the last I_k, the
 symbol period minus 2 samples in units of 2^-32 samples (a symbol-rate error
 of +100 ppm gives about -859,000).
 
