@@ -1135,3 +1135,38 @@ neighbour's tree is like the unit's own. The minimum input delays are then
 optimistic by that much. Every input still has at least +41.4 ps of hold
 slack at BC, well above it, but the margin is not part of the figures (see
 ``pnr_insertion_delay_drift``).
+
+Open points
+-----------
+
+The known-issues list (``dv/known_issues.list``) gives each open point a
+line. The measurements behind the lines that no other page explains are
+given here.
+
+PM interpolator gain on the subcarrier
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the PM mode the timing unit's cubic interpolator sees the subcarrier's
+fundamental at a quarter of the sample rate. Its gain there falls from 1 at
+mu = 0 to 0.884 (-1.07 dB) at mu = 0.5, which is 0.65 dB of amplitude
+squared on average over mu, worked out from the interpolator's formula. The
+residual carrier at 0 Hz passes with gain 1, so the data arm's amplitude
+ripples with the fractional timing. The implementation-loss checks include
+this loss and stay inside their 0.5 dB (``loop_pm_snr_target`` on the
+carrier unit's output and ``top_pm_snr_target`` on the demapper's payload
+SNR), but the share that it causes has not been measured on its own.
+``tim_pm_n1`` and ``tim_pm_n8`` report RMS chip error vectors of 0.079 to
+0.093 at Es/N0 25 dB against a noise floor of about 0.056, and so judge the
+lock on the sampling instants instead.
+
+END frequency bound of the PM carrier tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The carrier unit's PM tests pass a burst when its END frequency is within
+2e-5 of a cycle per chip of the truth. At N = 1 and Es/N0 20 dB per chip the
+final frequency scattered by about 1.5e-5 over six seeds of a 4,096-symbol
+preamble burst, and one seed under Verilator gave 2.07e-5 and failed. The N
+= 1 burst of ``pll_pm_track`` (errors of 0.3e-5 to 1.5e-5 over three seeds)
+therefore passes with little margin. The bound has not been derived from the
+loop's noise bandwidth, and ``pll_pm_edges`` sends its N = 1 burst at 30 dB
+for this reason.
