@@ -1170,3 +1170,58 @@ preamble burst, and one seed under Verilator gave 2.07e-5 and failed. The N
 therefore passes with little margin. The bound has not been derived from the
 loop's noise bandwidth, and ``pll_pm_edges`` sends its N = 1 burst at 30 dB
 for this reason.
+
+Results in detail
+-----------------
+
+The README's results table keeps each row to its requirement, figure and
+make target. The conditions and history of the rows are these.
+
+* Throughput at the iteration cap. The payloads are no codewords, so every
+  frame fails parity and CRC after 25 iterations, as the model predicts. The
+  last record left 29,402 clocks (69.2 us) after the last sample under the
+  simulator and 29,407 under Verilator.
+* Carrier loop jitter. The figures are of seed 11. Earlier runs by hand of
+  seeds 12 and 13 gave 0.984 to 1.041 of the prediction.
+* Doppler ramp. The loop harness measured an RMS phase error of 1.098 and
+  1.100 of the prediction over 1,012,944 symbols of a 1,018,944-symbol burst
+  (31 codewords of r12_k16384, BPSK). At the top level the residual carrier
+  ramps from 0.0014 to 0.103 cycles per symbol over the burst.
+* PM acquisition. A detection whose chip grouping is still wrong after the
+  carrier unit's search counts as a miss.
+* PM residual-carrier loop. The figure is over 1,512,192 chips, and
+  ``theory_pm_loop`` checks the prediction and the loop gains in NumPy.
+* PM hold. 100,512 symbols with an RMS phase error of 1.062 and 1.068 of the
+  prediction.
+* PM end to end. ``top_pm_n1``, ``top_pm_n2``, ``top_pm_n8``,
+  ``top_pm_n16``, ``top_pm_mixed`` (PM and PSK back to back),
+  ``top_pm_off_grid``, ``top_pm_chip_slip``, ``top_pm_qpsk_header``,
+  ``top_pm_rx_reset`` and ``top_pm_random`` check every frame and status
+  record against the model.
+* Coverage. The release had 99.0% of lines, 98.6% of branches and 71 of 73
+  cover points.
+* Clock. At the release's RTL OpenSTA gave +474 ps and the synthesis path
+  report +60.7 ps. The PM landing's path report missed by 27.8 ps in the
+  timing unit, which was then pipelined. The section "Full design after the
+  timing and carrier changes" gives the runs since.
+* Layout. Each unit's port delays include the neighbouring unit's clock
+  insertion delay (the SDC). ``bdg_fe``, ``bdg_dma``, ``bdg_llr`` and
+  ``bdg_ldp`` (reduced size) pass with their own figures, with worst setup at
+  WC of +774.3, +473.5, +283.1 and +389.0 ps and worst hold at BC of +15.5,
+  +18.6, +3.0 and +11.0 ps. ``bdg_cap`` passes with +257.7 ps and +20.3 ps.
+  The LLR unit's hold repair is aimed at 5 ps. With the PM mode ``bdg_tim``,
+  ``bdg_pll``, ``bdg_dmp`` and ``bdg_out`` pass with the default figure, and
+  so do ``bdg_acq`` and ``bdg_ctl`` at reduced sizes (worst setup +354.2 ps at
+  WC, worst hold +9.4 ps at BC).
+* Netlist checks. With the PM mode the reset check, ``top_smoke``,
+  ``top_pm_n1``, ``top_pm_qpsk_header`` and ``top_pm_mixed`` pass on the
+  full-size synthesized netlist. At the release every one of the eleven
+  routed units was proved equal to its RTL.
+* Formal. Bank ownership and two DMA bus rules are proved unbounded. Ring
+  replay (windows of two ring laps, release checked against the replay),
+  record order and the tail pointer are bounded at 18, 27 and 22 clocks, and
+  exact ring reads at 16.
+* Mutants. Of the 46 rows, 14 are drawn over the PM lines. Two of the three
+  equivalences are proved by eqy and one by a SymbiYosys miter whose last
+  step to the unit's ports rests on checker assertions (known issue
+  ``m045_unit_ports``). Two rows do not build and three lines are gone.
