@@ -394,8 +394,9 @@ strong burst.
 
 A PM profile should therefore use W of at least 8 Nsc chips, that is
 32 chips for every four subcarrier cycles, rounded up to a multiple of 32.
-For example Nsc = 16 needs W = 128 chips. The control unit does not check
-this. With P = 256, B = 8, alpha = 4,096 (16 times the mean) and m = 0.8 rad,
+For example Nsc = 16 needs W = 128 chips. The control unit treats a PM
+profile with a narrower window as invalid (Registers, section "Profile
+window"). With P = 256, B = 8, alpha = 4,096 (16 times the mean) and m = 0.8 rad,
 the model gave the following for 200 bursts at Es_f/N0 = 6 dB, placed
 anywhere in the window and within the bin limit, and for 20 noiseless
 bursts, under Verilator and under the simulator (each draws its own bursts).

@@ -69,11 +69,13 @@ first sample that had to be dropped because the ring was full, whichever comes
 first, so stored samples are never joined across a gap. The demapper counts
 symbols against the burst length (P + 128 + C (64 + payload symbols)), raises
 burst done as soon as it has them all, and drops anything after. If END comes
-first it sends zero LLRs for the missing payload symbols and sets the
-``truncated`` flag, so every codeword is still delivered.
+first it sets the ``truncated`` flag and ends the LLR stream where the
+symbols ran out. The LLR unit fills the missing LLRs with zeros and flags each
+codeword that lacks any, so every codeword is still delivered.
 
-On the dmp to llr link the START carries the modcod entry, and exactly C x
-(transmitted bits per codeword) LLRs follow in air order. A burst that is not
+On the dmp to llr link the START carries the modcod entry, and C x
+(transmitted bits per codeword) LLRs follow in air order, or fewer when the
+burst was truncated. A burst that is not
 decoded (no detection, missed, a replay that would start past the stored
 samples, an empty modcod entry, or a QPSK entry in a PM burst) has ``skip``
 set.

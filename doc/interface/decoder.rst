@@ -32,7 +32,11 @@ lane 0, each 6-bit LLR sign-extended to 10 bits. Words of columns at or past
 ``cols`` are not written. A burst takes exactly ``codewords`` codewords. If
 the link's END comes before the last LLR of the last codeword, the missing
 LLRs are filled with zeros and every codeword from the one that was cut
-short onward has ``truncated`` set in its CW token. Data beats that arrive
+short onward has ``truncated`` set in its CW token. A codeword is cut short
+when END comes before its last LLR, also when none of its LLRs arrived, so
+END right after the last LLR of codeword c flags codewords c + 1 onward and
+not c. Punctured blocks take no LLRs, so a codeword that ends in punctured
+blocks is whole once its last transmitted LLR is in. Data beats that arrive
 after the last codeword and before END are dropped.
 
 Tokens and ownership

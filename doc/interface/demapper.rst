@@ -79,17 +79,33 @@ saturated to 65,535. A noise estimate of 0 or less gives 65,535 and a
 negative signal estimate gives 0.
 
 The preamble estimate is data-aided over symbols P - N to P - 1 with
-N = P - floor(P / 2) and a_j the known preamble symbol::
+N = P - floor(P / 2) and a_j the known preamble symbol. A PSK burst uses the
+in-phase rail only::
 
     S1 = sum a_j z_i,j      S2 = sum (z_i,j^2 + z_q,j^2)
     snr_pre = S1^2 / (N S2 - S1^2)
-    A = |S1| / N            N0 = S2 / N - A^2
+    A = abs(S1) / N         N0 = S2 / N - A^2
+
+A PM burst uses the complex amplitude over the same window, so a carrier
+phase error that is steady over the window costs nothing, where the in-phase
+form above would lose cos^2 of it (0.68, or 1.7 dB, at 0.6 rad)::
+
+    S1i = sum a_j z_i,j     S1q = sum a_j z_q,j     M = S1i^2 + S1q^2
+    snr_pre = (M - S2) / (N S2 - M)
+    Es = (M - S2) / (N (N - 1))     N0 = (N S2 - M) / (N (N - 1))
+    A = sqrt(Es)
+
+With noise of N0 per symbol over both rails, M is N^2 Es + N N0 and S2 is
+N (Es + N0) in expectation, so we subtract S2 once from M and both Es and N0
+are unbiased. M - S2 is negative only when the SNR is far below any usable
+point (under about 1 / N). We then take Es as 0, so snr_pre is 0 and the
+gain of the first two payload blocks is 0, which makes their LLRs zero.
 
 The payload estimate is M2M4 over blocks of B = 2^max(7, m2m4_log2)
 consecutive payload symbols, counted across codewords with the unique words
 skipped. A partial block at the end of the burst is not used::
 
-    M2 = mean |z|^2     M4 = mean |z|^4
+    M2 = mean abs(z)^2     M4 = mean abs(z)^4
     Es = sqrt(max(0, 2 M2^2 - M4))     N0 = M2 - Es     A = sqrt(Es)
 
 ``res.snr_pay`` is Es / N0 of the last complete block, or 0 when there was
@@ -105,7 +121,9 @@ The rail value v of a payload symbol gives the LLR::
     G = 4 A / N0 x llr_scale / 16            (BPSK)
     G = 4 A / N0 x llr_scale / 16 / sqrt(2)  (QPSK)
 
-where round takes the nearest integer with halves toward plus infinity and
+with A and N0 from the estimate in use, so for the preamble estimate of a PM
+burst G = 4 sqrt((M - S2) N (N - 1)) / (N S2 - M) x llr_scale / 16. Here
+round takes the nearest integer with halves toward plus infinity and
 sat31 clips to -31 to +31. With llr_scale = 16 the LLR is in natural units,
 so one LSB is one nat. A BPSK symbol gives one LLR from z_i and a QPSK symbol
 gives two, that of z_i first. Positive means bit 0.
@@ -116,16 +134,57 @@ has a whole block's time to be computed. A unique word does not end a block.
 The arithmetic is done in floating point with 18-bit mantissas (square root
 and reciprocal sequential, without a divider). The SNR values are within 1%
 (or 2 LSB) of the formulas above, and an LLR within 1 of the formula's
-value. The block sums use |z|^2 with its 12 low bits dropped for the fourth
-moment.
+value, in both carrier modes. The
+block sums use abs(z)^2 with its 12 low bits dropped for the fourth moment.
 
 Truncated bursts
 ----------------
 
-If END arrives before the last symbol, the demapper sends a zero LLR for
-every LLR still missing, sets ``flags.truncated`` and sends burst done if it
-had not yet, so exactly C x n_tx LLRs follow every START without ``skip``.
-The gain in use stays for the rest of the burst.
+If END arrives before the last symbol, the demapper sets
+``flags.truncated``, sends burst done if it had not yet, and passes END to the
+LLR unit right after the LLRs of the symbols that did arrive. It sends no LLR
+for a missing symbol, so the link then carries fewer than C x n_tx LLRs and
+the first LLR that is missing marks where the erasure starts. The LLR unit
+fills the rest of the burst with zero LLRs and sets ``truncated`` in the CW
+token of every codeword that lacks at least one LLR (LLR banks and decoder,
+section "Filling a bank"), and the output unit copies it into the frame
+record. A QPSK symbol gives both of its LLRs or neither.
+
+Where END comes decides which codewords are flagged:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - END comes
+     - LLRs sent
+     - Codewords with ``truncated``
+   * - during the preamble or the header
+     - none
+     - all C
+   * - during the unique word of codeword c
+     - codewords 0 to c - 1
+     - c to C - 1
+   * - after s of the S payload symbols of codeword c (0 < s < S)
+     - codewords 0 to c - 1 and s symbols' worth of codeword c
+     - c to C - 1
+   * - right after the last payload symbol of codeword c, c < C - 1
+     - codewords 0 to c
+     - c + 1 to C - 1
+   * - after the last symbol of the burst
+     - all C x n_tx
+     - none, and ``flags.truncated`` stays clear
+
+When END comes during the preamble or the header, the header is decoded from
+what arrived (a missing symbol counts 0) and the entry it names is read as
+usual, but no header result is sent. If that entry is empty, or QPSK in a PM
+burst, the START has ``skip`` set and no codeword follows. Otherwise the
+START carries the entry and no LLRs, so the LLR unit delivers all C codewords
+as zeros with ``truncated`` set. In every case ``flags.truncated`` is set on
+END. The end of a unique word is not a codeword boundary for this purpose,
+because codeword c starts with its unique word: END right after the last
+payload symbol of codeword c leaves codeword c whole, and END anywhere in the
+next unique word has the same effect.
 
 Outputs on END
 --------------

@@ -70,9 +70,8 @@ frame is delivered whether or not its CRC and parity checks passed.
    * -
      - 14
      - truncated
-     - ``truncated`` of the CW token, set only when the LLR link ends the
-       burst before the codeword's last LLR, which the demapper never does
-       (see below)
+     - at least one LLR of the codeword was erased because the burst ended
+       early (``truncated`` of the CW token)
    * -
      - 15
      - overrun
@@ -122,14 +121,20 @@ every codeword. The output unit samples ``derand_poly`` and ``derand_seed``
 when it takes the burst's START token, so a register write takes effect from
 the next burst on.
 
-The frame record does not show which codewords of a truncated burst had
-erased symbols. When a burst's window ends before its last symbol, the
-demapper fills every missing LLR with zero and still sends exactly C x n_tx
-LLRs, so the LLR unit sees whole codewords and the frame record's
-``truncated`` stays 0, also for the codewords whose symbols were erased. Only
-the burst's status record has ``truncated`` set. The decoder takes the zero
-LLRs as erasures, and the parity and CRC flags of each frame record show
-whether the codeword was still recovered.
+When a burst's window ends before its last symbol, the demapper stops its
+LLR stream where the symbols ran out and the LLR unit fills the rest with
+zero LLRs, so every codeword of the entry still gets a frame record. The
+frame record's ``truncated`` is set for every codeword that lacks at least
+one LLR, and the burst's status record has ``truncated`` set. The decoder
+takes the zero LLRs as erasures, and the parity and CRC flags show whether a
+flagged codeword was still recovered. For example, with three codewords and
+a window that ends inside the payload of the second, the first frame record
+has ``truncated`` clear and the second and third have it set. A window that
+ends in the second codeword's unique word, or right after the first
+codeword's last payload symbol, gives the same flags. A window that ends in
+the header, where what arrived still decodes to this entry, flags all three.
+Which codewords are flagged for each place END can come is given in Demapper
+and header decoder, section "Truncated bursts".
 
 For example the 1,024-bit rate-1/2 code with Z = 128 (``info_cols`` = 8,
 ``lift_m`` = 2) gives k / 8 = 128 bytes, a payload of 124 bytes, and a

@@ -564,11 +564,21 @@ mode acquisition works in chips, so L and W count chips and the preamble is
 
 * N is 1 to 16;
 * 2NP is at most 8,192 chips;
-* L x 2^fft_log2 is at least 2NP.
+* L x 2^fft_log2 is at least 2NP;
+* W is at least 8N chips.
 
 For example N = 8 and P = 512 give 8,192 chips, which L = 16 with a 512-point
 FFT covers. The same profile with N = 16 is not valid, and an entry that uses
 it ends as a configuration error.
+
+The window rule keeps a strong burst from being missed, because at large N
+the chip pattern's side lobes raise the noise sum of a narrow window
+(Acquisition, section "Choosing the window"). At N = 12 the limit is 96
+chips, so W = 96 is valid, while W = 95, one chip below, is not (it also
+fails the multiple of 32). Because W is a multiple of 32 and 8N one of 8, the
+nearest window that fails this rule alone is 8 chips short, for example
+N = 13 (104 chips) with W = 96. So W = 32 serves N up to 4, W = 64 up to 8,
+W = 96 up to 12 and W = 128 up to 16.
 
 Modcod table
 ------------
