@@ -194,6 +194,7 @@
 #define BDG_CARRIER_SC_CYCLES_MIN   1u
 #define BDG_CARRIER_SC_CYCLES_MAX   16u
 #define BDG_PM_CHIPS_MAX            8192u
+#define BDG_PM_WIN_PER_SC_CYCLE     8u  /* a PM window needs win_sym >= 8 N chips */
 #define BDG_FIR_TAP_MASK            0x0003FFFFu
 
 /* Modcod table: page p, entry i, word w */

@@ -533,7 +533,7 @@ module bdg_ctl_tb;
     prof_rx[p] = rx;
     prof_cic[p] = 12'(ratio);
     pm_ok = cycles >= 1 && cycles <= 16 && 2 * cycles * preamble <= 8192
-        && (seg << fft_log2) >= 2 * cycles * preamble;
+        && (seg << fft_log2) >= 2 * cycles * preamble && win >= 8 * cycles;
     prof_ok[p] = preamble >= 256 && preamble <= 8192 && seg >= 8 && seg <= 64
         && fft_log2 >= 6 && fft_log2 <= 10 && (seg << fft_log2) >= preamble
         && win % 32 == 0 && win >= 32 && win <= 1024 && ratio >= 1 && ratio <= 2048

@@ -820,35 +820,51 @@ task automatic test_config();
   end
 endtask
 
-// The carrier word and each PM validity rule, one entry per profile
+// The carrier word and each PM validity rule, one entry per profile; the window
+// rows sit at 8 N chips and just below it. The list stays within 32 entries,
+// because the model takes the first burst id from SCHED_CONS.
 task automatic test_pm_config();
   sched_entry_t list[$];
   longint unsigned base;
   bit [31:0] value;
-  // preamble, seg, fft_log2, carrier, cycles
-  int cases[][5] = '{
-      '{1024, 16, 7, 1, 0},
-      '{256, 16, 9, 1, 1},
-      '{256, 16, 9, 1, 16},
-      '{256, 64, 10, 1, 17},
-      '{256, 64, 10, 1, 31},
-      '{512, 16, 9, 1, 8},
-      '{520, 64, 10, 1, 8},
-      '{1024, 16, 9, 1, 4},
-      '{1024, 15, 9, 1, 4},
-      '{1024, 8, 10, 1, 4},
-      '{1024, 16, 8, 1, 4},
-      '{255, 64, 10, 1, 1},
-      '{4096, 64, 7, 1, 1},
-      '{4097, 64, 10, 1, 1},
-      '{1024, 16, 7, 0, 0},
-      '{1024, 16, 7, 0, 31},
-      '{1024, 16, 7, 0, 16},
-      '{2048, 16, 7, 0, 8},
-      '{2048, 16, 7, 1, 8},
-      '{300, 16, 6, 1, 2},
-      '{300, 19, 6, 1, 2}
+  // preamble, seg, fft_log2, carrier, cycles, window
+  int cases[][6] = '{
+      '{1024, 16, 7, 1, 0, 64},
+      '{256, 16, 9, 1, 1, 64},
+      '{256, 16, 9, 1, 16, 64},
+      '{256, 64, 10, 1, 17, 64},
+      '{256, 64, 10, 1, 31, 64},
+      '{512, 16, 9, 1, 8, 64},
+      '{520, 64, 10, 1, 8, 64},
+      '{1024, 16, 9, 1, 4, 64},
+      '{1024, 15, 9, 1, 4, 64},
+      '{1024, 8, 10, 1, 4, 64},
+      '{1024, 16, 8, 1, 4, 64},
+      '{255, 64, 10, 1, 1, 64},
+      '{4096, 64, 7, 1, 1, 64},
+      '{4097, 64, 10, 1, 1, 64},
+      '{1024, 16, 7, 0, 0, 64},
+      '{1024, 16, 7, 0, 31, 64},
+      '{1024, 16, 7, 0, 16, 64},
+      '{2048, 16, 7, 0, 8, 64},
+      '{2048, 16, 7, 1, 8, 64},
+      '{300, 16, 6, 1, 2, 64},
+      '{300, 19, 6, 1, 2, 64},
+      '{256, 16, 9, 1, 4, 32},
+      '{256, 16, 9, 1, 5, 32},
+      '{256, 16, 9, 1, 5, 64},
+      '{256, 16, 9, 1, 12, 96},
+      '{256, 16, 9, 1, 12, 95},
+      '{256, 16, 9, 1, 12, 64},
+      '{256, 16, 9, 1, 13, 96},
+      '{256, 16, 9, 1, 13, 128},
+      '{256, 16, 9, 1, 16, 128},
+      '{256, 16, 9, 1, 16, 96},
+      '{1024, 16, 7, 0, 16, 32}
   };
+  // Validity of the window rows from the rule W >= 8 N, written out by hand
+  int window_first = 21;
+  bit window_valid[] = '{1, 0, 1, 1, 0, 0, 0, 1, 1, 0, 1};
 
   // Reset value, field mask and byte strobes
   for (int p = 0; p < PROFILES; p++) rd_check(prof_addr(p, PROF_CARRIER), 0);
@@ -863,7 +879,17 @@ task automatic test_pm_config();
   set_ctrl(1, 0);
   foreach (cases[c]) begin
     bit [31:0] cons;
-    set_profile(c % 4, 5, cases[c][0], cases[c][1], cases[c][2], 64, 4, cases[c][3], cases[c][4]);
+    set_profile(c % 4, 5, cases[c][0], cases[c][1], cases[c][2], cases[c][5], 4, cases[c][3],
+                cases[c][4]);
+    if (c >= window_first) begin
+      check(prof_ok[c%4] == window_valid[c-window_first], $sformatf(
+            "window row %0d: N %0d W %0d expected valid %0d",
+            c,
+            cases[c][4],
+            cases[c][5],
+            window_valid[c-window_first]
+            ));
+    end
     list.delete();
     base = now_time() + 800;
     list.push_back('{base, 100, c, c, c % 4});

@@ -40,6 +40,7 @@ package bdg_pkg;
   localparam int SC_CYCLES_W = 5;
   localparam int SC_CYCLES_MAX = 16;
   localparam int PM_CHIPS_MAX = 8192;
+  localparam int PM_WIN_PER_CYCLE = 8;
 
   // Code geometry limits of the table format
   localparam int MAX_LIFT = 16;

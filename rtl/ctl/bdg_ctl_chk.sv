@@ -108,7 +108,8 @@ module bdg_ctl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid && !desc.skip && desc.prof.carrier.mode == CARRIER_PM |->
       pm_cycles >= SC_CYCLES_MIN && pm_cycles <= SC_CYCLES_MAX
-      && pm_chips <= PM_CHIPS_MAX && pm_geometry >= pm_chips);
+      && pm_chips <= PM_CHIPS_MAX && pm_geometry >= pm_chips
+      && int'(desc.prof.acq.win_sym) >= PM_WIN_PER_CYCLE * pm_cycles);
   a_start_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid |-> !(desc.flags.config_err && desc.flags.missed) && !desc.flags.pm_qpsk);

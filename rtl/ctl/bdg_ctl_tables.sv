@@ -222,7 +222,8 @@ module bdg_ctl_tables
 
     // PM counts the preamble in chips
     pm_ok = cycles >= SC_CYCLES_MIN && cycles <= SC_CYCLES_MAX
-        && chips <= PM_CHIPS_MAX && (seg << fft_log2) >= chips;
+        && chips <= PM_CHIPS_MAX && (seg << fft_log2) >= chips
+        && win >= PM_WIN_PER_CYCLE * cycles;
     return psk_ok && (prof.rx.carrier.mode == CARRIER_PSK || pm_ok);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
