@@ -42,6 +42,7 @@ package dmp_tb_pkg;
     logic skip;
     bit pm;
     int sc_cycles;
+    real phase;  // carrier phase error of a PM burst, radians
     bdg_modcod_t entry;
     int m2m4_log2;
     int llr_scale;
@@ -90,13 +91,15 @@ package dmp_tb_pkg;
     int codewords = table_entry.valid ? int'(table_entry.codewords) : 0;
     int pay_symbols = table_entry.qpsk ? ntx / 2 : ntx;
     real si, sq;
+    real turn_i = $cos(b.phase);
+    real turn_q = $sin(b.phase);
     b.sym_i.delete();
     b.sym_q.delete();
     for (int k = 0; k < b.preamble_len; k++) begin
       si   = lfsr[0] ? -AMPLITUDE : AMPLITUDE;
       lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg.pre_poly : 24'd0);
-      b.sym_i.push_back(sat16(si + sigma * gauss()));
-      b.sym_q.push_back(sat16(sigma * gauss()));
+      b.sym_i.push_back(sat16(si * turn_i + sigma * gauss()));
+      b.sym_q.push_back(sat16(si * turn_q + sigma * gauss()));
     end
     for (int k = 0; k < HEADER_SYMBOLS; k++) begin
       if (b.header_forced) si = b.header_i[k];
@@ -121,6 +124,14 @@ package dmp_tb_pkg;
         b.sym_i.push_back(sat16(si + sigma * gauss()));
         b.sym_q.push_back(sat16(sq + sigma * gauss()));
       end
+    end
+    // The phase error turns the whole burst after the preamble too
+    for (int k = b.preamble_len; k < b.sym_i.size(); k++) begin
+      if (b.header_forced && k < b.preamble_len + HEADER_SYMBOLS) continue;
+      si = b.sym_i[k];
+      sq = b.sym_q[k];
+      b.sym_i[k] = sat16(si * turn_i - sq * turn_q);
+      b.sym_q[k] = sat16(si * turn_q + sq * turn_i);
     end
     // Trailing symbols the demapper must drop
     for (int k = 0; k < 5; k++) begin
@@ -187,7 +198,8 @@ package dmp_tb_pkg;
     int received = (b.keep_symbols < 0) ? b.sym_i.size() : b.keep_symbols;
     int ntx = entry_ntx(table_entry);
     int codewords, pay_symbols, total, nda, block, blocks, sym_index;
-    real s1, s2, n0, amp, gain_b, gain_q, gain_use_b, gain_use_q, m2, m4, es;
+    real s1, s1_q, s2, n0, amp, gain_b, gain_q, gain_use_b, gain_use_q, m2, m4, es;
+    real power, pairs;
     real est_b[$], est_q[$];
     bit est_ok[$];
     logic [23:0] lfsr = cfg.pre_seed;
@@ -214,15 +226,27 @@ package dmp_tb_pkg;
     // Preamble estimate
     nda = b.preamble_len - b.preamble_len / 2;
     s1 = 0.0;
+    s1_q = 0.0;
     s2 = 0.0;
     for (int k = 0; k < b.preamble_len; k++) begin
       if (k >= b.preamble_len / 2 && k < received) begin
         s1 += (lfsr[0] ? -1.0 : 1.0) * b.sym_i[k];
+        s1_q += (lfsr[0] ? -1.0 : 1.0) * b.sym_q[k];
         s2 += 1.0 * b.sym_i[k] * b.sym_i[k] + 1.0 * b.sym_q[k] * b.sym_q[k];
       end
       lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg.pre_poly : 24'd0);
     end
-    if (received >= b.preamble_len) begin
+    if (received >= b.preamble_len && b.pm) begin
+      // Complex amplitude, with the noise term of abs(S1)^2 removed
+      power = s1 * s1 + s1_q * s1_q;
+      pairs = 1.0 * nda * (nda - 1);
+      b.exp_snr_pre = (nda * s2 - power <= 0.0) ? 65535 : q88((power - s2) / (nda * s2 - power));
+      es = (power - s2) / pairs;
+      n0 = (nda * s2 - power) / pairs;
+      if (es <= 0.0) gain_b = 0.0;
+      else if (n0 <= 0.0) gain_b = 1.0e30;
+      else gain_b = 4.0 * $sqrt(es) / n0 * b.llr_scale / 16.0;
+    end else if (received >= b.preamble_len) begin
       b.exp_snr_pre = (nda * s2 - s1 * s1 <= 0.0) ? 65535 : q88(s1 * s1 / (nda * s2 - s1 * s1));
       amp = (s1 < 0 ? -s1 : s1) / nda;
       n0 = s2 / nda - amp * amp;

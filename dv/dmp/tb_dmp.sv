@@ -304,6 +304,7 @@ module tb_dmp;
     b.header_forced = 1'b0;
     b.pm = 1'b0;
     b.sc_cycles = 0;
+    b.phase = 0.0;
     return b;
   endfunction
 
@@ -484,6 +485,54 @@ module tb_dmp;
         b.keep_symbols = b.preamble_len + 128;
         run_burst(b);
         run_burst(new_burst(2, 12.0));
+      end
+      "pm_snr": begin
+        // PM preamble estimates against carrier phase errors that stay for the
+        // whole burst, from the lowest SNR to the Q8.8 limit. The estimate must
+        // also be within 1.3 dB of the Es/N0 that was set (4.5 sigma at N = 256
+        // and 10 dB), which the in-phase form misses by cos^2 of the phase, 5.3 dB
+        // at 1 rad.
+        real points[8][2] = '{
+            '{10.0, 0.0},
+            '{10.0, 0.6},
+            '{10.0, -0.6},
+            '{3.0, 0.6},
+            '{16.0, 1.0},
+            '{20.0, -0.4},
+            '{23.0, 0.3},
+            '{-28.0, 0.5}
+        };
+        foreach (points[t]) begin
+          b = new_burst(3 + t, points[t][0]);
+          table_mem[b.page][b.index].valid = 1'b1;
+          table_mem[b.page][b.index].qpsk = 1'b0;
+          b.preamble_len = 512;
+          b.pm = 1'b1;
+          b.sc_cycles = 8;
+          b.phase = points[t][1];
+          // Far below any usable SNR the header would name a random entry, so
+          // it is sent clean
+          if (points[t][0] < 0.0) begin
+            b.header_forced = 1'b1;
+            for (int k = 0; k < HEADER_SYMBOLS; k++)
+            b.header_i[k] = rm_bit(b.index, k % 32) ? -AMPLITUDE : AMPLITUDE;
+          end
+          run_burst(b);
+          $display("PM burst %0d: Es/N0 %0.1f dB, phase %0.1f rad, expected snr_pre %0d",
+                   b.burst_id, points[t][0], points[t][1], b.exp_snr_pre);
+          if (points[t][0] > 0.0 && b.exp_index == b.index) begin
+            real seen_db;
+            checks++;
+            seen_db = 10.0 * $log10((b.exp_snr_pre + 0.5) / 256.0);
+            if (seen_db > points[t][0] + 1.3 || seen_db < points[t][0] - 1.3)
+              fail($sformatf(
+                   "model PM estimate %0.2f dB at %0.1f dB and %0.1f rad",
+                   seen_db,
+                   points[t][0],
+                   points[t][1]
+                   ));
+          end
+        end
       end
       "many": begin
         // Codeword counts past four bits: 40 in BPSK, 63 in QPSK, and 63 with

@@ -529,6 +529,7 @@ module bdg_dmp
       .clear     (snr_clear),
       .llr_scale (start_desc.prof.dmp.llr_scale),
       .m2m4_log2 (start_desc.prof.dmp.m2m4_log2),
+      .pm        (start_desc.prof.carrier.mode == CARRIER_PM),
       .z_i       (in_symbol.i),
       .z_q       (in_symbol.q),
       .da_acc    (da_acc),

@@ -4,7 +4,9 @@
 // goes through a shared normalizer. Products and differences take two clocks,
 // the partial products or the aligned operand first and then their sum or
 // difference. A negative difference returns zero and the reciprocal of zero
-// returns the largest value, so the callers need no special cases.
+// returns the largest value, so the callers need no special cases. A sum
+// swaps its operands first when b is the larger, so that the smaller one is
+// the one shifted.
 module bdg_dmp_fpu
   import bdg_dmp_pkg::*;
 (
@@ -63,6 +65,7 @@ module bdg_dmp_fpu
   logic [MANT_W+HALF_W-1:0] product_low;
   logic [SUB_W-1:0] aligned_b;
   logic sub_invalid;
+  logic add_swapped;
   logic signed [EBASE_W-1:0] exp_diff;
   logic [SUB_W-1:0] sub_a;
   logic [SUB_W-1:0] sub_b;
@@ -76,6 +79,12 @@ module bdg_dmp_fpu
   assign sub_a = {a_q.mant, 24'd0};
   assign sub_b = (exp_diff > 14'sd40) ? '0 : ({b_q.mant, 24'd0} >> 6'(exp_diff));
   assign difference = (SUB_W + 1)'(sub_a) - (SUB_W + 1)'(aligned_b);
+
+  // Zero has exponent 0, so it must never be the operand that sets the scale
+  logic add_swap;
+  logic [SUB_W:0] sum;
+  assign add_swap = !add_swapped && ((a_q.mant == '0) || (b_q.mant != '0 && exp_diff < 0));
+  assign sum = (SUB_W + 1)'(sub_a) + (SUB_W + 1)'(aligned_b);
 
   // Restoring square root step
   logic [25:0] sqrt_trial;
@@ -136,6 +145,7 @@ module bdg_dmp_fpu
       product_low <= '0;
       aligned_b <= '0;
       sub_invalid <= 1'b0;
+      add_swapped <= 1'b0;
       step <= '0;
       radicand <= '0;
       root <= '0;
@@ -152,6 +162,7 @@ module bdg_dmp_fpu
             b_q <= b;
             int_q <= int_in;
             xoff_q <= xoff;
+            add_swapped <= 1'b0;
             state <= RAW;
           end
         end
@@ -174,6 +185,18 @@ module bdg_dmp_fpu
               sub_invalid <= (a_q.mant == '0) || (exp_diff < 0);
               ebase <= a_exp_wide - 14'sd24;
               state <= ALIGN;
+            end
+            FOP_ADD: begin
+              if (add_swap) begin
+                a_q <= b_q;
+                b_q <= a_q;
+                add_swapped <= 1'b1;
+                state <= RAW;
+              end else begin
+                aligned_b <= sub_b;
+                ebase <= a_exp_wide - 14'sd24;
+                state <= ALIGN;
+              end
             end
             FOP_SQRT: begin
               // Even exponent so the root's exponent is exact
@@ -210,6 +233,8 @@ module bdg_dmp_fpu
           state <= NORMALIZE;
           if (op_q == FOP_MUL) begin
             raw <= RAW_W'((2 * MANT_W)'(product_high) << HALF_W) + RAW_W'(product_low);
+          end else if (op_q == FOP_ADD) begin
+            raw <= RAW_W'(sum);
           end else if (sub_invalid || difference[SUB_W]) begin
             raw <= '0;
           end else begin

@@ -16,7 +16,8 @@ package bdg_dmp_pkg;
     FOP_SUB   = 3'd2,
     FOP_SQRT  = 3'd3,
     FOP_RECIP = 3'd4,
-    FOP_FIX   = 3'd5
+    FOP_FIX   = 3'd5,
+    FOP_ADD   = 3'd6
   } bdg_fop_e;
 
   // 1/sqrt(2)

@@ -1,6 +1,7 @@
 // Es/N0 estimators and LLR gain. The preamble sums feed a data-aided
-// estimate, and payload blocks feed M2M4 estimates, each run as a short
-// program on the sequential float unit. Payload block n uses the gain from
+// estimate (in-phase for PSK, complex amplitude for PM), and payload blocks
+// feed M2M4 estimates, each run as a short program on the sequential float
+// unit. Payload block n uses the gain from
 // block n-2 (the preamble's for blocks 0 and 1), and its first symbol waits
 // until that estimate is finished, so the gains never depend on the replay
 // rate.
@@ -13,6 +14,7 @@ module bdg_dmp_snr
     input  logic                       clear,
     input  logic        [         7:0] llr_scale,
     input  logic        [         3:0] m2m4_log2,
+    input  logic                       pm,
     input  logic signed [SYMBOL_W-1:0] z_i,
     input  logic signed [SYMBOL_W-1:0] z_q,
     input  logic                       da_acc,
@@ -34,7 +36,9 @@ module bdg_dmp_snr
   localparam int Q_W = SQ_W + 1 - Q_SHIFT;
   localparam int BLK_W = 16;
   localparam int MIN_BLOCK_LOG2 = 7;
+  localparam int STEP_W = 5;
   localparam int LAST_STEP = 13;
+  localparam int PM_LAST_STEP = 20;
 
   // ---------------------------------------------------------------------------
   // Accumulation pipeline
@@ -51,6 +55,7 @@ module bdg_dmp_snr
   logic s2_pay;
   logic s2_last;
   logic signed [SYMBOL_W:0] s2_signed;
+  logic signed [SYMBOL_W:0] s2_signed_q;
   logic [SQ_W:0] s2_power;
 
   logic s3_pay;
@@ -77,6 +82,7 @@ module bdg_dmp_snr
 
   // Data-aided sums
   logic signed [28:0] da_s1;
+  logic signed [28:0] da_s1_q;
   logic [44:0] da_s2;
 
   // Block sums and the snapshot waiting for the float unit
@@ -113,6 +119,7 @@ module bdg_dmp_snr
       s2_pay <= 1'b0;
       s2_last <= 1'b0;
       s2_signed <= '0;
+      s2_signed_q <= '0;
       s2_power <= '0;
       s3_pay <= 1'b0;
       s3_last <= 1'b0;
@@ -121,6 +128,7 @@ module bdg_dmp_snr
       blk_pos <= '0;
       blk_index <= '0;
       da_s1 <= '0;
+      da_s1_q <= '0;
       da_s2 <= '0;
       blk_s2 <= '0;
       blk_s4 <= '0;
@@ -145,11 +153,13 @@ module bdg_dmp_snr
       s2_pay <= s1_pay;
       s2_last <= s1_last;
       s2_signed <= s1_neg ? -(SYMBOL_W + 1)'(s1_i) : (SYMBOL_W + 1)'(s1_i);
+      s2_signed_q <= s1_neg ? -(SYMBOL_W + 1)'(s1_q) : (SYMBOL_W + 1)'(s1_q);
       s2_power <= (SQ_W + 1)'(square_i) + (SQ_W + 1)'(square_q);
 
       if (s2_da) begin
-        da_s1 <= da_s1 + 29'(s2_signed);
-        da_s2 <= da_s2 + 45'(s2_power);
+        da_s1   <= da_s1 + 29'(s2_signed);
+        da_s1_q <= da_s1_q + 29'(s2_signed_q);
+        da_s2   <= da_s2 + 45'(s2_power);
       end
 
       s3_pay <= s2_pay;
@@ -185,14 +195,17 @@ module bdg_dmp_snr
     INT_COUNT,
     INT_SCALE,
     INT_BLK_S2,
-    INT_BLK_S4
+    INT_BLK_S4,
+    INT_S1_Q,
+    INT_COUNT_LESS1
   } int_sel_e;
 
   seq_state_e seq_state;
   // The last preamble sums land three clocks after the symbol
   logic [2:0] da_go_delay;
   logic prog_m2m4;
-  logic [3:0] prog_step;
+  logic [STEP_W-1:0] prog_step;
+  logic last_step;
   logic da_pending;
   logic degenerate;
   logic job_parity;
@@ -212,72 +225,189 @@ module bdg_dmp_snr
     step_dst = 3'd0;
     step_int = INT_S1;
     step_xoff = '0;
-    if (!prog_m2m4) begin
+    if (!prog_m2m4 && !pm) begin
       case (prog_step)
-        4'd0: begin
+        5'd0: begin
           step_int = INT_S1;
           step_dst = 3'd0;
         end
-        4'd1: begin
+        5'd1: begin
           step_int = INT_S2;
           step_dst = 3'd1;
         end
-        4'd2: begin
+        5'd2: begin
           step_int = INT_COUNT;
           step_dst = 3'd2;
         end
-        4'd3: begin
+        5'd3: begin
           step_op  = FOP_MUL;
           step_a   = 3'd2;
           step_b   = 3'd1;
           step_dst = 3'd3;
         end
-        4'd4: begin
+        5'd4: begin
           step_op  = FOP_MUL;
           step_a   = 3'd0;
           step_b   = 3'd0;
           step_dst = 3'd4;
         end
-        4'd5: begin
+        5'd5: begin
           step_op  = FOP_SUB;
           step_a   = 3'd3;
           step_b   = 3'd4;
           step_dst = 3'd3;
         end
-        4'd6: begin
+        5'd6: begin
           step_op  = FOP_RECIP;
           step_a   = 3'd3;
           step_dst = 3'd3;
         end
-        4'd7: begin
+        5'd7: begin
           step_op  = FOP_MUL;
           step_a   = 3'd4;
           step_b   = 3'd3;
           step_dst = 3'd4;
         end
-        4'd8: begin
+        5'd8: begin
           step_op = FOP_FIX;
           step_a = 3'd4;
           step_xoff = 8'sd8;
         end
-        4'd9: begin
+        5'd9: begin
           step_op  = FOP_MUL;
           step_a   = 3'd2;
           step_b   = 3'd0;
           step_dst = 3'd5;
         end
-        4'd10: begin
+        5'd10: begin
           step_op = FOP_MUL;
           step_a = 3'd5;
           step_b = 3'd3;
           step_dst = 3'd5;
           step_xoff = 8'sd2;
         end
-        4'd11: begin
+        5'd11: begin
           step_int = INT_SCALE;
           step_dst = 3'd6;
         end
-        4'd12: begin
+        5'd12: begin
+          step_op = FOP_MUL;
+          step_a = 3'd5;
+          step_b = 3'd6;
+          step_dst = 3'd5;
+          step_xoff = -8'sd4;
+        end
+        default: begin
+          step_op  = FOP_MUL;
+          step_a   = 3'd5;
+          step_b   = 3'd7;
+          step_dst = 3'd6;
+        end
+      endcase
+    end else if (!prog_m2m4) begin
+      // M = S1i^2 + S1q^2, snr = (M - S2) / (N S2 - M), A / N0 from the same terms
+      case (prog_step)
+        5'd0: begin
+          step_int = INT_S1;
+          step_dst = 3'd0;
+        end
+        5'd1: begin
+          step_int = INT_S1_Q;
+          step_dst = 3'd1;
+        end
+        5'd2: begin
+          step_op  = FOP_MUL;
+          step_a   = 3'd0;
+          step_b   = 3'd0;
+          step_dst = 3'd0;
+        end
+        5'd3: begin
+          step_op  = FOP_MUL;
+          step_a   = 3'd1;
+          step_b   = 3'd1;
+          step_dst = 3'd1;
+        end
+        5'd4: begin
+          step_op  = FOP_ADD;
+          step_a   = 3'd0;
+          step_b   = 3'd1;
+          step_dst = 3'd0;
+        end
+        5'd5: begin
+          step_int = INT_S2;
+          step_dst = 3'd1;
+        end
+        5'd6: begin
+          step_int = INT_COUNT;
+          step_dst = 3'd2;
+        end
+        5'd7: begin
+          step_op  = FOP_MUL;
+          step_a   = 3'd2;
+          step_b   = 3'd1;
+          step_dst = 3'd3;
+        end
+        5'd8: begin
+          step_op  = FOP_SUB;
+          step_a   = 3'd3;
+          step_b   = 3'd0;
+          step_dst = 3'd3;
+        end
+        5'd9: begin
+          step_op  = FOP_SUB;
+          step_a   = 3'd0;
+          step_b   = 3'd1;
+          step_dst = 3'd4;
+        end
+        5'd10: begin
+          step_op  = FOP_RECIP;
+          step_a   = 3'd3;
+          step_dst = 3'd3;
+        end
+        5'd11: begin
+          step_op  = FOP_MUL;
+          step_a   = 3'd4;
+          step_b   = 3'd3;
+          step_dst = 3'd5;
+        end
+        5'd12: begin
+          step_op = FOP_FIX;
+          step_a = 3'd5;
+          step_xoff = 8'sd8;
+        end
+        5'd13: begin
+          step_int = INT_COUNT_LESS1;
+          step_dst = 3'd6;
+        end
+        5'd14: begin
+          step_op  = FOP_MUL;
+          step_a   = 3'd6;
+          step_b   = 3'd2;
+          step_dst = 3'd6;
+        end
+        5'd15: begin
+          step_op  = FOP_MUL;
+          step_a   = 3'd4;
+          step_b   = 3'd6;
+          step_dst = 3'd4;
+        end
+        5'd16: begin
+          step_op  = FOP_SQRT;
+          step_a   = 3'd4;
+          step_dst = 3'd4;
+        end
+        5'd17: begin
+          step_op = FOP_MUL;
+          step_a = 3'd4;
+          step_b = 3'd3;
+          step_dst = 3'd5;
+          step_xoff = 8'sd2;
+        end
+        5'd18: begin
+          step_int = INT_SCALE;
+          step_dst = 3'd6;
+        end
+        5'd19: begin
           step_op = FOP_MUL;
           step_a = 3'd5;
           step_b = 3'd6;
@@ -293,73 +423,73 @@ module bdg_dmp_snr
       endcase
     end else begin
       case (prog_step)
-        4'd0: begin
+        5'd0: begin
           step_int  = INT_BLK_S2;
           step_dst  = 3'd0;
           step_xoff = -8'(block_log2);
         end
-        4'd1: begin
+        5'd1: begin
           step_int  = INT_BLK_S4;
           step_dst  = 3'd1;
           step_xoff = 8'(Q_SHIFT * 2) - 8'(block_log2);
         end
-        4'd2: begin
+        5'd2: begin
           step_op = FOP_MUL;
           step_a = 3'd0;
           step_b = 3'd0;
           step_dst = 3'd2;
           step_xoff = 8'sd1;
         end
-        4'd3: begin
+        5'd3: begin
           step_op  = FOP_SUB;
           step_a   = 3'd2;
           step_b   = 3'd1;
           step_dst = 3'd2;
         end
-        4'd4: begin
+        5'd4: begin
           step_op  = FOP_SQRT;
           step_a   = 3'd2;
           step_dst = 3'd3;
         end
-        4'd5: begin
+        5'd5: begin
           step_op  = FOP_SUB;
           step_a   = 3'd0;
           step_b   = 3'd3;
           step_dst = 3'd4;
         end
-        4'd6: begin
+        5'd6: begin
           step_op  = FOP_RECIP;
           step_a   = 3'd4;
           step_dst = 3'd5;
         end
-        4'd7: begin
+        5'd7: begin
           step_op  = FOP_MUL;
           step_a   = 3'd3;
           step_b   = 3'd5;
           step_dst = 3'd6;
         end
-        4'd8: begin
+        5'd8: begin
           step_op = FOP_FIX;
           step_a = 3'd6;
           step_xoff = 8'sd8;
         end
-        4'd9: begin
+        5'd9: begin
           step_op  = FOP_SQRT;
           step_a   = 3'd3;
           step_dst = 3'd3;
         end
-        4'd10: begin
+        5'd10: begin
           step_op = FOP_MUL;
           step_a = 3'd3;
           step_b = 3'd5;
           step_dst = 3'd3;
           step_xoff = 8'sd2;
         end
-        4'd11: begin
+        5'd11: begin
           step_int = INT_SCALE;
           step_dst = 3'd6;
         end
-        4'd12: begin
+        5'd12: begin
           step_op = FOP_MUL;
           step_a = 3'd3;
           step_b = 3'd6;
@@ -376,6 +506,8 @@ module bdg_dmp_snr
     end
   end
 
+  assign last_step = (prog_step == STEP_W'((pm && !prog_m2m4) ? PM_LAST_STEP : LAST_STEP));
+
   logic [63:0] int_value;
   always_comb begin
     case (step_int)
@@ -384,6 +516,8 @@ module bdg_dmp_snr
       INT_COUNT: int_value = 64'(da_count);
       INT_SCALE: int_value = 64'(llr_scale);
       INT_BLK_S2: int_value = 64'(job_s2);
+      INT_S1_Q: int_value = 64'(da_s1_q[28] ? 29'(-da_s1_q) : 29'(da_s1_q));
+      INT_COUNT_LESS1: int_value = 64'(da_count - 13'd1);
       default: int_value = job_s4;
     endcase
   end
@@ -488,11 +622,11 @@ module bdg_dmp_snr
               if (prog_m2m4) snr_pay <= fpu_fix;
               else snr_pre <= fpu_fix;
             end
-            if (prog_m2m4 && (prog_step == 4'd4 || prog_step == 4'd5)
+            if (prog_m2m4 && (prog_step == 5'd4 || prog_step == 5'd5)
                 && fpu_result.mant == '0) begin
               degenerate <= 1'b1;
             end
-            if (prog_step == 4'(LAST_STEP)) begin
+            if (last_step) begin
               seq_state <= SEQ_IDLE;
               if (prog_m2m4) begin
                 est_bpsk[job_parity] <= regs[3];
@@ -505,7 +639,7 @@ module bdg_dmp_snr
                 gain_valid <= 1'b1;
               end
             end else begin
-              prog_step <= prog_step + 4'd1;
+              prog_step <= prog_step + 5'd1;
               seq_state <= SEQ_ISSUE;
             end
           end
