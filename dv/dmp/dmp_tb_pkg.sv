@@ -271,10 +271,9 @@ package dmp_tb_pkg;
     for (int c = 0; c < codewords; c++) begin
       sym_index += UW_SYMBOLS;
       for (int k = 0; k < pay_symbols; k++) begin
-        if (sym_index >= received) begin
-          b.exp_llr.push_back(0);
-          if (qpsk) b.exp_llr.push_back(0);
-        end else begin
+        // The stream ends at the first missing symbol
+        if (sym_index >= received) return;
+        begin
           // Gain switch at the first symbol of block n >= 2
           if (bcount == 0 && blocks >= 2 && est_ok[blocks-2]) begin
             gain_use_b = est_b[blocks-2];

@@ -4,8 +4,6 @@ module tb_dmp;
   import dmp_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3_000_000;
-  // The largest truncated burst fills 63 x 49,152 LLRs, one per clock
-  localparam int WATCHDOG_FILL_CYCLES = 4_000_000;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -485,6 +483,48 @@ module tb_dmp;
         b.keep_symbols = b.preamble_len + 128;
         run_burst(b);
         run_burst(new_burst(2, 12.0));
+
+        // Three codewords cut right after codeword 0, inside the unique word of
+        // codeword 1, one symbol into its payload, and one symbol before the end
+        for (int t = 0; t < 4; t++) begin
+          int pay;
+          b = new_burst(44 + t, 12.0);
+          table_mem[b.page][b.index].valid = 1'b1;
+          table_mem[b.page][b.index].qpsk = 1'(t % 2);
+          table_mem[b.page][b.index].codewords = 6'd3;
+          pay = entry_ntx(table_mem[b.page][b.index]) / (t % 2 + 1);
+          case (t)
+            0: b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + UW_SYMBOLS + pay;
+            1: b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 2 * UW_SYMBOLS + pay - 10;
+            2: b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 2 * (UW_SYMBOLS + pay) - pay + 1;
+            default: b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 3 * (UW_SYMBOLS + pay) - 1;
+          endcase
+          run_burst(b);
+          begin
+            int ntx;
+            int want;
+            ntx  = entry_ntx(table_mem[b.page][b.index]);
+            want = (t < 2) ? ntx : (t == 2) ? ntx + (t % 2 + 1) : 3 * ntx - (t % 2 + 1);
+            checks++;
+            if (b.exp_llr.size() != want || !b.exp_truncated)
+              fail($sformatf(
+                   "cut %0d: model sends %0d LLRs, truncated %0d, expected %0d and 1",
+                   t,
+                   b.exp_llr.size(),
+                   b.exp_truncated,
+                   want
+                   ));
+          end
+        end
+        // A burst that ends exactly on its last symbol is whole
+        b = new_burst(48, 12.0);
+        table_mem[b.page][b.index].valid = 1'b1;
+        table_mem[b.page][b.index].codewords = 6'd2;
+        b.keep_symbols = b.total_symbols(entry_ntx(table_mem[b.page][b.index]),
+                                         table_mem[b.page][b.index].qpsk, 2);
+        run_burst(b);
+        checks++;
+        if (b.exp_truncated) fail("model flags a burst that ended on its last symbol");
       end
       "pm_snr": begin
         // PM preamble estimates against carrier phase errors that stay for the
@@ -552,9 +592,7 @@ module tb_dmp;
       end
       "many_fill": begin
         // The largest burst, 63 codewords of 48 x 64 x 16 transmitted bits,
-        // ended in the payload of codeword 0, so the demapper counts out
-        // 3,096,576 LLRs, all but 20 of them filled with zeros
-        watchdog = WATCHDOG_FILL_CYCLES;
+        // ended in the payload of codeword 0, so only its first 20 LLRs go out
         valid_pct = 100;
         ready_pct = 100;
         b = new_burst(60, 8.0);
@@ -567,7 +605,7 @@ module tb_dmp;
         b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 64 + 20;
         run_burst(b);
         checks++;
-        if (b.exp_llr.size() != 63 * 49152) fail("model LLR count of the largest burst");
+        if (b.exp_llr.size() != 20) fail("model LLR count of the largest burst");
       end
       "reset": begin
         // Reset in mid-burst, then a START in the first cycle after it

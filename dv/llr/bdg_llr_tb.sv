@@ -358,6 +358,35 @@ module bdg_llr_tb;
     end
   endtask
 
+  // Cuts at the edges of a codeword: no LLR at all, one LLR short of codeword
+  // 1, exactly after codeword 1 (in air order the next LLR would be codeword
+  // 2's first), one LLR into codeword 2, and one LLR short of the burst. Every
+  // burst has three codewords whose last column block is punctured, so a cut
+  // after a codeword's last transmitted LLR leaves that codeword whole.
+  task automatic queue_edges();
+    int cuts[5] = '{0, 2, 2, 2, 3};
+    int offsets[5] = '{0, -1, 0, 1, -1};
+    // Codewords that must come out flagged, written out per cut
+    int first_flagged[5] = '{0, 1, 2, 2, 2};
+    foreach (cuts[b]) begin
+      llr_burst burst;
+      burst = new();
+      burst.randomize_burst(b, 2, 4, 1);
+      burst.skip = 1'b0;
+      burst.codewords = 3;
+      burst.cols = 4;
+      burst.punct_mask = '0;
+      burst.punct_mask[3] = 1'b1;
+      burst.fill_llrs();
+      burst.cut_at = cuts[b] * burst.llrs_per_cw() + offsets[b];
+      if (burst.cut_at / burst.llrs_per_cw() != first_flagged[b])
+        check(0, $sformatf(
+              "edge cut %0d lands in codeword %0d", b, burst.cut_at / burst.llrs_per_cw()));
+      sent_q.push_back(burst);
+      dec_q.push_back(burst);
+    end
+  endtask
+
   // Reset with every port checked closed, then a START in the first clock after
   task automatic apply_reset(int clocks);
     expected_bank = 0;
@@ -378,6 +407,7 @@ module bdg_llr_tb;
     dec_q.delete();
     drain_q.delete();
     if (many) queue_many();
+    else if (test_name == "trunc_edges") queue_edges();
     else queue_bursts(count, first_id, truncate);
     fork
       driver();
@@ -441,6 +471,13 @@ module bdg_llr_tb;
       "trunc": begin
         run_phase(bursts, 0, 1'b1, 0);
         check(truncated_seen > 0, "no codeword was truncated");
+      end
+      "trunc_edges": begin
+        // Flagged codewords per cut: 3, 2, 1, 1 and 1
+        run_phase(5, 0, 1'b0, 0);
+        check(bursts_done == 5 && cw_done == 15, $sformatf(
+              "%0d of 5 bursts and %0d of 15 codewords done", bursts_done, cw_done));
+        check(truncated_seen == 8, $sformatf("%0d of 8 codewords truncated", truncated_seen));
       end
       "reset": begin
         // Reset in mid-fill, then a clean run starting in the first clock after

@@ -1,8 +1,8 @@
 // Demapper. Symbols are counted against the burst layout: the preamble feeds
 // the data-aided SNR estimate, the header feeds the Hadamard decoder, and
 // after the modcod lookup the payload symbols become scaled 6-bit LLRs while
-// the unique words are dropped. A burst that ends early is padded with zero
-// LLRs so that the LLR unit always gets whole codewords.
+// the unique words are dropped. A burst that ends early gets END right after
+// its last LLR, and the LLR unit fills and flags the codewords it lacks.
 module bdg_dmp
   import bdg_pkg::*;
   import bdg_dmp_pkg::*;
@@ -26,7 +26,6 @@ module bdg_dmp
   localparam int MAX_NTX = MAX_COLS_FMT * LANES * MAX_LIFT;
   localparam int NTX_W = $clog2(MAX_NTX + 1);
   localparam int PAY_W = PAYLOAD_SYMBOLS_W;
-  localparam int LLR_COUNT_W = $clog2(MAX_CODEWORDS * MAX_NTX + 1);
   localparam int PRODUCT_W = SYMBOL_W + MANT_W + 1;
   localparam int SHIFT_MAX = 40;
   localparam int GAIN_HALF = MANT_W / 2;
@@ -45,7 +44,6 @@ module bdg_dmp
     SIZE,
     ANNOUNCE,
     PAYLOAD,
-    FILL,
     DISCARD,
     FINISH
   } state_e;
@@ -68,7 +66,6 @@ module bdg_dmp
   logic [CW_INDEX_W-1:0] cw_left;
   logic [UW_COUNT_W-1:0] uw_left;
   logic [PAY_W-1:0] pay_left;
-  logic [LLR_COUNT_W-1:0] llr_left;
   logic in_preamble;
 
   assign preamble_len = start_desc.prof.acq.preamble_len;
@@ -164,7 +161,7 @@ module bdg_dmp
           in_link.ready = !end_seen && (in_uw || payload_can_take);
           in_link.desc_ready = !end_seen;
         end
-        FILL, DISCARD: begin
+        DISCARD: begin
           in_link.ready = !end_seen;
           in_link.desc_ready = !end_seen;
         end
@@ -203,10 +200,6 @@ module bdg_dmp
         llr_value = in_symbol.i;
       end
     end
-    if (state == FILL && pipe_ready && llr_left != '0) begin
-      llr_issue = 1'b1;
-      llr_value = '0;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -232,7 +225,6 @@ module bdg_dmp
       cw_left <= '0;
       uw_left <= '0;
       pay_left <= '0;
-      llr_left <= '0;
       entry <= '0;
       modcod_index <= '0;
       hdr_margin <= '0;
@@ -279,7 +271,6 @@ module bdg_dmp
               cw_left <= '0;
               uw_left <= '0;
               pay_left <= '0;
-              llr_left <= '0;
               abort <= 1'b0;
               pm_qpsk <= 1'b0;
               no_codewords <= 1'b0;
@@ -365,7 +356,6 @@ module bdg_dmp
             cw_left  <= entry.codewords;
             uw_left  <= UW_COUNT_W'(UW_SYMBOLS);
             pay_left <= entry.qpsk ? PAY_W'(ntx >> 1) : PAY_W'(ntx);
-            llr_left <= LLR_COUNT_W'(entry.codewords) * LLR_COUNT_W'(ntx);
             if (abort || no_codewords) begin
               if (!done_sent) begin
                 done_pending <= 1'b1;
@@ -378,7 +368,7 @@ module bdg_dmp
                 done_sent <= 1'b1;
               end
               truncated <= 1'b1;
-              state <= FILL;
+              state <= DISCARD;
             end else begin
               state <= PAYLOAD;
             end
@@ -386,7 +376,6 @@ module bdg_dmp
         end
 
         PAYLOAD: begin
-          if (llr_issue) llr_left <= llr_left - LLR_COUNT_W'(1);
           if (q_pending && pipe_ready) q_pending <= 1'b0;
           if (data_fire) begin
             if (in_uw) begin
@@ -415,21 +404,13 @@ module bdg_dmp
               done_sent <= 1'b1;
             end
             truncated <= 1'b1;
-            state <= FILL;
+            state <= DISCARD;
           end
-        end
-
-        FILL: begin
-          if (llr_issue) llr_left <= llr_left - LLR_COUNT_W'(1);
-          if (llr_left == '0 || (llr_issue && llr_left == LLR_COUNT_W'(1))) state <= DISCARD;
         end
 
         DISCARD: begin
           // The Q rail of the last QPSK symbol may still be waiting
-          if (q_pending && pipe_ready) begin
-            q_pending <= 1'b0;
-            llr_left  <= llr_left - LLR_COUNT_W'(1);
-          end
+          if (q_pending && pipe_ready) q_pending <= 1'b0;
           if (end_seen && !q_pending) state <= FINISH;
         end
 

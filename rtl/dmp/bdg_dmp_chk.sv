@@ -83,6 +83,38 @@ module bdg_dmp_chk
         out_desc.kind == DESC_END && out_desc.prof.carrier.mode == CARRIER_PM
         && !out_desc.flags.empty_entry);
 
+  // LLRs per burst: C x n_tx, or fewer when END came early
+  localparam int LLR_COUNT_W = 32;
+  logic [LLR_COUNT_W-1:0] llr_count;
+  logic [LLR_COUNT_W-1:0] llr_total;
+  logic [LLR_COUNT_W-1:0] start_total;
+  always_comb begin
+    start_total = LLR_COUNT_W'(out_desc.modcod.codewords) * LLR_COUNT_W'(LANES)
+        * LLR_COUNT_W'(out_desc.modcod.lift_m)
+        * (LLR_COUNT_W'(out_desc.modcod.cols) - LLR_COUNT_W'($countones(out_desc.modcod.punct_mask))
+        );
+    if (out_desc.skip) start_total = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      llr_count <= '0;
+      llr_total <= '0;
+    end else if (out_desc_valid && out_desc_ready && out_desc.kind == DESC_START) begin
+      llr_count <= '0;
+      llr_total <= start_total;
+    end else if (out_valid && out_ready) begin
+      llr_count <= llr_count + LLR_COUNT_W'(1);
+    end
+  end
+
+  a_llr_excess :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> llr_count < llr_total);
+  a_llr_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_desc_valid && out_desc.kind == DESC_END && !out_desc.flags.truncated |->
+        llr_count == llr_total);
+
   // One block snapshot at a time
   a_snapshot_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(snap_arrive && snap_pending));

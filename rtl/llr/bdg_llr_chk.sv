@@ -135,4 +135,19 @@ module bdg_llr_chk
   c_decoded_wait :
   cover property (count_state(state, BANK_DECODED) == 1);
 
+  // Once a codeword of a burst is truncated, every later one is too
+  logic cut_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n) cut_seen <= 1'b0;
+    else if (tok_valid && tok_ready && tok_kind != TOK_CW) cut_seen <= 1'b0;
+    else if (tok_valid && tok_ready && tok_cw.truncated) cut_seen <= 1'b1;
+  end
+
+  a_truncated_stays :
+  assert property (tok_valid && tok_kind == TOK_CW && cut_seen |-> tok_cw.truncated);
+
+  // A truncated codeword is sent only once the link's END is waiting
+  a_truncated_after_end :
+  assert property (tok_valid && tok_kind == TOK_CW && tok_cw.truncated |-> in_desc_valid);
+
 endmodule
