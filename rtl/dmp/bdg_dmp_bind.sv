@@ -24,5 +24,5 @@ bind bdg_dmp bdg_dmp_chk u_dmp_chk (
     .req_addr           (bdg_pkg::MODCOD_ADDR_W'(modcod_rd.req_addr)),
     .llr_pipe_empty     (llr_pipe_empty),
     .snap_pending       (u_snr.snap_pending),
-    .snap_arrive        (u_snr.s3_pay && u_snr.s3_last)
+    .snap_arrive        (u_snr.s4_pay && u_snr.s4_last)
 );

@@ -34,6 +34,7 @@ module bdg_dmp_snr
   localparam int SQ_W = 2 * SYMBOL_W;
   localparam int Q_SHIFT = 12;
   localparam int Q_W = SQ_W + 1 - Q_SHIFT;
+  localparam int Q_LOW_W = (Q_W + 1) / 2;
   localparam int BLK_W = 16;
   localparam int MIN_BLOCK_LOG2 = 7;
   localparam int STEP_W = 5;
@@ -61,7 +62,13 @@ module bdg_dmp_snr
   logic s3_pay;
   logic s3_last;
   logic [SQ_W:0] s3_power;
-  logic [2*Q_W-1:0] s3_power_sq;
+  logic [2*Q_W-Q_LOW_W-1:0] s3_square_high;
+  logic [Q_W+Q_LOW_W-1:0] s3_square_low;
+
+  logic s4_pay;
+  logic s4_last;
+  logic [SQ_W:0] s4_power;
+  logic [2*Q_W-1:0] s4_power_sq;
 
   logic [3:0] block_log2;
   assign block_log2 = (m2m4_log2 < 4'(MIN_BLOCK_LOG2)) ? 4'(MIN_BLOCK_LOG2) : m2m4_log2;
@@ -124,7 +131,12 @@ module bdg_dmp_snr
       s3_pay <= 1'b0;
       s3_last <= 1'b0;
       s3_power <= '0;
-      s3_power_sq <= '0;
+      s3_square_high <= '0;
+      s3_square_low <= '0;
+      s4_pay <= 1'b0;
+      s4_last <= 1'b0;
+      s4_power <= '0;
+      s4_power_sq <= '0;
       blk_pos <= '0;
       blk_index <= '0;
       da_s1 <= '0;
@@ -165,15 +177,23 @@ module bdg_dmp_snr
       s3_pay <= s2_pay;
       s3_last <= s2_last;
       s3_power <= s2_power;
-      s3_power_sq <= s2_q_value * s2_q_value;
 
-      if (s3_pay) begin
-        if (s3_last) begin
+      // The square is split in two partial products to meet the clock
+      s3_square_high <= s2_q_value * s2_q_value[Q_W-1:Q_LOW_W];
+      s3_square_low <= s2_q_value * s2_q_value[Q_LOW_W-1:0];
+
+      s4_pay <= s3_pay;
+      s4_last <= s3_last;
+      s4_power <= s3_power;
+      s4_power_sq <= ((2 * Q_W)'(s3_square_high) << Q_LOW_W) + (2 * Q_W)'(s3_square_low);
+
+      if (s4_pay) begin
+        if (s4_last) begin
           blk_s2 <= '0;
           blk_s4 <= '0;
         end else begin
-          blk_s2 <= blk_s2 + 48'(s3_power);
-          blk_s4 <= blk_s4 + 64'(s3_power_sq);
+          blk_s2 <= blk_s2 + 48'(s4_power);
+          blk_s4 <= blk_s4 + 64'(s4_power_sq);
         end
       end
     end
@@ -581,10 +601,10 @@ module bdg_dmp_snr
       if (da_go_delay[2]) da_pending <= 1'b1;
 
       // Block snapshot
-      if (s3_pay && s3_last) begin
+      if (s4_pay && s4_last) begin
         snap_pending <= 1'b1;
-        snap_s2 <= blk_s2 + 48'(s3_power);
-        snap_s4 <= blk_s4 + 64'(s3_power_sq);
+        snap_s2 <= blk_s2 + 48'(s4_power);
+        snap_s4 <= blk_s4 + 64'(s4_power_sq);
         snap_parity <= blk_index[0] ^ 1'b1;
       end
 
@@ -602,7 +622,7 @@ module bdg_dmp_snr
             prog_step  <= '0;
             seq_state  <= SEQ_ISSUE;
           end else if (snap_take) begin
-            if (!(s3_pay && s3_last)) snap_pending <= 1'b0;
+            if (!(s4_pay && s4_last)) snap_pending <= 1'b0;
             job_parity <= snap_parity;
             job_s2 <= snap_s2;
             job_s4 <= snap_s4;
@@ -651,7 +671,7 @@ module bdg_dmp_snr
   end
 
   assign idle = (seq_state == SEQ_IDLE) && !da_pending && (da_go_delay == '0) && !snap_pending && !s1_pay && !s2_pay
-      && !s3_pay && !s1_da && !s2_da;
+      && !s3_pay && !s4_pay && !s1_da && !s2_da;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Busy is implied by the sequencer state
