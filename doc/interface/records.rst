@@ -126,8 +126,13 @@ LLR stream where the symbols ran out and the LLR unit fills the rest with
 zero LLRs, so every codeword of the entry still gets a frame record. The
 frame record's ``truncated`` is set for every codeword that lacks at least
 one LLR, and the burst's status record has ``truncated`` set. The decoder
-takes the zero LLRs as erasures, and the parity and CRC flags show whether a
-flagged codeword was still recovered. For example, with three codewords and
+takes the zero LLRs as erasures, and the CRC flag shows whether a flagged
+codeword was still recovered. The parity flag alone does not, because a
+codeword that got no LLR at all decodes to the all-zero word, which meets
+every parity check, in one iteration. Its record therefore reads parity ok
+set, and the status record's "frames parity ok" counts it, while its CRC ok
+is clear unless the derandomized zero block happens to end in its own CRC.
+Software should judge a truncated frame by CRC ok. For example, with three codewords and
 a window that ends inside the payload of the second, the first frame record
 has ``truncated`` clear and the second and third have it set. A window that
 ends in the second codeword's unique word, or right after the first
