@@ -86,9 +86,10 @@ in-phase rail only::
     snr_pre = S1^2 / (N S2 - S1^2)
     A = abs(S1) / N         N0 = S2 / N - A^2
 
-A PM burst uses the complex amplitude over the same window, so a carrier
-phase error that is steady over the window costs nothing, where the in-phase
-form above would lose cos^2 of it (0.68, or 1.7 dB, at 0.6 rad)::
+A PM burst uses the complex amplitude over the same window (with S2 as
+above), so a carrier phase error that is steady over the window costs
+nothing. The in-phase form would keep only cos^2 of the signal and count the
+rest as noise, which at 0.6 rad and Es/N0 = 1.5 dB puts it 3.3 dB low::
 
     S1i = sum a_j z_i,j     S1q = sum a_j z_q,j     M = S1i^2 + S1q^2
     snr_pre = (M - S2) / (N S2 - M)
