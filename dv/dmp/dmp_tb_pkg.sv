@@ -43,6 +43,8 @@ package dmp_tb_pkg;
     bit pm;
     int sc_cycles;
     real phase;  // carrier phase error of a PM burst, radians
+    real window_noise;  // noise power summed over the preamble estimate's window
+    int seen_snr_pre;
     bdg_modcod_t entry;
     int m2m4_log2;
     int llr_scale;
@@ -91,15 +93,20 @@ package dmp_tb_pkg;
     int codewords = table_entry.valid ? int'(table_entry.codewords) : 0;
     int pay_symbols = table_entry.qpsk ? ntx / 2 : ntx;
     real si, sq;
+    real noise_i, noise_q;
     real turn_i = $cos(b.phase);
     real turn_q = $sin(b.phase);
     b.sym_i.delete();
     b.sym_q.delete();
+    b.window_noise = 0.0;
     for (int k = 0; k < b.preamble_len; k++) begin
-      si   = lfsr[0] ? -AMPLITUDE : AMPLITUDE;
+      si = lfsr[0] ? -AMPLITUDE : AMPLITUDE;
       lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg.pre_poly : 24'd0);
-      b.sym_i.push_back(sat16(si * turn_i + sigma * gauss()));
-      b.sym_q.push_back(sat16(si * turn_q + sigma * gauss()));
+      noise_i = sigma * gauss();
+      noise_q = sigma * gauss();
+      if (k >= b.preamble_len / 2) b.window_noise += noise_i * noise_i + noise_q * noise_q;
+      b.sym_i.push_back(sat16(si * turn_i + noise_i));
+      b.sym_q.push_back(sat16(si * turn_q + noise_q));
     end
     for (int k = 0; k < HEADER_SYMBOLS; k++) begin
       if (b.header_forced) si = b.header_i[k];

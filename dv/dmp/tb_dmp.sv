@@ -240,6 +240,7 @@ module tb_dmp;
           check_int("END tim_rate kept", 1234, out_link.desc.res.tim_rate);
           if (!cur.skip) begin
             check_int("hdr margin", cur.exp_margin, out_link.desc.res.hdr_margin);
+            cur.seen_snr_pre = int'(out_link.desc.res.snr_pre);
             check_int("snr_pre", cur.exp_snr_pre, out_link.desc.res.snr_pre,
                       2 + cur.exp_snr_pre / 100);
             check_int("snr_pay", cur.exp_snr_pay, out_link.desc.res.snr_pay,
@@ -528,10 +529,11 @@ module tb_dmp;
       end
       "pm_snr": begin
         // PM preamble estimates against carrier phase errors that stay for the
-        // whole burst, from the lowest SNR to the Q8.8 limit. The estimate must
-        // also be within 1.3 dB of the Es/N0 that was set (4.5 sigma at N = 256
-        // and 10 dB), which the in-phase form misses by cos^2 of the phase, 5.3 dB
-        // at 1 rad.
+        // whole burst, from the lowest SNR to the Q8.8 limit. The model's
+        // estimate must also be within 1.3 dB of the Es/N0 that was set (4.5
+        // sigma at N = 256 and 10 dB). The in-phase form would miss it by about
+        // 20 dB at 16 dB and 1 rad, because it counts the quadrature part of the
+        // signal as noise.
         real points[8][2] = '{
             '{10.0, 0.0},
             '{10.0, 0.6},
@@ -573,6 +575,68 @@ module tb_dmp;
                    ));
           end
         end
+      end
+      "pm_snr_bias": begin
+        // Bias of the block's PM preamble estimate against the Es/N0 realized
+        // in its window, over 24 bursts at 1.48 dB with steady phase errors
+        // up to 0.6 rad. One burst's estimate scatters by about 0.35 dB at
+        // N = 256, so the mean must stay within 0.3 dB (4 sigma of the mean).
+        // The in-phase form's value on the same symbols is shown beside it.
+        burst_c runs[$];
+        int draw;
+        real bias;
+        real bias_sq;
+        real inphase;
+        for (int t = 0; t < 24; t++) begin
+          b = new_burst(3, 1.48);
+          table_mem[b.page][b.index].valid = 1'b1;
+          table_mem[b.page][b.index].qpsk = 1'b0;
+          table_mem[b.page][b.index].codewords = 6'd1;
+          b.preamble_len = 512;
+          b.pm = 1'b1;
+          b.sc_cycles = 8;
+          draw = $urandom_range(0, 1200);
+          b.phase = (draw - 600) / 1000.0;
+          // The header is sent clean so every burst keeps its entry
+          b.header_forced = 1'b1;
+          for (int k = 0; k < HEADER_SYMBOLS; k++)
+          b.header_i[k] = rm_bit(b.index, k % 32) ? -AMPLITUDE : AMPLITUDE;
+          run_burst(b);
+          runs.push_back(b);
+        end
+        wait_idle();
+        bias = 0.0;
+        bias_sq = 0.0;
+        inphase = 0.0;
+        foreach (runs[t]) begin
+          real realized_db;
+          real seen_db;
+          real s1;
+          real s2;
+          int nda;
+          logic [23:0] lfsr;
+          nda = runs[t].preamble_len / 2;
+          realized_db = 10.0 * $log10(1.0 * AMPLITUDE * AMPLITUDE / (runs[t].window_noise / nda));
+          seen_db = 10.0 * $log10((runs[t].seen_snr_pre + 0.5) / 256.0);
+          bias += (seen_db - realized_db) / runs.size();
+          bias_sq += (seen_db - realized_db) * (seen_db - realized_db) / runs.size();
+          lfsr = cfg_value.pre_seed;
+          s1   = 0.0;
+          s2   = 0.0;
+          for (int k = 0; k < runs[t].preamble_len; k++) begin
+            if (k >= runs[t].preamble_len / 2) begin
+              s1 += (lfsr[0] ? -1.0 : 1.0) * runs[t].sym_i[k];
+              s2 += 1.0 * runs[t].sym_i[k] * runs[t].sym_i[k] + 1.0 * runs[t].sym_q[k] * runs[t].sym_q[k];
+            end
+            lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+          end
+          inphase += (10.0 * $log10(s1 * s1 / (nda * s2 - s1 * s1)) - realized_db) / runs.size();
+        end
+        $display(
+            "PM preamble estimate over %0d bursts: bias %0.2f dB, spread %0.2f dB rms, in-phase form %0.2f dB",
+            runs.size(), bias, $sqrt(bias_sq - bias * bias), inphase);
+        checks++;
+        if (bias > 0.3 || bias < -0.3) fail($sformatf("PM estimate bias %0.2f dB", bias));
       end
       "many": begin
         // Codeword counts past four bits: 40 in BPSK, 63 in QPSK, and 63 with
