@@ -4,8 +4,6 @@ module tb_dmp;
   import dmp_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3_000_000;
-  // The largest truncated burst fills 63 x 49,152 LLRs, one per clock
-  localparam int WATCHDOG_FILL_CYCLES = 4_000_000;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -242,6 +240,7 @@ module tb_dmp;
           check_int("END tim_rate kept", 1234, out_link.desc.res.tim_rate);
           if (!cur.skip) begin
             check_int("hdr margin", cur.exp_margin, out_link.desc.res.hdr_margin);
+            cur.seen_snr_pre = int'(out_link.desc.res.snr_pre);
             check_int("snr_pre", cur.exp_snr_pre, out_link.desc.res.snr_pre,
                       2 + cur.exp_snr_pre / 100);
             check_int("snr_pay", cur.exp_snr_pay, out_link.desc.res.snr_pay,
@@ -304,6 +303,7 @@ module tb_dmp;
     b.header_forced = 1'b0;
     b.pm = 1'b0;
     b.sc_cycles = 0;
+    b.phase = 0.0;
     return b;
   endfunction
 
@@ -484,6 +484,159 @@ module tb_dmp;
         b.keep_symbols = b.preamble_len + 128;
         run_burst(b);
         run_burst(new_burst(2, 12.0));
+
+        // Three codewords cut right after codeword 0, inside the unique word of
+        // codeword 1, one symbol into its payload, and one symbol before the end
+        for (int t = 0; t < 4; t++) begin
+          int pay;
+          b = new_burst(44 + t, 12.0);
+          table_mem[b.page][b.index].valid = 1'b1;
+          table_mem[b.page][b.index].qpsk = 1'(t % 2);
+          table_mem[b.page][b.index].codewords = 6'd3;
+          pay = entry_ntx(table_mem[b.page][b.index]) / (t % 2 + 1);
+          case (t)
+            0: b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + UW_SYMBOLS + pay;
+            1: b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 2 * UW_SYMBOLS + pay - 10;
+            2: b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 2 * (UW_SYMBOLS + pay) - pay + 1;
+            default: b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 3 * (UW_SYMBOLS + pay) - 1;
+          endcase
+          run_burst(b);
+          begin
+            int ntx;
+            int want;
+            ntx  = entry_ntx(table_mem[b.page][b.index]);
+            want = (t < 2) ? ntx : (t == 2) ? ntx + (t % 2 + 1) : 3 * ntx - (t % 2 + 1);
+            checks++;
+            if (b.exp_llr.size() != want || !b.exp_truncated)
+              fail($sformatf(
+                   "cut %0d: model sends %0d LLRs, truncated %0d, expected %0d and 1",
+                   t,
+                   b.exp_llr.size(),
+                   b.exp_truncated,
+                   want
+                   ));
+          end
+        end
+        // A burst that ends exactly on its last symbol is whole
+        b = new_burst(48, 12.0);
+        table_mem[b.page][b.index].valid = 1'b1;
+        table_mem[b.page][b.index].codewords = 6'd2;
+        b.keep_symbols = b.total_symbols(entry_ntx(table_mem[b.page][b.index]),
+                                         table_mem[b.page][b.index].qpsk, 2);
+        run_burst(b);
+        checks++;
+        if (b.exp_truncated) fail("model flags a burst that ended on its last symbol");
+      end
+      "pm_snr": begin
+        // PM preamble estimates against carrier phase errors that stay for the
+        // whole burst, from the lowest SNR to the Q8.8 limit. The model's
+        // estimate must also be within 1.3 dB of the Es/N0 that was set (4.5
+        // sigma at N = 256 and 10 dB). The in-phase form would miss it by about
+        // 20 dB at 16 dB and 1 rad, because it counts the quadrature part of the
+        // signal as noise.
+        real points[8][2] = '{
+            '{10.0, 0.0},
+            '{10.0, 0.6},
+            '{10.0, -0.6},
+            '{3.0, 0.6},
+            '{16.0, 1.0},
+            '{20.0, -0.4},
+            '{23.0, 0.3},
+            '{-28.0, 0.5}
+        };
+        foreach (points[t]) begin
+          b = new_burst(3 + t, points[t][0]);
+          table_mem[b.page][b.index].valid = 1'b1;
+          table_mem[b.page][b.index].qpsk = 1'b0;
+          b.preamble_len = 512;
+          b.pm = 1'b1;
+          b.sc_cycles = 8;
+          b.phase = points[t][1];
+          // Far below any usable SNR the header would name a random entry, so
+          // it is sent clean
+          if (points[t][0] < 0.0) begin
+            b.header_forced = 1'b1;
+            for (int k = 0; k < HEADER_SYMBOLS; k++)
+            b.header_i[k] = rm_bit(b.index, k % 32) ? -AMPLITUDE : AMPLITUDE;
+          end
+          run_burst(b);
+          $display("PM burst %0d: Es/N0 %0.1f dB, phase %0.1f rad, expected snr_pre %0d",
+                   b.burst_id, points[t][0], points[t][1], b.exp_snr_pre);
+          if (points[t][0] > 0.0 && b.exp_index == b.index) begin
+            real seen_db;
+            checks++;
+            seen_db = 10.0 * $log10((b.exp_snr_pre + 0.5) / 256.0);
+            if (seen_db > points[t][0] + 1.3 || seen_db < points[t][0] - 1.3)
+              fail($sformatf(
+                   "model PM estimate %0.2f dB at %0.1f dB and %0.1f rad",
+                   seen_db,
+                   points[t][0],
+                   points[t][1]
+                   ));
+          end
+        end
+      end
+      "pm_snr_bias": begin
+        // Bias of the block's PM preamble estimate against the Es/N0 realized
+        // in its window, over 24 bursts at 1.48 dB with steady phase errors
+        // up to 0.6 rad. One burst's estimate scatters by about 0.35 dB at
+        // N = 256, so the mean must stay within 0.3 dB (4 sigma of the mean).
+        // The in-phase form's value on the same symbols is shown beside it.
+        burst_c runs[$];
+        int draw;
+        real bias;
+        real bias_sq;
+        real inphase;
+        for (int t = 0; t < 24; t++) begin
+          b = new_burst(3, 1.48);
+          table_mem[b.page][b.index].valid = 1'b1;
+          table_mem[b.page][b.index].qpsk = 1'b0;
+          table_mem[b.page][b.index].codewords = 6'd1;
+          b.preamble_len = 512;
+          b.pm = 1'b1;
+          b.sc_cycles = 8;
+          draw = $urandom_range(0, 1200);
+          b.phase = (draw - 600) / 1000.0;
+          // The header is sent clean so every burst keeps its entry
+          b.header_forced = 1'b1;
+          for (int k = 0; k < HEADER_SYMBOLS; k++)
+          b.header_i[k] = rm_bit(b.index, k % 32) ? -AMPLITUDE : AMPLITUDE;
+          run_burst(b);
+          runs.push_back(b);
+        end
+        wait_idle();
+        bias = 0.0;
+        bias_sq = 0.0;
+        inphase = 0.0;
+        foreach (runs[t]) begin
+          real realized_db;
+          real seen_db;
+          real s1;
+          real s2;
+          int nda;
+          logic [23:0] lfsr;
+          nda = runs[t].preamble_len / 2;
+          realized_db = 10.0 * $log10(1.0 * AMPLITUDE * AMPLITUDE / (runs[t].window_noise / nda));
+          seen_db = 10.0 * $log10((runs[t].seen_snr_pre + 0.5) / 256.0);
+          bias += (seen_db - realized_db) / runs.size();
+          bias_sq += (seen_db - realized_db) * (seen_db - realized_db) / runs.size();
+          lfsr = cfg_value.pre_seed;
+          s1   = 0.0;
+          s2   = 0.0;
+          for (int k = 0; k < runs[t].preamble_len; k++) begin
+            if (k >= runs[t].preamble_len / 2) begin
+              s1 += (lfsr[0] ? -1.0 : 1.0) * runs[t].sym_i[k];
+              s2 += 1.0 * runs[t].sym_i[k] * runs[t].sym_i[k] + 1.0 * runs[t].sym_q[k] * runs[t].sym_q[k];
+            end
+            lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+          end
+          inphase += (10.0 * $log10(s1 * s1 / (nda * s2 - s1 * s1)) - realized_db) / runs.size();
+        end
+        $display(
+            "PM preamble estimate over %0d bursts: bias %0.2f dB, spread %0.2f dB rms, in-phase form %0.2f dB",
+            runs.size(), bias, $sqrt(bias_sq - bias * bias), inphase);
+        checks++;
+        if (bias > 0.3 || bias < -0.3) fail($sformatf("PM estimate bias %0.2f dB", bias));
       end
       "many": begin
         // Codeword counts past four bits: 40 in BPSK, 63 in QPSK, and 63 with
@@ -503,9 +656,7 @@ module tb_dmp;
       end
       "many_fill": begin
         // The largest burst, 63 codewords of 48 x 64 x 16 transmitted bits,
-        // ended in the payload of codeword 0, so the demapper counts out
-        // 3,096,576 LLRs, all but 20 of them filled with zeros
-        watchdog = WATCHDOG_FILL_CYCLES;
+        // ended in the payload of codeword 0, so only its first 20 LLRs go out
         valid_pct = 100;
         ready_pct = 100;
         b = new_burst(60, 8.0);
@@ -518,7 +669,7 @@ module tb_dmp;
         b.keep_symbols = b.preamble_len + HEADER_SYMBOLS + 64 + 20;
         run_burst(b);
         checks++;
-        if (b.exp_llr.size() != 63 * 49152) fail("model LLR count of the largest burst");
+        if (b.exp_llr.size() != 20) fail("model LLR count of the largest burst");
       end
       "reset": begin
         // Reset in mid-burst, then a START in the first cycle after it
