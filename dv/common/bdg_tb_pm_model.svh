@@ -148,9 +148,13 @@ class bdg_pm_track_model extends bdg_track_model;
   int sc_cycles = 1;
 
   // The inherited preamble gains apply over the preamble and the tracking gains after it
-  // Chip grouping: offset chosen over the preamble, and one entry per unique word
+  // Chip grouping: the two preamble choices and their total, and one entry per unique word
   int pre_offset;
+  int pre_first;
+  int pre_second;
   bit pre_half_turn;
+  real first_re[5];
+  real first_im[5];
   int uw_offset[$];
   real carrier_amp;
 
@@ -204,6 +208,20 @@ class bdg_pm_track_model extends bdg_track_model;
     im = -dr;
   endfunction
 
+  // Correlation M_r of the data arms at offset r with the known signs over symbols from to to
+  function void group_corr(int sym_first[], int from, int to, real known[], int known_from, int r,
+                           output real mr, output real mi);
+    real re;
+    real im;
+    mr = 0.0;
+    mi = 0.0;
+    for (int k = from; k <= to; k++) begin
+      data_arm(sym_first[k] + r, 2 * sc_cycles, re, im);
+      mr += known[known_from+k-from] * re;
+      mi += known[known_from+k-from] * im;
+    end
+  endfunction
+
   // Grouping search over symbols from to to: the offset r whose data arms correlate best with
   // the known signs, ties to the earlier of 0, -1, +1, -2, +2. The preamble scores by
   // |Re M| + |Im M|, because the carrier can still be half a turn off, and a unique word by the
@@ -216,26 +234,75 @@ class bdg_pm_track_model extends bdg_track_model;
     real best;
     real mr;
     real mi;
-    real re;
-    real im;
     real q;
     order   = '{0, -1, 1, -2, 2};
     best_r  = 0;
     best_re = 0.0;
     for (int o = 0; o < 2 * reach + 1; o++) begin
-      r  = order[o];
-      mr = 0.0;
-      mi = 0.0;
-      for (int k = from; k <= to; k++) begin
-        data_arm(sym_first[k] + r, 2 * sc_cycles, re, im);
-        mr += known[known_from+k-from] * re;
-        mi += known[known_from+k-from] * im;
-      end
+      r = order[o];
+      group_corr(sym_first, from, to, known, known_from, r, mr, mi);
       q = use_sign ? mr : bdg_dsp::abs_real(mr) + bdg_dsp::abs_real(mi);
       if (o == 0 || q > best) begin
         best    = q;
         best_r  = r;
         best_re = mr;
+      end
+    end
+    return best_r;
+  endfunction
+
+  // First preamble search over symbols 1 to P2 - 3 on acquisition's grouping, keeping M_r of
+  // every offset for the second search
+  function int first_search(int sym_first[], int last, real known[], int reach);
+    int  order  [5];
+    int  r;
+    int  best_r;
+    real best;
+    real q;
+    order  = '{0, -1, 1, -2, 2};
+    best_r = 0;
+    best   = 0.0;
+    for (int o = 0; o < 2 * reach + 1; o++) begin
+      r = order[o];
+      group_corr(sym_first, 1, last, known, 1, r, first_re[r+2], first_im[r+2]);
+      q = bdg_dsp::abs_real(first_re[r+2]) + bdg_dsp::abs_real(first_im[r+2]);
+      if (o == 0 || q > best) begin
+        best   = q;
+        best_r = r;
+      end
+    end
+    return best_r;
+  endfunction
+
+  // Second preamble search on the new grouping over symbols from to to, with the first search's
+  // M at the same chip position added (W_r), over the offsets whose total stays within reach
+  function int second_search(int sym_first[], int from, int to, real known[], int reach, int r1,
+                             output real best_re);
+    int  order  [5];
+    int  r;
+    int  best_r;
+    bit  found;
+    real best;
+    real mr;
+    real mi;
+    real q;
+    order   = '{0, -1, 1, -2, 2};
+    best_r  = 0;
+    best_re = 0.0;
+    best    = 0.0;
+    found   = 0;
+    for (int o = 0; o < 2 * reach + 1; o++) begin
+      r = order[o];
+      if (r + r1 > reach || r + r1 < -reach) continue;
+      group_corr(sym_first, from, to, known, from, r, mr, mi);
+      mr += first_re[r+r1+2];
+      mi += first_im[r+r1+2];
+      q = bdg_dsp::abs_real(mr) + bdg_dsp::abs_real(mi);
+      if (!found || q > best) begin
+        best    = q;
+        best_r  = r;
+        best_re = mr;
+        found   = 1;
       end
     end
     return best_r;
@@ -257,6 +324,7 @@ class bdg_pm_track_model extends bdg_track_model;
     int len;
     int r;
     int uw_next;
+    int reach;
     int sym_first[];
     real theta;
     real f_sym;
@@ -291,6 +359,10 @@ class bdg_pm_track_model extends bdg_track_model;
     r_int = 0.0;
     slips = 0;
     pre_offset = 0;
+    pre_first = 0;
+    pre_second = 0;
+    pre_half_turn = 0;
+    reach = (sc_cycles == 1) ? 1 : 2;
     boundary = 0;
     uw_next = 0;
     amp_sum = 0.0;
@@ -298,13 +370,17 @@ class bdg_pm_track_model extends bdg_track_model;
     for (int k = 0; k < count; k++) begin
       len = chips_per_symbol;
 
-      // Preamble search before its last symbol, which is regrouped
+      // Preamble searches, before symbol P2 - 1 and before symbol P - 1, each regrouping it
+      if (k == preamble_symbols / 2 - 1) begin
+        pre_first = first_search(sym_first, preamble_symbols / 2 - 3, known, reach);
+        len += pre_first;
+      end
       if (k == preamble_symbols - 1) begin
-        r = group_search(sym_first, 1, preamble_symbols - 3, known, 1, (sc_cycles == 1) ? 1 : 2, 0,
-                         corr);
-        pre_offset = r;
+        pre_second = second_search(sym_first, preamble_symbols / 2 + 1, preamble_symbols - 3, known,
+                                   reach, pre_first, corr);
+        pre_offset = pre_first + pre_second;
         pre_half_turn = corr < 0.0;
-        len += r;
+        len += pre_second;
         if (pre_half_turn) theta += bdg_dsp::pi();
       end
 

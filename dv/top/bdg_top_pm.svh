@@ -417,9 +417,9 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   for (int k = air.preamble_len / 2; k < air.preamble_len; k++) window.push_back(k);
   window_db = 10.0 * $log10(pm_realized_esf(b, window));
   $display(
-      "PM model: burst %0d grouping %0d chips and half turn %0d at the preamble, slips %0d, Es_f/N0 %.2f dB (%.2f dB realized over symbols %0d to %0d), preamble SNR %.2f dB",
-      b.burst_id, trk.pre_offset, trk.pre_half_turn, trk.slips, b.esn0_db, window_db, window[0],
-      window[$], e.model_snr_db);
+      "PM model: burst %0d grouping %0d then %0d chips and half turn %0d at the preamble, slips %0d, Es_f/N0 %.2f dB (%.2f dB realized over symbols %0d to %0d), preamble SNR %.2f dB",
+      b.burst_id, trk.pre_first, trk.pre_second, trk.pre_half_turn, trk.slips, b.esn0_db,
+      window_db, window[0], window[$], e.model_snr_db);
 
   // Header
   foreach (header[i]) header[i] = 0.0;
@@ -463,9 +463,9 @@ function void pm_predict(bdg_expect e, int need_from = 0);
            ));
   sb.check(e.model_header == b.modcod_index, $sformatf(
            "PM model: burst %0d header %0d, sent %0d", e.burst_id, e.model_header, b.modcod_index));
-  // After an odd grouping offset the preamble's symbols up to P - 2 are formed one chip off,
-  // as the carrier unit forms them, and the preamble estimate comes out 1 to 2 dB low at
-  // N = 16, so the payload's M2M4 estimate stands in for it there
+  // After an odd grouping offset the preamble estimate comes out 1 to 2 dB low at N = 16, even
+  // when the first search already put the second half on the right grouping (top_pm_off_grid,
+  // data arm about 1 dB weaker over that half), so the payload's M2M4 estimate stands in for it
   snr_db = e.model_snr_db;
   if (trk.pre_offset % 2 != 0) snr_db = trk.snr_m2m4(air.preamble_len + HEADER_SYMBOLS, total);
   sb.check(bdg_dsp::abs_real(snr_db - b.esn0_db) <= 1.5, $sformatf(
