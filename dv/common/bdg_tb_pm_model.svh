@@ -155,6 +155,16 @@ class bdg_pm_track_model extends bdg_track_model;
   bit pre_half_turn;
   real first_re[5];
   real first_im[5];
+
+  // Carrier check over the first 64 symbols, data sign, and the lock test on the carrier arm
+  localparam int CHECK_SYMBOLS = 64;
+  real check_re;
+  real check_im;
+  bit data_sign;
+  int lock_threshold = 0;
+  bit locked;
+  real lock_ratio;
+  int lock_tests;
   int uw_offset[$];
   real carrier_amp;
 
@@ -174,6 +184,7 @@ class bdg_pm_track_model extends bdg_track_model;
   real chip_im[];
   real rot_re[];
   real rot_im[];
+  bit turned[];
 
   // Chip timing by the shared loop, data-aided over the preamble's chips. Through the
   // fundamental the detector's mean is A^2 sin(pi tau) for tau samples, a gain of pi per sample
@@ -193,16 +204,20 @@ class bdg_pm_track_model extends bdg_track_model;
     chip_im = timing.on_im;
   endfunction
 
-  // Data arm of len chips from chip first, turned by -90 degrees; chips off the stream count 0
-  function void data_arm(int first, int len, output real re, output real im);
+  // Data arm of len chips from chip first, turned by -90 degrees; chips off the stream count 0.
+  // The preamble searches see every chip as derotated without the carrier check's half turn.
+  function void data_arm(int first, int len, bit unturned, output real re, output real im);
     real dr;
     real di;
+    real sign;
     dr = 0.0;
     di = 0.0;
     for (int i = 0; i < len; i++) begin
       if (first + i < 0 || first + i >= rot_re.size()) continue;
-      dr += (i % 2 == 0) ? rot_re[first+i] : -rot_re[first+i];
-      di += (i % 2 == 0) ? rot_im[first+i] : -rot_im[first+i];
+      sign = (unturned && turned[first+i]) ? -1.0 : 1.0;
+      if (i % 2 != 0) sign = -sign;
+      dr += sign * rot_re[first+i];
+      di += sign * rot_im[first+i];
     end
     re = di;
     im = -dr;
@@ -210,13 +225,13 @@ class bdg_pm_track_model extends bdg_track_model;
 
   // Correlation M_r of the data arms at offset r with the known signs over symbols from to to
   function void group_corr(int sym_first[], int from, int to, real known[], int known_from, int r,
-                           output real mr, output real mi);
+                           bit unturned, output real mr, output real mi);
     real re;
     real im;
     mr = 0.0;
     mi = 0.0;
     for (int k = from; k <= to; k++) begin
-      data_arm(sym_first[k] + r, 2 * sc_cycles, re, im);
+      data_arm(sym_first[k] + r, 2 * sc_cycles, unturned, re, im);
       mr += known[known_from+k-from] * re;
       mi += known[known_from+k-from] * im;
     end
@@ -240,7 +255,7 @@ class bdg_pm_track_model extends bdg_track_model;
     best_re = 0.0;
     for (int o = 0; o < 2 * reach + 1; o++) begin
       r = order[o];
-      group_corr(sym_first, from, to, known, known_from, r, mr, mi);
+      group_corr(sym_first, from, to, known, known_from, r, 0, mr, mi);
       q = use_sign ? mr : bdg_dsp::abs_real(mr) + bdg_dsp::abs_real(mi);
       if (o == 0 || q > best) begin
         best    = q;
@@ -253,7 +268,8 @@ class bdg_pm_track_model extends bdg_track_model;
 
   // First preamble search over symbols 1 to P2 - 3 on acquisition's grouping, keeping M_r of
   // every offset for the second search
-  function int first_search(int sym_first[], int last, real known[], int reach);
+  function int first_search(int sym_first[], int last, real known[], int reach,
+                            output real best_re);
     int  order  [5];
     int  r;
     int  best_r;
@@ -264,11 +280,12 @@ class bdg_pm_track_model extends bdg_track_model;
     best   = 0.0;
     for (int o = 0; o < 2 * reach + 1; o++) begin
       r = order[o];
-      group_corr(sym_first, 1, last, known, 1, r, first_re[r+2], first_im[r+2]);
+      group_corr(sym_first, 1, last, known, 1, r, 1, first_re[r+2], first_im[r+2]);
       q = bdg_dsp::abs_real(first_re[r+2]) + bdg_dsp::abs_real(first_im[r+2]);
       if (o == 0 || q > best) begin
-        best   = q;
-        best_r = r;
+        best    = q;
+        best_r  = r;
+        best_re = first_re[r+2];
       end
     end
     return best_r;
@@ -294,7 +311,7 @@ class bdg_pm_track_model extends bdg_track_model;
     for (int o = 0; o < 2 * reach + 1; o++) begin
       r = order[o];
       if (r + r1 > reach || r + r1 < -reach) continue;
-      group_corr(sym_first, from, to, known, from, r, mr, mi);
+      group_corr(sym_first, from, to, known, from, r, 1, mr, mi);
       mr += first_re[r+r1+2];
       mi += first_im[r+r1+2];
       q = bdg_dsp::abs_real(mr) + bdg_dsp::abs_real(mi);
@@ -311,11 +328,8 @@ class bdg_pm_track_model extends bdg_track_model;
   // count symbols; freq in cycles per chip and phase in cycles are the data arm's from
   // acquisition, so the carrier starts a quarter turn behind. known[] holds the preamble's
   // signs, uw_at the first symbol of each unique word and uw the unique word's signs.
-  // Over the preamble the detector is blind to a half turn, because an odd grouping offset
-  // seeds the carrier half a turn off. The half turn is then taken from the sign of the
-  // preamble correlation at the chosen offset, which also covers a loop that settled half a
-  // turn off from a seed up to a quarter turn out (acquisition's phase is not corrected for
-  // the frequency fraction).
+  // The carrier check's half turn is applied to the NCO at symbol 64 at once, where the unit
+  // flags symbols 64 to 71 instead; both leave the same symbols and errors.
   function void run_pm(bdg_cvec x, real start_pos, real freq, real phase, int count, real known[],
                        int preamble_symbols, int uw_at[$], real uw[]);
     int chips_per_symbol;
@@ -326,6 +340,7 @@ class bdg_pm_track_model extends bdg_track_model;
     int uw_next;
     int reach;
     int sym_first[];
+    int window_end;
     real theta;
     real f_sym;
     real r_int;
@@ -335,6 +350,8 @@ class bdg_pm_track_model extends bdg_track_model;
     real applied;
     real corr;
     real amp_sum;
+    real lock_re;
+    real lock_level;
 
     if (carrier_kd_pre <= 0.0 || carrier_kd_trk <= 0.0)
       $fatal(1, "PM carrier model: detector gains not set");
@@ -343,9 +360,11 @@ class bdg_pm_track_model extends bdg_track_model;
     chip_samples(x, start_pos, chips, known, preamble_symbols);
     rot_re = new[chips];
     rot_im = new[chips];
+    turned = new[chips];
     foreach (rot_re[c]) begin
       rot_re[c] = 0.0;
       rot_im[c] = 0.0;
+      turned[c] = 0;
     end
     sym_re = new[count];
     sym_im = new[count];
@@ -362,6 +381,12 @@ class bdg_pm_track_model extends bdg_track_model;
     pre_first = 0;
     pre_second = 0;
     pre_half_turn = 0;
+    data_sign = 0;
+    check_re = 0.0;
+    check_im = 0.0;
+    locked = 0;
+    lock_tests = 0;
+    window_end = -1;
     reach = (sc_cycles == 1) ? 1 : 2;
     boundary = 0;
     uw_next = 0;
@@ -370,18 +395,25 @@ class bdg_pm_track_model extends bdg_track_model;
     for (int k = 0; k < count; k++) begin
       len = chips_per_symbol;
 
-      // Preamble searches, before symbol P2 - 1 and before symbol P - 1, each regrouping it
+      // Carrier check on the carrier arm of symbols 0 to 63
+      if (k == CHECK_SYMBOLS) begin
+        pre_half_turn = check_re < 0.0;
+        if (pre_half_turn) theta += bdg_dsp::pi();
+      end
+
+      // Preamble searches, before symbol P2 - 1 and before symbol P - 1, each regrouping it and
+      // setting the data sign from its correlation against the carrier check
       if (k == preamble_symbols / 2 - 1) begin
-        pre_first = first_search(sym_first, preamble_symbols / 2 - 3, known, reach);
+        pre_first = first_search(sym_first, preamble_symbols / 2 - 3, known, reach, corr);
+        data_sign = (corr >= 0.0) != (check_re >= 0.0);
         len += pre_first;
       end
       if (k == preamble_symbols - 1) begin
         pre_second = second_search(sym_first, preamble_symbols / 2 + 1, preamble_symbols - 3, known,
                                    reach, pre_first, corr);
+        data_sign = (corr >= 0.0) != (check_re >= 0.0);
         pre_offset = pre_first + pre_second;
-        pre_half_turn = corr < 0.0;
         len += pre_second;
-        if (pre_half_turn) theta += bdg_dsp::pi();
       end
 
       // Unique-word search before the word's last symbol; a regrouping is a slip
@@ -390,6 +422,7 @@ class bdg_pm_track_model extends bdg_track_model;
                          corr);
         uw_offset.push_back(r);
         if (r != 0) slips++;
+        data_sign = 0;
         len += r;
         uw_next++;
       end
@@ -400,6 +433,7 @@ class bdg_pm_track_model extends bdg_track_model;
         if (c >= 0) begin
           rot_re[c] = chip_re[c] * $cos(theta) + chip_im[c] * $sin(theta);
           rot_im[c] = chip_im[c] * $cos(theta) - chip_re[c] * $sin(theta);
+          turned[c] = pre_half_turn && k >= CHECK_SYMBOLS;
         end
         theta += f_sym / real'(chips_per_symbol);
       end
@@ -412,11 +446,33 @@ class bdg_pm_track_model extends bdg_track_model;
         cr += rot_re[c];
         ci += rot_im[c];
       end
-      if (k < preamble_symbols) err = ((cr < 0.0) ? -ci : ci) / carrier_kd_pre;
-      else err = ci / carrier_kd_trk;
+      if (k < CHECK_SYMBOLS) begin
+        check_re += cr;
+        check_im += ci;
+        err = (cr < 0.0) ? -ci : ci;
+      end else err = ci;
+      err /= (k < preamble_symbols) ? carrier_kd_pre : carrier_kd_trk;
       amp_sum += $sqrt(cr * cr + ci * ci);
       phase_err[k]  = err;
       theta_hist[k] = theta;
+
+      // Lock windows: the first 64 header symbols and the first 64 payload symbols of each
+      // codeword
+      if (k == preamble_symbols || (uw_next > 0 && k == uw_at[uw_next-1] + UW_SYMBOLS)) begin
+        window_end = k + 63;
+        lock_re = 0.0;
+        lock_level = 0.0;
+      end
+      if (window_end >= 0) begin
+        lock_re += cr;
+        lock_level += bdg_dsp::abs_real(cr) + bdg_dsp::abs_real(ci);
+        if (k == window_end) begin
+          locked = 256.0 * lock_re >= real'(lock_threshold) * lock_level;
+          lock_ratio = 256.0 * lock_re / lock_level;
+          lock_tests++;
+          window_end = -1;
+        end
+      end
 
       // Loop update at the next symbol's first chip, from the error and gain set of the
       // symbol loop_delay - 1 before that
@@ -431,10 +487,36 @@ class bdg_pm_track_model extends bdg_track_model;
           theta += pll_k1 * applied;
         end
       end
-      data_arm(boundary, len, sym_re[k], sym_im[k]);
+      data_arm(boundary, len, 0, sym_re[k], sym_im[k]);
+      if (data_sign) begin
+        sym_re[k] = -sym_re[k];
+        sym_im[k] = -sym_im[k];
+      end
       boundary += len;
     end
     carrier_amp = amp_sum / real'(count);
+  endfunction
+
+  // Demapper's preamble estimate of a PM burst on the complex amplitude over symbols first to
+  // last - 1, which a carrier phase error steady over the window does not lower
+  function void pm_preamble_estimate(real known[], int first, int last);
+    real s1i;
+    real s1q;
+    real s2;
+    real m;
+    real n;
+    s1i = 0.0;
+    s1q = 0.0;
+    s2  = 0.0;
+    for (int k = first; k < last; k++) begin
+      s1i += known[k] * sym_re[k];
+      s1q += known[k] * sym_im[k];
+      s2 += sym_re[k] * sym_re[k] + sym_im[k] * sym_im[k];
+    end
+    n = real'(last - first);
+    m = s1i * s1i + s1q * s1q;
+    signal_amp = (m > s2) ? $sqrt((m - s2) / (n * (n - 1.0))) : 0.0;
+    noise_var = (n * s2 - m) / (n * (n - 1.0));
   endfunction
 
 endclass

@@ -441,21 +441,26 @@ module tb_loop_pm_dmp;
     end
   endfunction
 
-  // Demapper's preamble estimate over symbols P - N to P - 1, N = P - floor(P / 2): amplitude A
-  // and noise N0, Es/N0 = A^2 / N0
+  // Demapper's preamble estimate of a PM burst over symbols P - N to P - 1, N = P - floor(P / 2),
+  // on the complex amplitude: Es = (M - S2) / (N (N - 1)) and N0 = (N S2 - M) / (N (N - 1))
   function automatic void preamble_estimate(real zi[], real zq[], output real amp, output real n0);
-    real s1;
+    real s1i;
+    real s1q;
     real s2;
-    int  count;
-    s1 = 0.0;
-    s2 = 0.0;
-    count = preamble_len - preamble_len / 2;
+    real m;
+    real n;
+    s1i = 0.0;
+    s1q = 0.0;
+    s2  = 0.0;
     for (int k = preamble_len / 2; k < preamble_len; k++) begin
-      s1 += gen.sym[k] * zi[k];
+      s1i += gen.sym[k] * zi[k];
+      s1q += gen.sym[k] * zq[k];
       s2 += zi[k] * zi[k] + zq[k] * zq[k];
     end
-    amp = bdg_dsp::abs_real(s1) / real'(count);
-    n0  = s2 / real'(count) - amp * amp;
+    n   = real'(preamble_len - preamble_len / 2);
+    m   = s1i * s1i + s1q * s1q;
+    amp = (m > s2) ? $sqrt((m - s2) / (n * (n - 1.0))) : 0.0;
+    n0  = (n * s2 - m) / (n * (n - 1.0));
   endfunction
 
   // 6-bit LLRs of the payload of codeword c by the demapper's rule

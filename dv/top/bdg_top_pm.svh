@@ -319,8 +319,6 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   int payload;
   int at;
   real known[];
-  real known_re[];
-  real known_im[];
   real uw[];
   int uw_at[$];
   real header[32];
@@ -332,7 +330,6 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   bit parity_ok;
   int errors;
   real aligned;
-  real snr_db;
   int window[$];
   real window_db;
 
@@ -400,26 +397,22 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   trk.carrier_kd_trk = trk.carrier_kd_pre * p.agc_payload_gain;
   bdg_profile_cfg::third_order(p.pll_pre_bn, trk.pre_k1, trk.pre_k2, trk.pre_k3);
   bdg_profile_cfg::third_order(p.pll_trk_bn, trk.pll_k1, trk.pll_k2, trk.pll_k3);
+  trk.lock_threshold = p.lock_threshold;
   trk.run_pm(win, res.index, res.freq, res.phase, total, known, air.preamble_len, uw_at, uw);
-  known_re = new[total];
-  known_im = new[total];
-  foreach (known_re[k]) begin
-    known_re[k] = (k < air.preamble_len) ? b.sym_re[k] : 0.0;
-    known_im[k] = 0.0;
-  end
-  void'(trk.snr_known(known_re, known_im, air.preamble_len / 2, air.preamble_len));
-  e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
+  trk.pm_preamble_estimate(known, air.preamble_len / 2, air.preamble_len);
+  e.model_snr_db = (trk.signal_amp > 0.0 && trk.noise_var > 0.0) ?
+      10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var) : -99.0;
   e.expect_slips = trk.slips;
 
   // The scoreboard holds the block's preamble SNR to Es_f/N0 as set, because the realized
   // value over the preamble's own symbols is worked out for PSK pulses only
-  b.pre_esn0_db  = b.esn0_db;
+  b.pre_esn0_db = b.esn0_db;
   for (int k = air.preamble_len / 2; k < air.preamble_len; k++) window.push_back(k);
   window_db = 10.0 * $log10(pm_realized_esf(b, window));
   $display(
-      "PM model: burst %0d grouping %0d then %0d chips and half turn %0d at the preamble, slips %0d, Es_f/N0 %.2f dB (%.2f dB realized over symbols %0d to %0d), preamble SNR %.2f dB",
-      b.burst_id, trk.pre_first, trk.pre_second, trk.pre_half_turn, trk.slips, b.esn0_db,
-      window_db, window[0], window[$], e.model_snr_db);
+      "PM model: burst %0d half turn %0d, grouping %0d then %0d chips, data sign %0d, slips %0d, lock ratio %.0f, Es_f/N0 %.2f dB (%.2f dB realized over symbols %0d to %0d), preamble SNR %.2f dB",
+      b.burst_id, trk.pre_half_turn, trk.pre_first, trk.pre_second, trk.data_sign, trk.slips,
+      trk.lock_ratio, b.esn0_db, window_db, window[0], window[$], e.model_snr_db);
 
   // Header
   foreach (header[i]) header[i] = 0.0;
@@ -461,18 +454,19 @@ function void pm_predict(bdg_expect e, int need_from = 0);
            trk.pre_offset,
            e.truth_index
            ));
+  sb.check(trk.lock_tests > 0 && trk.locked, $sformatf(
+           "PM model: burst %0d lock ratio %.0f over %0d tests, threshold %0d",
+           e.burst_id,
+           trk.lock_ratio,
+           trk.lock_tests,
+           p.lock_threshold
+           ));
   sb.check(e.model_header == b.modcod_index, $sformatf(
            "PM model: burst %0d header %0d, sent %0d", e.burst_id, e.model_header, b.modcod_index));
-  // After an odd grouping offset the preamble estimate comes out 1 to 2 dB low at N = 16, even
-  // when the first search already put the second half on the right grouping (top_pm_off_grid,
-  // data arm about 1 dB weaker over that half), so the payload's M2M4 estimate stands in for it
-  snr_db = e.model_snr_db;
-  if (trk.pre_offset % 2 != 0) snr_db = trk.snr_m2m4(air.preamble_len + HEADER_SYMBOLS, total);
-  sb.check(bdg_dsp::abs_real(snr_db - b.esn0_db) <= 1.5, $sformatf(
-           "PM model: burst %0d %s SNR %.2f dB, Es_f/N0 %.2f dB",
+  sb.check(bdg_dsp::abs_real(e.model_snr_db - b.esn0_db) <= 1.5, $sformatf(
+           "PM model: burst %0d preamble SNR %.2f dB, Es_f/N0 %.2f dB",
            e.burst_id,
-           (trk.pre_offset % 2 != 0) ? "payload" : "preamble",
-           snr_db,
+           e.model_snr_db,
            b.esn0_db
            ));
   foreach (e.model_parity_ok[c])
