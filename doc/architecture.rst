@@ -126,6 +126,9 @@ timing loop tracks chips, which is the subcarrier loop. The carrier unit
 derotates every chip, sums each symbol's chips twice into a carrier arm and a
 data arm, tracks the residual carrier on the carrier arm with the same
 third-order loop and hands the data arm to the demapper as a BPSK symbol.
+The residual carrier has no phase ambiguity, so the NCO's half turn is taken
+from the carrier arm early in the preamble, and the data arm's sign from the
+grouping searches.
 Because acquisition can land a chip or two off, and the timing loop can slip
 a chip, the carrier unit also searches the grouping of chips into symbols over
 the preamble and again at every unique word, where a regrouping counts as a

@@ -372,7 +372,8 @@ from the demapper is the same as in PSK. The sections below give what
 differs.
 
 The unit takes one chip at most every two clocks, and it sustains that rate
-at every N, apart from the short waits for the grouping searches below.
+at every N, apart from the short waits for the carrier check and the
+grouping searches below.
 
 Arms and output symbol
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -404,9 +405,10 @@ with an arithmetic right shift and saturation on each rail::
      - 4
      - 5
 
-When the symbol's half-turn flag (below) is set, both a and b are negated,
-with -32,768 becoming 32,767. The output symbol is b turned by -90
-degrees::
+When the symbol's half-turn flag (below) is set, a is negated, with -32,768
+becoming 32,767. The data arm b is negated in the same way when exactly one
+of the half-turn flag and the data sign (below) is set. The output symbol is
+b turned by -90 degrees::
 
     out.i = b_q        out.q = -b_i
 
@@ -429,24 +431,75 @@ output is Im(a), the sine of the carrier phase error times abs(a):
    * - Symbols
      - e
      - Gain per radian
-   * - preamble (k < P)
+   * - preamble symbols 0 to 63
      - sgn(a_i) a_q
-     - abs(a)
-   * - header, unique words, payload
+     - abs(a) (1 - 2 Q(abs(a) / sigma))
+   * - from preamble symbol 64 on
      - a_q
      - abs(a)
 
-Here sgn is that of the PSK phase detector, so a_i = 0 counts as positive.
-With a carrier amplitude A_c per chip, abs(a) is about 2N A_c / 2^s. Over the
-preamble the sign of a_i is taken out, because the NCO can sit half a turn
-off until the preamble search below has decided, and the plain a_q would
-hold that point on its unstable null. Two things put it there. An odd
-grouping offset puts acquisition's phase on the wrong side, and a seed more
-than a quarter turn out (acquisition's phase is not corrected for the
-frequency fraction) lets the loop pull in to the far stable point. From the
-header on the NCO is right, and the detector has a single stable point. The
-carrier arm does not depend on the data, so the detector runs over the
-unique words as well. ``dd_mode`` and the header's ``qpsk`` are not used.
+Here sgn is that of the PSK phase detector, so a_i = 0 counts as positive,
+sigma is the noise deviation per rail of a, and Q is the Gaussian tail
+function. With a carrier amplitude A_c per chip, abs(a) is about
+2N A_c / 2^s, and the loop gains are programmed with Kd = abs(a).
+
+The NCO can start half a turn off. Two things put it there. An odd grouping
+offset puts acquisition's phase on the wrong side, and a seed more than a
+quarter turn out (acquisition's phase is not corrected for the frequency
+fraction) is nearer the far point. Over the first 64 symbols the sign of a_i
+is taken out, so the loop pulls toward the nearer of the two points and never
+waits on the unstable null of a_q. The carrier check below then puts the
+NCO on the carrier, and from symbol 64 on the plain a_q has a single stable
+point. Note that sgn(a_i) a_q loses slope at a low carrier-arm SNR, because
+sgn(a_i) is then often wrong. At the implementation-loss point (Es/N0 3 dB,
+m = 1.2 rad, N = 8) the carrier arm is at -5.8 dB per symbol and keeps only
+0.53 of its slope, while a_q keeps all of it at any SNR. The carrier arm does
+not depend on the data, so the detector runs over the unique words as well.
+``dd_mode`` and the header's ``qpsk`` are not used.
+
+Carrier check
+~~~~~~~~~~~~~
+
+The residual carrier has no phase ambiguity, so the unit takes the NCO's
+half turn from the carrier arm itself, early in the preamble. It sums the
+carrier arm over preamble symbols 0 to 63 exactly::
+
+    K = sum of a over preamble symbols 0 to 63
+
+When Re(K) is negative, symbol 64 carries rot = 2 (a half turn) to the loop,
+which reaches the NCO at the first chip of symbol 72, and the half-turn flag
+is set on symbols 64 to 71, which were derotated before the NCO took the
+turn. When Re(K) is zero or positive, rot is 0 and no flag is set. This is
+the only turn of the NCO in a PM burst. The unit takes no chip of symbol 64
+until the check has decided, which is about ten clocks after the last chip
+of symbol 63 is taken.
+
+Re(K) has 64 times the carrier arm's SNR per symbol (12.3 dB at the
+implementation-loss point), so it is decided wrongly only when the phase
+error over symbols 0 to 63 is near a quarter turn. Either choice then
+leaves the loop a quarter turn or so from its stable point and far from the
+unstable one, which only lengthens the pull-in.
+
+For example, at the implementation-loss point with P = 512, Bn = 0.005 over
+the preamble (G1 = 0.0153 and G2 = 4.46e-5 per symbol, ``pre_k3`` = 0) and
+acquisition's frequency error of 0.3 bin (3.5 mrad per symbol), the loop
+runs at full slope from symbol 64 on. Without noise and with acquisition's
+phase right, the phase error is
+0.146 rad at symbol 256 and 0.059 rad at symbol 511, the estimate window
+P - floor(P/2) to P - 1 of the demapper. Over every seed phase the error in
+that window stays within 0.34 rad and moves by at most 0.17 rad across it,
+so the window's complex amplitude loses at most 0.013 dB to the phase error
+(0.30 dB for a projection on the in-phase rail). With the noise of the point
+and a random seed phase, the complex amplitude lost 0.055 dB on average and
+0.23 dB at most over 300 bursts, against 0.16 and 2.5 dB with sgn(a_i) a_q
+over the whole preamble. These figures come from a symbol-rate model of the
+loop with its delay of 8 symbols (``make test``, theory_pm_preamble_loop).
+
+We considered a data-aided detector over both arms, because the data arm
+holds sin^2(m) of the power. It was not chosen, because its gain is
+abs(a) + abs(b) and not abs(a) (3.3 times at the point), so the loop's
+bandwidth would change in mid-preamble, and because the data arm's sign
+depends on the grouping until the preamble is searched.
 
 Loop filter and NCO
 ~~~~~~~~~~~~~~~~~~~
@@ -469,11 +522,11 @@ first chip of symbol k (k >= 1)::
     R       = R + g3(e')
 
 with e' = e_k-8 (0 for k < 8), the gain set of symbol k-8 and rot the
-rotation carried by symbol k-8 (below). For any other chip,
-theta_n = theta_n-1 + F. Chip n is derotated with theta_n. The loop delay is
-thus 8 symbols, as in PSK, and a chip that needs an error not yet computed
-waits at the input. ``res.pll_freq`` is F >> 16 after the last chip, in
-cycles per chip x 2^32 like ``acq.freq``.
+rotation carried by symbol k-8 (only symbol 64 carries one, from the carrier
+check). For any other chip, theta_n = theta_n-1 + F. Chip n is derotated
+with theta_n. The loop delay is thus 8 symbols, as in PSK, and a chip that
+needs an error not yet computed waits at the input. ``res.pll_freq`` is
+F >> 16 after the last chip, in cycles per chip x 2^32 like ``acq.freq``.
 
 Because F advances the phase 2N times per symbol, the gains are programmed
 with that factor taken out of G2 and G3::
@@ -504,10 +557,14 @@ unique word.
 For a symbol k of the current grouping whose first chip is b, the data arm
 at offset r is::
 
-    D_r(k) = y_b+r - y_b+r+1 + ... - y_b+r+2N-1
+    D_r(k) = x_b+r - x_b+r+1 + ... - x_b+r+2N-1
     d_r(k) = sat16(D_r(k) >> s)
 
-on the same derotated chips as the arms. A search turns d_r(k) by -90
+where x_n is the derotated chip y_n, except that over the preamble searches
+a chip derotated after the NCO took the carrier check's half turn (from the
+first chip of symbol 72 on) is negated. The preamble searches thus see every
+chip as derotated without that turn, and their sums stay coherent across it.
+The unique-word searches use x_n = y_n. A search turns d_r(k) by -90
 degrees, as the output symbol is turned, and correlates it with the known
 bits u_k (+1 for bit 0, -1 for bit 1) over its symbols::
 
@@ -527,8 +584,9 @@ the preamble search and the unique-word search form differently:
      - Re(M_r), signed
 
 The chosen offset is the one with the largest Q_r, a tie going to the
-earlier in the order 0, -1, +1, -2, +2. The preamble searches cannot use the
-sign, because the NCO can still be half a turn off. With P2 = floor(P / 2):
+earlier in the order 0, -1, +1, -2, +2. The preamble searches do not use the
+sign, so that a wrong carrier check or a loop still pulling in cannot steer
+them. With P2 = floor(P / 2):
 
 .. list-table::
    :header-rows: 1
@@ -566,10 +624,10 @@ long and only at small N, and the result does not depend on the replay rate.
 The preamble is searched twice so that its second half, over which the
 demapper estimates the preamble SNR, already leaves on the right grouping,
 while the grouping of the header and payload still rests on the whole
-preamble. The first search regroups symbol P2 - 1 by its choice r1 and sets
-no half turn. The second search forms M_r on the new grouping over symbols
-P2 + 1 to P - 3 and adds the first search's correlation at the same chip
-position, which was at offset r + r1 of acquisition's grouping::
+preamble. The first search regroups symbol P2 - 1 by its choice r1. The
+second search forms M_r on the new grouping over symbols P2 + 1 to P - 3 and
+adds the first search's correlation at the same chip position, which was at
+offset r + r1 of acquisition's grouping::
 
     W_r = M_r (symbols P2 + 1 to P - 3) + M_r+r1 (symbols 1 to P2 - 3)
 
@@ -578,52 +636,120 @@ search's offsets, scores them by Q_r = abs(Re(W_r)) + abs(Im(W_r)), and
 chooses as above. In the example above the second search weighs r = -2 to +1
 (totals -1 to +2) and keeps r = 0. Had noise made the first search pick 0,
 the second would see the whole preamble peak at r = +1 and regroup symbol
-P - 1 by one chip.
+P - 1 by one chip. Neither preamble search is a slip.
 
-The whole-preamble search also sets the carrier's half turn. When Re(W_r) of
-the chosen offset is negative, the NCO sits half a turn off, so symbol P - 1
-carries rot = 2 (a half turn) to the loop, which reaches the NCO at the first
-chip of symbol P + 7. The half-turn flag is set on symbols P - 1 to P + 6,
-which were derotated before the NCO took the turn, so every symbol from P - 1
-on leaves as if the NCO had been seeded right. When Re(W_r) is zero or
-positive, and in every other case, rot is 0 and the flag is clear. Both
-causes of a half turn show in this sign. For example, with the burst one chip
-later than acquisition placed it, acquisition's phase is half a turn off, the
-loop holds that point, and Re(W_r) at the total offset +1 is negative. If the
-loop then pulls in to the far stable point as well, the two half turns cancel
-and the sign is positive. The symbols ahead of P - 1 can leave half a turn
-off. Neither preamble search is a slip.
+Data sign
+~~~~~~~~~
 
-From the header on, the residual carrier fixes the NCO phase without
-ambiguity, so the unit makes no quarter-turn or half-turn correction at a
-unique word in PM, and the unique-word search uses the sign. With the right
-grouping Re(M_0) is about +62 times the symbol amplitude. An odd offset
-negates the data arm, and Re(M_r) at r = -1 and +1 is about -(1 - 1/2N)
-times that. An offset of -1 or +1 is therefore chosen only when the chips
-have moved, where by magnitude alone the two would score within 1/2N of
-offset 0. A unique-word
-search with a nonzero offset counts one slip (``res.slips`` saturates at
-255) and sets ``flags.slip``. It needs no carrier correction, because the
-carrier arm does not depend on the grouping. Note that a carrier half a turn
-off at a unique word (a wrong half turn at the preamble, before the loop
-has left the unstable point) negates every score. The search then picks an
-odd offset and counts a slip, and the unique word's lock test fails,
-because Re(C_w) is negative.
+Every search also sets the data sign, which negates the data arm of the
+regrouped symbol and of every later symbol until the next search. A
+preamble search sets it when the real part of the chosen offset's
+correlation (M_r1 for the first search, W_r for the second) and Re(K) of the
+carrier check have opposite signs, a zero counting as positive. Because the
+searches see the chips without the check's half turn, this product is the
+sign of the data arm as the NCO now derotates it. A unique-word search
+clears the data sign. The data sign is clear from the start of the burst to
+symbol P2 - 2.
+
+The sign covers both causes of an inverted data arm. For example, with the
+burst one chip later than acquisition placed it and no noise, acquisition's
+phase is half a turn off, so Re(K) is negative and the check turns the NCO.
+The first search picks +1. It sees the chips without the turn, so Re(M_+1)
+is negative as well, the data sign stays clear, and the regrouped symbol
+leaves with the bit on ``out.i``. A wrong odd pick at the
+end of the preamble, by noise, leaves the grouping one chip off. The data
+arm is then inverted and 1/2N weaker, and Re(W_r) of the pick comes out
+negative, so the data sign sets (when Re(K) is positive) and the header
+leaves with the right sign. The carrier loop is not touched. At the first
+unique word the signed search sees Re(M_r) near +62 times the symbol
+amplitude at the true offset, one chip from the current grouping, regroups
+there, counts a slip and clears the data sign, so codeword 0 leaves on the
+right grouping with the right sign.
+
+From the header on the NCO has no ambiguity, so the unit makes no
+quarter-turn or half-turn correction at a unique word in PM, and the
+unique-word search uses the sign. With the right grouping Re(M_0) is about
++62 times the symbol amplitude. An odd offset negates the data arm, and
+Re(M_r) at r = -1 and +1 is about -(1 - 1/2N) times that. An offset of -1 or
++1 is therefore chosen only when the chips have moved, where by magnitude
+alone the two would score within 1/2N of offset 0. A unique-word search with
+a nonzero offset counts one slip (``res.slips`` saturates at 255) and sets
+``flags.slip``. It needs no carrier correction, because the carrier arm does
+not depend on the grouping.
+
+Search performance
+~~~~~~~~~~~~~~~~~~
+
+The preamble searches tell neighbouring offsets apart only by the two
+boundary chips of each symbol, so their rate of wrong picks grows with N and
+falls with P and Es/N0. It depends almost only on x = P (Es_f/N0) / N. The
+table gives the share of bursts that end the preamble on a wrong grouping at
+x = 12 and x = 20, at the right timing and with the carrier derotated
+cleanly, from the Gaussian law of the two searches (``make test``,
+theory_pm_preamble_loop, 100,000 trials each, and theory_pm_search for the
+rates at the measured points).
+
+.. list-table::
+   :header-rows: 1
+
+   * - N, P
+     - Wrong at x = 12
+     - Wrong at x = 20
+   * - 1, 256
+     - 0.027
+     - 0.0047
+   * - 2, 1,024
+     - 0.038
+     - 0.0072
+   * - 4, 1,024
+     - 0.043
+     - 0.0086
+   * - 8, 512
+     - 0.043
+     - 0.0090
+   * - 16, 256
+     - 0.048
+     - 0.0101
+
+The carrier unit's rates agree with the law where they were measured
+(``make test``, pll_pm_search_*). At N = 4, P = 1,024 and Es_f/N0 = -10 dB
+(x = 25.6) the law gives 0.0031 and the unit picked wrongly in 1 of 600
+bursts under the simulator and 2 of 600 under Verilator. At N = 8, P = 512
+with the data arm at -10 dB per symbol (x = 5.2) the law gives 0.183 and the
+unit 90 and 105 of 600, and at N = 16, P = 256 (x = 1.3) 0.480 against 264
+and 313 of 600.
+
+The PM acquisition figure (detection at least 95%, a wrong grouping after
+the search counting as a miss) is therefore met where x >= 12 and
+acquisition itself detects the burst, which takes the whole budget of 5% at
+x = 12. With x >= 20 the search's share is about 1% or less. For example, N = 16
+needs P Es_f/N0 >= 192, which with the longest preamble at N = 16
+(P = 256) is Es_f/N0 >= -1.3 dB, and N = 4 with P = 1,024 meets it down to
+Es_f/N0 = -13.3 dB. Outside this region a wrong grouping is left to the
+unique-word search, which corrects only one chip, and to the data sign.
 
 Lock detector
 ~~~~~~~~~~~~~
 
 The lock test uses the carrier arm a (after the half-turn flag) with u = +1
-over the same windows as in PSK, the last 64 preamble symbols and every
-unique word::
+over windows of 64 symbols that were all formed on one grouping: the first
+64 header symbols (symbols P to P + 63), and the first 64 payload symbols of
+every codeword, which follow the regrouping at its unique word::
 
     C_w = sum of a        E = sum of |a_i| + |a_q|
+    proj = Re(C_w)
 
-For the preamble window proj = abs(Re(C_w)), because the half turn is not known
-until the end of the preamble, and for a unique word proj = Re(C_w). The
-unit is locked when 256 x proj >= ``lock_threshold`` x E, and ``res.locked``
-is the result of the last test. The level table for PSK applies with Es
-replaced by the carrier arm's energy per symbol.
+The unit is locked when 256 x proj >= ``lock_threshold`` x E, and
+``res.locked`` is the result of the last test. A burst that ends before
+symbol P + 63 has no test and reads unlocked. The level table for PSK
+applies with Es replaced by the carrier arm's energy per symbol.
+
+The windows avoid the unique words, because a unique word whose chips
+slipped by one is formed on the old grouping until its last symbol. The
+data arm then leaks onto the carrier arm, in quadrature and worth 0 or
+2 sin(m) per symbol against 2N cos(m), which at N = 1 and m = 0.9 lowers the
+ratio to about 0.61 of its value and fails a lock test that the loop
+deserves. The payload after the unique word is on the corrected grouping.
 
 END of a PM burst
 ~~~~~~~~~~~~~~~~~
