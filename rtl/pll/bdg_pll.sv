@@ -90,11 +90,12 @@ module bdg_pll
     else arm_scale = SCALE_W'(5);
   end
 
-  // A regrouped symbol waits for its search
+  // A regrouped symbol waits for its search, symbol 64 for the carrier check
   logic regroup_next;
   logic group_decided;
+  logic check_wait;
   logic regroup_hold;
-  assign regroup_hold = pm && regroup_next && !group_decided;
+  assign regroup_hold = pm && ((regroup_next && !group_decided) || check_wait);
 
   logic data_fire;
   logic desc_fire;
@@ -138,6 +139,10 @@ module bdg_pll
   logic last_payload;
   logic signed [OFFSET_W-1:0] group_offset;
   logic [QUARTER_W-1:0] pm_measured;
+  logic check_decided;
+  logic check_negative;
+  logic data_negative;
+  assign pm_measured = {check_negative, 1'b0};
 
   bdg_pll_layout u_layout (
       .clk                   (clk),
@@ -155,13 +160,16 @@ module bdg_pll
       .header_qpsk           (hdr.qpsk),
       .header_codewords      (hdr.codewords),
       .header_payload_symbols(hdr.payload_symbols),
-      .group_offset          (group_offset),
+      .check_decided         (check_decided),
       .pm_measured           (pm_measured),
+      .group_offset          (group_offset),
+      .data_negative         (data_negative),
       .nco_quarters          (nco_quarters),
       .side_in               (side_in),
       .last_header           (last_header),
       .last_payload          (last_payload),
-      .regroup_next          (regroup_next)
+      .regroup_next          (regroup_next),
+      .check_wait            (check_wait)
   );
 
   // ---------------------------------------------------------------------------
@@ -220,38 +228,41 @@ module bdg_pll
   logic group_busy;
 
   bdg_pll_arms u_arms (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (start),
-      .scale    (arm_scale),
-      .z_valid  (z_valid && pm),
-      .z_i      (z_i),
-      .z_q      (z_q),
-      .z_side   (z_side),
-      .arm_valid(arm_valid),
-      .carrier_i(carrier_i),
-      .carrier_q(carrier_q),
-      .out_i    (arm_out_i),
-      .out_q    (arm_out_q),
-      .arm_side (arm_side),
-      .busy     (arms_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start),
+      .scale         (arm_scale),
+      .z_valid       (z_valid && pm),
+      .z_i           (z_i),
+      .z_q           (z_q),
+      .z_side        (z_side),
+      .arm_valid     (arm_valid),
+      .carrier_i     (carrier_i),
+      .carrier_q     (carrier_q),
+      .out_i         (arm_out_i),
+      .out_q         (arm_out_q),
+      .arm_side      (arm_side),
+      .busy          (arms_busy),
+      .check_decided (check_decided),
+      .check_negative(check_negative)
   );
 
   bdg_pll_group u_group (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (start),
-      .scale    (arm_scale),
-      .reach_one(reach_one),
-      .z_valid  (z_valid && pm),
-      .z_i      (z_i),
-      .z_q      (z_q),
-      .z_side   (z_side),
-      .decided  (group_decided),
-      .offset   (group_offset),
-      .measured (pm_measured),
-      .slip     (group_slip),
-      .busy     (group_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start),
+      .scale         (arm_scale),
+      .reach_one     (reach_one),
+      .check_negative(check_negative),
+      .z_valid       (z_valid && pm),
+      .z_i           (z_i),
+      .z_q           (z_q),
+      .z_side        (z_side),
+      .decided       (group_decided),
+      .offset        (group_offset),
+      .data_negative (data_negative),
+      .slip          (group_slip),
+      .busy          (group_busy)
   );
 
   // Symbol-rate stages take the derotated symbol, or the carrier arm in PM

@@ -1,8 +1,10 @@
 // Carrier and data arms of the carrier loop in PM mode. The derotated chips
 // of each symbol are summed once as they are and once with alternating signs.
-// At the symbol's last chip both sums are scaled to the symbol rails, negated
-// when the symbol carries the half-turn flag, and the data arm is turned by
-// -90 degrees into the output symbol.
+// At the symbol's last chip both sums are scaled to the symbol rails. The
+// carrier arm is negated when the symbol carries the half-turn flag, the data
+// arm when exactly one of that flag and the data sign is set, and the data arm
+// is turned by -90 degrees into the output symbol. The in-phase carrier arm of
+// the first 64 preamble symbols is summed for the carrier check.
 module bdg_pll_arms
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -25,7 +27,11 @@ module bdg_pll_arms
     output logic signed [SYMBOL_W-1:0] out_i,
     output logic signed [SYMBOL_W-1:0] out_q,
     output side_t                      arm_side,
-    output logic                       busy
+    output logic                       busy,
+
+    // Carrier check
+    output logic check_decided,
+    output logic check_negative
 );
 
   function automatic logic signed [SYMBOL_W-1:0] scale_arm(logic signed [ARM_W-1:0] value,
@@ -56,6 +62,7 @@ module bdg_pll_arms
   assign alt_q  = z_side.chip_odd ? -chip_q : chip_q;
 
   logic symbol_flip;
+  logic symbol_data_flip;
   logic closed;
   side_t closed_side;
 
@@ -69,8 +76,14 @@ module bdg_pll_arms
   // Half turn, then the data arm turned by -90 degrees
   logic signed [SYMBOL_W-1:0] turned_d_i;
   logic signed [SYMBOL_W-1:0] turned_d_q;
-  assign turned_d_i = scaled_side.flip ? negate(scaled_d_i) : scaled_d_i;
-  assign turned_d_q = scaled_side.flip ? negate(scaled_d_q) : scaled_d_q;
+  logic data_negate;
+  assign data_negate = scaled_side.flip ^ scaled_side.data_flip;
+  assign turned_d_i  = data_negate ? negate(scaled_d_i) : scaled_d_i;
+  assign turned_d_q  = data_negate ? negate(scaled_d_q) : scaled_d_q;
+
+  logic signed [CHECK_W-1:0] check_sum;
+  logic signed [CHECK_W-1:0] check_next;
+  assign check_next = check_sum + CHECK_W'(scaled_c_i);
 
   assign busy = closed || scaled_valid || arm_valid;
 
@@ -81,6 +94,7 @@ module bdg_pll_arms
       sum_d_i <= '0;
       sum_d_q <= '0;
       symbol_flip <= 1'b0;
+      symbol_data_flip <= 1'b0;
       closed <= 1'b0;
       closed_side <= '0;
       scaled_valid <= 1'b0;
@@ -95,6 +109,9 @@ module bdg_pll_arms
       out_i <= '0;
       out_q <= '0;
       arm_side <= '0;
+      check_sum <= '0;
+      check_decided <= 1'b0;
+      check_negative <= 1'b0;
     end else begin
       // Sums over the symbol, the flag of its first chip kept
       closed <= z_valid && z_side.chip_last && !start;
@@ -105,6 +122,7 @@ module bdg_pll_arms
           sum_d_i <= alt_i;
           sum_d_q <= alt_q;
           symbol_flip <= z_side.flip;
+          symbol_data_flip <= z_side.data_flip;
         end else begin
           sum_c_i <= sum_c_i + chip_i;
           sum_c_q <= sum_c_q + chip_q;
@@ -113,6 +131,7 @@ module bdg_pll_arms
         end
         closed_side <= z_side;
         closed_side.flip <= z_side.chip_first ? z_side.flip : symbol_flip;
+        closed_side.data_flip <= z_side.chip_first ? z_side.data_flip : symbol_data_flip;
         closed_side.known <= 1'b0;
         closed_side.tag <= '0;
       end
@@ -131,6 +150,20 @@ module bdg_pll_arms
       carrier_q    <= scaled_side.flip ? negate(scaled_c_q) : scaled_c_q;
       out_i        <= turned_d_q;
       out_q        <= negate(turned_d_i);
+
+      // Carrier check
+      if (scaled_valid && scaled_side.check) begin
+        check_sum <= check_next;
+        if (scaled_side.check_last) begin
+          check_decided  <= 1'b1;
+          check_negative <= check_next[CHECK_W-1];
+        end
+      end
+      if (start) begin
+        check_sum <= '0;
+        check_decided <= 1'b0;
+        check_negative <= 1'b0;
+      end
     end
   end
 

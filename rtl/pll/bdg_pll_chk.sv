@@ -41,7 +41,18 @@ module bdg_pll_chk
     input logic              group_slip,
     input logic              arm_close,
     input logic              arm_valid,
-    input logic              arms_busy
+    input logic              arms_busy,
+
+    // PM carrier check and data sign
+    input logic       check_wait,
+    input logic       check_decided,
+    input logic       side_check,
+    input logic       side_flip,
+    input logic       side_data_flip,
+    input logic       side_search_negate,
+    input logic       side_corr_window,
+    input logic [1:0] side_rot,
+    input logic [1:0] nco_quarters
 );
 
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
@@ -127,5 +138,36 @@ module bdg_pll_chk
   assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> arm_symbols != '0);
   a_pm_arms_busy :
   assert property (@(posedge clk) disable iff (!rst_n) arms_busy == (arm_symbols != '0));
+
+  // Carrier check: decided once per burst, before symbol 64 is taken
+  a_pm_check_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) check_wait |-> !accept);
+  a_pm_turn_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && side_rot != 2'd0 |-> pm && check_decided && side_rot == pm_measured);
+  a_pm_check_before_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && side_check |-> !check_decided);
+  a_pm_check_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(check_decided) |-> $past(start));
+  a_pm_search_negate_turned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && side_search_negate |-> pm_measured == 2'd2 && nco_quarters == 2'd2);
+
+  // The data sign changes only at the first chip of a regrouped symbol
+  logic data_sign_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) data_sign_seen <= 1'b0;
+    else if (accept) data_sign_seen <= side_data_flip;
+  end
+
+  a_pm_data_sign_at_regroup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && !regroup_next |-> side_data_flip == data_sign_seen);
+
+  // No PM mark reaches a PSK symbol
+  a_psk_no_pm_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pm && accept |-> !side_check && !side_flip && !side_data_flip && !side_search_negate
+        && !side_corr_window && side_rot == 2'd0);
 
 endmodule

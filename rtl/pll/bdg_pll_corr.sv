@@ -3,8 +3,7 @@
 // symbols times the known bits, and the level |z_i| + |z_q|. After a unique
 // word the nearest quarter turn of the sum is the rotation, which is added
 // to the measured ambiguity of the burst. In PM mode the sums run over the
-// carrier arm, no quarter turn is taken, and the preamble window is tested
-// on the magnitude of its in-phase sum.
+// carrier arm in the PM windows, and no quarter turn is taken.
 module bdg_pll_corr
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -54,7 +53,7 @@ module bdg_pll_corr
     rot_now   = 2'd0;
     lock_proj = corr_i;
     if (pm) begin
-      lock_proj = (decide_uw || !corr_i[CORR_W-1]) ? corr_i : -corr_i;
+      lock_proj = corr_i;
     end else if (decide_uw) begin
       if (!decide_qpsk || mag_i >= mag_q) begin
         rot_now   = corr_i[CORR_W-1] ? 2'd2 : 2'd0;
@@ -77,7 +76,8 @@ module bdg_pll_corr
       measured <= '0;
     end else begin
       // Correlation windows
-      if (z_valid && (z_side.corr_first || z_side.corr_uw || z_side.kind == KIND_PRE)) begin
+      if (z_valid && (z_side.corr_first || z_side.corr_uw || z_side.kind == KIND_PRE
+          || z_side.corr_window)) begin
         if (z_side.corr_first) begin
           corr_i <= CORR_W'(z_i_signed);
           corr_q <= CORR_W'(z_q_signed);

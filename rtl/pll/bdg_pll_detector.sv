@@ -4,7 +4,7 @@
 // shifts and adds. The multiplies are split into byte-wide halves over seven
 // stages, and the unique-word rotation rides along to the loop filter. In PM
 // mode the input is the carrier arm of a symbol, and the detector is its
-// quadrature rail, with the in-phase sign taken out over the preamble.
+// quadrature rail, with the in-phase sign taken out until the carrier check.
 module bdg_pll_detector
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -121,7 +121,7 @@ module bdg_pll_detector
   always_comb begin
     error_select = '0;
     if (d7_side.pm) begin
-      if (d7_side.kind == KIND_PRE) error_select = (2 * ERR_W + 2)'(d7_dd_bpsk);
+      if (d7_side.check) error_select = (2 * ERR_W + 2)'(d7_dd_bpsk);
       else error_select = (2 * ERR_W + 2)'(d7_da);
     end else
       case (d7_side.kind)

@@ -6,8 +6,9 @@
 // turned data arm at a unique word, and hands it to the burst layout, which
 // regroups the next-but-one symbol. The preamble is searched at its middle and
 // again at its end, where the first half's sums are carried over to the new
-// grouping. The sign of the final preamble correlation sets the carrier's
-// half turn, and a nonzero choice at a unique word is a slip.
+// grouping. The preamble searches see the chips without the carrier check's
+// half turn, and the sign of the chosen correlation against the check's sets
+// the data sign. A nonzero choice at a unique word is a slip.
 module bdg_pll_group
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -17,6 +18,7 @@ module bdg_pll_group
     input logic               start,
     input logic [SCALE_W-1:0] scale,
     input logic               reach_one,
+    input logic               check_negative,
 
     // Derotated chip
     input logic                       z_valid,
@@ -24,11 +26,11 @@ module bdg_pll_group
     input logic signed [SYMBOL_W-1:0] z_q,
     input side_t                      z_side,
 
-    output logic                        decided,
-    output logic signed [ OFFSET_W-1:0] offset,
-    output logic        [QUARTER_W-1:0] measured,
-    output logic                        slip,
-    output logic                        busy
+    output logic                       decided,
+    output logic signed [OFFSET_W-1:0] offset,
+    output logic                       data_negative,
+    output logic                       slip,
+    output logic                       busy
 );
 
   localparam int HISTORY = 2 * REACH;
@@ -63,6 +65,7 @@ module bdg_pll_group
   // Chip history, the sides two chips deep
   logic signed [SYMBOL_W-1:0] hist_i[HISTORY];
   logic signed [SYMBOL_W-1:0] hist_q[HISTORY];
+  logic [HISTORY-1:0] hist_negate;
   side_t side_hist[2];
   /* verilator lint_off UNUSEDSIGNAL */
   // The chip side is carried whole, and only its chip and search marks are read
@@ -72,14 +75,22 @@ module bdg_pll_group
 
   logic signed [SYMBOL_W-1:0] tap_i[OFFSETS];
   logic signed [SYMBOL_W-1:0] tap_q[OFFSETS];
+  logic [OFFSETS-1:0] tap_negate;
   always_comb begin
     tap_i[OFFSETS-1] = z_i;
     tap_q[OFFSETS-1] = z_q;
+    tap_negate[OFFSETS-1] = z_side.search_negate;
     for (int j = 0; j < OFFSETS - 1; j++) begin
       tap_i[j] = hist_i[HISTORY-1-j];
       tap_q[j] = hist_q[HISTORY-1-j];
+      tap_negate[j] = hist_negate[HISTORY-1-j];
     end
   end
+
+  // A tap is subtracted on an odd chip, and once more negated when the NCO
+  // had taken the check's half turn
+  logic [OFFSETS-1:0] tap_subtract;
+  assign tap_subtract = {OFFSETS{control.chip_odd}} ^ tap_negate;
 
   logic signed [ARM_W-1:0] arm_i[OFFSETS];
   logic signed [ARM_W-1:0] arm_q[OFFSETS];
@@ -187,6 +198,7 @@ module bdg_pll_group
         hist_i[h] <= '0;
         hist_q[h] <= '0;
       end
+      hist_negate  <= '0;
       side_hist[0] <= '0;
       side_hist[1] <= '0;
       for (int j = 0; j < OFFSETS; j++) begin
@@ -234,7 +246,7 @@ module bdg_pll_group
       best_negative <= 1'b0;
       decided <= 1'b0;
       offset <= '0;
-      measured <= '0;
+      data_negative <= 1'b0;
       slip <= 1'b0;
     end else if (start) begin
       side_hist[0] <= '0;
@@ -252,14 +264,15 @@ module bdg_pll_group
       sum_valid <= 1'b0;
       decided <= 1'b0;
       offset <= '0;
-      measured <= '0;
+      data_negative <= 1'b0;
       slip <= 1'b0;
     end else begin
       // History and data arms at every offset
       closed <= 1'b0;
       if (z_valid) begin
-        hist_i[0] <= z_i;
-        hist_q[0] <= z_q;
+        hist_i[0]   <= z_i;
+        hist_q[0]   <= z_q;
+        hist_negate <= {hist_negate[HISTORY-2:0], z_side.search_negate};
         for (int h = 1; h < HISTORY; h++) begin
           hist_i[h] <= hist_i[h-1];
           hist_q[h] <= hist_q[h-1];
@@ -269,11 +282,11 @@ module bdg_pll_group
         if (control.search) begin
           for (int j = 0; j < OFFSETS; j++) begin
             if (control.chip_first) begin
-              arm_i[j] <= control.chip_odd ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]);
-              arm_q[j] <= control.chip_odd ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]);
+              arm_i[j] <= tap_subtract[j] ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]);
+              arm_q[j] <= tap_subtract[j] ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]);
             end else begin
-              arm_i[j] <= arm_i[j] + (control.chip_odd ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]));
-              arm_q[j] <= arm_q[j] + (control.chip_odd ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]));
+              arm_i[j] <= arm_i[j] + (tap_subtract[j] ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]));
+              arm_q[j] <= arm_q[j] + (tap_subtract[j] ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]));
             end
           end
           closed <= control.chip_last;
@@ -345,8 +358,12 @@ module bdg_pll_group
         if (sum_last) begin
           decided <= 1'b1;
           offset  <= chosen;
-          if (scan_uw) slip <= chosen != '0;
-          else if (!scan_half) measured <= {chosen_negative, 1'b0};
+          if (scan_uw) begin
+            slip <= chosen != '0;
+            data_negative <= 1'b0;
+          end else begin
+            data_negative <= chosen_negative ^ check_negative;
+          end
           if (!scan_half) begin
             candidate <= '1;
             for (int j = 0; j < OFFSETS; j++) begin

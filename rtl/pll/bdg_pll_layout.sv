@@ -2,9 +2,9 @@
 // preamble and header, and after the header result through each codeword's
 // unique word and payload, and tags every symbol with its kind, its known
 // preamble or unique-word bit and the marks of the correlation windows. In
-// PM mode it also counts the chips of each symbol, marks the symbols of the
-// grouping searches, and lengthens or shortens the regrouped symbol by the
-// chosen offset.
+// PM mode it also counts the chips of each symbol, marks the carrier check and
+// the symbols of the grouping searches, lengthens or shortens the regrouped
+// symbol by the chosen offset, and takes up the data sign at that symbol.
 module bdg_pll_layout
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -31,16 +31,19 @@ module bdg_pll_layout
     input logic [CW_INDEX_W-1:0] header_codewords,
     input logic [     PAY_W-1:0] header_payload_symbols,
 
-    // Grouping search result
-    input logic signed [ OFFSET_W-1:0] group_offset,
+    // Carrier check and grouping search results
+    input logic                        check_decided,
     input logic        [QUARTER_W-1:0] pm_measured,
+    input logic signed [ OFFSET_W-1:0] group_offset,
+    input logic                        data_negative,
 
     // Symbol being taken
     input  logic  [QUARTER_W-1:0] nco_quarters,
     output side_t                 side_in,
     output logic                  last_header,
     output logic                  last_payload,
-    output logic                  regroup_next
+    output logic                  regroup_next,
+    output logic                  check_wait
 );
 
   logic [PRE_W-1:0] pre_count;
@@ -52,6 +55,7 @@ module bdg_pll_layout
   logic [PAY_W-1:0] pay_symbols;
   logic burst_qpsk;
   logic [CHIP_POS_W-1:0] chip_pos;
+  logic data_sign;
 
   // Chips of the symbol being taken, the preamble regrouped at P2-1 and P-1
   logic [PRE_W-1:0] half_len;
@@ -71,6 +75,22 @@ module bdg_pll_layout
   assign chip_last = !pm || ((CHIP_POS_W + 1)'(chip_pos) == symbol_chips - (CHIP_POS_W + 1)'(1));
   assign regroup_next = regroup_symbol && (chip_pos == '0);
 
+  // Carrier check over preamble symbols 0 to 63, its half turn carried by 64
+  logic check_symbol;
+  logic turn_symbol;
+  assign check_symbol = fixed_part && (pre_count < PRE_W'(CHECK_SYMBOLS));
+  assign turn_symbol  = fixed_part && (pre_count == PRE_W'(CHECK_SYMBOLS));
+  assign check_wait   = pm && turn_symbol && (chip_pos == '0) && !check_decided;
+
+  // PM lock windows: the first 64 header symbols and first 64 payload symbols
+  logic [PAY_W-1:0] pay_taken;
+  logic header_window;
+  logic payload_window;
+  assign pay_taken = pay_symbols - pay_left;
+  assign header_window = fixed_part && (pre_count == preamble_len)
+      && (hdr_count < HDR_COUNT_W'(UW_SYMBOLS));
+  assign payload_window = !fixed_part && (uw_left == '0) && (pay_taken < PAY_W'(UW_SYMBOLS));
+
   // Search symbols: preamble 1 to P2-3 and P2+1 to P-3, unique word 0 to 61
   logic first_search;
   logic second_search;
@@ -89,7 +109,11 @@ module bdg_pll_layout
       side_in.chip_first = (chip_pos == '0);
       side_in.chip_odd = chip_pos[0];
       side_in.flip = (pm_measured - nco_quarters) == 2'd2;
-      side_in.rot = pre_regroup ? pm_measured : QUARTER_W'(0);
+      side_in.data_flip = regroup_next ? data_negative : data_sign;
+      side_in.check = check_symbol;
+      side_in.check_last = check_symbol && (pre_count == PRE_W'(CHECK_SYMBOLS - 1));
+      side_in.rot = turn_symbol ? pm_measured : QUARTER_W'(0);
+      side_in.search_negate = fixed_part && (pre_count != preamble_len) && (nco_quarters == 2'd2);
       side_in.search = first_search || second_search || uw_search;
       side_in.search_last = (first_search && (pre_count == half_len - PRE_W'(3)))
           || (second_search && (pre_count == preamble_len - PRE_W'(3)))
@@ -116,6 +140,16 @@ module bdg_pll_layout
       side_in.corr_uw = 1'b1;
     end else begin
       side_in.kind = KIND_PAY;
+    end
+
+    // PM lock windows replace those of the preamble and the unique words
+    if (pm) begin
+      side_in.corr_first = (header_window && hdr_count == '0)
+          || (payload_window && pay_taken == '0);
+      side_in.corr_last = (header_window && hdr_count == HDR_COUNT_W'(UW_SYMBOLS - 1))
+          || (payload_window && pay_taken == PAY_W'(UW_SYMBOLS - 1));
+      side_in.corr_uw = 1'b0;
+      side_in.corr_window = header_window || payload_window;
     end
   end
 
@@ -172,6 +206,12 @@ module bdg_pll_layout
         pay_left <= pay_left - PAY_W'(1);
       end
     end
+  end
+
+  // Data sign of the last search, from its regrouped symbol on
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) data_sign <= 1'b0;
+    else if (accept && regroup_next) data_sign <= data_negative;
   end
 
 endmodule

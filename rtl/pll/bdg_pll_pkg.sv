@@ -36,6 +36,8 @@ package bdg_pll_pkg;
   localparam int ARM_W = SYMBOL_W + 6;
   localparam int SCALE_W = 3;
   localparam int METRIC_W = 30;
+  localparam int CHECK_SYMBOLS = 64;
+  localparam int CHECK_W = SYMBOL_W + 7;
 
   typedef enum logic [1:0] {
     KIND_PRE,
@@ -59,6 +61,11 @@ package bdg_pll_pkg;
     logic                 chip_last;
     logic                 chip_odd;
     logic                 flip;
+    logic                 data_flip;
+    logic                 check;
+    logic                 check_last;
+    logic                 search_negate;
+    logic                 corr_window;
     logic [QUARTER_W-1:0] rot;
     logic                 search;
     logic                 search_last;
