@@ -61,25 +61,28 @@ of the front-end model, which loads the PM taps of the front-end chapter.
        on-time power.
    * - Carrier unit
      - Per-chip derotation, carrier arm C and data arm D per symbol, the
-       specified detectors (sgn(C_i) C_q over the preamble and C_q after it,
-       divided by the abs(a) that the profile's gains were computed for), the
-       loop delay of 8 symbols, the preamble and tracking gains of the
-       profile, the grouping searches over the preamble (offsets up to 2
-       chips, 1 at N = 1, metric ``|Re M| + |Im M|``) and at every unique word
-       (-1 to +1, metric ``Re M``, a move counted as a slip) with the
-       specified tie order, and D turned by -90 degrees as the output
-       symbol.
+       specified detectors (sgn(C_i) C_q over preamble symbols 0 to 63 and
+       C_q from symbol 64 on, divided by the abs(a) that the profile's gains
+       were computed for), the carrier check over symbols 0 to 63 and its
+       half turn, the loop delay of 8 symbols, the preamble and tracking
+       gains of the profile, both preamble searches (the first half
+       regrouping symbol P2 - 1, then the whole preamble with W_r regrouping
+       symbol P - 1, offsets up to 2 chips, 1 at N = 1, metric
+       ``|Re M| + |Im M|``, on the chips as derotated without the check's
+       half turn), the unique-word search (-1 to +1, metric ``Re M``, a move
+       counted as a slip) with the specified tie order, the data sign of
+       every search, the lock test over the first 64 header symbols and the
+       first 64 payload symbols of every codeword, and D turned by -90
+       degrees as the output symbol.
    * - Demapper and decoder
-     - The PSK model's data-aided SNR over the second half of the preamble,
-       LLRs with ``4 |A| / N0``, and the bit-exact header and LDPC decoders.
+     - The PM preamble estimate on the complex amplitude over the second
+       half of the preamble, LLRs with ``4 A / N0``, and the bit-exact header
+       and LDPC decoders.
 
-The model takes the carrier's half turn at the end of the preamble from the
-sign of the preamble correlation at the chosen offset, as the carrier unit
-does. It searches the preamble once, over symbols 1 to P - 3, and regroups
-symbol P - 1 only, where the carrier unit's first search already regroups
-symbol P2 - 1. The two differ only for a burst a chip or more off
-acquisition's grouping, whose symbols P2 - 1 to P - 2 the model still forms
-on the old grouping. The known issues list this gap.
+The model turns its NCO by the carrier check's half turn at symbol 64 at
+once. The carrier unit flags symbols 64 to 71 instead, until the turn reaches
+its NCO through the loop delay. Both leave the same symbols and the same
+detector outputs, and the searches see the same chips.
 
 The carrier detectors must be those of the specification, because at low
 carrier SNR their slopes differ widely. At a carrier arm of -5.8 dB per
@@ -90,16 +93,17 @@ keeps a slope of 1 (``theory_pm_carrier_detector``, by Monte Carlo over
 less than half the carrier unit's gain, and its third-order tracking loop at
 0.64 of its gain, near the 0.38 where that loop becomes unstable (in the
 continuous-time approximation), so its carrier wandered by 0.3 to 0.45 rad
-over the payload at seed 41. Likewise a unique-word search scored by
+over the payload at seed 41. The same slope of sgn(C_i) C_q is why the
+carrier unit now runs it over the first 64 symbols only. Likewise a
+unique-word search scored by
 magnitude lets an odd offset, which negates the data arm, win by noise alone
 (the margin is 1/2N), and the model then inverted whole codewords.
 
 Before its predictions are used the model must recover what the generator
 sent: detection, the first chip within half a sample of the truth once the
-grouping search has moved it, the header, its SNR within 1.5 dB of
-Es_f/N0 (the payload's M2M4 estimate after an odd grouping offset, because
-the preamble is then formed one chip off), and every codeword that the test
-needs. The scoreboard holds the block's preamble SNR to Es_f/N0 as set, within
+grouping search has moved it, the header, its preamble SNR within 1.5 dB of
+Es_f/N0, a passed lock test at the profile's threshold, and every codeword
+that the test needs. The scoreboard holds the block's preamble SNR to Es_f/N0 as set, within
 its 2 dB, because the realized value over the preamble's own symbols is
 worked out for PSK pulses only.
 
@@ -227,9 +231,10 @@ sends something other than what the check assumes. On both copies
    * - The generator's noise 1.1 times the level the check recomputes
      - 0.66 dB against 1.51 dB, 0.85 dB apart
 
-The test fails at present on its preamble SNR checks, and at some seeds on
-decoding, while its payload SNR check passes. The model and the block agree
-on these failures, as the table shows for ``top_pm_snr_target`` at its seed:
+The table gives ``top_pm_snr_target`` at its seed under both simulators.
+The preamble SNR is that of the status record and of the model, against the
+realized Es_f/N0 over symbols 256 to 511 of the same burst. Every codeword
+decodes in the model and in the block.
 
 .. list-table::
    :header-rows: 1
@@ -241,82 +246,157 @@ on these failures, as the table shows for ``top_pm_snr_target`` at its seed:
      - Payload SNR from realized
    * - Simulator
      - 1.70 and 1.30 dB
-     - 0.98 and -0.12 dB
-     - 0.90 and -0.19 dB
-     - 0.02 dB
+     - 2.09 and 0.92 dB
+     - 2.14 and 0.96 dB
+     - -0.02 dB (1.49 against 1.51 dB)
    * - Verilator
      - 1.69 and 1.99 dB
-     - 0.38 and -2.04 dB
-     - 0.30 and -2.10 dB
-     - -0.31 dB
-
-Under Verilator neither the model nor the block decodes codeword 0 of
-burst 1. The cause follows.
+     - 0.88 and 1.61 dB
+     - 0.89 and 1.65 dB
+     - +0.31 dB (1.78 against 1.47 dB)
 
 Preamble SNR at this point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The preamble estimate is data-aided over symbols 256 to 511. At a carrier arm
-of -5.8 dB per symbol it comes out about 1.4 dB below the realized Es_f/N0
-of those symbols on average, in the model and in the block alike, because
-the carrier phase error over the window is not small. Acquisition hands over
-a frequency that is off by up to 0.3 of an FFT bin (the bin is 1.22e-4
-cycles per chip at L = 64 and 128 points), which is up to 3.5 mrad per
-symbol. The preamble loop then carries that error on its proportional path
-for longer than the preamble, because the detector sgn(C_i) C_q has only
-about 0.53 of the slope that the gains assume at this carrier SNR (the sign
-of C_i is wrong in about a quarter of the symbols). Over the window the
-phase error is nearly constant, up to about 0.6 rad, and its sign is
-opposite to that of the frequency error in 9 of the 11 bursts without a half
-turn. The estimate loses cos^2 of
-it from the signal and counts the quadrature part as noise.
+The preamble estimate is taken over symbols 256 to 511, and at this point it
+sets the LLR gain of the whole payload. With the earlier carrier unit it came
+out 1.4 dB below the realized Es_f/N0 on average and up to 3.7 dB below, so
+that a codeword which the channel supports failed. Acquisition hands over a
+frequency that is off by up to 0.3 of an FFT bin (3.5 mrad per symbol), and
+the preamble detector sgn(C_i) C_q keeps only 0.53 of its slope at a carrier
+arm of -5.8 dB. The preamble loop therefore still carried that error over the
+window, and the estimate on the in-phase rail lost cos^2 of the nearly
+steady phase error. The tracking chapter now runs sgn(C_i) C_q over the
+first 64 symbols only and C_q after them (section Carrier check), and the
+demapper's PM estimate uses the complex amplitude, which a phase error steady
+over the window does not lower (demapper chapter, section SNR estimates).
 
-The figures below come from the model alone (``top_pm_snr_target`` with
-``+model_only`` at seeds 41 to 46 under the simulator, 12 bursts). The
-second and third rows were run on a copy of the model with one change each,
-which is not kept in the testbench. Loss is the realized Es_f/N0 over
-symbols 256 to 511 less the preamble estimate.
+Loss below is the preamble estimate less the realized Es_f/N0 over symbols
+256 to 511, in dB. The model's rows come from ``top_pm_snr_target`` with
+``+model_only`` at seeds 41 to 46 under the simulator (12 bursts with the
+model's own acquisition). The block's rows come from
+``loop_pm_pre_snr_target`` (next section).
 
 .. list-table::
    :header-rows: 1
 
-   * - Carrier loop
-     - Mean loss
+   * - Chain
+     - Bursts
+     - Mean
+     - Standard deviation
      - Range
-     - Below 1.5 dB under the set Es_f/N0
-   * - As specified, acquisition's frequency
-     - 1.43 dB
-     - 0.44 to 3.65 dB
-     - 5 of 12
-   * - Generator's true frequency handed over
-     - 0.87 dB
-     - 0.07 to 2.20 dB
-     - 1 of 12
-   * - Acquisition's frequency, preamble gains doubled
-     - 1.31 dB
-     - 0.55 to 2.64 dB
-     - 4 of 12
+   * - Model, earlier carrier loop and in-phase estimate
+     - 12
+     - -1.43 dB
+     - not kept
+     - -3.65 to -0.44 dB
+   * - Model, as specified now
+     - 12
+     - -0.25 dB
+     - 0.38 dB
+     - -0.76 to +0.39 dB
+   * - Block, simulator
+     - 24
+     - -0.27 dB
+     - 0.37 dB
+     - -0.96 to +0.46 dB
+   * - Block, Verilator
+     - 24
+     - -0.38 dB
+     - 0.41 dB
+     - -1.20 to +0.43 dB
 
-We also turned each symbol of the window back by the true carrier phase
-error, fitted on the whole burst from a per-symbol dump of the model (not
-kept in the testbench). On the 9 bursts where that fit was clean (no half
-turn and no unique-word regrouping) the mean loss fell from 1.26 dB to
-0.08 dB, so the loss is the carrier phase and not the estimator. A wider preamble loop pulls in sooner but adds
-jitter, so it helps little, and the preamble cannot be longer at N = 8.
-The rule of the specification (a data-aided estimate over the second half of
-the preamble) therefore cannot hold a 1.5 dB tolerance at this point.
-
-Because one M2M4 block is the whole payload here, the LLR gain of the whole
-payload comes from this estimate. In the run at seed 45, burst 1 had a
-preamble estimate of -2.17 dB against 1.48 dB realized, and the model left
-codeword 0 undecoded (268 bit errors after 25 iterations). The same LLRs
-scaled by 2, on a copy of the model, decoded in 5 iterations, so the
-decoding failures follow from the low estimate.
+All 24 codewords of the model's 12 bursts decode. Most of the spread is the
+estimate's own noise over 256 symbols. The same estimate formed on the
+carrier unit's chips with the generator's carrier phase taken out reads
+-0.13 dB (simulator) and -0.21 dB (Verilator) on average over the same
+bursts, so the carrier loop costs about 0.15 dB of the mean.
 
 Note that M2M4 uses only the magnitude of each symbol, so a carrier phase
-error does not lower the payload SNR. The figure shows what the front end,
-the interpolator and the chip combining take from the data arm and the noise
-they add, and carrier phase errors show in the decoded frames only.
+error does not lower the payload SNR. The payload figure shows what the
+front end, the interpolator and the chip combining take from the data arm
+and the noise they add, and carrier phase errors show in the decoded frames
+only.
+
+Carrier and demapper harness
+----------------------------
+
+The timing, carrier and demapper units run in series in ``tb_loop_pm_dmp``,
+fed by the PM burst generator of the loop harness at two samples per chip.
+The START descriptor carries acquisition's seeds, which the harness sets
+itself, and a modcod port answers every header with one entry of r12_k1024
+in BPSK. Every burst has a noise-free twin with the same symbols, so the
+noise of each received sample is known. The realized Es_f/N0 of a window
+projects the twin's samples and the noise on each symbol's fundamental
+(cos(pi t) over its 2N chips), as ``top_pm_snr_target`` does at the input.
+The front end is the generator's stand-in and adds nothing here, which keeps
+a burst under a second of simulated time.
+
+Both tests run at Es/N0 3 dB, m = 1.2 rad, N = 8 and P = 512, with the
+carrier loop of ``top_pm_snr_target`` (Bn T of 0.005 over the preamble and
+0.001 after it, lock threshold 28).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it measures
+     - Pass
+   * - ``loop_pm_pre_snr_target``
+     - 24 bursts ending after the header, the frequency seed spread evenly
+       from -0.3 to +0.3 bin and the phase seed up to an eighth of a turn
+       off. The demapper's preamble SNR of each burst against the realized
+       Es_f/N0 over symbols 256 to 511, its mean and spread, and the same
+       estimate with the true carrier phase.
+     - mean within 0.5 dB, and every status value within 1% or 2 LSB of
+       the demapper's formula on the carrier unit's symbols
+   * - ``loop_pm_seed_error``
+     - two bursts of three r12_k1024 codewords, the frequency seed 0.3 bin
+       high and then 0.3 bin low, the phase seed off as acquisition leaves
+       it when its estimate sits on the bin centre (0.15 of a turn the other
+       way). The demapper's LLRs are decoded by the model's bit-exact
+       decoder, and so are LLRs formed by the demapper's rule on the same
+       chips with the generator's carrier phase taken out.
+     - every codeword that decodes with the true carrier phase decodes
+       through the chain, and at least one does
+
+The second test's figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Frequency seed
+     - Preamble SNR, chain and true carrier
+     - Realized
+     - Codewords decoded, chain and true carrier
+   * - Simulator
+     - +0.3 bin
+     - 2.03 and 2.12 dB
+     - 1.52 dB
+     - 3 and 3 of 3
+   * - Simulator
+     - -0.3 bin
+     - 0.72 and 0.86 dB
+     - 1.56 dB
+     - 3 and 3 of 3
+   * - Verilator
+     - +0.3 bin
+     - 1.47 and 1.51 dB
+     - 1.66 dB
+     - 3 and 3 of 3
+   * - Verilator
+     - -0.3 bin
+     - 0.90 and 1.36 dB
+     - 1.72 dB
+     - 3 and 3 of 3
+
+Both tests fail on the carrier unit and demapper before the carrier check.
+Under the simulator the first gave a mean of -0.67 dB over 12 bursts (down
+to -3.24 dB), and in the second the burst 0.3 bin low read -3.59 dB against
+1.56 dB realized and decoded none of its three codewords, while all three
+decoded with the true carrier phase. The figures come from ``make test``
+with the tests named.
 
 Chip-grouping search at low SNR
 -------------------------------
