@@ -491,7 +491,7 @@ module tb_loop_pm_dmp;
   endfunction
 
   // Preamble estimate of the block against the realized Es_f/N0 of its window, over bursts
-  // that end after the header, with acquisition seeds off by up to 0.3 bin and a quarter turn
+  // that end after the header, with acquisition seeds off by up to 0.3 bin and an eighth of a turn
   task automatic test_bias(int bursts);
     bdg_desc_t d;
     bit sent[][];
@@ -537,8 +537,8 @@ module tb_loop_pm_dmp;
       check(sym_i.size() >= preamble_len + 128, $sformatf(
             "burst %0d: %0d symbols from the carrier unit", b, sym_i.size()));
       check(end_desc.res.snr_pre > 0, $sformatf("burst %0d: no preamble SNR", b));
-      // The demapper's arithmetic is checked on its own unit; here only that it applies the
-      // chapter's formula to these symbols (within 1% or 2 LSB)
+      // Status value against the estimate on the same symbols, within 1% or 2 LSB. The
+      // demapper's arithmetic itself is tested on its own unit.
       check(bdg_dsp::abs_real(block * 256.0 - formula * 256.0) <= 2.0 || bdg_dsp::abs_real(
             block - formula) <= 0.01 * formula, $sformatf(
             "burst %0d: preamble SNR %0d, the demapper's formula gives %.1f",
