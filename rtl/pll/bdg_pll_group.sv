@@ -47,8 +47,10 @@ module bdg_pll_group
     return SYMBOL_W'(shifted);
   endfunction
 
-  function automatic logic [Q_W-1:0] magnitude(logic signed [METRIC_W-1:0] value);
-    return value[METRIC_W-1] ? Q_W'(-value) : Q_W'(value);
+  // Ones' complement magnitude. The missing one of a negative value is added
+  // with the score, so the scan's mux is not followed by a carry chain.
+  function automatic logic [Q_W-1:0] inverted(logic signed [METRIC_W-1:0] value);
+    return Q_W'(value[METRIC_W-2:0] ^ {(METRIC_W - 1) {value[METRIC_W-1]}});
   endfunction
 
   // Scan order 0, -1, +1, -2, +2, the slots holding offsets -2 to +2
@@ -169,6 +171,8 @@ module bdg_pll_group
   logic signed [OFFSET_W-1:0] abs_offset;
   logic [Q_W-1:0] abs_i;
   logic [Q_W-1:0] abs_q;
+  logic abs_i_carry;
+  logic abs_q_carry;
   // The real part of the turned data arm is the quadrature rail of the metric
   logic signed [METRIC_W-1:0] abs_real;
 
@@ -233,6 +237,8 @@ module bdg_pll_group
       abs_offset <= '0;
       abs_i <= '0;
       abs_q <= '0;
+      abs_i_carry <= 1'b0;
+      abs_q_carry <= 1'b0;
       abs_real <= '0;
       sum_valid <= 1'b0;
       sum_first <= 1'b0;
@@ -331,24 +337,27 @@ module bdg_pll_group
         if (scan_index == scan_count - SCAN_W'(1)) scanning <= 1'b0;
       end
 
-      abs_valid     <= scanning;
-      abs_first     <= scan_index == '0;
-      abs_last      <= scan_index == scan_count - SCAN_W'(1);
+      abs_valid <= scanning;
+      abs_first <= scan_index == '0;
+      abs_last <= scan_index == scan_count - SCAN_W'(1);
       abs_candidate <= scan_candidate;
-      abs_offset    <= scan_offset(scan_index);
-      abs_i         <= magnitude(scan_metric_i);
-      abs_q         <= magnitude(scan_metric_q);
-      abs_real      <= scan_metric_q;
+      abs_offset <= scan_offset(scan_index);
+      abs_i <= inverted(scan_metric_i);
+      abs_q <= inverted(scan_metric_q);
+      abs_i_carry <= scan_metric_i[METRIC_W-1];
+      abs_q_carry <= scan_metric_q[METRIC_W-1];
+      abs_real <= scan_metric_q;
 
-      sum_valid     <= abs_valid;
-      sum_first     <= abs_first;
-      sum_last      <= abs_last;
+      sum_valid <= abs_valid;
+      sum_first <= abs_first;
+      sum_last <= abs_last;
       sum_candidate <= abs_candidate;
-      sum_offset    <= abs_offset;
-      sum_score     <= scan_uw ? SCORE_W'(abs_real) : SCORE_W'({1'b0, abs_i + abs_q});
-      sum_negative  <= abs_real[METRIC_W-1];
+      sum_offset <= abs_offset;
+      sum_score     <= scan_uw ? SCORE_W'(abs_real)
+          : SCORE_W'({1'b0, abs_i + abs_q + Q_W'(abs_i_carry) + Q_W'(abs_q_carry)});
+      sum_negative <= abs_real[METRIC_W-1];
 
-      slip          <= 1'b0;
+      slip <= 1'b0;
       if (sum_valid) begin
         if (better) begin
           best <= sum_score;
