@@ -328,9 +328,11 @@ itself, and a modcod port answers every header with one entry of r12_k1024
 in BPSK. Every burst has a noise-free twin with the same symbols, so the
 noise of each received sample is known. The realized Es_f/N0 of a window
 projects the twin's samples and the noise on each symbol's fundamental
-(cos(pi t) over its 2N chips), as ``top_pm_snr_target`` does at the input.
-The front end is the generator's stand-in and adds nothing here, which keeps
-a burst under a second of simulated time.
+(cos(pi t) over its 2N chips). This is done on the samples that the timing
+unit receives, after the generator's stand-in for the front end, where
+``top_pm_snr_target`` projects the input samples. The front end adds nothing
+to the preamble estimate's bias, and leaving it out keeps a burst well under
+a second of simulated time.
 
 Both tests run at Es/N0 3 dB, m = 1.2 rad, N = 8 and P = 512, with the
 carrier loop of ``top_pm_snr_target`` (Bn T of 0.005 over the preamble and
