@@ -330,9 +330,10 @@ noise of each received sample is known. The realized Es_f/N0 of a window
 projects the twin's samples and the noise on each symbol's fundamental
 (cos(pi t) over its 2N chips). This is done on the samples that the timing
 unit receives, after the generator's stand-in for the front end, where
-``top_pm_snr_target`` projects the input samples. The front end adds nothing
-to the preamble estimate's bias, and leaving it out keeps a burst well under
-a second of simulated time.
+``top_pm_snr_target`` projects the input samples. The front end filters the
+signal and the noise alike at the fundamental, so we leave it out, which
+keeps a burst well under a second of simulated time. That it changes
+nothing in the bias is reasoned, not measured.
 
 Both tests run at Es/N0 3 dB, m = 1.2 rad, N = 8 and P = 512, with the
 carrier loop of ``top_pm_snr_target`` (Bn T of 0.005 over the preamble and
