@@ -354,12 +354,14 @@ carrier loop of ``top_pm_snr_target`` (Bn T of 0.005 over the preamble and
      - mean within 0.5 dB, and every status value within 1% or 2 LSB of
        the demapper's formula on the carrier unit's symbols
    * - ``loop_pm_seed_error``
-     - two bursts of three r12_k1024 codewords, the frequency seed 0.3 bin
-       high and then 0.3 bin low, the phase seed off as acquisition leaves
-       it when its estimate sits on the bin centre (0.15 of a turn the other
-       way). The demapper's LLRs are decoded by the model's bit-exact
-       decoder, and so are LLRs formed by the demapper's rule on the same
-       chips with the generator's carrier phase taken out.
+     - four bursts of three r12_k1024 codewords, the frequency seed 0.3 bin
+       high or low. In the first two the phase seed is off as acquisition
+       leaves it when its estimate sits on the bin centre (0.15 of a turn
+       the other way), and in the last two it is 0.3 of a turn off, so that
+       the carrier check must turn the NCO. The demapper's LLRs are decoded
+       by the model's bit-exact decoder, and so are LLRs formed by the
+       demapper's rule on the same chips with the generator's carrier phase
+       taken out.
      - every codeword that decodes with the true carrier phase decodes
        through the chain, and at least one does
 
@@ -369,36 +371,56 @@ The second test's figures:
    :header-rows: 1
 
    * - Run
-     - Frequency seed
+     - Seeds
      - Preamble SNR, chain and true carrier
      - Realized
      - Codewords decoded, chain and true carrier
    * - Simulator
-     - +0.3 bin
+     - +0.3 bin, -0.15 turn
      - 2.03 and 2.12 dB
      - 1.52 dB
      - 3 and 3 of 3
    * - Simulator
-     - -0.3 bin
+     - -0.3 bin, +0.15 turn
      - 0.72 and 0.86 dB
      - 1.56 dB
      - 3 and 3 of 3
+   * - Simulator
+     - +0.3 bin, +0.3 turn
+     - 1.27 and 1.42 dB
+     - 1.78 dB
+     - 3 and 3 of 3
+   * - Simulator
+     - -0.3 bin, -0.3 turn
+     - 1.31 and 1.41 dB
+     - 1.47 dB
+     - 3 and 3 of 3
    * - Verilator
-     - +0.3 bin
+     - +0.3 bin, -0.15 turn
      - 1.47 and 1.51 dB
      - 1.66 dB
      - 3 and 3 of 3
    * - Verilator
-     - -0.3 bin
+     - -0.3 bin, +0.15 turn
      - 0.90 and 1.36 dB
      - 1.72 dB
+     - 3 and 3 of 3
+   * - Verilator
+     - +0.3 bin, +0.3 turn
+     - 1.32 and 1.44 dB
+     - 1.47 dB
+     - 3 and 3 of 3
+   * - Verilator
+     - -0.3 bin, -0.3 turn
+     - 0.93 and 1.15 dB
+     - 1.40 dB
      - 3 and 3 of 3
 
 Both tests fail on the carrier unit and demapper before the carrier check.
 Under the simulator the first gave a mean of -0.67 dB over 12 bursts (down
 to -3.24 dB), and in the second the burst 0.3 bin low read -3.59 dB against
 1.56 dB realized and decoded none of its three codewords, while all three
-decoded with the true carrier phase. The figures come from ``make test``
+decoded with the true carrier phase (that run had only the first two bursts). The figures come from ``make test``
 with the tests named.
 
 Chip-grouping search at low SNR

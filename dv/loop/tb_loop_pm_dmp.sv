@@ -569,13 +569,15 @@ module tb_loop_pm_dmp;
           "preamble SNR bias %.2f dB, more than %.2f dB", mean, bias_limit_db));
   endtask
 
-  // Each burst once with the frequency seed 0.3 bin off (both signs), the phase seed off as
-  // acquisition leaves it when the estimate sits on the bin centre: every codeword that decodes
-  // with the true carrier phase must decode through the carrier unit and demapper
+  // Frequency seed 0.3 bin off (both signs), with the phase seed off as acquisition leaves it
+  // when its estimate sits on the bin centre, and then 0.3 of a turn off so that the carrier
+  // check turns the NCO. Every codeword that decodes with the true carrier phase must decode
+  // through the carrier unit and demapper.
   task automatic test_seed(int codewords);
     bdg_desc_t d;
     bit sent[][];
     real freq_error;
+    real phase_error;
     real gi[];
     real gq[];
     real amp;
@@ -589,10 +591,11 @@ module tb_loop_pm_dmp;
     bit chain;
     genie_ok = 0;
     both_ok  = 0;
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < 4; b++) begin
       make_burst(codewords, sent);
-      freq_error = (b == 0) ? 0.3 : -0.3;
-      d = start_desc(b, freq_error, -freq_error / 2.0);
+      freq_error = (b % 2 == 0) ? 0.3 : -0.3;
+      phase_error = (b < 2) ? -freq_error / 2.0 : freq_error;
+      d = start_desc(b, freq_error, phase_error);
       run_burst(d, 0);
       check(llr.size() == codewords * code.tx_bits(), $sformatf(
             "burst %0d: %0d LLRs, %0d expected", b, llr.size(), codewords * code.tx_bits()));
@@ -601,9 +604,9 @@ module tb_loop_pm_dmp;
       genie_symbols(sym_i.size(), gi, gq);
       preamble_estimate(gi, gq, amp, n0);
       $display(
-          "pm chain: burst %0d seeds %.2f bin, preamble SNR %.2f dB (true carrier %.2f dB), realized %.2f dB, locked %0d, slips %0d",
-          b, freq_error, db(real'(end_desc.res.snr_pre) / 256.0), db(amp * amp / n0), db(
-          realized_esf(preamble_len / 2, preamble_len - 1)), end_desc.res.locked,
+          "pm chain: burst %0d seeds %.2f bin %.2f cycle, preamble SNR %.2f dB (true carrier %.2f dB), realized %.2f dB, locked %0d, slips %0d",
+          b, freq_error, phase_error, db(real'(end_desc.res.snr_pre) / 256.0), db(amp * amp / n0),
+          db(realized_esf(preamble_len / 2, preamble_len - 1)), end_desc.res.locked,
           end_desc.res.slips);
       for (int c = 0; c < codewords; c++) begin
         block_llr = new[code.tx_bits()];
