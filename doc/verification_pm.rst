@@ -170,6 +170,11 @@ regroups falsely in a few percent of unique words at 6 dB (a known issue).
        with Doppler, P = 512, payload SNR against Es_f/N0 (see below)
      - 8, 1.2 rad
      - 1.48 dB, 3.00 dB
+   * - ``top_pm_pre_snr_model``
+     - the model of ``top_pm_snr_target`` alone on 12 bursts, its preamble
+       SNR against the realized Es_f/N0 (see below)
+     - 8, 1.2 rad
+     - 1.48 dB, 3.00 dB
 
 Implementation loss
 -------------------
@@ -271,11 +276,13 @@ first 64 symbols only and C_q after them (section Carrier check), and the
 demapper's PM estimate uses the complex amplitude, which a phase error steady
 over the window does not lower (demapper chapter, section SNR estimates).
 
-Loss below is the preamble estimate less the realized Es_f/N0 over symbols
-256 to 511, in dB. The model's rows come from ``top_pm_snr_target`` with
-``+model_only`` at seeds 41 to 46 under the simulator (12 bursts with the
-model's own acquisition). The block's rows come from
-``loop_pm_pre_snr_target`` (next section).
+The bias below is the preamble estimate less the realized Es_f/N0 over
+symbols 256 to 511, in dB. The model's rows come from
+``top_pm_pre_snr_model``, which runs the model of ``top_pm_snr_target``
+alone on 12 bursts with its own acquisition and holds the mean bias within
+0.5 dB. The earlier model's row was taken the same way on seeds 41 to 46
+under the simulator. The block's rows come from ``loop_pm_pre_snr_target``
+(next section).
 
 .. list-table::
    :header-rows: 1
@@ -285,16 +292,21 @@ model's own acquisition). The block's rows come from
      - Mean
      - Standard deviation
      - Range
-   * - Model, earlier carrier loop and in-phase estimate
+   * - Model before the carrier check, in-phase estimate
      - 12
      - -1.43 dB
      - not kept
      - -3.65 to -0.44 dB
-   * - Model, as specified now
+   * - Model, simulator
      - 12
-     - -0.25 dB
-     - 0.38 dB
-     - -0.76 to +0.39 dB
+     - -0.15 dB
+     - 0.39 dB
+     - -0.92 to +0.39 dB
+   * - Model, Verilator
+     - 12
+     - -0.04 dB
+     - 0.35 dB
+     - -0.82 to +0.54 dB
    * - Block, simulator
      - 24
      - -0.27 dB
@@ -306,7 +318,7 @@ model's own acquisition). The block's rows come from
      - 0.41 dB
      - -1.20 to +0.43 dB
 
-All 24 codewords of the model's 12 bursts decode. Most of the spread is the
+All 24 codewords of the model's 12 bursts decode under both simulators. Most of the spread is the
 estimate's own noise over 256 symbols. The same estimate formed on the
 carrier unit's chips with the generator's carrier phase taken out reads
 -0.13 dB (simulator) and -0.21 dB (Verilator) on average over the same

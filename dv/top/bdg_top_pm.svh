@@ -922,6 +922,37 @@ function automatic real pm_sent_fundamental_db(bdg_pm_burst b, int symbols[$]);
   return 10.0 * $log10(energy / expected);
 endfunction
 
+// The model's preamble estimate against the realized Es_f/N0 over symbols P / 2 to P - 1 of
+// each burst, its mean and spread in dB, with the mean held to the implementation-loss limit
+function void pm_model_preamble_bias(bdg_pm_burst sent[$], bdg_expect e[$]);
+  int window[$];
+  real bias[$];
+  real mean;
+  real spread;
+  real low;
+  real high;
+  for (int k = air.preamble_len / 2; k < air.preamble_len; k++) window.push_back(k);
+  foreach (sent[i])
+  bias.push_back(e[i].model_snr_db - 10.0 * $log10(pm_realized_esf(sent[i], window)));
+  mean = 0.0;
+  low  = bias[0];
+  high = bias[0];
+  foreach (bias[i]) begin
+    mean += bias[i];
+    if (bias[i] < low) low = bias[i];
+    if (bias[i] > high) high = bias[i];
+  end
+  mean /= real'(bias.size());
+  spread = 0.0;
+  foreach (bias[i]) spread += (bias[i] - mean) ** 2;
+  spread = (bias.size() > 1) ? $sqrt(spread / real'(bias.size() - 1)) : 0.0;
+  $display(
+      "PM model: preamble SNR bias over %0d bursts %.2f dB mean, %.2f dB standard deviation, from %.2f to %.2f dB (limit %.2f dB on the mean)",
+      bias.size(), mean, spread, low, high, PmSnrLimitDb);
+  sb.check(bdg_dsp::abs_real(mean) <= PmSnrLimitDb, $sformatf(
+           "PM model: preamble SNR bias %.2f dB, more than %.2f dB", mean, PmSnrLimitDb));
+endfunction
+
 // Implementation loss at Es/N0 3 dB, m = 1.2 rad, N = 8. Every burst carries two codewords
 // of r12_k4096, 16,384 BPSK payload symbols, and the M2M4 block is as long as the payload, so
 // each status record's payload SNR covers the whole payload of its burst. The records are
@@ -983,6 +1014,10 @@ task automatic test_pm_snr_target();
     e.push_back(pm_burst_at(pb, s));
     sent.push_back(pb);
     s += pb.win_length + 64'(int'(64.0 * air.clocks_per_symbol()));
+  end
+  if ($test$plusargs("model_only")) begin
+    pm_model_preamble_bias(sent, e);
+    return;
   end
   pm_run(b, e, s);
 
