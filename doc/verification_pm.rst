@@ -95,17 +95,17 @@ less than half the carrier unit's gain, and its third-order tracking loop at
 continuous-time approximation), so its carrier wandered by 0.3 to 0.45 rad
 over the payload at seed 41. The same slope of sgn(C_i) C_q is why the
 carrier unit now runs it over the first 64 symbols only. Likewise a
-unique-word search scored by
-magnitude lets an odd offset, which negates the data arm, win by noise alone
-(the margin is 1/2N), and the model then inverted whole codewords.
+unique-word search scored by magnitude lets an odd offset, which negates the
+data arm, win by noise alone (the margin is 1/2N), and the model then
+inverted whole codewords.
 
 Before its predictions are used the model must recover what the generator
 sent: detection, the first chip within half a sample of the truth once the
 grouping search has moved it, the header, its preamble SNR within 1.5 dB of
 Es_f/N0, a passed lock test at the profile's threshold, and every codeword
-that the test needs. The scoreboard holds the block's preamble SNR to Es_f/N0 as set, within
-its 2 dB, because the realized value over the preamble's own symbols is
-worked out for PSK pulses only.
+that the test needs. The scoreboard holds the block's preamble SNR to
+Es_f/N0 as set, within its 2 dB, because the realized value over the
+preamble's own symbols is worked out for PSK pulses only.
 
 Tests
 -----
@@ -271,8 +271,9 @@ frequency that is off by up to 0.3 of an FFT bin (3.5 mrad per symbol), and
 the preamble detector sgn(C_i) C_q keeps only 0.53 of its slope at a carrier
 arm of -5.8 dB. The preamble loop therefore still carried that error over the
 window, and the estimate on the in-phase rail lost cos^2 of the nearly
-steady phase error. The tracking chapter now runs sgn(C_i) C_q over the
-first 64 symbols only and C_q after them (section Carrier check), and the
+steady phase error. The carrier unit now runs sgn(C_i) C_q over the first
+64 symbols only and C_q after them (tracking chapter, section Carrier
+check), and the
 demapper's PM estimate uses the complex amplitude, which a phase error steady
 over the window does not lower (demapper chapter, section SNR estimates).
 
