@@ -102,6 +102,11 @@ class bdg_expect;
 
   // The model decodes with zero LLRs from this burst symbol on (-1 for none)
   int erase_from = -1;
+
+  // Per codeword: the frame record's truncated flag, and the CRC fields of the model's decode
+  bit model_truncated[$];
+  bit [31:0] model_crc_computed[$];
+  bit [31:0] model_crc_received[$];
 endclass
 
 class bdg_scoreboard;
@@ -238,6 +243,7 @@ class bdg_scoreboard;
   function void compare_frame(bdg_expect e, bdg_frame_rec f, int cw);
     bdg_frame_truth truth;
     bit [31:0] crc;
+    bit truncated;
     int k;
     string who;
     who = $sformatf("burst %0d frame %0d", e.burst_id, cw);
@@ -273,8 +279,14 @@ class bdg_scoreboard;
     check(f.record_bytes == ((32 + k / 8 + 15) / 16) * 16, $sformatf(
           "%s: record bytes %0d, expected %0d", who, f.record_bytes, ((32 + k / 8 + 15) / 16) * 16
           ));
-    check(!f.truncated && !f.overrun, $sformatf(
-          "%s: truncated %0d overrun %0d, expected 0", who, f.truncated, f.overrun));
+    truncated = cw < e.model_truncated.size() && e.model_truncated[cw];
+    check(f.truncated == truncated && !f.overrun, $sformatf(
+          "%s: truncated %0d overrun %0d, expected truncated %0d and no overrun",
+          who,
+          f.truncated,
+          f.overrun,
+          truncated
+          ));
     check(f.iterations >= 1 && f.iterations <= e.iter_cap, $sformatf(
           "%s: %0d iterations outside 1..%0d", who, f.iterations, e.iter_cap));
     check(
@@ -295,8 +307,28 @@ class bdg_scoreboard;
       break;
     end
     crc = bdg_crc32::of_bits(truth.block, k - 32);
-    check(f.crc_computed == crc || !f.parity_ok, $sformatf(
-          "%s: computed CRC %08h, expected %08h", who, f.crc_computed, crc));
+    if (!truncated)
+      check(f.crc_computed == crc || !f.parity_ok, $sformatf(
+            "%s: computed CRC %08h, expected %08h", who, f.crc_computed, crc));
+
+    // Erased LLRs can leave the decoder on a codeword other than the one sent, so a truncated
+    // codeword is held to the model's decode instead of the truth
+    if (truncated && cw < e.model_crc_computed.size()) begin
+      check(f.crc_ok == e.model_crc_ok[cw], $sformatf(
+            "%s: CRC ok %0d, model %0d", who, f.crc_ok, e.model_crc_ok[cw]));
+      if (f.parity_ok)
+        check(
+            f.crc_computed == e.model_crc_computed[cw] &&
+                f.crc_received == e.model_crc_received[cw],
+            $sformatf(
+            "%s: computed and received CRC %08h %08h, model %08h %08h",
+            who,
+            f.crc_computed,
+            f.crc_received,
+            e.model_crc_computed[cw],
+            e.model_crc_received[cw]
+            ));
+    end
     check(f.crc_ok == (f.crc_computed == f.crc_received), $sformatf(
           "%s: CRC ok %0d but computed %08h received %08h",
           who,

@@ -421,3 +421,34 @@ class bdg_track_model;
   endfunction
 
 endclass
+
+// Profile check and truncated codewords as the specification gives them
+class bdg_spec_rules;
+
+  // Valid profile, with the PM rules when pm is set (sc_cycles is the CARRIER field's N)
+  static function bit profile_valid(bdg_profile_cfg p, bit pm, int sc_cycles);
+    int span;
+    bit ok;
+    span = p.seg_len * (1 << p.fft_log2);
+    ok = p.preamble_len >= 256 && p.preamble_len <= 8192 && p.seg_len >= 8 && p.seg_len <= 64 &&
+        p.fft_log2 >= 6 && p.fft_log2 <= 10 && span >= p.preamble_len && p.win_sym % 32 == 0 &&
+        p.win_sym >= 32 && p.win_sym <= 1024 && p.cic_ratio >= 1 && p.cic_ratio <= 2048;
+    if (!pm) return ok;
+    return ok && sc_cycles >= 1 && sc_cycles <= 16 && 2 * sc_cycles * p.preamble_len <= 8192 &&
+        span >= 2 * sc_cycles * p.preamble_len && p.win_sym >= 8 * sc_cycles;
+  endfunction
+
+  // Frame record flags of a burst whose symbols stop at first_missing (-1 for a whole burst).
+  // A codeword is flagged when its last payload symbol is missing, so the end of a unique word
+  // is no boundary.
+  static function void truncated_flags(int first_missing, int preamble_len, int codewords,
+                                       int payload_symbols, output bit flags[$]);
+    int last;
+    flags.delete();
+    for (int c = 0; c < codewords; c++) begin
+      last = preamble_len + HEADER_SYMBOLS + (c + 1) * (UW_SYMBOLS + payload_symbols) - 1;
+      flags.push_back(first_missing >= 0 && first_missing <= last);
+    end
+  endfunction
+
+endclass

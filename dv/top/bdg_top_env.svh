@@ -450,6 +450,10 @@ class bdg_top_env;
     gain = 4.0 * trk.signal_amp / n0_est * real'(prof.llr_scale) / 16.0;
     if (b.code.qpsk) gain /= $sqrt(2.0);
     e.model_parity_ok.delete();
+    e.model_crc_computed.delete();
+    e.model_crc_received.delete();
+    bdg_spec_rules::truncated_flags(e.erase_from, prof.preamble_len, b.code.codewords,
+                                    b.code.payload_symbols(), e.model_truncated);
     at = prof.preamble_len + HEADER_SYMBOLS;
     for (int c = 0; c < b.code.codewords; c++) begin
       at += 64;
@@ -470,6 +474,7 @@ class bdg_top_env;
       e.model_parity_ok.push_back(parity_ok);
       e.model_iterations.push_back(iterations);
       e.model_crc_ok.push_back(model_crc_ok(b.code, randomized));
+      model_crc_fields(e, b.code, randomized);
       $display("model: burst %0d codeword %0d parity %0d after %0d iterations, %0d bit errors",
                b.burst_id, c, parity_ok, iterations, errors);
     end
@@ -540,6 +545,9 @@ class bdg_top_env;
       "top_burst_1e6_symbols": test_burst_1e6_symbols();
       "top_status_slip", "top_status_win_cut": test_status_corner(name);
       "top_pm": test_pm();
+      "top_pm_window_rule": test_pm_window_rule();
+      "top_truncated_psk": test_truncated_psk();
+      "top_truncated_pm": test_truncated_pm();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1276,5 +1284,6 @@ class bdg_top_env;
   `include "bdg_top_long.svh"
   `include "bdg_top_status_corners.svh"
   `include "bdg_top_pm.svh"
+  `include "bdg_top_profile_checks.svh"
 
 endclass

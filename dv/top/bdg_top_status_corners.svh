@@ -67,9 +67,9 @@ endtask
 // burst, so the cut ends the window before the burst. The demapper never gets the last symbol
 // and sends no burst done, so the replay ends the burst only once the window's storage is
 // final, which is at the cut. The cut therefore always comes before the END and the status
-// record must carry it, with truncated set. The demapper sends the erased tail of the last
-// codeword as zero LLRs, so the LLR unit gets whole codewords and the frame records carry no
-// truncated flag. The second window holds noise and the tail of the first burst.
+// record must carry it, with truncated set. The last codeword lacks the LLRs of the erased
+// tail, so its frame record has truncated set and the first one's has it clear. The second
+// window holds noise and the tail of the first burst.
 task automatic test_status_win_cut();
   bdg_burst b[$];
   bdg_expect e;
