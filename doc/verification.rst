@@ -150,10 +150,15 @@ set exactly when the dropped-sample count is nonzero, and a frame record with
 ``overrun`` set needs its burst's status record to have it too.
 
 For each frame record the scoreboard checks the header fields, payload and
-record lengths, ``truncated`` and ``overrun`` clear, iterations within 1 to
-the cap, the parity flag against the model's decode, ``CRC ok`` against the
-two CRC fields, the computed CRC against the generator, and every byte of the
-information block against the generator's payload and CRC. Two checks hold
+record lengths, ``truncated`` against the model, ``overrun`` clear,
+iterations within 1 to the cap, the parity flag against the model's decode,
+``CRC ok`` against the two CRC fields, the computed CRC against the
+generator, and every byte of the information block against the generator's
+payload and CRC. A codeword with ``truncated`` set is held to the model's
+decode of its LLRs with the erased ones at zero instead: ``CRC ok`` must be
+the model's, and when parity passed both CRC fields must be those of the
+model's block, because erased LLRs can leave the decoder on a codeword
+other than the one sent. Two checks hold
 whether or not the frame decoded, and show a record that was written only in
 part: the received CRC field must equal the last four bytes of the block, and
 the padding after the block must be zero. The frame ring is filled with
@@ -469,6 +474,33 @@ simulators, so the bursts also differ between them.
        modulation
      - As ``top_random``
 
+   * - ``top_pm_window_rule``
+     - Four profiles: PSK with N = 16 in CARRIER and W = 32, PM at the
+       window limit (N = 4, W = 32), PM one chip below it (N = 4, W = 31)
+       and PM 8 chips below it (N = 5, W = 32). A PM burst at the limit,
+       an entry on each invalid profile (one starting inside the PM burst's
+       window, one whose start has passed), a PSK burst, then the second
+       invalid profile rewritten as N = 16, W = 32 for one more entry
+       (see Profile check and truncated bursts below)
+     - Both bursts decoded with every record, three status records with
+       ``config error`` alone and every acquisition and chain field zero,
+       the PM burst's window not cut, SCHED_CONS, the opened, missed,
+       detected, status, frame, CRC fail, parity fail and dropped counters,
+       PAGE0_INFLIGHT, IRQ WIN_CUT and MISSED clear
+   * - ``top_truncated_psk``
+     - Four QPSK bursts of three ``r12_k1024`` codewords at Es/N0 6 dB,
+       whose entries end the window in the second codeword's payload, just
+       after and just before the first codeword's last payload symbol, and
+       in the header
+     - Every frame record's ``truncated`` against the model, the status
+       record's ``truncated``, every record, the frame, status, opened,
+       CRC fail and parity fail counters
+   * - ``top_truncated_pm``
+     - One PM burst at N = 2 of three codewords of the small PM code, whose
+       window ends in the second codeword's unique word
+     - The same checks, the two erased codewords against the model's decode
+       of zero LLRs
+
 The long bursts use a symbol-rate error of at most 2 ppm. A window may
 be longer than the capture ring, because the replay releases each word once
 it has read it (Capture ring, section Release). A replay that falls more than
@@ -618,6 +650,67 @@ bursts. Both put the bin-edge carriers at 4.38 and -2.48 bins, since a
 parabola through a sinc-shaped peak does not reach the edge. A copy of the
 model that skips the interpolation at the bin limit fails the check on the
 +7.7-bin burst (8.0 bins against the block's 7.94).
+
+Profile check and truncated bursts
+----------------------------------
+
+The model checks a profile with the rules of Registers, section "Profile
+window", the PM window of at least 8 N chips among them, and
+``top_pm_window_rule`` takes the ``config error`` it expects for each entry
+from that check. W is a multiple of 32 and 8 N a multiple of 8, so no
+profile can fail the window rule alone by a single chip. One chip below the
+limit is W = 31 at N = 4, which the block must refuse for both reasons, and
+the nearest window that fails the window rule alone is 8 chips short, at
+N = 5 with W = 32. The test then rewrites that profile as N = 16 with
+W = 32, the narrow window of the acquisition chapter's measurement. At the
+limit, N = 4 with W = 32 carries a burst that must decode, and
+``top_pm_n8`` and ``top_pm_n16`` run at W = 8 N too (64 and 128 chips). The
+PSK profile of the test has N = 16 in CARRIER with W = 32, so a block that
+applied the rule in the PSK mode would refuse it.
+
+A configuration error must look the same wherever its entry sits. The
+entry that starts inside the PM burst's window must not cut it, and the one
+whose start has already passed must carry ``config error`` and not
+``missed``. Every field of these status records that comes from acquisition
+or the chain must be zero.
+
+The truncation tests end a window at the instant of a chosen burst symbol,
+through the entry's length, because window sample 0 is the input at the
+entry's start once the group delay is counted. The block's symbols stop one
+or two symbols before that instant, since the interpolator needs the samples
+after it. The model therefore erases the LLRs from 4 symbols before the
+instant on, and the test fails unless the flags that the specification's rule
+gives stay the same for every first missing symbol from 4 before to 2 after
+the instant. A codeword is flagged when its last payload symbol is missing,
+so a window that ends in a unique word flags the codeword that the unique
+word starts.
+
+.. list-table:: Window ends of the truncation tests
+   :header-rows: 1
+
+   * - Test, burst
+     - Last symbol in the window
+     - ``truncated`` of codewords 0, 1, 2
+   * - ``top_truncated_psk``, 0
+     - 2,048, the middle of codeword 1's payload
+     - 0, 1, 1
+   * - ``top_truncated_psk``, 1
+     - 1,480, 8 symbols into codeword 1's unique word
+     - 0, 1, 1
+   * - ``top_truncated_psk``, 2
+     - 1,466, 6 symbols before codeword 0's last payload symbol (1,471)
+     - 1, 1, 1
+   * - ``top_truncated_psk``, 3
+     - 368, 16 symbols before the end of the header
+     - 1, 1, 1
+   * - ``top_truncated_pm``, 0
+     - 800, the middle of codeword 1's unique word
+     - 0, 1, 1
+
+A codeword that gets no LLR at all is decoded from zeros, which the decoder
+takes to the all-zero word after one iteration. Its frame record therefore
+has parity ok with CRC failed, in the model and in the block, and only
+``truncated`` tells it apart from a codeword that was received.
 
 Sustained throughput
 --------------------
