@@ -712,6 +712,36 @@ takes to the all-zero word after one iteration. Its frame record therefore
 has parity ok with CRC failed, in the model and in the block, and only
 ``truncated`` tells it apart from a codeword that was received.
 
+.. list-table:: Measured by ``dv/run_tests.py --test NAME --sim both --jobs 2``, the runner of ``make test``, on a shared machine
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Run time, simulator
+     - Run time, Verilator
+   * - ``top_pm_window_rule``
+     - 207
+     - 20.0 to 23.8 s
+     - 7.2 to 23.3 s
+   * - ``top_truncated_psk``
+     - 324
+     - 20.2 s
+     - 10.3 s
+   * - ``top_truncated_pm``
+     - 91
+     - 8.5 s
+     - 2.4 s
+
+All three passed under both simulators. In ``top_truncated_psk`` the
+half-erased codeword 1 of burst 0 failed parity at the cap of 25 iterations
+in the model, and the block's record matched it, while codeword 0 of
+burst 2, with its last payload symbols erased, still decoded with CRC ok.
+The tests were also run on the design as it was before the control unit
+checked the window rule and before the LLR path flagged codewords. There the
+entries on N = 5 and on N = 16 with W = 32 came out as a missed entry and as
+a window without detection, and every erased codeword's record had
+``truncated`` clear, so both tests failed under both simulators.
+
 Sustained throughput
 --------------------
 
