@@ -712,7 +712,7 @@ takes to the all-zero word after one iteration. Its frame record therefore
 has parity ok with CRC failed, in the model and in the block, and only
 ``truncated`` tells it apart from a codeword that was received.
 
-.. list-table:: Measured by ``dv/run_tests.py --test NAME --sim both --jobs 2``, the runner of ``make test``, on a shared machine
+.. list-table:: Measured by ``dv/run_tests.py --test NAME --sim both --jobs 2``, the runner of ``make test``, on a shared machine (two or three runs each)
    :header-rows: 1
 
    * - Test
@@ -721,16 +721,16 @@ has parity ok with CRC failed, in the model and in the block, and only
      - Run time, Verilator
    * - ``top_pm_window_rule``
      - 207
-     - 20.0 to 23.8 s
+     - 16.2 to 23.8 s
      - 7.2 to 23.3 s
    * - ``top_truncated_psk``
      - 324
-     - 20.2 s
-     - 10.3 s
+     - 17.5 to 20.2 s
+     - 10.3 to 18.0 s
    * - ``top_truncated_pm``
      - 91
-     - 8.5 s
-     - 2.4 s
+     - 8.5 to 9.3 s
+     - 2.4 to 2.8 s
 
 All three passed under both simulators. In ``top_truncated_psk`` the
 half-erased codeword 1 of burst 0 failed parity at the cap of 25 iterations

@@ -144,7 +144,7 @@ task automatic test_pm_window_rule();
            valid[3]
            ));
 
-  // Slot 0: the PM burst at the limit, slots 1 and 2: invalid profiles, slot 3: PSK
+  // Slots 0 to 3 hold the PM burst at the limit, the two invalid profiles and the PSK burst
   s  = 40_000;
   pb = pm_new_burst(1, pm_es_for(6.0, 1000), 1000, 1);
   b.push_back(pb);
@@ -236,8 +236,8 @@ function void truncate_at(bdg_burst b, bdg_expect x, int last_symbol, int preamb
            ));
 endfunction
 
-// Entry length that ends the window at a symbol's instant: the window's first sample is the
-// input at the entry's start, as the group delay is counted
+// Entry length that ends the window at a symbol's instant. The window's first sample is the
+// input at the entry's start once the group delay is counted.
 function longint unsigned length_to(bdg_burst b, real symbol_instant);
   return longint'($ceil(b.arrival_time + symbol_instant * b.symbol_period)) - b.win_start;
 endfunction
