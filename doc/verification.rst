@@ -709,10 +709,10 @@ word starts.
 
 A codeword that gets no LLR at all is decoded from zeros, which the decoder
 takes to the all-zero word after one iteration. Its frame record therefore
-has parity ok with CRC failed, in the model and in the block, and only
-``truncated`` tells it apart from a codeword that was received.
+has parity ok with CRC failed, in the model and in the block, as Frame and
+status records, section "Frame record", states.
 
-.. list-table:: Measured by ``dv/run_tests.py --test NAME --sim both --jobs 2``, the runner of ``make test``, on a shared machine (two or three runs each)
+.. list-table:: Measured by ``dv/run_tests.py --test NAME --sim both --jobs 2``, the runner of ``make test``, on a shared machine (three or four runs each)
    :header-rows: 1
 
    * - Test
@@ -721,16 +721,16 @@ has parity ok with CRC failed, in the model and in the block, and only
      - Run time, Verilator
    * - ``top_pm_window_rule``
      - 207
-     - 16.2 to 23.8 s
+     - 14.4 to 23.8 s
      - 7.2 to 23.3 s
    * - ``top_truncated_psk``
      - 324
-     - 17.5 to 20.2 s
+     - 17.5 to 20.3 s
      - 10.3 to 18.0 s
    * - ``top_truncated_pm``
      - 91
-     - 8.5 to 9.3 s
-     - 2.4 to 2.8 s
+     - 8.5 to 11.8 s
+     - 2.4 to 3.6 s
 
 All three passed under both simulators. In ``top_truncated_psk`` the
 half-erased codeword 1 of burst 0 failed parity at the cap of 25 iterations
