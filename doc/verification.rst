@@ -662,11 +662,11 @@ profile can fail the window rule alone by a single chip. One chip below the
 limit is W = 31 at N = 4, which the block must refuse for both reasons, and
 the nearest window that fails the window rule alone is 8 chips short, at
 N = 5 with W = 32. The test then rewrites that profile as N = 16 with
-W = 32, the narrow window of the acquisition chapter's measurement. At the
-limit, N = 4 with W = 32 carries a burst that must decode, and
-``top_pm_n8`` and ``top_pm_n16`` run at W = 8 N too (64 and 128 chips). The
-PSK profile of the test has N = 16 in CARRIER with W = 32, so a block that
-applied the rule in the PSK mode would refuse it.
+W = 32, the narrow window measured in Acquisition, section "Choosing the
+window". At the limit, N = 4 with W = 32 carries a burst that must decode,
+and ``top_pm_n8`` and ``top_pm_n16`` run at W = 8 N too (64 and 128 chips).
+The PSK profile of the test has N = 16 in CARRIER with W = 32, so a block
+that applied the rule in the PSK mode would refuse it.
 
 A configuration error must look the same wherever its entry sits. The
 entry that starts inside the PM burst's window must not cut it, and the one
@@ -689,7 +689,7 @@ word starts.
    :header-rows: 1
 
    * - Test, burst
-     - Last symbol in the window
+     - Window ends at the instant of symbol
      - ``truncated`` of codewords 0, 1, 2
    * - ``top_truncated_psk``, 0
      - 2,048, the middle of codeword 1's payload
