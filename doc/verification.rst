@@ -491,10 +491,12 @@ simulators, so the bursts also differ between them.
      - Four QPSK bursts of three ``r12_k1024`` codewords at Es/N0 6 dB,
        whose entries end the window in the second codeword's payload, just
        after and just before the first codeword's last payload symbol, and
-       in the header
+       in the header, then a fifth that ends in the header and whose header
+       names the unwritten modcod index 9
      - Every frame record's ``truncated`` against the model, the status
-       record's ``truncated``, every record, the frame, status, opened,
-       CRC fail and parity fail counters
+       record's ``truncated``, every record, the fifth burst's status record
+       with ``empty entry`` and no frame, the frame, status, opened, CRC
+       fail and parity fail counters
    * - ``top_truncated_pm``
      - One PM burst at N = 2 of three codewords of the small PM code, whose
        window ends in the second codeword's unique word
@@ -703,6 +705,9 @@ word starts.
    * - ``top_truncated_psk``, 3
      - 368, 16 symbols before the end of the header
      - 1, 1, 1
+   * - ``top_truncated_psk``, 4
+     - 368, the same, with the header naming an empty entry
+     - no frame record, ``empty entry`` and ``truncated`` set
    * - ``top_truncated_pm``, 0
      - 800, the middle of codeword 1's unique word
      - 0, 1, 1
@@ -712,7 +717,7 @@ takes to the all-zero word after one iteration. Its frame record therefore
 has parity ok with CRC failed, in the model and in the block, as Frame and
 status records, section "Frame record", states.
 
-.. list-table:: Measured by ``dv/run_tests.py --test NAME --sim both --jobs 2``, the runner of ``make test``, on a shared machine (three or four runs each)
+.. list-table:: Measured by ``dv/run_tests.py --test NAME --sim both --jobs 2``, the runner of ``make test``, on a shared machine (up to four runs each)
    :header-rows: 1
 
    * - Test
@@ -724,9 +729,9 @@ status records, section "Frame record", states.
      - 14.4 to 23.8 s
      - 7.2 to 23.3 s
    * - ``top_truncated_psk``
-     - 324
-     - 17.5 to 20.3 s
-     - 10.3 to 18.0 s
+     - 346
+     - 18.1 s
+     - 13.1 to 20.8 s
    * - ``top_truncated_pm``
      - 91
      - 8.5 to 11.8 s

@@ -252,13 +252,16 @@ endfunction
 // Four QPSK bursts of three r12_k1024 codewords, each window ending at one place: in the
 // middle of the second codeword's payload, 8 symbols into the second codeword's unique word
 // (just past the first codeword's last payload symbol), 6 symbols before the first codeword's
-// last payload symbol, and 16 symbols before the end of the header
+// last payload symbol, and 16 symbols before the end of the header. A fifth burst ends in the
+// header too, but its header names modcod index 9, which is never written, so the burst is
+// skipped with empty_entry and no frame.
 task automatic test_truncated_psk();
   bdg_burst b[$];
   bdg_expect x;
   longint unsigned s;
   longint unsigned n;
-  int last_symbol[4];
+  bdg_tb_code empty;
+  int last_symbol[5];
   int header_end;
   int codeword;
   int parity_fail;
@@ -268,6 +271,8 @@ task automatic test_truncated_psk();
   reference_profile();
   codes.push_back(shipped_code(0, 1, 3));
   gen.add_code(codes[0], 5);
+  empty = shipped_code(0, 1, 3);
+  gen.add_code(empty, 9);
   iq.start(1000.0);
   iq.jitter_max = 2;
   header_end = prof.preamble_len + HEADER_SYMBOLS;
@@ -276,6 +281,7 @@ task automatic test_truncated_psk();
       header_end + codeword + UW_SYMBOLS + codes[0].payload_symbols() / 2,
       header_end + codeword + 8,
       header_end + codeword - 6,
+      header_end - 16,
       header_end - 16
   };
 
@@ -285,20 +291,29 @@ task automatic test_truncated_psk();
   frames = 0;
   foreach (last_symbol[i]) begin
     b.push_back(new_burst(600, 1));
+    if (i == 4) begin
+      b[i].code_pick = 1;
+      gen.build(b[i]);
+    end
     n = window_clocks(b[i]);
     plan(b[i], s, n, 0, x);
     truncate_at(b[i], x, last_symbol[i], prof.preamble_len);
     iq.add_burst(b[i]);
     predict(x);
     check_model(x, 0);
-    foreach (x.model_truncated[c]) begin
-      if (!x.model_truncated[c])
-        sb.check(x.model_parity_ok[c], $sformatf(
-                 "model: burst %0d whole codeword %0d not decoded", x.burst_id, c));
-      parity_fail += !x.model_parity_ok[c];
-      crc_fail += !x.model_crc_ok[c];
-    end
-    frames += b[i].code.codewords;
+    if (i == 4) begin
+      x.expect_frames = 0;
+      x.empty_entry   = 1;
+      x.check_modcod  = 1;
+    end else
+      foreach (x.model_truncated[c]) begin
+        if (!x.model_truncated[c])
+          sb.check(x.model_parity_ok[c], $sformatf(
+                   "model: burst %0d whole codeword %0d not decoded", x.burst_id, c));
+        parity_fail += !x.model_parity_ok[c];
+        crc_fail += !x.model_crc_ok[c];
+      end
+    if (x.expect_frames) frames += b[i].code.codewords;
     $display("%s", b[i].sprint());
     $display("truncated: burst %0d window ends at symbol %0d of %0d, model flags %s", x.burst_id,
              last_symbol[i], b[i].total_symbols(), flag_list(x.model_truncated));
