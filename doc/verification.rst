@@ -717,7 +717,7 @@ takes to the all-zero word after one iteration. Its frame record therefore
 has parity ok with CRC failed, in the model and in the block, as Frame and
 status records, section "Frame record", states.
 
-.. list-table:: Measured by ``dv/run_tests.py --test NAME --sim both --jobs 2``, the runner of ``make test``, on a shared machine (up to four runs each)
+.. list-table:: Measured by ``dv/run_tests.py --test NAME --sim both --jobs 2``, the runner of ``make test``, on a shared machine (two to five runs each)
    :header-rows: 1
 
    * - Test
@@ -726,16 +726,16 @@ status records, section "Frame record", states.
      - Run time, Verilator
    * - ``top_pm_window_rule``
      - 207
-     - 14.4 to 23.8 s
+     - 9.9 to 23.8 s
      - 7.2 to 23.3 s
    * - ``top_truncated_psk``
      - 346
-     - 18.1 s
+     - 13.5 to 18.1 s
      - 13.1 to 20.8 s
    * - ``top_truncated_pm``
      - 91
-     - 8.5 to 11.8 s
-     - 2.4 to 3.6 s
+     - 8.3 to 11.8 s
+     - 2.4 to 5.7 s
 
 All three passed under both simulators. In ``top_truncated_psk`` the
 half-erased codeword 1 of burst 0 failed parity at the cap of 25 iterations
