@@ -5,6 +5,7 @@ module tb_pll;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam real PI = 3.14159265358979;
   localparam real AMPLITUDE = 8000.0;
+  localparam int LOOP_DELAY = 8;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -51,6 +52,20 @@ module tb_pll;
     if (!ok) fail(what);
   endtask
 
+  // Checks whose failures are reported after the whole sweep, so that a
+  // sweep under Verilator, which stops at the first $error, prints every figure
+  string deferred[$];
+
+  task automatic check_later(bit ok, string what);
+    checks++;
+    if (!ok) deferred.push_back(what);
+  endtask
+
+  task automatic report_deferred();
+    foreach (deferred[i]) fail(deferred[i]);
+    deferred.delete();
+  endtask
+
   function automatic real gauss();
     real u1, u2;
     u1 = ($urandom() + 1.0) / 4294967297.0;
@@ -63,6 +78,25 @@ module tb_pll;
     if (r > 32767) r = 32767;
     if (r < -32768) r = -32768;
     return r;
+  endfunction
+
+  // Abramowitz and Stegun 7.1.26, within 1.5e-7
+  function automatic real erf(real x);
+    real t = 1.0 / (1.0 + 0.3275911 * (x < 0.0 ? -x : x));
+    real y = 1.0 - t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (
+        -1.453152027 + t * 1.061405429)))) * $exp(
+        -x * x
+    );
+    return (x < 0.0) ? -y : y;
+  endfunction
+
+  // Suggested lock threshold of the level table's highest row at or below an Es/N0
+  function automatic int suggested_threshold(real esn0);
+    if (esn0 >= 10.0) return 200;
+    if (esn0 >= 6.0) return 176;
+    if (esn0 >= 3.0) return 150;
+    if (esn0 >= 0.0) return 112;
+    return 64;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -414,6 +448,7 @@ module tb_pll;
   int noisy_chips = -1;  // chips from the burst's first that carry noise, -1 for all
   real chip_amplitude = AMPLITUDE;
   int scramble_from = -1;  // preamble symbols from here on carry random bits
+  bit preamble_negated = 1'b0;  // the preamble's data arm sent negated
   int pm_bits[$];
 
   function automatic int pm_shift(int n);
@@ -444,6 +479,7 @@ module tb_pll;
         bit_value = lfsr[0] ? -1 : 1;
         lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
         if (scramble_from >= 0 && k >= scramble_from) bit_value = ($urandom() & 1) ? -1 : 1;
+        if (preamble_negated) bit_value = -bit_value;
       end else if (j >= 0 && k < total && pos < UW_SYMBOLS) begin
         bit_value = cfg_value.unique_word[pos] ? -1 : 1;
       end else begin
@@ -569,7 +605,7 @@ module tb_pll;
 
   // A PM burst near threshold: every symbol from the header on is taken as a
   // hard decision, and the errors must stay near those of the noise alone
-  task automatic pm_run_and_count(string label, int exp_slips);
+  task automatic pm_run_and_count(string label, int exp_slips, int skip_from = 0, int skip_to = 0);
     real esn0_symbol = 2.0 * sc_n * $sin(mod_index) ** 2 * (10.0 ** (esn0_db / 10.0));
     real expected = 0.0;
     int  counted = 0;
@@ -585,6 +621,7 @@ module tb_pll;
     check(out_i.size() == total, $sformatf(
           "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
     for (int k = preamble_len; k < out_i.size() && k < total; k++) begin
+      if (k >= skip_from && k < skip_to) continue;
       if (out_i[k] * pm_bits[k] <= 0.0) wrong++;
       counted++;
       checks++;
@@ -617,6 +654,12 @@ module tb_pll;
   // Grouping of the header, from the magnitudes of its symbols: the offset whose data-arm
   // magnitudes fit best, and the RMS misfit of that fit and of the next best
   function automatic int header_grouping(output real misfit, output real runner_up);
+    return segment_grouping(preamble_len + 4, preamble_len + HEADER_SYMBOLS - 1, misfit, runner_up);
+  endfunction
+
+  // The same fit over output symbols first to last - 1
+  function automatic int segment_grouping(int first, int last, output real misfit,
+                                          output real runner_up);
     int best = 0;
     int reach = (sc_n == 1) ? 1 : 2;
     real fits[5];
@@ -628,13 +671,13 @@ module tb_pll;
       real residual = 0.0;
       real gain;
       int  count = 0;
-      for (int k = preamble_len + 4; k < preamble_len + HEADER_SYMBOLS - 1; k++) begin
+      for (int k = first; k < last; k++) begin
         real model = real'(pm_data_arm(k, t) < 0 ? -pm_data_arm(k, t) : pm_data_arm(k, t));
         product += model * $sqrt(out_i[k] ** 2 + out_q[k] ** 2);
         power += model * model;
       end
       gain = product / power;
-      for (int k = preamble_len + 4; k < preamble_len + HEADER_SYMBOLS - 1; k++) begin
+      for (int k = first; k < last; k++) begin
         real model = real'(pm_data_arm(k, t) < 0 ? -pm_data_arm(k, t) : pm_data_arm(k, t));
         residual += ($sqrt(out_i[k] ** 2 + out_q[k] ** 2) - gain * model) ** 2;
         count++;
@@ -722,6 +765,129 @@ module tb_pll;
           "%s: mean amplitude %.0f, model %.0f", label, sum_amp, amp_model));
     $display("%s: %0d symbols out of %0d chips, amplitude %.0f (model %.0f)", label, out_i.size(),
              keep_chips, sum_amp, amp_model);
+    burst_id++;
+  endtask
+
+  // A PM burst measured segment by segment from the header on. A segment runs
+  // from one regrouping to the next (the header with unique word 0's symbols 0
+  // to 62, then each payload with the next unique word's), and its grouping
+  // against the sent chips comes from its magnitudes. An odd grouping negates
+  // the data arm, so once that sign is taken out the output turns with the
+  // NCO's own error, and a 16-symbol mean beyond 90 degrees means the NCO is
+  // half a turn off. Symbol P is left out, because the stimuli below move the
+  // chips there.
+  int turned_symbols;
+  int last_turned;
+  int segment_first[$];
+  int segment_last[$];
+  int segment_offset[$];
+  int segment_inverted[$];
+  int segment_turned[$];
+
+  task automatic pm_measure_turn(string label);
+    int period = UW_SYMBOLS + pay_symbols;
+    int header_end = preamble_len + HEADER_SYMBOLS;
+    out_i.delete();
+    out_q.delete();
+    segment_first.delete();
+    segment_last.delete();
+    segment_offset.delete();
+    segment_inverted.delete();
+    segment_turned.delete();
+    turned_symbols = 0;
+    last_turned = -1;
+    generate_pm_burst();
+    starts = 0;
+    ends   = 0;
+    drive_burst();
+    while (ends == 0) drive_tick();
+    check(out_i.size() == total, $sformatf(
+          "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
+    if (out_i.size() != total) return;
+
+    // Segment bounds
+    segment_first.push_back(preamble_len + 1);
+    segment_last.push_back(header_end + UW_SYMBOLS - 1);
+    for (int c = 0; c < codewords; c++) begin
+      int first = header_end + c * period + UW_SYMBOLS;
+      int last = (c + 1 < codewords) ? first + period - 1 : total;
+      segment_first.push_back(first);
+      segment_last.push_back(last);
+    end
+
+    foreach (segment_first[s]) begin
+      real misfit;
+      real runner_up;
+      int  offset = segment_grouping(segment_first[s] + 4, segment_last[s] - 1, misfit, runner_up);
+      real sign = (offset % 2 != 0) ? -1.0 : 1.0;
+      int  inverted = 0;
+      int  turned = 0;
+      for (int k = segment_first[s]; k < segment_last[s]; k++) begin
+        real mean_i = 0.0;
+        real mean_q = 0.0;
+        real angle;
+        for (int j = k - 8; j < k + 8; j++) begin
+          if (j < segment_first[s] || j >= segment_last[s]) continue;
+          mean_i += sign * out_i[j] * pm_bits[j];
+          mean_q += sign * out_q[j] * pm_bits[j];
+        end
+        angle = $atan2(mean_q, mean_i) * 180.0 / PI;
+        if (angle > 90.0 || angle < -90.0) begin
+          turned++;
+          last_turned = k - preamble_len;
+        end
+        if (out_i[k] * pm_bits[k] < 0.0) inverted++;
+      end
+      segment_offset.push_back(offset);
+      segment_inverted.push_back(inverted);
+      segment_turned.push_back(turned);
+      turned_symbols += turned;
+      $display(
+          "%s: segment %0d (symbols %0d to %0d) grouping %0d chips, %0d inverted, %0d with the NCO half a turn off",
+          label, s, segment_first[s], segment_last[s] - 1, offset, inverted, turned);
+    end
+    $display("%s: NCO half a turn off on %0d symbols, the last at P + %0d, slips %0d, locked %0d",
+             label, turned_symbols, last_turned, end_seen_desc.res.slips, end_seen_desc.res.locked);
+    burst_id++;
+  endtask
+
+  // Mean preamble detector output per radian, read off the loop's frequency
+  // accumulator: with g1 and g3 at 0, a small g2 and the tracking gains at 0,
+  // F gains g2(e) for every preamble symbol and nothing else, so res.pll_freq
+  // less acq.freq gives the sum of e over the preamble. The drift this causes
+  // stays under 1e-7 cycles per chip, a few milliradians over the burst.
+  real slope_sum;
+  real slope_sum_sq;
+  int  slope_bursts;
+
+  task automatic pm_measure_slope(string label, real phase_error);
+    real carrier = chip_amplitude * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    real gain = real'(start_desc.prof.pll.pre_k2.mant) / (2.0 ** start_desc.prof.pll.pre_k2.shift);
+    real sum_e;
+    real slope;
+    int  keep_chips = (preamble_len + LOOP_DELAY) * 2 * sc_n;
+    out_i.delete();
+    out_q.delete();
+    seed_error = phase_error / (2.0 * PI);
+    start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + seed_error) * 65536.0 + 0.5));
+    generate_pm_burst();
+    while (in_i.size() > keep_chips) begin
+      void'(in_i.pop_back());
+      void'(in_q.pop_back());
+    end
+    starts = 0;
+    ends   = 0;
+    drive_burst();
+    while (ends == 0) drive_tick();
+    check(out_i.size() == preamble_len + LOOP_DELAY, $sformatf(
+          "%s: %0d symbols out", label, out_i.size()));
+
+    // An NCO ahead by phi turns the carrier arm by -phi, so e = -abs(a) sin(phi)
+    sum_e = (real'(end_seen_desc.res.pll_freq) - real'($signed(start_desc.acq.freq))) / gain;
+    slope = -sum_e / (preamble_len * carrier * $sin(phase_error));
+    slope_sum += slope;
+    slope_sum_sq += slope * slope;
+    slope_bursts++;
     burst_id++;
   endtask
 
@@ -859,6 +1025,10 @@ module tb_pll;
   int pm_whole_leads[3] = '{1, -2, -1};
   int pm_turn_leads[3] = '{0, 1, -1};
   int pm_slip_dirs[4] = '{-1, 1, 1, -1};
+  int pm_pick_sizes[6] = '{1, 1, 2, 2, 8, 8};
+  int pm_pick_dirs[6] = '{1, -1, 1, -1, 1, -1};
+  real pm_pick_seeds[6] = '{0.52, 0.02, 0.02, 0.52, 0.52, 0.02};
+  real pm_lock_levels[3] = '{19.0, 10.0, 6.0};
 
   initial begin
     bdg_gain_t k1, k2, k3;
@@ -1114,6 +1284,145 @@ module tb_pll;
         check_rate("pm search wrong grouping", wrong, trial_count, wrong_rate);
         check_rate("pm search one chip early", picks[1], trial_count, rate_early);
         check_rate("pm search one chip late", picks[3], trial_count, rate_late);
+      end
+      "pm_wrong_pick": begin
+        // The state that a wrong odd pick of the whole-preamble search leaves
+        // behind: from the header on the chips are one chip off the unit's
+        // grouping and the NCO is half a turn off. The preamble goes out with
+        // its data arm negated, so the searches keep acquisition's grouping
+        // and their sign takes the wrong half turn, and a chip is dropped or
+        // repeated at symbol P. A seed half a turn off (as acquisition reports
+        // an odd offset) left unturned reaches the same state as a right seed
+        // that is turned.
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00013;
+        lead = 0;
+        preamble_len = 256;
+        preamble_negated = 1'b1;
+        slip_symbol = preamble_len;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        foreach (pm_pick_sizes[i]) begin
+          string label;
+          sc_n = pm_pick_sizes[i];
+          slip_dir = pm_pick_dirs[i];
+          seed_error = pm_pick_seeds[i];
+          label = $sformatf(
+              "pm wrong pick N=%0d %s, seed %s",
+              sc_n,
+              slip_dir < 0 ? "drop" : "repeat",
+              seed_error > 0.25 ? "half a turn off" : "right"
+          );
+          pm_profile(0.02, 0.005);
+          pm_measure_turn(label);
+          foreach (segment_inverted[s]) begin
+            check_later(segment_inverted[s] == 0, $sformatf(
+                        "%s: %0d symbols inverted in segment %0d", label, segment_inverted[s], s));
+          end
+          check_later(
+              turned_symbols == 0, $sformatf(
+              "%s: NCO half a turn off on %0d symbols from the header on", label, turned_symbols));
+          check_later(end_seen_desc.res.locked == 1'b1, {label, ": locked"});
+        end
+        report_deferred();
+      end
+      "pm_lock_slip": begin
+        // One chip dropped or repeated in codeword 0's payload at N = 1 and
+        // 2, so the last lock test is that of the unique word that regroups.
+        // The loop tracks, so the burst must read locked at the threshold that
+        // the level table suggests for the carrier arm's Es/N0 per symbol.
+        int payload0;
+        qpsk = 1'b0;
+        mod_index = 0.9;
+        freq = 0.00017;
+        lead = 0;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        payload0 = preamble_len + HEADER_SYMBOLS + UW_SYMBOLS;
+        foreach (pm_slip_sizes[i]) begin
+          foreach (pm_lock_levels[j]) begin
+            string label;
+            real carrier_db;
+            int threshold;
+            carrier_db = pm_lock_levels[j];
+            threshold = suggested_threshold(carrier_db);
+            sc_n = pm_slip_sizes[i];
+            slip_dir = pm_slip_dirs[i];
+            slip_symbol = payload0 + pay_symbols / 2;
+            esn0_db = carrier_db - 10.0 * $log10(2.0 * sc_n * $cos(mod_index) ** 2);
+            start_desc.prof.pll.lock_threshold = 8'(threshold);
+            label = $sformatf(
+                "pm lock N=%0d %s, carrier arm %.0f dB, threshold %0d",
+                sc_n,
+                slip_dir < 0 ? "drop" : "repeat",
+                carrier_db,
+                threshold
+            );
+            pm_profile(0.02, 0.005);
+            pm_run_and_count(label, 1, slip_symbol, payload0 + pay_symbols + UW_SYMBOLS);
+            check_later(end_seen_desc.res.locked == 1'b1, {label, ": locked"});
+          end
+        end
+        report_deferred();
+      end
+      "pm_detector_slope": begin
+        // Preamble detector slope at the implementation-loss point (Es/N0
+        // 3 dB per symbol, m = 1.2 rad, N = 8, P = 512), where the carrier arm
+        // is at -5.8 dB per symbol. Bursts alternate between NCO errors of
+        // +phi and -phi, which takes the arm's rounding bias out.
+        int  trial_count;
+        real phase_error = 0.25;
+        real sigma;
+        real carrier;
+        real snr;
+        real mean;
+        real spread;
+        real expected;
+        if (!$value$plusargs("TRIALS=%d", trial_count)) trial_count = 160;
+        if (!$value$plusargs("SLOPE=%f", expected)) $fatal(1, "pm_detector_slope needs +SLOPE");
+        qpsk = 1'b0;
+        abort_burst = 1'b1;
+        sc_n = 8;
+        mod_index = 1.2;
+        preamble_len = 512;
+        lead = 0;
+        slip_symbol = -1;
+        chip_amplitude = 2000.0;
+        freq = 3000.0 / (2.0 ** 32);
+        seed_freq_error = 0.0;
+        esn0_db = 3.0 - 10.0 * $log10(2.0 * sc_n);
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.02, 0.005);
+        start_desc.prof.pll.pre_k1 = '0;
+        start_desc.prof.pll.pre_k2 = gain_of(0.004);
+        start_desc.prof.pll.pre_k3 = '0;
+        start_desc.prof.pll.trk_k1 = '0;
+        start_desc.prof.pll.trk_k2 = '0;
+        start_desc.prof.pll.trk_k3 = '0;
+        watchdog_limit = cycle + trial_count * (6 * sc_n * preamble_len + 2000) + 100_000;
+        slope_sum = 0.0;
+        slope_sum_sq = 0.0;
+        slope_bursts = 0;
+        for (int trial = 0; trial < trial_count; trial++) begin
+          pm_measure_slope($sformatf("pm slope trial %0d", trial),
+                           (trial % 2 != 0) ? -phase_error : phase_error);
+        end
+        mean = slope_sum / slope_bursts;
+        spread = $sqrt((slope_sum_sq / slope_bursts - mean * mean) / (slope_bursts - 1));
+
+        // The sign detector's law, erf(abs(a) cos(phi) / (sigma sqrt 2)) of abs(a)
+        sigma = chip_amplitude / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0))) * $sqrt(2.0 * sc_n) /
+            (2.0 ** pm_shift(sc_n));
+        carrier = chip_amplitude * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+        snr = carrier * carrier / (2.0 * sigma * sigma);
+        $display(
+            "pm detector slope: %.3f +- %.3f of abs(a) over %0d bursts at +-%.2f rad, carrier arm %.2f dB per symbol, sgn(a_i) a_q law %.3f (%.3f at zero error)",
+            mean, spread, slope_bursts, phase_error, 10.0 * $log10(snr), erf(
+            $sqrt(snr) * $cos(phase_error)), erf($sqrt(snr)));
+        check(spread < 0.04, $sformatf("pm detector slope: spread %.3f too wide to decide", spread
+              ));
+        check(mean > expected - 4.0 * spread && mean < expected + 4.0 * spread, $sformatf(
+              "pm detector slope %.3f +- %.3f, specified %.3f", mean, spread, expected));
       end
       "pm_slip": begin
         // One chip dropped or repeated in codeword 0's payload: the next
