@@ -6,6 +6,7 @@ module tb_pll;
   localparam real PI = 3.14159265358979;
   localparam real AMPLITUDE = 8000.0;
   localparam int LOOP_DELAY = 8;
+  localparam int CHECK_SYMBOLS = 64;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -771,36 +772,50 @@ module tb_pll;
   // A PM burst measured segment by segment from the header on. A segment runs
   // from one regrouping to the next (the header with unique word 0's symbols 0
   // to 62, then each payload with the next unique word's), and its grouping
-  // against the sent chips comes from its magnitudes. An odd grouping negates
-  // the data arm, so once that sign is taken out the output turns with the
-  // NCO's own error, and a 16-symbol mean beyond 90 degrees means the NCO is
-  // half a turn off. Symbol P is left out, because the stimuli below move the
-  // chips there.
+  // against the sent chips comes from its magnitudes. A symbol counts as
+  // inverted when its bit's side of out.i is below -1/4 of the model
+  // amplitude, so the weak symbols of an odd grouping at N = 1 do not count.
+  // The NCO is read at the middle chip of every symbol against the
+  // generator's carrier, and it counts as half a turn off beyond a quarter
+  // turn. Symbol P is left out, because the stimuli below move the chips there.
   int turned_symbols;
   int last_turned;
   int segment_first[$];
   int segment_last[$];
   int segment_offset[$];
   int segment_inverted[$];
-  int segment_turned[$];
+  real nco_error[$];
+  bit record_nco = 1'b0;
+
+  always @(posedge clk) begin
+    if (record_nco && rst_n && in_link.valid && in_link.ready) begin
+      real err;
+      err = real'(dut.theta[47:16]) / (2.0 ** 32) - (phase0 + freq * nco_error.size());
+      nco_error.push_back(err - $floor(err + 0.5));
+    end
+  end
 
   task automatic pm_measure_turn(string label);
-    int period = UW_SYMBOLS + pay_symbols;
-    int header_end = preamble_len + HEADER_SYMBOLS;
+    real amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    int  period = UW_SYMBOLS + pay_symbols;
+    int  header_end = preamble_len + HEADER_SYMBOLS;
+    int  turned_after_preamble = 0;
     out_i.delete();
     out_q.delete();
     segment_first.delete();
     segment_last.delete();
     segment_offset.delete();
     segment_inverted.delete();
-    segment_turned.delete();
+    nco_error.delete();
     turned_symbols = 0;
     last_turned = -1;
     generate_pm_burst();
     starts = 0;
-    ends   = 0;
+    ends = 0;
+    record_nco = 1'b1;
     drive_burst();
     while (ends == 0) drive_tick();
+    record_nco = 1'b0;
     check(out_i.size() == total, $sformatf(
           "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
     if (out_i.size() != total) return;
@@ -819,57 +834,49 @@ module tb_pll;
       real misfit;
       real runner_up;
       int  offset = segment_grouping(segment_first[s] + 4, segment_last[s] - 1, misfit, runner_up);
-      real sign = (offset % 2 != 0) ? -1.0 : 1.0;
       int  inverted = 0;
-      int  turned = 0;
       for (int k = segment_first[s]; k < segment_last[s]; k++) begin
-        real mean_i = 0.0;
-        real mean_q = 0.0;
-        real angle;
-        for (int j = k - 8; j < k + 8; j++) begin
-          if (j < segment_first[s] || j >= segment_last[s]) continue;
-          mean_i += sign * out_i[j] * pm_bits[j];
-          mean_q += sign * out_q[j] * pm_bits[j];
-        end
-        angle = $atan2(mean_q, mean_i) * 180.0 / PI;
-        if (angle > 90.0 || angle < -90.0) begin
-          turned++;
-          last_turned = k - preamble_len;
-        end
-        if (out_i[k] * pm_bits[k] < 0.0) inverted++;
+        if (out_i[k] * pm_bits[k] < -0.25 * amp_model) inverted++;
       end
       segment_offset.push_back(offset);
       segment_inverted.push_back(inverted);
-      segment_turned.push_back(turned);
-      turned_symbols += turned;
-      $display(
-          "%s: segment %0d (symbols %0d to %0d) grouping %0d chips, %0d inverted, %0d with the NCO half a turn off",
-          label, s, segment_first[s], segment_last[s] - 1, offset, inverted, turned);
+      $display("%s: segment %0d (symbols %0d to %0d) grouping %0d chips, %0d inverted", label, s,
+               segment_first[s], segment_last[s] - 1, offset, inverted);
     end
-    $display("%s: NCO half a turn off on %0d symbols, the last at P + %0d, slips %0d, locked %0d",
-             label, turned_symbols, last_turned, end_seen_desc.res.slips, end_seen_desc.res.locked);
+
+    // NCO half a turn off from the carrier check's turn on
+    for (int k = CHECK_SYMBOLS + LOOP_DELAY + 1; k < total; k++) begin
+      int middle = 2 * sc_n * k + sc_n;
+      if (middle >= nco_error.size()) break;
+      if (nco_error[middle] > 0.25 || nco_error[middle] < -0.25) begin
+        turned_symbols++;
+        if (k >= preamble_len) turned_after_preamble++;
+        last_turned = k;
+      end
+    end
+    $display(
+        "%s: NCO half a turn off on %0d symbols from symbol %0d, %0d of them from the header on, the last %0d, slips %0d, locked %0d",
+        label, turned_symbols, CHECK_SYMBOLS + LOOP_DELAY + 1, turned_after_preamble, last_turned,
+        end_seen_desc.res.slips, end_seen_desc.res.locked);
     burst_id++;
   endtask
 
-  // Mean preamble detector output per radian, read off the loop's frequency
-  // accumulator: with g1 and g3 at 0, a small g2 and the tracking gains at 0,
-  // F gains g2(e) for every preamble symbol and nothing else, so res.pll_freq
-  // less acq.freq gives the sum of e over the preamble. The drift this causes
-  // stays under 1e-7 cycles per chip, a few milliradians over the burst.
-  real slope_sum;
-  real slope_sum_sq;
-  int  slope_bursts;
-
-  task automatic pm_measure_slope(string label, real phase_error);
+  // Mean preamble detector output per radian over preamble symbols 0 to
+  // window - 1, read off the loop's frequency accumulator. With g1, g3 and the
+  // tracking gains at 0 and a small g2, F gains g2(e) for each of those
+  // symbols and for nothing else, because END comes 8 symbols after the
+  // window, so res.pll_freq less acq.freq is the sum of e. The drift that F
+  // causes stays under 1e-7 cycles per chip, a few milliradians over the burst.
+  task automatic pm_measure_slope(real phase_error, int window, output real slope);
     real carrier = chip_amplitude * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
     real gain = real'(start_desc.prof.pll.pre_k2.mant) / (2.0 ** start_desc.prof.pll.pre_k2.shift);
     real sum_e;
-    real slope;
-    int  keep_chips = (preamble_len + LOOP_DELAY) * 2 * sc_n;
+    real realized;
+    int  keep_chips = (window + LOOP_DELAY) * 2 * sc_n;
     out_i.delete();
     out_q.delete();
-    seed_error = phase_error / (2.0 * PI);
-    start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + seed_error) * 65536.0 + 0.5));
+    start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + phase_error / (2.0 * PI)) * 65536.0 + 0.5));
+    realized = 2.0 * PI * (real'(start_desc.acq.phase) / 65536.0 - 0.25 - phase0);
     generate_pm_burst();
     while (in_i.size() > keep_chips) begin
       void'(in_i.pop_back());
@@ -879,15 +886,12 @@ module tb_pll;
     ends   = 0;
     drive_burst();
     while (ends == 0) drive_tick();
-    check(out_i.size() == preamble_len + LOOP_DELAY, $sformatf(
-          "%s: %0d symbols out", label, out_i.size()));
+    check(out_i.size() == window + LOOP_DELAY, $sformatf(
+          "pm slope: %0d symbols out, expected %0d", out_i.size(), window + LOOP_DELAY));
 
     // An NCO ahead by phi turns the carrier arm by -phi, so e = -abs(a) sin(phi)
     sum_e = (real'(end_seen_desc.res.pll_freq) - real'($signed(start_desc.acq.freq))) / gain;
-    slope = -sum_e / (preamble_len * carrier * $sin(phase_error));
-    slope_sum += slope;
-    slope_sum_sq += slope * slope;
-    slope_bursts++;
+    slope = -sum_e / (window * carrier * $sin(realized));
     burst_id++;
   endtask
 
@@ -1368,18 +1372,23 @@ module tb_pll;
       "pm_detector_slope": begin
         // Preamble detector slope at the implementation-loss point (Es/N0
         // 3 dB per symbol, m = 1.2 rad, N = 8, P = 512), where the carrier arm
-        // is at -5.8 dB per symbol. Bursts alternate between NCO errors of
-        // +phi and -phi, which takes the arm's rounding bias out.
-        int  trial_count;
-        real phase_error = 0.25;
+        // is at -5.8 dB per symbol. Bursts cut after symbol 71 give the slope
+        // over symbols 0 to 63, whole preambles the slope over 0 to P - 1, and
+        // the two give the slope from symbol 64 on. Bursts alternate between
+        // NCO errors of +phi and -phi, which takes the arm's rounding bias out.
+        int trial_count;
+        real phase_error;
+        real slope;
+        real early[2];
+        real whole[2];
+        real late;
+        real late_spread;
         real sigma;
         real carrier;
         real snr;
-        real mean;
-        real spread;
-        real expected;
+        real sign_law;
         if (!$value$plusargs("TRIALS=%d", trial_count)) trial_count = 160;
-        if (!$value$plusargs("SLOPE=%f", expected)) $fatal(1, "pm_detector_slope needs +SLOPE");
+        phase_error = 0.25;
         qpsk = 1'b0;
         abort_burst = 1'b1;
         sc_n = 8;
@@ -1399,30 +1408,53 @@ module tb_pll;
         start_desc.prof.pll.trk_k1 = '0;
         start_desc.prof.pll.trk_k2 = '0;
         start_desc.prof.pll.trk_k3 = '0;
-        watchdog_limit = cycle + trial_count * (6 * sc_n * preamble_len + 2000) + 100_000;
-        slope_sum = 0.0;
-        slope_sum_sq = 0.0;
-        slope_bursts = 0;
-        for (int trial = 0; trial < trial_count; trial++) begin
-          pm_measure_slope($sformatf("pm slope trial %0d", trial),
-                           (trial % 2 != 0) ? -phase_error : phase_error);
-        end
-        mean = slope_sum / slope_bursts;
-        spread = $sqrt((slope_sum_sq / slope_bursts - mean * mean) / (slope_bursts - 1));
+        watchdog_limit = cycle + trial_count * (6 * sc_n * (preamble_len + CHECK_SYMBOLS) + 4000) +
+            100_000;
 
-        // The sign detector's law, erf(abs(a) cos(phi) / (sigma sqrt 2)) of abs(a)
+        // Mean and standard error of each window's slope
+        foreach (early[i]) early[i] = 0.0;
+        foreach (whole[i]) whole[i] = 0.0;
+        for (int trial = 0; trial < trial_count; trial++) begin
+          pm_measure_slope((trial % 2 != 0) ? -phase_error : phase_error, CHECK_SYMBOLS, slope);
+          early[0] += slope / trial_count;
+          early[1] += slope * slope / trial_count;
+          pm_measure_slope((trial % 2 != 0) ? -phase_error : phase_error, preamble_len, slope);
+          whole[0] += slope / trial_count;
+          whole[1] += slope * slope / trial_count;
+        end
+        early[1] = $sqrt((early[1] - early[0] * early[0]) / (trial_count - 1));
+        whole[1] = $sqrt((whole[1] - whole[0] * whole[0]) / (trial_count - 1));
+        late = (preamble_len * whole[0] - CHECK_SYMBOLS * early[0]) / (preamble_len - CHECK_SYMBOLS);
+        late_spread = $sqrt((preamble_len * whole[1]) ** 2 + (CHECK_SYMBOLS * early[1]) ** 2) /
+            (preamble_len - CHECK_SYMBOLS);
+
+        // sgn(a_i) a_q has the mean abs(a) sin(phi) (1 - 2 Q(abs(a) cos(phi) / sigma)), and a_q
+        // abs(a) sin(phi)
         sigma = chip_amplitude / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0))) * $sqrt(2.0 * sc_n) /
             (2.0 ** pm_shift(sc_n));
         carrier = chip_amplitude * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
         snr = carrier * carrier / (2.0 * sigma * sigma);
+        sign_law = erf(carrier * $cos(phase_error) / (sigma * $sqrt(2.0)));
         $display(
-            "pm detector slope: %.3f +- %.3f of abs(a) over %0d bursts at +-%.2f rad, carrier arm %.2f dB per symbol, sgn(a_i) a_q law %.3f (%.3f at zero error)",
-            mean, spread, slope_bursts, phase_error, 10.0 * $log10(snr), erf(
-            $sqrt(snr) * $cos(phase_error)), erf($sqrt(snr)));
-        check(spread < 0.04, $sformatf("pm detector slope: spread %.3f too wide to decide", spread
+            "pm detector slope: carrier arm %.2f dB per symbol, NCO error +-%.2f rad, %0d bursts per window",
+            10.0 * $log10(snr), phase_error, trial_count);
+        $display(
+            "pm detector slope: symbols 0 to 63 %.3f +- %.3f of abs(a), sgn(a_i) a_q law %.3f (%.3f at zero error)",
+            early[0], early[1], sign_law, erf(carrier / (sigma * $sqrt(2.0))));
+        $display(
+            "pm detector slope: symbols 0 to %0d %.3f +- %.3f, symbols 64 to %0d %.3f +- %.3f, a_q 1",
+            preamble_len - 1, whole[0], whole[1], preamble_len - 1, late, late_spread);
+        check(early[1] < 0.08 && late_spread < 0.04,
+              "pm detector slope: spread too wide to decide");
+        check(early[0] > sign_law - 4.0 * early[1] && early[0] < sign_law + 4.0 * early[1],
+              $sformatf(
+              "pm detector slope over symbols 0 to 63 %.3f +- %.3f, specified %.3f",
+              early[0],
+              early[1],
+              sign_law
               ));
-        check(mean > expected - 4.0 * spread && mean < expected + 4.0 * spread, $sformatf(
-              "pm detector slope %.3f +- %.3f, specified %.3f", mean, spread, expected));
+        check(late > 1.0 - 4.0 * late_spread && late < 1.0 + 4.0 * late_spread, $sformatf(
+              "pm detector slope from symbol 64 on %.3f +- %.3f, specified 1", late, late_spread));
       end
       "pm_slip": begin
         // One chip dropped or repeated in codeword 0's payload: the next
