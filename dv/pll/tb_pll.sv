@@ -452,6 +452,19 @@ module tb_pll;
   bit preamble_negated = 1'b0;  // the preamble's data arm sent negated
   int pm_bits[$];
 
+  // NCO phase against the generator's carrier at every chip taken, in cycles
+  real nco_error[$];
+  bit record_nco = 1'b0;
+
+  always @(posedge clk) begin
+    if (record_nco && rst_n && in_link.valid && in_link.ready) begin
+      real err;
+      err = real'(dut.theta[47:16]) / (2.0 ** 32) - (phase0 + freq * nco_error.size() +
+          0.5 * doppler_rate * nco_error.size() ** 2);
+      nco_error.push_back(err - $floor(err + 0.5));
+    end
+  end
+
   function automatic int pm_shift(int n);
     int s = 0;
     while ((1 << s) < 2 * n) s++;
@@ -557,16 +570,31 @@ module tb_pll;
     real freq_error;
     int  counted = 0;
     int  wrong = 0;
+    int  nco_off = 0;
     out_i.delete();
     out_q.delete();
     if (!same_burst) generate_pm_burst();
     starts = 0;
     ends   = 0;
+    nco_error.delete();
+    record_nco = 1'b1;
     drive_burst();
     while (ends == 0) drive_tick();
+    record_nco = 1'b0;
     check(starts == 1, {label, ": one START"});
     check(out_i.size() == total, $sformatf(
           "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
+
+    // The carrier check's turn is the NCO's only one, so from then on it
+    // stays on the carrier
+    for (int k = CHECK_SYMBOLS + LOOP_DELAY + 1; k < total; k++) begin
+      int middle = 2 * sc_n * k + sc_n;
+      if (middle >= nco_error.size()) break;
+      checks++;
+      if (nco_error[middle] > 0.25 || nco_error[middle] < -0.25) nco_off++;
+    end
+    if (nco_off != 0) fail($sformatf("%s: NCO half a turn off on %0d symbols", label, nco_off));
+
     for (int k = check_from; k < out_i.size() && k < total; k++) begin
       if (k >= skip_from && k < skip_to) continue;
       err = $atan2(out_q[k] * pm_bits[k], out_i[k] * pm_bits[k]) * 180.0 / PI;
@@ -784,17 +812,6 @@ module tb_pll;
   int segment_last[$];
   int segment_offset[$];
   int segment_inverted[$];
-  real nco_error[$];
-  bit record_nco = 1'b0;
-
-  always @(posedge clk) begin
-    if (record_nco && rst_n && in_link.valid && in_link.ready) begin
-      real err;
-      err = real'(dut.theta[47:16]) / (2.0 ** 32) - (phase0 + freq * nco_error.size());
-      nco_error.push_back(err - $floor(err + 0.5));
-    end
-  end
-
   task automatic pm_measure_turn(string label);
     real amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
     int  period = UW_SYMBOLS + pay_symbols;
@@ -937,19 +954,18 @@ module tb_pll;
     burst_id++;
   endtask
 
-  // Second half of the preamble, symbols P2 to P-2: each on its own chips, so
-  // at full amplitude up to the noise, with one sign against the bits (the
-  // half turn comes only at P-1)
+  // Second half of the preamble, symbols P2 to P-2: each on its own chips and
+  // with the data sign of the first search, so on its bit at full amplitude up
+  // to the noise
   task automatic check_preamble_second_half(string label);
     real amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
     real sigma = chip_amplitude / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0)));
     real noise = sigma * $sqrt(2.0 * sc_n) / (2.0 ** pm_shift(sc_n));
     real margin = (5.0 * noise > 0.1 * amp_model) ? 5.0 * noise : 0.1 * amp_model;
-    real sign = (out_i[preamble_len/2] * pm_bits[preamble_len/2] < 0.0) ? -1.0 : 1.0;
     real level;
     int  off = 0;
     for (int k = preamble_len / 2; k < preamble_len - 1; k++) begin
-      level = sign * out_i[k] * pm_bits[k];
+      level = out_i[k] * pm_bits[k];
       checks++;
       if (level < amp_model - margin || level > amp_model + margin) off++;
     end
@@ -1114,8 +1130,9 @@ module tb_pll;
         end
       end
       "pm_group": begin
-        // Acquisition one or two chips off: the preamble search regroups, and
-        // an odd offset turns the carrier by half a turn
+        // Acquisition one or two chips off: the preamble searches regroup, and
+        // an odd offset puts acquisition's phase half a turn off, which the
+        // carrier check turns back
         qpsk = 1'b0;
         mod_index = 1.0;
         freq = -0.00013;
@@ -1130,10 +1147,10 @@ module tb_pll;
         end
       end
       "pm_half_turn": begin
-        // Acquisition's phase 0.35 cycles out, so the preamble loop pulls in
-        // to the far stable point. With an even lead the NCO ends the
-        // preamble half a turn off, and with an odd lead the two half turns
-        // cancel. The header must come out right either way.
+        // Acquisition's phase 0.35 cycles out, so over the first 64 symbols
+        // the loop pulls in to the far stable point and the carrier check
+        // turns it back. With an odd lead the seed is another half turn off,
+        // and the two cancel. The header must come out right either way.
         qpsk = 1'b0;
         mod_index = 0.93;
         freq = 0.00019;
@@ -1171,7 +1188,7 @@ module tb_pll;
       "pm_whole_preamble": begin
         // Random bits in place of the preamble's second half, so only the
         // first half's correlations, carried into the final search, can keep
-        // the grouping and give the half turn
+        // the grouping and give the data sign
         qpsk = 1'b0;
         mod_index = 1.0;
         freq = 0.00013;
@@ -1467,12 +1484,10 @@ module tb_pll;
         preamble_len = 256;
         start_desc.prof.acq.preamble_len = 14'(preamble_len);
         payload0 = preamble_len + HEADER_SYMBOLS + UW_SYMBOLS;
-        // At N = 1 the slipped unique word's own lock window holds the data
-        // arm on the carrier arm, which lowers its level ratio to about
-        // cos(m) / (cos(m) + sin(m) / 2) = 0.61 at m = 0.9
-        start_desc.prof.pll.lock_threshold = 8'd120;
         foreach (pm_slip_sizes[i]) begin
           sc_n = pm_slip_sizes[i];
+          start_desc.prof.pll.lock_threshold =
+              8'(suggested_threshold(esn0_db + 10.0 * $log10(2.0 * sc_n * $cos(mod_index) ** 2)));
           slip_dir = pm_slip_dirs[i];
           slip_symbol = payload0 + pay_symbols / 2;
           pm_profile(0.02, 0.005);
@@ -1581,6 +1596,13 @@ module tb_pll;
         lead = 2;
         pm_profile(0.02, 0.005);
         pm_run_and_check("pm N=16 lead 2", preamble_len, 0, 0, 0);
+
+        // A burst that ends before its first lock window is complete
+        sc_n = 4;
+        lead = 0;
+        pm_profile(0.02, 0.005);
+        pm_run_truncated("pm N=4 cut in the header", preamble_len + 40, 0);
+        check(end_seen_desc.res.locked == 1'b0, "pm N=4 cut in the header: no lock test, unlocked");
       end
       "pm_reset": begin
         // Reset in the middle of a PM burst's preamble search, then a PM
