@@ -1049,6 +1049,8 @@ module tb_pll;
   int pm_pick_dirs[6] = '{1, -1, 1, -1, 1, -1};
   real pm_pick_seeds[6] = '{0.52, 0.02, 0.02, 0.52, 0.52, 0.02};
   real pm_lock_levels[3] = '{19.0, 10.0, 6.0};
+  int pm_check_sizes[4] = '{1, 2, 8, 8};
+  real pm_check_seeds[4] = '{0.52, 0.52, 0.52, 0.02};
 
   initial begin
     bdg_gain_t k1, k2, k3;
@@ -1385,6 +1387,71 @@ module tb_pll;
           end
         end
         report_deferred();
+      end
+      "pm_carrier_check": begin
+        // A seed half a turn off at lead 0: symbols 0 to 63 leave inverted,
+        // the carrier check turns the NCO at the first chip of symbol 72, and
+        // the half-turn flag rights symbols 64 to 71 before it. A right seed
+        // is never turned. An aborted burst still has its header window and
+        // reads locked.
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00011;
+        lead = 0;
+        slip_symbol = -1;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        foreach (pm_check_sizes[i]) begin
+          string label;
+          int early_wrong;
+          int late_wrong;
+          int before_turn;
+          int after_turn;
+          sc_n = pm_check_sizes[i];
+          seed_error = pm_check_seeds[i];
+          label = $sformatf(
+              "pm carrier check N=%0d seed %s",
+              sc_n,
+              seed_error > 0.25 ? "half a turn off" : "right"
+          );
+          pm_profile(0.02, 0.005);
+          pm_run_and_check(label, preamble_len, 0, 0, 0);
+
+          // Output sign by symbol against the seed
+          early_wrong = 0;
+          late_wrong  = 0;
+          for (int k = LOOP_DELAY; k < CHECK_SYMBOLS; k++) begin
+            if ((out_i[k] * pm_bits[k] < 0.0) != (seed_error > 0.25)) early_wrong++;
+          end
+          for (int k = CHECK_SYMBOLS; k < preamble_len; k++) begin
+            if (out_i[k] * pm_bits[k] < 0.0) late_wrong++;
+          end
+          check(early_wrong == 0, $sformatf(
+                "%s: %0d of symbols 8 to 63 on the wrong side for the seed", label, early_wrong));
+          check(late_wrong == 0, $sformatf(
+                "%s: %0d preamble symbols from 64 on inverted", label, late_wrong));
+
+          // NCO at the middle chips of symbols 71 and 72
+          before_turn = 2 * sc_n * (CHECK_SYMBOLS + LOOP_DELAY - 1) + sc_n;
+          after_turn  = 2 * sc_n * (CHECK_SYMBOLS + LOOP_DELAY) + sc_n;
+          check(
+              (nco_error[before_turn] > 0.25 || nco_error[before_turn] < -0.25) ==
+                    (seed_error > 0.25),
+              $sformatf(
+              "%s: NCO %.3f cycles off the carrier at symbol 71", label, nco_error[before_turn]));
+          check(nco_error[after_turn] < 0.25 && nco_error[after_turn] > -0.25, $sformatf(
+                "%s: NCO %.3f cycles off the carrier at symbol 72", label, nco_error[after_turn]));
+          $display("%s: NCO %.3f cycles off at symbol 71 and %.3f at 72", label,
+                   nco_error[before_turn], nco_error[after_turn]);
+        end
+
+        abort_burst = 1'b1;
+        sc_n = 4;
+        seed_error = 0.02;
+        pm_profile(0.02, 0.005);
+        pm_run_truncated("pm aborted", preamble_len + HEADER_SYMBOLS, 0);
+        check(end_seen_desc.res.locked == 1'b1, "pm aborted: header window locked");
+        abort_burst = 1'b0;
       end
       "pm_detector_slope": begin
         // Preamble detector slope at the implementation-loss point (Es/N0
