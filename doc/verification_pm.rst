@@ -414,6 +414,162 @@ P = 1,024 for the same margin. At the requirement's acquisition point
 detections, well inside what the 95% leaves. The known issue
 ``pll_pm_search_low_snr`` keeps the case of large N.
 
+Carrier check, data sign and lock on the carrier unit
+-----------------------------------------------------
+
+Four carrier-unit tests follow the tracking chapter's sections on the
+residual-carrier detector, the carrier check, the data sign and the lock
+detector. They were first run on the unit as it stood before those sections
+took their present form, when the preamble detector was sgn(a_i) a_q
+throughout, the whole-preamble search turned the NCO, and the PM lock
+windows were the last 64 preamble symbols and every unique word. Both sets
+of figures are given below, from ``make test`` with the tests named.
+
+The testbench reads the NCO phase ``theta`` at every chip the unit takes and
+compares it with the generator's carrier. A symbol counts as half a turn off
+when that error at its middle chip exceeds a quarter turn.
+
+Wrong odd grouping
+~~~~~~~~~~~~~~~~~~
+
+``pll_pm_wrong_odd_pick`` puts the unit where a wrong odd pick of the
+whole-preamble search leaves it. A pick by noise cannot be forced, so the
+preamble is sent with its data arm negated and one chip is dropped or sent
+twice at symbol P. The searches then keep acquisition's grouping, which is
+right for the preamble, their correlation comes out negative, and from the
+header on the chips lie one chip off the unit's grouping. Seeds right and
+half a turn off (as acquisition reports an odd offset) are both sent, at
+N = 1, 2 and 8 and Es/N0 20 dB per chip, two codewords of 192 symbols each.
+The test fits the grouping of each stretch between regroupings from its
+symbol magnitudes. It requires no symbol from the header on to leave on the
+wrong side of its bit by more than a quarter of the model amplitude (so the
+weak symbols of an odd grouping at N = 1 do not count), the NCO on the
+carrier from symbol 73 on, one slip (at unique word 0) and the burst locked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, 6 bursts
+     - Before, simulator
+     - Before, Verilator
+     - Now, both
+   * - Symbols from the header on with the NCO half a turn off
+     - 182 to 336
+     - 172 to 479
+     - 0
+   * - Last of them
+     - symbol 437 to 598
+     - symbol 427 to 734
+     - none
+   * - Header symbols inverted
+     - 0
+     - 0 to 5
+     - 0
+   * - Codeword 0's payload and unique word 1 inverted, of 255
+     - 89 to 191
+     - 0 to 186
+     - 0
+   * - Bursts with codeword 1 inverted as well
+     - 0
+     - 1 (147 symbols, no slip counted)
+     - 0
+   * - Bursts read locked
+     - 1
+     - 0
+     - 6
+
+Before the change the header left with the right sign, because the odd
+grouping and the NCO's half turn cancel, and the carrier loop sat on its
+unstable point through the header and unique word 0. Unique word 0's signed
+search saw every score negated and kept the grouping, and codeword 0 came
+out inverted once the loop had left that point. Now the carrier check puts
+the NCO on the carrier at symbol 72, the data sign rights the header, and
+unique word 0 regroups.
+
+Carrier check
+~~~~~~~~~~~~~
+
+``pll_pm_carrier_check`` sends seeds half a turn off at N = 1, 2 and 8 and a
+right seed at N = 8, with no lead. Symbols 8 to 63 must leave on the seed's
+side of their bits, every preamble symbol from 64 on on its bit (the half-turn
+flag covers symbols 64 to 71), and the NCO must be half a turn off at symbol
+71 and on the carrier at symbol 72. It measured 0.494 to 0.499 cycles and
+0.001 to 0.007 cycles respectively under both simulators, and the right seed
+stayed within 0.001 cycles. An aborted burst must read locked from its
+header window. Every PM burst of the other unit tests that go through the
+common check must also keep the NCO on the carrier from symbol 73 on, and a
+burst cut 40 symbols into its header must read unlocked.
+
+Preamble detector slope
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``pll_pm_preamble_detector_slope`` measures the detector at the
+implementation-loss point (Es/N0 3 dB per symbol, m = 1.2 rad, N = 8,
+P = 512, carrier arm -5.82 dB). The loop runs with g1, g3 and the tracking
+gains at 0 and a small g2, so ``res.pll_freq`` less ``acq.freq`` gives the
+sum of e over the symbols ahead of END less 8. Bursts cut after symbol 71
+give symbols 0 to 63, whole preambles give 0 to 511, and the two together
+give 64 to 511. The NCO error alternates between +0.25 and -0.25 rad over
+160 bursts of each kind, which takes the arms' rounding bias out. Each
+window must lie within four standard errors of its specified gain. For
+sgn(a_i) a_q that is 1 - 2 Q(abs(a) cos(phi) / sigma) of abs(a), 0.517 at
+0.25 rad (0.531 at zero error, as the tracking chapter states), and for a_q
+it is 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slope of abs(a)
+     - Specified
+     - Before, simulator
+     - Before, Verilator
+     - Now, simulator
+     - Now, Verilator
+   * - Symbols 0 to 63
+     - 0.517
+     - 0.498 +- 0.055
+     - 0.616 +- 0.054
+     - 0.509 +- 0.055
+     - 0.619 +- 0.054
+   * - Symbols 64 to 511
+     - 1
+     - 0.532 +- 0.024
+     - 0.533 +- 0.023
+     - 1.031 +- 0.024
+     - 1.020 +- 0.025
+
+The figures before the change agree with the 0.53 that
+``theory_pm_carrier_detector`` predicts for sgn(a_i) a_q, which shows that the
+measurement reads the detector and not the loop.
+
+Lock after a chip slip
+~~~~~~~~~~~~~~~~~~~~~~
+
+``pll_pm_lock_after_chip_slip`` drops or repeats one chip in the middle of
+codeword 0's payload at N = 1 and 2 (m = 0.9 rad), so unique word 1 regroups
+and counts a slip. Each burst is sent with the carrier arm at 19, 10 and
+6 dB per symbol and read at the level table's suggested threshold for that
+level (200, 200 and 176). Every burst must read locked, with one slip, and
+its hard decisions outside the slipped stretch must stay within 1.5 times
+the noise's error count plus 20. ``pll_pm_slip`` now reads lock at 200 as
+well, where it used 120 before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, 12 bursts
+     - Before, simulator
+     - Before, Verilator
+     - Now, both
+   * - Bursts read locked
+     - 1 (N = 2, 6 dB)
+     - 1 (N = 2, 6 dB)
+     - 12
+   * - Symbol errors outside the slipped stretch
+     - 0
+     - 0
+     - 0
+
 CFAR window
 -----------
 

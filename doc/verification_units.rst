@@ -680,6 +680,67 @@ bit for bit with the model. The two simulators draw different trials.
        over
      - 319 to 347 s on the loaded machine, after a shared build
 
+Carrier unit in PM (dv/pll)
+---------------------------
+
+``tb_pll`` drives the carrier unit alone with chips as the timing unit
+delivers them: a residual carrier of A cos(m) per chip and a data arm of
+A sin(m) d (-1)^c in quadrature, a carrier frequency and phase, white noise,
+and optionally a lead against acquisition's grid or one chip dropped or sent
+twice. The START carries the seeds that acquisition would report (the data
+arm's phase, half a turn off for an odd lead). Most PM tests check every
+symbol from the header on against its bit (within 30 degrees and within 10%
+of the model amplitude 2N A sin(m) / 2^s), the slip count, the lock flag at
+threshold 160, the final frequency within 2e-5 cycles per chip, and the NCO
+on the carrier from symbol 73 on, read from ``theta`` against the
+generator's carrier at the middle chip of each symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - pll_pm_track
+     - N = 1, 8 and 16, the last with input gaps and output stalls, and the
+       throughput at N = 1.
+   * - pll_pm_group, pll_pm_preamble_grouping, pll_pm_whole_preamble
+     - Leads of one and two chips, early and late. The second half of the
+       preamble must leave on its bits at full amplitude, and with random
+       bits in that half the first half alone must keep the grouping.
+   * - pll_pm_half_turn
+     - Seeds 0.35 cycles out at even and odd leads, so the loop pulls in to
+       the far point over the first 64 symbols.
+   * - pll_pm_carrier_check
+     - Seeds half a turn off and right. Symbols 8 to 63 on the seed's side,
+       later ones on their bits, and the NCO half a turn off at symbol 71
+       and on the carrier at symbol 72. An aborted burst reads locked.
+   * - pll_pm_wrong_odd_pick
+     - The state a wrong odd pick leaves at the end of the preamble. No
+       header or codeword symbol inverted, the NCO on the carrier, one slip,
+       locked.
+   * - pll_pm_slip, pll_pm_lock_after_chip_slip
+     - A chip dropped or repeated in codeword 0 at N = 1 and 2. One slip, and
+       locked at the level table's suggested threshold for the carrier arm.
+   * - pll_pm_preamble_detector_slope
+     - The preamble detector's mean output per radian over symbols 0 to 63
+       and 64 to 511 at a carrier arm of -5.8 dB, against its specified
+       gain.
+   * - pll_pm_search_n16, _n8, _n4, _acq_point
+     - Rates of wrong groupings at low SNR against the Gaussian law.
+   * - pll_pm_uw_search_noise
+     - Forty unique words at N = 16 and 3 dB per symbol on the data arm,
+       with no regrouping.
+   * - pll_pm_backpressure, pll_pm_reset, pll_pm_edges, pll_loop_delay
+     - The same symbols with and without stalls, reset inside the preamble
+       search, the longest preamble and symbol, a burst cut inside a symbol
+       and one cut before its first lock window (unlocked), and the loop
+       delay of 8 symbols.
+
+The figures of the carrier check, the wrong odd pick, the detector slope and
+the lock after a chip slip are given in Verification of residual-carrier PM,
+section Carrier check, data sign and lock on the carrier unit, and the
+search rates in its section Chip-grouping search at low SNR.
+
 Carrier loop harness (dv/loop)
 ------------------------------
 
