@@ -443,8 +443,13 @@ N = 1, 2 and 8 and Es/N0 20 dB per chip, two codewords of 192 symbols each.
 The test fits the grouping of each stretch between regroupings from its
 symbol magnitudes. It requires no symbol from the header on to leave on the
 wrong side of its bit by more than a quarter of the model amplitude (so the
-weak symbols of an odd grouping at N = 1 do not count), the NCO on the
-carrier from symbol 73 on, one slip (at unique word 0) and the burst locked.
+weak symbols of an odd grouping at N = 1 do not count), each stretch's mean
+level within 0.1 of 1 - abs(r) / 2N of the model amplitude for its grouping
+offset r, every stretch after unique word 0 on the right grouping, the NCO
+on the carrier from symbol 73 on, one slip (at unique word 0) and the burst
+locked. The header came out at 0.517 to 0.527 of the model amplitude at
+N = 1, 0.752 to 0.758 at N = 2 and 0.935 to 0.947 at N = 8, against 0.5,
+0.75 and 0.9375.
 
 .. list-table::
    :header-rows: 1

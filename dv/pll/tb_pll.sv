@@ -812,6 +812,7 @@ module tb_pll;
   int segment_last[$];
   int segment_offset[$];
   int segment_inverted[$];
+  real segment_level[$];
   task automatic pm_measure_turn(string label);
     real amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
     int  period = UW_SYMBOLS + pay_symbols;
@@ -823,6 +824,7 @@ module tb_pll;
     segment_last.delete();
     segment_offset.delete();
     segment_inverted.delete();
+    segment_level.delete();
     nco_error.delete();
     turned_symbols = 0;
     last_turned = -1;
@@ -852,13 +854,18 @@ module tb_pll;
       real runner_up;
       int  offset = segment_grouping(segment_first[s] + 4, segment_last[s] - 1, misfit, runner_up);
       int  inverted = 0;
+      real level = 0.0;
       for (int k = segment_first[s]; k < segment_last[s]; k++) begin
         if (out_i[k] * pm_bits[k] < -0.25 * amp_model) inverted++;
+        level += out_i[k] * pm_bits[k];
       end
+      level = level / (segment_last[s] - segment_first[s]) / amp_model;
       segment_offset.push_back(offset);
       segment_inverted.push_back(inverted);
-      $display("%s: segment %0d (symbols %0d to %0d) grouping %0d chips, %0d inverted", label, s,
-               segment_first[s], segment_last[s] - 1, offset, inverted);
+      segment_level.push_back(level);
+      $display(
+          "%s: segment %0d (symbols %0d to %0d) grouping %0d chips, %0d inverted, mean level %.3f of the model",
+          label, s, segment_first[s], segment_last[s] - 1, offset, inverted, level);
     end
 
     // NCO half a turn off from the carrier check's turn on
@@ -1338,6 +1345,24 @@ module tb_pll;
           );
           pm_profile(0.02, 0.005);
           pm_measure_turn(label);
+          // A grouping r chips off keeps 1 - abs(r) / 2N of the data arm
+          foreach (segment_level[s]) begin
+            real expected;
+            expected = 1.0 - real'((segment_offset[s] < 0) ? -segment_offset[s] :
+                segment_offset[s]) / (2.0 * sc_n);
+            check_later(segment_level[s] > expected - 0.1 && segment_level[s] < expected + 0.1,
+                        $sformatf(
+                        "%s: segment %0d at %.3f of the model amplitude, expected %.3f",
+                        label,
+                        s,
+                        segment_level[s],
+                        expected
+                        ));
+            if (s > 0)
+              check_later(segment_offset[s] == 0, $sformatf(
+                          "%s: segment %0d on a grouping %0d chips off", label, s, segment_offset[s]
+                          ));
+          end
           foreach (segment_inverted[s]) begin
             check_later(segment_inverted[s] == 0, $sformatf(
                         "%s: %0d symbols inverted in segment %0d", label, segment_inverted[s], s));
