@@ -366,25 +366,25 @@ more), and Es_f/N0 = -10 dB is a data arm of -9.09 dB.
    * - 16, 256
      - -10.00 dB
      - 0.480 (0.087, 0.154, 0.152, 0.086)
-     - 264 of 600 (45, 93, 82, 44)
-     - 313 of 600 (54, 105, 101, 53)
+     - 287 of 600 (51, 83, 94, 59)
+     - 316 of 600 (53, 104, 98, 61)
      - ``pll_pm_search_n16``
    * - 8, 512
      - -10.00 dB
      - 0.183 (0.016, 0.076, 0.076, 0.015)
-     - 90 of 600 (3, 49, 34, 4)
-     - 105 of 600 (7, 53, 35, 10)
+     - 106 of 600 (8, 43, 43, 12)
+     - 108 of 600 (9, 53, 36, 10)
      - ``pll_pm_search_n8``
    * - 4, 1,024
      - -10.00 dB
      - 0.0076 (0.00002, 0.0039, 0.0036, 0.00004)
-     - 8 of 600 (1, 4, 3, 0)
-     - 6 of 600 (0, 2, 4, 0)
+     - 9 of 600 (0, 6, 3, 0)
+     - 5 of 600 (0, 2, 3, 0)
      - ``pll_pm_search_n4``
    * - 4, 1,024
      - -9.09 dB
      - 0.0031 (0, 0.0016, 0.0016, 0.00001)
-     - 1 of 600 (0, 1, 0, 0)
+     - 0 of 600
      - 2 of 600 (0, 2, 0, 0)
      - ``pll_pm_search_acq_point``
    * - 16, 256
@@ -394,25 +394,24 @@ more), and Es_f/N0 = -10 dB is a data arm of -9.09 dB.
      - not run
      -
 
-The figures come from ``make test`` with the tests named. Every checked
-count lies within its 3-sigma range. The largest departures are 313 of 600
-at N = 16 under Verilator (2.1 sigma above the prediction), 264 of 600
-under the simulator (2.0 sigma below) and 90 of 600 at N = 8 under the
-simulator (2.1 sigma below). Two things were not investigated further. At
-N = 8 the one-chip-late count came out 69 of 1,200 over both simulators
-against 91 predicted (2.4 sigma low), while the early count was 1.2 sigma
-high. One pick of -2 chips, which no test checks, came at N = 4 and -10 dB,
-where the prediction gives 0.00002 per burst. More trials would show whether
-the unit favours the early neighbour.
+The figures come from ``make test`` with the tests named, on the unit with
+the carrier check. Every checked count lies within its 3-sigma range. The
+largest departures are 316 of 600 at N = 16 under Verilator (2.3 sigma above
+the prediction) and 9 of 600 at N = 4 and -10 dB under the simulator
+(2.1 sigma above). Before the carrier check the same tests gave 264 and 313
+of 600 at N = 16, 90 and 105 at N = 8, 8 and 6 at N = 4 and 1 and 2 at the
+acquisition point, under the simulator and Verilator. The one-chip-late
+count at N = 8, 69 of 1,200 over both simulators then (2.4 sigma low), is
+now 79 of 1,200 against 91 predicted (1.4 sigma low).
 
 The unit's rates agree with those of the stated rule, so the weakness lies
 in the rule and not in the RTL. The rate goes with P Es/N0 / N, and
 Pc = 2 N P is at most 8,192 chips, so at large N only a higher SNR helps.
-At N = 16 and P = 256 the data arm needs about 12 dB more than at N = 4 and
-P = 1,024 for the same margin. At the requirement's acquisition point
-(N = 4, P = 1,024, Es_f/N0 = -10 dB) the searches cost about 0.3% of
-detections, well inside what the 95% leaves. The known issue
-``pll_pm_search_low_snr`` keeps the case of large N.
+The tracking chapter (section Search performance) gives the region of N, P
+and Es_f/N0 in which the searches meet the PM acquisition figure. Outside it
+a wrong pick is no longer inverted data or a carrier loop on its unstable
+point, as the next section shows, but the header leaves on a wrong grouping
+until the first unique word.
 
 Carrier check, data sign and lock on the carrier unit
 -----------------------------------------------------
