@@ -1316,14 +1316,13 @@ module tb_pll;
         check_rate("pm search one chip late", picks[3], trial_count, rate_late);
       end
       "pm_wrong_pick": begin
-        // The state that a wrong odd pick of the whole-preamble search leaves
-        // behind: from the header on the chips are one chip off the unit's
-        // grouping and the NCO is half a turn off. The preamble goes out with
-        // its data arm negated, so the searches keep acquisition's grouping
-        // and their sign takes the wrong half turn, and a chip is dropped or
-        // repeated at symbol P. A seed half a turn off (as acquisition reports
-        // an odd offset) left unturned reaches the same state as a right seed
-        // that is turned.
+        // Where a wrong odd pick of the whole-preamble search leaves the unit:
+        // from the header on the chips lie one chip off its grouping, and the
+        // searches' correlation has the sign of an inverted data arm. The
+        // preamble goes out with its data arm negated, so the searches keep
+        // acquisition's grouping, and a chip is dropped or repeated at symbol
+        // P. Seeds right and half a turn off (as acquisition reports an odd
+        // offset) are both sent.
         qpsk = 1'b0;
         mod_index = 1.0;
         freq = 0.00013;
@@ -1376,7 +1375,7 @@ module tb_pll;
       end
       "pm_lock_slip": begin
         // One chip dropped or repeated in codeword 0's payload at N = 1 and
-        // 2, so the last lock test is that of the unique word that regroups.
+        // 2, so unique word 1 is formed on the old grouping until it regroups.
         // The loop tracks, so the burst must read locked at the threshold that
         // the level table suggests for the carrier arm's Es/N0 per symbol.
         int payload0;
