@@ -560,6 +560,16 @@ its hard decisions outside the slipped stretch must stay within 1.5 times
 the noise's error count plus 20. ``pll_pm_slip`` now reads lock at 200 as
 well, where it used 120 before.
 
+The theory check ``theory_pll_lock_ratio`` draws the lock ratio of 64-symbol
+windows 100,000 times per point. It reproduces the level table (130.3 +-
+12.3 at -3 dB to 217.3 +- 3.2 at 10 dB, each suggested threshold at or below
+the mean less five deviations) and predicts the figures above. A window on
+its grouping at 6 to 19 dB fails its threshold in none of the draws. A
+window one chip off, as the slipped unique word was, comes out at 145 to
+154 at N = 1 and fails every time, and at N = 2 at 175 to 190, failing
+97% of the draws at 19 dB and 56% at 6 dB with its threshold of 176,
+which is why one burst at N = 2 and 6 dB read locked before the change.
+
 .. list-table::
    :header-rows: 1
 
