@@ -566,9 +566,10 @@ windows 100,000 times per point. It reproduces the level table (130.3 +-
 the mean less five deviations) and predicts the figures above. A window on
 its grouping at 6 to 19 dB fails its threshold in none of the draws. A
 window one chip off, as the slipped unique word was, comes out at 145 to
-154 at N = 1 and fails every time, and at N = 2 at 175 to 190, failing
-97% of the draws at 19 dB and 56% at 6 dB with its threshold of 176,
-which is why one burst at N = 2 and 6 dB read locked before the change.
+154 at N = 1 and fails every time. At N = 2 it comes out at 175 to 190
+and fails 97 to 100% of the draws at 10 and 19 dB but only 56% at 6 dB
+(threshold 176), which is why one burst at N = 2 and 6 dB read locked
+before the change.
 
 .. list-table::
    :header-rows: 1
