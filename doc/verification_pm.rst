@@ -499,7 +499,9 @@ side of their bits, every preamble symbol from 64 on on its bit (the half-turn
 flag covers symbols 64 to 71), and the NCO must be half a turn off at symbol
 71 and on the carrier at symbol 72. It measured 0.494 to 0.499 cycles and
 0.001 to 0.007 cycles respectively under both simulators, and the right seed
-stayed within 0.001 cycles. On the unit before the change the test fails
+stayed within 0.001 cycles. The first chip of symbol 64 was taken 8 clocks
+after the last chip of symbol 63 at every N, against 2 clocks between other
+chips (reported, not checked). On the unit before the change the test fails
 under the simulator, because the NCO was still 0.493 to 0.499 cycles off at
 symbol 72. An aborted burst must read locked from its
 header window. Every PM burst of the other unit tests that go through the

@@ -454,6 +454,7 @@ module tb_pll;
 
   // NCO phase against the generator's carrier at every chip taken, in cycles
   real nco_error[$];
+  int chip_clock[$];
   bit record_nco = 1'b0;
 
   always @(posedge clk) begin
@@ -462,6 +463,7 @@ module tb_pll;
       err = real'(dut.theta[47:16]) / (2.0 ** 32) - (phase0 + freq * nco_error.size() +
           0.5 * doppler_rate * nco_error.size() ** 2);
       nco_error.push_back(err - $floor(err + 0.5));
+      chip_clock.push_back(cycle);
     end
   end
 
@@ -577,6 +579,7 @@ module tb_pll;
     starts = 0;
     ends   = 0;
     nco_error.delete();
+    chip_clock.delete();
     record_nco = 1'b1;
     drive_burst();
     while (ends == 0) drive_tick();
@@ -826,6 +829,7 @@ module tb_pll;
     segment_inverted.delete();
     segment_level.delete();
     nco_error.delete();
+    chip_clock.delete();
     turned_symbols = 0;
     last_turned = -1;
     generate_pm_burst();
@@ -1465,8 +1469,10 @@ module tb_pll;
               "%s: NCO %.3f cycles off the carrier at symbol 71", label, nco_error[before_turn]));
           check(nco_error[after_turn] < 0.25 && nco_error[after_turn] > -0.25, $sformatf(
                 "%s: NCO %.3f cycles off the carrier at symbol 72", label, nco_error[after_turn]));
-          $display("%s: NCO %.3f cycles off at symbol 71 and %.3f at 72", label,
-                   nco_error[before_turn], nco_error[after_turn]);
+          $display(
+              "%s: NCO %.3f cycles off at symbol 71 and %.3f at 72, symbol 64 taken %0d clocks after symbol 63",
+              label, nco_error[before_turn], nco_error[after_turn],
+              chip_clock[2*sc_n*CHECK_SYMBOLS] - chip_clock[2*sc_n*CHECK_SYMBOLS-1]);
         end
 
         abort_burst = 1'b1;
