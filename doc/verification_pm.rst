@@ -416,13 +416,14 @@ until the first unique word.
 Carrier check, data sign and lock on the carrier unit
 -----------------------------------------------------
 
-Four carrier-unit tests follow the tracking chapter's sections on the
+Five carrier-unit tests follow the tracking chapter's sections on the
 residual-carrier detector, the carrier check, the data sign and the lock
 detector. They were first run on the unit as it stood before those sections
 took their present form, when the preamble detector was sgn(a_i) a_q
 throughout, the whole-preamble search turned the NCO, and the PM lock
-windows were the last 64 preamble symbols and every unique word. Both sets
-of figures are given below, from ``make test`` with the tests named.
+windows were the last 64 preamble symbols and every unique word. Where both
+sets of figures are given below, they come from ``make test`` with the tests
+named.
 
 The testbench reads the NCO phase ``theta`` at every chip the unit takes and
 compares it with the generator's carrier. A symbol counts as half a turn off
@@ -549,6 +550,20 @@ it is 1.
 The figures before the change agree with the 0.53 that
 ``theory_pm_carrier_detector`` predicts for sgn(a_i) a_q, which shows that the
 measurement reads the detector and not the loop.
+
+Preamble pull-in
+~~~~~~~~~~~~~~~~
+
+``pll_pm_pull_in`` runs the tracking chapter's pull-in example on the unit:
+m = 1.2 rad, N = 8, P = 512, G1 = 0.0153 and G2 = 4.46e-5 per symbol with
+``pre_k3`` = 0, acquisition's frequency 3.5 mrad per symbol high and low, no
+noise, and 16 seed phases a sixteenth of a turn apart. The NCO error is read
+at the middle chip of every symbol. The chapter's bounds are given to
+0.01 rad, so the test holds them to half of that. With the seed right the
+error was 0.1447 and 0.1467 rad at symbol 256 and 0.0582 and 0.0602 rad at
+symbol 511 (chapter 0.146 and 0.059). Over every seed phase it stayed within
+0.336 rad over symbols 256 to 511 (chapter 0.34) and moved by at most
+0.170 rad across them (chapter 0.17). Both simulators gave the same figures.
 
 Lock after a chip slip
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -721,6 +721,10 @@ generator's carrier at the middle chip of each symbol.
    * - pll_pm_slip, pll_pm_lock_after_chip_slip
      - A chip dropped or repeated in codeword 0 at N = 1 and 2. One slip, and
        locked at the level table's suggested threshold for the carrier arm.
+   * - pll_pm_pull_in
+     - The preamble loop's noiseless pull-in from a frequency error of
+       3.5 mrad per symbol over 16 seed phases, against the tracking
+       chapter's example.
    * - pll_pm_preamble_detector_slope
      - The preamble detector's mean output per radian over symbols 0 to 63
        and 64 to 511 at a carrier arm of -5.8 dB, against its specified

@@ -7,6 +7,7 @@ module tb_pll;
   localparam real AMPLITUDE = 8000.0;
   localparam int LOOP_DELAY = 8;
   localparam int CHECK_SYMBOLS = 64;
+  localparam int PULL_IN_SEEDS = 16;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -1481,6 +1482,100 @@ module tb_pll;
         pm_profile(0.02, 0.005);
         pm_run_truncated("pm aborted", preamble_len + HEADER_SYMBOLS, 0);
         check(end_seen_desc.res.locked == 1'b1, "pm aborted: header window locked");
+        abort_burst = 1'b0;
+      end
+      "pm_pull_in": begin
+        // The preamble loop's pull-in at the implementation-loss settings
+        // (m = 1.2 rad, N = 8, P = 512, G1 = 0.0153 and G2 = 4.46e-5 per
+        // symbol, pre_k3 = 0) with acquisition's frequency 3.5 mrad per symbol
+        // off and no noise. With acquisition's phase right the NCO must be
+        // 0.146 rad off at symbol 256 and 0.059 rad at symbol 511, and for
+        // every seed phase it must stay within 0.34 rad over symbols 256 to
+        // 511 and move by at most 0.17 rad across them. These bounds are given to
+        // 0.01 rad, so they are checked to the half of that.
+        real kd;
+        real worst_error;
+        real worst_move;
+        qpsk = 1'b0;
+        abort_burst = 1'b1;
+        sc_n = 8;
+        mod_index = 1.2;
+        preamble_len = 512;
+        lead = 0;
+        slip_symbol = -1;
+        freq = 0.00013;
+        esn0_db = 200.0;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.02, 0.005);
+        kd = chip_amplitude * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+        start_desc.prof.pll.pre_k1 = gain_of(0.0153 * (2.0 ** 32) / (2.0 * PI * kd));
+        start_desc.prof.pll.pre_k2 = gain_of(4.46e-5 * (2.0 ** 32) / (2.0 * PI * kd * 2.0 * sc_n));
+        start_desc.prof.pll.pre_k3 = '0;
+        worst_error = 0.0;
+        worst_move = 0.0;
+        for (int trial = 0; trial < 2 * PULL_IN_SEEDS; trial++) begin
+          real lowest;
+          real highest;
+          real at_256;
+          real at_511;
+          real offset;
+          int  sign;
+          sign = (trial < PULL_IN_SEEDS) ? 1 : -1;
+          offset = real'(trial % PULL_IN_SEEDS) / PULL_IN_SEEDS;
+          start_desc.acq.freq =
+              32'($rtoi((freq + sign * 3.5e-3 / (2.0 * PI * 2.0 * sc_n)) * (2.0 ** 32)));
+          start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + offset) * 65536.0 + 0.5));
+          nco_error.delete();
+          chip_clock.delete();
+          record_nco = 1'b1;
+          pm_run_truncated(
+              $sformatf(
+              "pm pull-in seed %.4f cycles, frequency %s", offset, sign > 0 ? "high" : "low"),
+              preamble_len + LOOP_DELAY, 0);
+          record_nco = 1'b0;
+
+          // Error in radians at the middle chip of each symbol of the window
+          lowest = 10.0;
+          highest = -10.0;
+          for (int k = preamble_len / 2; k < preamble_len; k++) begin
+            real err;
+            err = 2.0 * PI * nco_error[2*sc_n*k+sc_n];
+            if (err < lowest) lowest = err;
+            if (err > highest) highest = err;
+          end
+          at_256 = 2.0 * PI * nco_error[2*sc_n*(preamble_len/2)+sc_n];
+          at_511 = 2.0 * PI * nco_error[2*sc_n*(preamble_len-1)+sc_n];
+          if (-lowest > worst_error) worst_error = -lowest;
+          if (highest > worst_error) worst_error = highest;
+          if (highest - lowest > worst_move) worst_move = highest - lowest;
+          $display(
+              "pm pull-in seed %.4f cycles, frequency %s: %.4f rad at 256, %.4f at 511, %.4f to %.4f",
+              offset, sign > 0 ? "high" : "low", at_256, at_511, lowest, highest);
+          if (trial % PULL_IN_SEEDS == 0) begin
+            check(
+                (at_256 < 0.0 ? -at_256 : at_256) > 0.136 &&
+                      (at_256 < 0.0 ? -at_256 : at_256) < 0.156,
+                $sformatf("pm pull-in: %.3f rad at symbol 256, specified 0.146", at_256));
+            check(
+                (at_511 < 0.0 ? -at_511 : at_511) > 0.049 &&
+                      (at_511 < 0.0 ? -at_511 : at_511) < 0.069,
+                $sformatf("pm pull-in: %.3f rad at symbol 511, specified 0.059", at_511));
+          end
+          check(highest < 0.345 && lowest > -0.345, $sformatf(
+                "pm pull-in seed %.4f: %.3f to %.3f rad over symbols 256 to 511",
+                offset,
+                lowest,
+                highest
+                ));
+          check(highest - lowest < 0.175, $sformatf(
+                "pm pull-in seed %.4f: moved by %.3f rad over symbols 256 to 511",
+                offset,
+                highest - lowest
+                ));
+        end
+        $display(
+            "pm pull-in: largest error %.4f rad, largest move %.4f rad over symbols 256 to 511",
+            worst_error, worst_move);
         abort_burst = 1'b0;
       end
       "pm_detector_slope": begin
