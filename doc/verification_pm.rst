@@ -564,6 +564,9 @@ error was 0.1447 and 0.1467 rad at symbol 256 and 0.0582 and 0.0602 rad at
 symbol 511 (chapter 0.146 and 0.059). Over every seed phase it stayed within
 0.336 rad over symbols 256 to 511 (chapter 0.34) and moved by at most
 0.170 rad across them (chapter 0.17). Both simulators gave the same figures.
+On the unit before the change the test fails under the simulator: seeds
+more than a quarter turn out left the NCO half a turn off (2.85 to 3.14 rad)
+over the whole window, because the turn came only at symbol P - 1.
 
 Lock after a chip slip
 ~~~~~~~~~~~~~~~~~~~~~~
