@@ -498,16 +498,17 @@ Carrier check
 right seed at N = 8, with no lead. Symbols 8 to 63 must leave on the seed's
 side of their bits, every preamble symbol from 64 on on its bit (the half-turn
 flag covers symbols 64 to 71), and the NCO must be half a turn off at symbol
-71 and on the carrier at symbol 72. It measured 0.494 to 0.499 cycles and
-0.001 to 0.007 cycles respectively under both simulators, and the right seed
-stayed within 0.001 cycles. The first chip of symbol 64 was taken 8 clocks
-after the last chip of symbol 63 at every N, against 2 clocks between other
-chips (reported, not checked). On the unit before the change the test fails
-under the simulator, because the NCO was still 0.493 to 0.499 cycles off at
-symbol 72. An aborted burst must read locked from its
-header window. Every PM burst of the other unit tests that go through the
+71 and on the carrier at symbol 72. An aborted burst must read locked from
+its header window. Every PM burst of the other unit tests that go through the
 common check must also keep the NCO on the carrier from symbol 73 on, and a
 burst cut 40 symbols into its header must read unlocked.
+
+The NCO was 0.494 to 0.499 cycles off at symbol 71 and 0.001 to 0.007 cycles
+at symbol 72 under both simulators, and the right seed stayed within
+0.001 cycles. The first chip of symbol 64 was taken 8 clocks after the last
+chip of symbol 63 at every N, against 2 clocks between other chips (reported,
+not checked). On the unit before the change the test fails under the
+simulator, because the NCO was still 0.493 to 0.499 cycles off at symbol 72.
 
 Preamble detector slope
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -580,17 +581,6 @@ its hard decisions outside the slipped stretch must stay within 1.5 times
 the noise's error count plus 20. ``pll_pm_slip`` now reads lock at 200 as
 well, where it used 120 before.
 
-The theory check ``theory_pll_lock_ratio`` draws the lock ratio of 64-symbol
-windows 100,000 times per point. It reproduces the level table (130.3 +-
-12.3 at -3 dB to 217.3 +- 3.2 at 10 dB, each suggested threshold at or below
-the mean less five deviations) and predicts the figures above. A window on
-its grouping at 6 to 19 dB fails its threshold in none of the draws. A
-window one chip off, as the slipped unique word was, comes out at 145 to
-154 at N = 1 and fails every time. At N = 2 it comes out at 175 to 190
-and fails 97 to 100% of the draws at 10 and 19 dB but only 56% at 6 dB
-(threshold 176), which is why one burst at N = 2 and 6 dB read locked
-before the change.
-
 .. list-table::
    :header-rows: 1
 
@@ -606,6 +596,17 @@ before the change.
      - 0
      - 0
      - 0
+
+The theory check ``theory_pll_lock_ratio`` draws the lock ratio of 64-symbol
+windows 100,000 times per point. It reproduces the level table (130.3 +-
+12.3 at -3 dB to 217.3 +- 3.2 at 10 dB, each suggested threshold at or below
+the mean less five deviations) and predicts the figures of the table. A window on
+its grouping at 6 to 19 dB fails its threshold in none of the draws. A
+window one chip off, as the slipped unique word was, comes out at 145 to
+154 at N = 1 and fails every time. At N = 2 it comes out at 175 to 190
+and fails 97 to 100% of the draws at 10 and 19 dB but only 56% at 6 dB
+(threshold 176), which is why one burst at N = 2 and 6 dB read locked
+before the change.
 
 CFAR window
 -----------
