@@ -416,7 +416,7 @@ until the first unique word.
 Carrier check, data sign and lock on the carrier unit
 -----------------------------------------------------
 
-Five carrier-unit tests follow the tracking chapter's sections on the
+Six carrier-unit tests follow the tracking chapter's sections on the
 residual-carrier detector, the carrier check, the data sign and the lock
 detector. They were first run on the unit as it stood before those sections
 took their present form, when the preamble detector was sgn(a_i) a_q
@@ -490,6 +490,20 @@ search saw every score negated and kept the grouping, and codeword 0 came
 out inverted once the loop had left that point. Now the carrier check puts
 the NCO on the carrier at symbol 72, the data sign rights the header, and
 unique word 0 regroups.
+
+``pll_pm_wrong_pick_noise`` leaves the picks to noise instead, with the
+settings of ``pll_pm_search_n16`` (N = 16, P = 256, data arm -10 dB per
+symbol, noise on the preamble only) and one codeword after the header, over
+200 bursts. The header's grouping comes from its magnitudes. No symbol from
+P + 1 on may leave inverted (the regrouped last symbol of unique word 0
+apart), the NCO must stay on the carrier from symbol 73 on, and the slip
+count must be 1 after a pick one chip off and 0 otherwise, because unique
+word 0 keeps an even grouping two chips off. The header's first symbol is
+left out, because on a grouping off acquisition's it takes up to two of the
+preamble's noisy chips (one burst under Verilator, two chips early, had it
+wrong). Picks of -2 to +2 chips came in 12, 37, 94, 40 and 17 bursts under
+the simulator and 19, 29, 94, 39 and 19 under Verilator, and every burst
+passed.
 
 Carrier check
 ~~~~~~~~~~~~~

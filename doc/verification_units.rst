@@ -718,6 +718,9 @@ generator's carrier at the middle chip of each symbol.
      - The state a wrong odd pick leaves at the end of the preamble. No
        header or codeword symbol inverted, the NCO on the carrier, one slip,
        locked.
+   * - pll_pm_wrong_pick_noise
+     - Wrong picks by noise at N = 16 over 200 bursts. No symbol inverted,
+       the NCO on the carrier, and a slip only after a pick one chip off.
    * - pll_pm_slip, pll_pm_lock_after_chip_slip
      - A chip dropped or repeated in codeword 0 at N = 1 and 2. One slip, and
        locked at the level table's suggested threshold for the carrier arm.

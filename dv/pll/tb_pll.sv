@@ -1578,6 +1578,109 @@ module tb_pll;
             worst_error, worst_move);
         abort_burst = 1'b0;
       end
+      "pm_wrong_pick_noise": begin
+        // Wrong picks by noise, as in pm_search at N = 16, P = 256 and a
+        // data arm of -10 dB per symbol, with codeword 0 after the header.
+        // Whatever the pick, no symbol from the header on may leave inverted
+        // and the NCO must stay on the carrier. A pick one chip off is
+        // regrouped at unique word 0 (one slip), and one two chips off stays
+        // on its even grouping, which unique word 0 keeps (no slip).
+        int trial_count;
+        int picks[5];
+        int failed_trials;
+        real chip_db;
+        real amp_model;
+        if (!$value$plusargs("TRIALS=%d", trial_count)) trial_count = 200;
+        qpsk = 1'b0;
+        codewords = 1;
+        pay_symbols = 192;
+        sc_n = 16;
+        preamble_len = 256;
+        mod_index = 0.5;
+        freq = 0.00007;
+        lead = 0;
+        slip_symbol = -1;
+        seed_error = 0.0;
+        seed_freq_error = 0.0;
+        noisy_chips = 2 * sc_n * preamble_len;
+        chip_db = -10.0 - 10.0 * $log10(2.0 * sc_n * $sin(mod_index) ** 2);
+        esn0_db = chip_db;
+        chip_amplitude = 6000.0 * $sqrt(2.0 * (10.0 ** (chip_db / 10.0)));
+        if (chip_amplitude > 4000.0) chip_amplitude = 4000.0;
+        amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.002, 0.005);
+        watchdog_limit = cycle + trial_count * (6 * sc_n * (preamble_len + HEADER_SYMBOLS +
+            UW_SYMBOLS + pay_symbols) + 4000) + 100_000;
+        foreach (picks[i]) picks[i] = 0;
+        failed_trials = 0;
+
+        for (int trial = 0; trial < trial_count; trial++) begin
+          int  grouping;
+          int  inverted;
+          int  nco_off;
+          int  exp_slips;
+          real misfit;
+          real runner_up;
+          out_i.delete();
+          out_q.delete();
+          generate_pm_burst();
+          starts = 0;
+          ends   = 0;
+          nco_error.delete();
+          chip_clock.delete();
+          record_nco = 1'b1;
+          drive_burst();
+          while (ends == 0) drive_tick();
+          record_nco = 1'b0;
+          check_later(
+              out_i.size() == total, $sformatf(
+              "pm noisy pick trial %0d: %0d symbols out, expected %0d", trial, out_i.size(), total
+              ));
+          if (out_i.size() != total) continue;
+          grouping = header_grouping(misfit, runner_up);
+          picks[grouping+2]++;
+
+          // Unique word 0's last symbol is the regrouped one, formed partly on
+          // the old grouping, and on a grouping off acquisition's the header's
+          // first symbol takes up to two noisy preamble chips, so both are left
+          // out
+          inverted = 0;
+          for (int k = preamble_len + 1; k < total; k++) begin
+            if (k == preamble_len + HEADER_SYMBOLS + UW_SYMBOLS - 1) continue;
+            if (out_i[k] * pm_bits[k] < -0.25 * amp_model) begin
+              inverted++;
+              if (inverted == 1) $display("pm noisy pick trial %0d: symbol %0d inverted", trial, k);
+            end
+          end
+          nco_off = 0;
+          for (int k = CHECK_SYMBOLS + LOOP_DELAY + 1; k < total; k++) begin
+            real err;
+            err = nco_error[2*sc_n*k+sc_n];
+            if (err > 0.25 || err < -0.25) nco_off++;
+          end
+          exp_slips = (grouping == 1 || grouping == -1) ? 1 : 0;
+          check_later(inverted == 0 && nco_off == 0 && int'(end_seen_desc.res.slips) == exp_slips,
+                      $sformatf(
+                      "pm noisy pick trial %0d: grouping %0d, %0d symbols inverted, NCO off on %0d, slips %0d expected %0d",
+                      trial,
+                      grouping,
+                      inverted,
+                      nco_off,
+                      end_seen_desc.res.slips,
+                      exp_slips
+                      ));
+          if (inverted != 0 || nco_off != 0 || int'(end_seen_desc.res.slips) != exp_slips)
+            failed_trials++;
+          burst_id++;
+        end
+        $display(
+            "pm noisy pick N=%0d P=%0d: picks -2..+2 %0d %0d %0d %0d %0d, %0d of %0d trials with an inverted symbol, the NCO off or a wrong slip count",
+            sc_n, preamble_len, picks[0], picks[1], picks[2], picks[3], picks[4], failed_trials,
+            trial_count);
+        check(picks[1] + picks[3] > 0, "pm noisy pick: no odd pick to measure");
+        report_deferred();
+      end
       "pm_detector_slope": begin
         // Preamble detector slope at the implementation-loss point (Es/N0
         // 3 dB per symbol, m = 1.2 rad, N = 8, P = 512), where the carrier arm
