@@ -713,16 +713,17 @@ rates at the measured points).
 
 The carrier unit's rates agree with the law where they were measured
 (``make test``, pll_pm_search_*). At N = 4, P = 1,024 and Es_f/N0 = -10 dB
-(x = 25.6) the law gives 0.0031 and the unit picked wrongly in 1 of 600
+(x = 25.6) the law gives 0.0031 and the unit picked wrongly in 0 of 600
 bursts under the simulator and 2 of 600 under Verilator. At N = 8, P = 512
 with the data arm at -10 dB per symbol (x = 5.2) the law gives 0.183 and the
-unit 90 and 105 of 600, and at N = 16, P = 256 (x = 1.3) 0.480 against 264
-and 313 of 600.
+unit 100 and 108 of 600, and at N = 16, P = 256 (x = 1.3) 0.480 against 264
+and 316 of 600.
 
 The PM acquisition figure (detection at least 95%, a wrong grouping after
-the search counting as a miss) is therefore met where x >= 12 and
-acquisition itself detects the burst, which takes the whole budget of 5% at
-x = 12. With x >= 20 the search's share is about 1% or less. For example, N = 16
+the search counting as a miss) therefore holds where x >= 12, provided that
+acquisition itself detects every burst, because at x = 12 the search alone
+takes the whole 5%. With x >= 20 the search's share is about 1% or less,
+which leaves room for acquisition's own misses. For example, N = 16
 needs P Es_f/N0 >= 192, which with the longest preamble at N = 16
 (P = 256) is Es_f/N0 >= -1.3 dB, and N = 4 with P = 1,024 meets it down to
 Es_f/N0 = -13.3 dB. Outside this region a wrong grouping is left to the
