@@ -228,41 +228,41 @@ module bdg_pll
   logic group_busy;
 
   bdg_pll_arms u_arms (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (start),
-      .scale         (arm_scale),
-      .z_valid       (z_valid && pm),
-      .z_i           (z_i),
-      .z_q           (z_q),
-      .z_side        (z_side),
-      .arm_valid     (arm_valid),
-      .carrier_i     (carrier_i),
-      .carrier_q     (carrier_q),
-      .out_i         (arm_out_i),
-      .out_q         (arm_out_q),
-      .arm_side      (arm_side),
-      .busy          (arms_busy),
-      .check_decided (check_decided),
-      .check_negative(check_negative)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (start),
+      .scale    (arm_scale),
+      .z_valid  (z_valid && pm),
+      .z_i      (z_i),
+      .z_q      (z_q),
+      .z_side   (z_side),
+      .arm_valid(arm_valid),
+      .carrier_i(carrier_i),
+      .carrier_q(carrier_q),
+      .out_i    (arm_out_i),
+      .out_q    (arm_out_q),
+      .arm_side (arm_side),
+      .busy     (arms_busy),
+      .checked  (check_decided),
+      .half_turn(check_negative)
   );
 
   bdg_pll_group u_group (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (start),
-      .scale         (arm_scale),
-      .reach_one     (reach_one),
-      .check_negative(check_negative),
-      .z_valid       (z_valid && pm),
-      .z_i           (z_i),
-      .z_q           (z_q),
-      .z_side        (z_side),
-      .decided       (group_decided),
-      .offset        (group_offset),
-      .data_negative (data_negative),
-      .slip          (group_slip),
-      .busy          (group_busy)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (start),
+      .scale    (arm_scale),
+      .reach_one(reach_one),
+      .half_turn(check_negative),
+      .z_valid  (z_valid && pm),
+      .z_i      (z_i),
+      .z_q      (z_q),
+      .z_side   (z_side),
+      .decided  (group_decided),
+      .offset   (group_offset),
+      .data_sign(data_negative),
+      .slip     (group_slip),
+      .busy     (group_busy)
   );
 
   // Symbol-rate stages take the derotated symbol, or the carrier arm in PM

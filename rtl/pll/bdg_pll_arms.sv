@@ -30,8 +30,8 @@ module bdg_pll_arms
     output logic                       busy,
 
     // Carrier check
-    output logic check_decided,
-    output logic check_negative
+    output logic checked,
+    output logic half_turn
 );
 
   function automatic logic signed [SYMBOL_W-1:0] scale_arm(logic signed [ARM_W-1:0] value,
@@ -110,8 +110,8 @@ module bdg_pll_arms
       out_q <= '0;
       arm_side <= '0;
       check_sum <= '0;
-      check_decided <= 1'b0;
-      check_negative <= 1'b0;
+      checked <= 1'b0;
+      half_turn <= 1'b0;
     end else begin
       // Sums over the symbol, the flag of its first chip kept
       closed <= z_valid && z_side.chip_last && !start;
@@ -155,14 +155,14 @@ module bdg_pll_arms
       if (scaled_valid && scaled_side.check) begin
         check_sum <= check_next;
         if (scaled_side.check_last) begin
-          check_decided  <= 1'b1;
-          check_negative <= check_next[CHECK_W-1];
+          checked   <= 1'b1;
+          half_turn <= check_next[CHECK_W-1];
         end
       end
       if (start) begin
         check_sum <= '0;
-        check_decided <= 1'b0;
-        check_negative <= 1'b0;
+        checked   <= 1'b0;
+        half_turn <= 1'b0;
       end
     end
   end

@@ -18,7 +18,7 @@ module bdg_pll_group
     input logic               start,
     input logic [SCALE_W-1:0] scale,
     input logic               reach_one,
-    input logic               check_negative,
+    input logic               half_turn,
 
     // Derotated chip
     input logic                       z_valid,
@@ -28,7 +28,7 @@ module bdg_pll_group
 
     output logic                       decided,
     output logic signed [OFFSET_W-1:0] offset,
-    output logic                       data_negative,
+    output logic                       data_sign,
     output logic                       slip,
     output logic                       busy
 );
@@ -252,7 +252,7 @@ module bdg_pll_group
       best_negative <= 1'b0;
       decided <= 1'b0;
       offset <= '0;
-      data_negative <= 1'b0;
+      data_sign <= 1'b0;
       slip <= 1'b0;
     end else if (start) begin
       side_hist[0] <= '0;
@@ -270,7 +270,7 @@ module bdg_pll_group
       sum_valid <= 1'b0;
       decided <= 1'b0;
       offset <= '0;
-      data_negative <= 1'b0;
+      data_sign <= 1'b0;
       slip <= 1'b0;
     end else begin
       // History and data arms at every offset
@@ -369,9 +369,9 @@ module bdg_pll_group
           offset  <= chosen;
           if (scan_uw) begin
             slip <= chosen != '0;
-            data_negative <= 1'b0;
+            data_sign <= 1'b0;
           end else begin
-            data_negative <= chosen_negative ^ check_negative;
+            data_sign <= chosen_negative ^ half_turn;
           end
           if (!scan_half) begin
             candidate <= '1;
