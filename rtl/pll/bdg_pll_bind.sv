@@ -45,6 +45,9 @@ bind bdg_pll bdg_pll_chk #(
     .side_data_flip    (side_in.data_flip),
     .side_search_negate(side_in.search_negate),
     .side_corr_window  (side_in.corr_window),
+    .side_corr_uw      (side_in.corr_uw),
+    .side_corr_first   (side_in.corr_first),
+    .side_corr_last    (side_in.corr_last),
     .side_rot          (side_in.rot),
     .nco_quarters      (nco_quarters)
 );

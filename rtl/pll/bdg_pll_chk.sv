@@ -51,6 +51,9 @@ module bdg_pll_chk
     input logic       side_data_flip,
     input logic       side_search_negate,
     input logic       side_corr_window,
+    input logic       side_corr_uw,
+    input logic       side_corr_first,
+    input logic       side_corr_last,
     input logic [1:0] side_rot,
     input logic [1:0] nco_quarters
 );
@@ -163,6 +166,11 @@ module bdg_pll_chk
   a_pm_data_sign_at_regroup :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && !regroup_next |-> side_data_flip == data_sign_seen);
+
+  // PM lock windows lie on header and payload symbols only
+  a_pm_lock_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pm && accept |-> !side_corr_uw && (side_corr_window || !(side_corr_first || side_corr_last)));
 
   // No PM mark reaches a PSK symbol
   a_psk_no_pm_marks :
