@@ -713,11 +713,13 @@ rates at the measured points).
 
 The carrier unit's rates agree with the law where they were measured
 (``make test``, pll_pm_search_*). At N = 4, P = 1,024 and Es_f/N0 = -10 dB
-(x = 25.6) the law gives 0.0031 and the unit picked wrongly in 0 of 600
-bursts under the simulator and 2 of 600 under Verilator. At N = 8, P = 512
-with the data arm at -10 dB per symbol (x = 5.2) the law gives 0.183 and the
-unit 100 and 108 of 600, and at N = 16, P = 256 (x = 1.3) 0.480 against 264
-and 316 of 600.
+(x = 25.6) the law gives 0.0031 and the unit picked wrongly in 2 of 600
+bursts under Verilator. At N = 8, P = 512 with the data arm at -10 dB per
+symbol (x = 5.2) the law gives 0.183 and the unit 108 of 600, and at N = 16,
+P = 256 (x = 1.3) 0.480 against 316 of 600. The simulator draws other
+trials, and its counts move with the testbench's random streams. With the
+carrier-unit testbenches seen so far it gave 0 of 600, 100 to 106 and 264
+to 287.
 
 The PM acquisition figure (detection at least 95%, a wrong grouping after
 the search counting as a miss) therefore holds where x >= 12, provided that
