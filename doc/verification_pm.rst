@@ -484,25 +484,25 @@ more), and Es_f/N0 = -10 dB is a data arm of -9.09 dB.
    * - 16, 256
      - -10.00 dB
      - 0.480 (0.087, 0.154, 0.152, 0.086)
-     - 264 of 600 (45, 93, 82, 44)
-     - 313 of 600 (54, 105, 101, 53)
+     - 287 of 600 (51, 83, 94, 59)
+     - 316 of 600 (53, 104, 98, 61)
      - ``pll_pm_search_n16``
    * - 8, 512
      - -10.00 dB
      - 0.183 (0.016, 0.076, 0.076, 0.015)
-     - 90 of 600 (3, 49, 34, 4)
-     - 105 of 600 (7, 53, 35, 10)
+     - 106 of 600 (8, 43, 43, 12)
+     - 108 of 600 (9, 53, 36, 10)
      - ``pll_pm_search_n8``
    * - 4, 1,024
      - -10.00 dB
      - 0.0076 (0.00002, 0.0039, 0.0036, 0.00004)
-     - 8 of 600 (1, 4, 3, 0)
-     - 6 of 600 (0, 2, 4, 0)
+     - 9 of 600 (0, 6, 3, 0)
+     - 5 of 600 (0, 2, 3, 0)
      - ``pll_pm_search_n4``
    * - 4, 1,024
      - -9.09 dB
      - 0.0031 (0, 0.0016, 0.0016, 0.00001)
-     - 1 of 600 (0, 1, 0, 0)
+     - 0 of 600
      - 2 of 600 (0, 2, 0, 0)
      - ``pll_pm_search_acq_point``
    * - 16, 256
@@ -512,25 +512,233 @@ more), and Es_f/N0 = -10 dB is a data arm of -9.09 dB.
      - not run
      -
 
-The figures come from ``make test`` with the tests named. Every checked
-count lies within its 3-sigma range. The largest departures are 313 of 600
-at N = 16 under Verilator (2.1 sigma above the prediction), 264 of 600
-under the simulator (2.0 sigma below) and 90 of 600 at N = 8 under the
-simulator (2.1 sigma below). Two things were not investigated further. At
-N = 8 the one-chip-late count came out 69 of 1,200 over both simulators
-against 91 predicted (2.4 sigma low), while the early count was 1.2 sigma
-high. One pick of -2 chips, which no test checks, came at N = 4 and -10 dB,
-where the prediction gives 0.00002 per burst. More trials would show whether
-the unit favours the early neighbour.
+The figures come from ``make test`` with the tests named, on the unit with
+the carrier check. Every checked count lies within its 3-sigma range. The
+largest departures are 316 of 600 at N = 16 under Verilator (2.3 sigma above
+the prediction) and 9 of 600 at N = 4 and -10 dB under the simulator
+(2.1 sigma above). Before the carrier check the same tests gave 264 and 313
+of 600 at N = 16, 90 and 105 at N = 8, 8 and 6 at N = 4 and 1 and 2 at the
+acquisition point, under the simulator and Verilator. The one-chip-late
+count at N = 8, 69 of 1,200 over both simulators then (2.4 sigma low), is
+now 79 of 1,200 against 91 predicted (1.4 sigma low).
 
 The unit's rates agree with those of the stated rule, so the weakness lies
 in the rule and not in the RTL. The rate goes with P Es/N0 / N, and
 Pc = 2 N P is at most 8,192 chips, so at large N only a higher SNR helps.
-At N = 16 and P = 256 the data arm needs about 12 dB more than at N = 4 and
-P = 1,024 for the same margin. At the requirement's acquisition point
-(N = 4, P = 1,024, Es_f/N0 = -10 dB) the searches cost about 0.3% of
-detections, well inside what the 95% leaves. The known issue
-``pll_pm_search_low_snr`` keeps the case of large N.
+The tracking chapter (section Search performance) gives the region of N, P
+and Es_f/N0 in which the searches meet the PM acquisition figure. Outside it
+a wrong pick is no longer inverted data or a carrier loop on its unstable
+point, as the next section shows, but the header leaves on a wrong grouping
+until the first unique word.
+
+Carrier check, data sign and lock on the carrier unit
+-----------------------------------------------------
+
+Six carrier-unit tests follow the tracking chapter's sections on the
+residual-carrier detector, the carrier check, the data sign and the lock
+detector. They were first run on the unit as it stood before those sections
+took their present form, when the preamble detector was sgn(a_i) a_q
+throughout, the whole-preamble search turned the NCO, and the PM lock
+windows were the last 64 preamble symbols and every unique word. Where both
+sets of figures are given below, they come from ``make test`` with the tests
+named.
+
+The testbench reads the NCO phase ``theta`` at every chip the unit takes and
+compares it with the generator's carrier. A symbol counts as half a turn off
+when that error at its middle chip exceeds a quarter turn.
+
+Wrong odd grouping
+~~~~~~~~~~~~~~~~~~
+
+``pll_pm_wrong_odd_pick`` puts the unit where a wrong odd pick of the
+whole-preamble search leaves it. A pick by noise cannot be forced, so the
+preamble is sent with its data arm negated and one chip is dropped or sent
+twice at symbol P. The searches then keep acquisition's grouping, which is
+right for the preamble, their correlation comes out negative, and from the
+header on the chips lie one chip off the unit's grouping. Seeds right and
+half a turn off (as acquisition reports an odd offset) are both sent, at
+N = 1, 2 and 8 and Es/N0 20 dB per chip, two codewords of 192 symbols each.
+The test fits the grouping of each stretch between regroupings from its
+symbol magnitudes. It requires no symbol from the header on to leave on the
+wrong side of its bit by more than a quarter of the model amplitude (so the
+weak symbols of an odd grouping at N = 1 do not count), each stretch's mean
+level within 0.1 of 1 - abs(r) / 2N of the model amplitude for its grouping
+offset r, every stretch after unique word 0 on the right grouping, the NCO
+on the carrier from symbol 73 on, one slip (at unique word 0) and the burst
+locked. The header came out at 0.517 to 0.527 of the model amplitude at
+N = 1, 0.752 to 0.758 at N = 2 and 0.935 to 0.947 at N = 8, against 0.5,
+0.75 and 0.9375.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, 6 bursts
+     - Before, simulator
+     - Before, Verilator
+     - Now, both
+   * - Symbols from the header on with the NCO half a turn off
+     - 182 to 336
+     - 172 to 479
+     - 0
+   * - Last of them
+     - symbol 437 to 598
+     - symbol 427 to 734
+     - none
+   * - Header symbols inverted
+     - 0
+     - 0 to 5
+     - 0
+   * - Codeword 0's payload and unique word 1 inverted, of 255
+     - 89 to 191
+     - 0 to 186
+     - 0
+   * - Bursts with codeword 1 inverted as well
+     - 0
+     - 1 (147 symbols, no slip counted)
+     - 0
+   * - Bursts read locked
+     - 1
+     - 0
+     - 6
+
+Before the change the header left with the right sign, because the odd
+grouping and the NCO's half turn cancel, and the carrier loop sat on its
+unstable point through the header and unique word 0. Unique word 0's signed
+search saw every score negated and kept the grouping, and codeword 0 came
+out inverted once the loop had left that point. Now the carrier check puts
+the NCO on the carrier at symbol 72, the data sign rights the header, and
+unique word 0 regroups.
+
+``pll_pm_wrong_pick_noise`` leaves the picks to noise instead, with the
+settings of ``pll_pm_search_n16`` (N = 16, P = 256, data arm -10 dB per
+symbol, noise on the preamble only) and one codeword after the header, over
+200 bursts. The header's grouping comes from its magnitudes. No symbol from
+P + 1 on may leave inverted (the regrouped last symbol of unique word 0
+apart), the NCO must stay on the carrier from symbol 73 on, and the slip
+count must be 1 after a pick one chip off and 0 otherwise, because unique
+word 0 keeps an even grouping two chips off. The header's first symbol is
+left out, because on a grouping off acquisition's it takes up to two of the
+preamble's noisy chips (one burst under Verilator, two chips early, had it
+wrong). Picks of -2 to +2 chips came in 12, 37, 94, 40 and 17 bursts under
+the simulator and 19, 29, 94, 39 and 19 under Verilator, and every burst
+passed.
+
+Carrier check
+~~~~~~~~~~~~~
+
+``pll_pm_carrier_check`` sends seeds half a turn off at N = 1, 2 and 8 and a
+right seed at N = 8, with no lead. Symbols 8 to 63 must leave on the seed's
+side of their bits, every preamble symbol from 64 on on its bit (the half-turn
+flag covers symbols 64 to 71), and the NCO must be half a turn off at symbol
+71 and on the carrier at symbol 72. An aborted burst must read locked from
+its header window. Every PM burst of the other unit tests that go through the
+common check must also keep the NCO on the carrier from symbol 73 on, and a
+burst cut 40 symbols into its header must read unlocked.
+
+The NCO was 0.494 to 0.499 cycles off at symbol 71 and 0.001 to 0.007 cycles
+at symbol 72 under both simulators, and the right seed stayed within
+0.001 cycles. The first chip of symbol 64 was taken 8 clocks after the last
+chip of symbol 63 at every N, against 2 clocks between other chips (reported,
+not checked). On the unit before the change the test fails under the
+simulator, because the NCO was still 0.493 to 0.499 cycles off at symbol 72.
+
+Preamble detector slope
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``pll_pm_preamble_detector_slope`` measures the detector at the
+implementation-loss point (Es/N0 3 dB per symbol, m = 1.2 rad, N = 8,
+P = 512, carrier arm -5.82 dB). The loop runs with g1, g3 and the tracking
+gains at 0 and a small g2, so ``res.pll_freq`` less ``acq.freq`` gives the
+sum of e over the symbols ahead of END less 8. Bursts cut after symbol 71
+give symbols 0 to 63, whole preambles give 0 to 511, and the two together
+give 64 to 511. The NCO error alternates between +0.25 and -0.25 rad over
+160 bursts of each kind, which takes the arms' rounding bias out. Each
+window must lie within four standard errors of its specified gain. For
+sgn(a_i) a_q that is 1 - 2 Q(abs(a) cos(phi) / sigma) of abs(a), 0.517 at
+0.25 rad (0.531 at zero error, as the tracking chapter states), and for a_q
+it is 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slope of abs(a)
+     - Specified
+     - Before, simulator
+     - Before, Verilator
+     - Now, simulator
+     - Now, Verilator
+   * - Symbols 0 to 63
+     - 0.517
+     - 0.498 +- 0.055
+     - 0.616 +- 0.054
+     - 0.509 +- 0.055
+     - 0.619 +- 0.054
+   * - Symbols 64 to 511
+     - 1
+     - 0.532 +- 0.024
+     - 0.533 +- 0.023
+     - 1.031 +- 0.024
+     - 1.020 +- 0.025
+
+The figures before the change agree with the 0.53 that
+``theory_pm_carrier_detector`` predicts for sgn(a_i) a_q, which shows that the
+measurement reads the detector and not the loop.
+
+Preamble pull-in
+~~~~~~~~~~~~~~~~
+
+``pll_pm_pull_in`` runs the tracking chapter's pull-in example on the unit:
+m = 1.2 rad, N = 8, P = 512, G1 = 0.0153 and G2 = 4.46e-5 per symbol with
+``pre_k3`` = 0, acquisition's frequency 3.5 mrad per symbol high and low, no
+noise, and 16 seed phases a sixteenth of a turn apart. The NCO error is read
+at the middle chip of every symbol. The chapter's bounds are given to
+0.01 rad, so the test holds them to half of that. With the seed right the
+error was 0.1447 and 0.1467 rad at symbol 256 and 0.0582 and 0.0602 rad at
+symbol 511 (chapter 0.146 and 0.059). Over every seed phase it stayed within
+0.336 rad over symbols 256 to 511 (chapter 0.34) and moved by at most
+0.170 rad across them (chapter 0.17). Both simulators gave the same figures.
+On the unit before the change the test fails under the simulator: seeds
+more than a quarter turn out left the NCO half a turn off (2.85 to 3.14 rad)
+over the whole window, because the turn came only at symbol P - 1.
+
+Lock after a chip slip
+~~~~~~~~~~~~~~~~~~~~~~
+
+``pll_pm_lock_after_chip_slip`` drops or repeats one chip in the middle of
+codeword 0's payload at N = 1 and 2 (m = 0.9 rad), so unique word 1 regroups
+and counts a slip. Each burst is sent with the carrier arm at 19, 10 and
+6 dB per symbol and read at the level table's suggested threshold for that
+level (200, 200 and 176). Every burst must read locked, with one slip, and
+its hard decisions outside the slipped stretch must stay within 1.5 times
+the noise's error count plus 20. ``pll_pm_slip`` now reads lock at 200 as
+well, where it used 120 before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, 12 bursts
+     - Before, simulator
+     - Before, Verilator
+     - Now, both
+   * - Bursts read locked
+     - 1 (N = 2, 6 dB)
+     - 1 (N = 2, 6 dB)
+     - 12
+   * - Symbol errors outside the slipped stretch
+     - 0
+     - 0
+     - 0
+
+The theory check ``theory_pll_lock_ratio`` draws the lock ratio of 64-symbol
+windows 100,000 times per point. It reproduces the level table (130.3 +-
+12.3 at -3 dB to 217.3 +- 3.2 at 10 dB, each suggested threshold at or below
+the mean less five deviations) and predicts the figures of the table. A window on
+its grouping at 6 to 19 dB fails its threshold in none of the draws. A
+window one chip off, as the slipped unique word was, comes out at 145 to
+154 at N = 1 and fails every time. At N = 2 it comes out at 175 to 190
+and fails 97 to 100% of the draws at 10 and 19 dB but only 56% at 6 dB
+(threshold 176), which is why one burst at N = 2 and 6 dB read locked
+before the change.
 
 CFAR window
 -----------
