@@ -253,9 +253,10 @@ changes, and against the budgets. The plan was changed for every finding.
        null, and an inverted header decodes to another modcod index.
      - serious
      - The carrier unit searches the chip grouping over the preamble at
-       neighbouring offsets, regroups before the header and sets the
-       carrier's half turn from the chosen offset's correlation. The
-       acquisition check counts a grouping that stays wrong as a miss.
+       neighbouring offsets and regroups before the header. The carrier's
+       half turn comes from the carrier arm (PC-2), and the data arm's sign
+       from the chosen offset's correlation. The acquisition check counts a
+       grouping that stays wrong as a miss.
      - ``pll_pm_group``; ``top_pm_off_grid`` (one and two chips off at N =
        16); ``acq_pm_detect_target``
    * - PM-2
@@ -299,3 +300,52 @@ changes, and against the budgets. The plan was changed for every finding.
        table of supported PM combinations include the writer's pace.
      - ``loop_pm_jitter_target``; ``theory_pm_loop``; ``acq_pm_time``
 
+
+Review of the landed PM mode
+----------------------------
+
+A review of the PM mode as landed, against its own acceptance checks and a
+user's expectations, found the cases marked PC. Each was fixed in the
+specification and the RTL, or, for the long burst, in the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PC-1
+     - At the implementation-loss point (Es/N0 3 dB, m = 1.2 rad, N = 8,
+       P = 512) the carrier arm is at -5.8 dB per symbol, where the preamble
+       detector sgn(a_i) a_q keeps 0.53 of its slope. The preamble loop
+       still carries acquisition's frequency error over the estimate
+       window, the in-phase preamble estimate loses cos^2 of the phase
+       error (1.4 dB on average, up to 3.7 dB), and the payload's LLR gain
+       from it fails codewords that the channel supports.
+     - serious
+     - The NCO's half turn is decided from the carrier arm over preamble
+       symbols 0 to 63, and the detector is a_q from symbol 64 on, which
+       keeps its slope at any SNR. The PM preamble estimate uses the complex
+       amplitude over its window with the noise term removed, so a steady
+       phase error costs nothing.
+     - ``top_pm_snr_target``; ``loop_pm_pre_snr_target`` (24 bursts);
+       ``loop_pm_seed_error`` (0.3 bin); ``dmp_pm_snr_bias``;
+       ``pll_pm_pull_in``; ``pll_pm_preamble_detector_slope``;
+       ``theory_pm_preamble_loop``
+   * - PC-2
+     - A wrong odd grouping pick at the end of the preamble took the wrong
+       half turn. The NCO then sat half a turn off for 170 to 480 symbols
+       from the header on, up to 191 of codeword 0's 255 symbols left
+       inverted, and 11 of 12 such bursts read unlocked.
+     - serious
+     - The residual carrier has no ambiguity, so the half turn comes from
+       the carrier arm alone (PC-1). The preamble searches see the chips as
+       if the NCO had not turned and set a data sign for the data arm, which
+       the next unique-word search clears. The specification gives the
+       region of P Es_f/N0 / N in which the searches meet the acquisition
+       figure.
+     - ``pll_pm_wrong_odd_pick``; ``pll_pm_wrong_pick_noise``;
+       ``pll_pm_carrier_check``; ``pll_pm_search_*``
