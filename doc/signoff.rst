@@ -1136,6 +1136,80 @@ optimistic by that much. Every input still has at least +41.4 ps of hold
 slack at BC, well above it, but the margin is not part of the figures (see
 ``pnr_insertion_delay_drift``).
 
+Layouts of the PM closure changes
+---------------------------------
+
+The PM closure changed the RTL of the demapper (the preamble SNR estimate
+on the complex amplitude, the fourth-moment square split over two clocks
+and the truncation flag of every codeword that lost LLRs) and of the
+control unit (the PM window rule of the profile check). Both units were
+laid out again on commit ``b308c7b`` by ``make pnr PNR_UNIT=<unit> JOBS=3``,
+``bdg_ctl`` with ``PNR_SMALL=1`` as before. They take the default port
+figure of the constraints (80 ps at BC, 140 ps at WC). The two layouts ran
+side by side on a machine shared with other jobs, and took 2.5 minutes
+(``bdg_dmp``) and 4.5 minutes (``bdg_ctl``) from synthesis to the timing
+check. Each unit was then proved by ``make equiv EQUIV_UNITS=<unit>
+JOBS=3`` at the sizes of its layout.
+
+Cells are standard cells after layout, fill excluded. Slacks are by OpenSTA
+on the routed netlist with its parasitics, as ``make pnr`` reports them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells (``make pnr``)
+     - Setup WC / BC (``make pnr``)
+     - Hold WC / BC (``make pnr``)
+     - Router (``make pnr``)
+     - ``make equiv``
+   * - ``bdg_dmp``
+     - full
+     - 31,930
+     - +420.4 / +733.1 ps
+     - +30.1 / +15.6 ps
+     - no violation, every net routed
+     - equivalent, proof 65 s (78 s in all)
+   * - ``bdg_ctl``
+     - reduced (``CODE_TABLE_DEPTH=256``)
+     - 98,707
+     - +643.8 / +813.7 ps
+     - +59.5 / +24.8 ps
+     - no violation, every net routed
+     - equivalent, proof 94 s (118 s in all)
+
+No total negative slack was left at either corner, and ``make pnr`` passed
+both layouts. The proofs take the reference's x as don't-care.
+
+``make pnr-arrival PNR_UNIT=<unit>`` on the same layouts gives the clock
+arrivals at BC and the worst port hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Early arrival at BC
+     - Late arrival at BC / WC (``make pnr``)
+     - Worst hold to an output
+     - Worst hold from an input
+   * - ``bdg_dmp``
+     - 77.8 to 86.0 ps
+     - 89.8 to 97.9 / 147.9 to 156.0 ps
+     - +15.6 ps (``c_llr[3]`` to ``out_link.data[3]``)
+     - +42.6 ps (``rst_n`` to ``in_link.desc_ready``)
+   * - ``bdg_ctl``
+     - 119.3 to 131.1 ps
+     - 134.3 to 146.3 / 221.9 to 239.0 ps
+     - +45.3 ps (``u_seq.fe_ctl.close_cut``)
+     - +73.2 ps (``s_axil_awvalid`` to ``u_axil.aw_full``)
+
+Note that the demapper's earliest flip-flop now sees the clock at 77.8 ps at
+BC, 2.2 ps before the default figure of 80 ps. If a neighbour's tree is like
+the demapper's own, its minimum input delays are optimistic by that much.
+The worst input still has +42.6 ps of hold slack, well above it, but the
+margin is not part of the figures (see ``pnr_insertion_delay_drift``).
+
 Open points
 -----------
 
