@@ -1139,16 +1139,21 @@ slack at BC, well above it, but the margin is not part of the figures (see
 Layouts of the PM closure changes
 ---------------------------------
 
-The PM closure changed the RTL of the demapper (the preamble SNR estimate
-on the complex amplitude, the fourth-moment square split over two clocks
-and the truncation flag of every codeword that lost LLRs) and of the
-control unit (the PM window rule of the profile check). Both units were
-laid out again on commit ``b308c7b`` by ``make pnr PNR_UNIT=<unit> JOBS=3``,
-``bdg_ctl`` with ``PNR_SMALL=1`` as before. They take the default port
-figure of the constraints (80 ps at BC, 140 ps at WC). The two layouts ran
-side by side on a machine shared with other jobs, and took 2.5 minutes
-(``bdg_dmp``) and 4.5 minutes (``bdg_ctl``) from synthesis to the timing
-check. Each unit was then proved by ``make equiv EQUIV_UNITS=<unit>
+The PM closure changed the RTL of three units. In the demapper the preamble
+SNR estimate now works on the complex amplitude, the fourth-moment square is
+split over two clocks and every codeword that lost LLRs is flagged as
+truncated. The control unit's profile check takes the PM window rule. The
+carrier unit takes its half turn from the carrier check, sets a data sign
+from the grouping searches and moves its PM lock windows.
+
+The demapper and the control unit were laid out on commit ``b308c7b`` and
+the carrier unit on commit ``c7ade42``, which merges its final RTL, by
+``make pnr PNR_UNIT=<unit> JOBS=3`` (``bdg_ctl`` with ``PNR_SMALL=1``, as
+before). All three take the default port figure of the constraints (80 ps
+at BC, 140 ps at WC). The first two layouts ran side by side on a machine
+shared with other jobs. From synthesis to the timing check they took 2.5
+minutes (``bdg_dmp``), 4.5 minutes (``bdg_ctl``) and 4 minutes
+(``bdg_pll``). Each unit was then proved by ``make equiv EQUIV_UNITS=<unit>
 JOBS=3`` at the sizes of its layout.
 
 Cells are standard cells after layout, fill excluded. Slacks are by OpenSTA
@@ -1178,9 +1183,23 @@ on the routed netlist with its parasitics, as ``make pnr`` reports them.
      - +59.5 / +24.8 ps
      - no violation, every net routed
      - equivalent, proof 94 s (118 s in all)
+   * - ``bdg_pll``
+     - full
+     - 43,756
+     - +441.2 / +737.1 ps
+     - +32.4 / +22.7 ps
+     - no violation, every net routed
+     - equivalent, proof 78 s (89 s in all)
 
-No total negative slack was left at either corner, and ``make pnr`` passed
-both layouts. The proofs take the reference's x as don't-care.
+No negative slack was left at either corner, and ``make pnr`` passed all
+three layouts. The proofs take the reference's x as don't-care. The worst
+setup paths at WC lie in the demapper's SNR estimate (``u_snr.s4_power`` to
+``u_snr.snap_s4``), from the control unit's input ``evt.overrun_samples[0]``
+to its overrun counter, and in the carrier unit's detector
+(``u_detector.d8_pre_gain`` to ``u_detector.d9_low``). The worst hold at BC
+is on the demapper's output ``out_link.data[3]`` and between registers in
+the other two units (``u_seq.close_parts`` to ``u_seq.win_close_target`` and
+``u_derot.s2_valid`` to ``u_derot.s3_valid``).
 
 ``make pnr-arrival PNR_UNIT=<unit>`` on the same layouts gives the clock
 arrivals at BC and the worst port hold:
@@ -1201,8 +1220,13 @@ arrivals at BC and the worst port hold:
    * - ``bdg_ctl``
      - 119.3 to 131.1 ps
      - 134.3 to 146.3 / 221.9 to 239.0 ps
-     - +45.3 ps (``u_seq.fe_ctl.close_cut``)
+     - +45.3 ps (``u_seq.fe_ctl.close_cut`` to ``fe_ctl.close_cut``)
      - +73.2 ps (``s_axil_awvalid`` to ``u_axil.aw_full``)
+   * - ``bdg_pll``
+     - 87.0 to 95.4 ps
+     - 99.5 to 108.6 / 162.6 to 170.3 ps
+     - +26.3 ps (``fifo[2][14]`` to ``out_link.data[14]``)
+     - +54.7 ps (``hdr.qpsk`` to ``u_layout.burst_qpsk``)
 
 Note that the demapper's earliest flip-flop now sees the clock at 77.8 ps at
 BC, 2.2 ps before the default figure of 80 ps. If a neighbour's tree is like
