@@ -1,9 +1,10 @@
 // Longest burst a modcod entry allows, under a Doppler ramp, included in the environment class
 
 // 31 codewords of r12_k16384 in BPSK after a 1,024-symbol preamble (1,018,944 symbols) at
-// 25 Msym/s from 100 Msps and Es/N0 2 dB. The residual Doppler rate left after the front-end NCO is
+// 25 Msym/s from 100 Msps and Es/N0 0 dB. The residual Doppler rate left after the front-end NCO is
 // 1e-7 cycles per symbol squared, so the carrier the loop sees moves by about 0.1 cycles per
-// symbol over the burst. The model tracks no timing, so the symbol rate is exact.
+// symbol over the burst. No symbol-rate error is drawn, so the timing loops of the model and the
+// block track noise only.
 task automatic test_burst_1e6_symbols();
   bdg_burst b[$];
   bdg_expect e;
@@ -19,7 +20,7 @@ task automatic test_burst_1e6_symbols();
 
   reference_profile();
   if (!$value$plusargs("codewords=%d", codewords)) codewords = 31;
-  if (!$value$plusargs("esn0_centi_db=%d", esn0)) esn0 = 200;
+  if (!$value$plusargs("esn0_centi_db=%d", esn0)) esn0 = 0;
   if (!$value$plusargs("ramp_nano=%d", value)) value = 100;
   ramp = real'(value) * 1e-9;
   model_only = $test$plusargs("model_only");
@@ -32,6 +33,10 @@ task automatic test_burst_1e6_symbols();
   prof.pll_pre_bn = 0.01;
   prof.pll_trk_bn = 0.001;
   prof.tim_bn = 0.002;
+
+  // At the profile's default of 16 the decoder misses codewords near 0 dB, so 40 is programmed
+  if (!$value$plusargs("llr_scale=%d", value)) value = 40;
+  prof.llr_scale = value;
 
   // Lock threshold of the tracking section's table for bursts down to 0 dB
   prof.lock_threshold = 112;
