@@ -122,6 +122,11 @@ test:
 test-long:
 	$(PYTHON) dv/run_tests.py --list dv/top/tests_long.list --sim verilator --jobs 1 --timeout 14400
 
+# Floating-point FER of r12_k16384 and its 6-bit decoder at the long burst's point, outside CI
+.PHONY: code-fer
+code-fer:
+	$(PYTHON) dv/theory/code_fer.py --jobs 2
+
 elab:
 	$(ELAB_CMD) --top bdg_top -f $(TOP_F)
 

@@ -1,0 +1,216 @@
+#!/usr/bin/env python3
+"""Floating-point frame error rate of one shipped code over BPSK and AWGN with exact LLRs."""
+
+import argparse
+import json
+import math
+import multiprocessing
+import os
+import sys
+import time
+
+import numpy as np
+
+import ldpc_fer
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+CODES = os.path.join(ROOT, "dv", "tests", "cases", "codes")
+
+PHI_MIN = 1e-12
+PHI_MAX = 60.0
+
+
+class ShippedCode:
+    """A code as its table words give it, with the geometry of codes.json."""
+
+    def __init__(self, name):
+        with open(os.path.join(CODES, "codes.json")) as handle:
+            info = next(code for code in json.load(handle)["codes"] if code["name"] == name)
+        self.name = name
+        self.lift_m = info["lift_m"]
+        self.z = 64 * self.lift_m
+        self.cols = info["cols"]
+        self.info_cols = info["info_cols"]
+        self.k = info["k"]
+        self.bits = self.cols * self.z
+        self.sent = np.array([not (info["punct_mask"] >> (bit // self.z)) & 1
+                              for bit in range(self.bits)])
+        self.punctured = ~self.sent
+
+        # Table words into layers of (column, shift)
+        layers = [[]]
+        with open(os.path.join(CODES, f"{name}.hex")) as handle:
+            words = [int(line, 16) for line in (raw.strip() for raw in handle)
+                     if line and not line.startswith("//")]
+        for number, word in enumerate(words):
+            shift = (word >> 4 & 0x3F) * self.lift_m + (word & 0xF)
+            layers[-1].append((word >> 10 & 0x3F, shift))
+            if word >> 16 & 1 and number < len(words) - 1:
+                layers.append([])
+        if len(layers) != info["rows"] or self.k != self.info_cols * self.z:
+            raise ValueError(f"{name}: table and geometry disagree")
+        if int(self.sent.sum()) != info["tx_bits"]:
+            raise ValueError(f"{name}: sent bits do not match the puncturing")
+
+        # Check t of a layer reads bit (t + s) mod Z of each column block
+        check = np.arange(self.z)
+        self.layers = layers
+        self.index = [np.array([column * self.z + (check + shift) % self.z
+                                for column, shift in layer]) for layer in layers]
+
+    def encode(self, message):
+        """Back substitution in table order, message (k, F) to codewords (bits, F)."""
+        word = np.zeros((self.bits, message.shape[1]), dtype=np.uint8)
+        word[:self.k] = message
+        for row, (layer, index) in enumerate(zip(self.layers, self.index)):
+            diagonal = [edge for edge, (column, shift) in enumerate(layer)
+                        if column == self.info_cols + row and shift == 0]
+            if len(diagonal) != 1:
+                raise ValueError(f"layer {row} does not bring in column {self.info_cols + row}")
+            others = [edge for edge in range(len(layer)) if edge != diagonal[0]]
+            word[index[diagonal[0]]] = np.bitwise_xor.reduce(word[index[others]], axis=0)
+        return word
+
+    def satisfied(self, hard):
+        """Per frame, whether the hard decisions (bits, F) meet every check."""
+        ok = np.ones(hard.shape[1], dtype=bool)
+        for index in self.index:
+            ok &= ~np.bitwise_xor.reduce(hard[index], axis=0).any(axis=0)
+        return ok
+
+
+def phi(value):
+    return -np.log(np.tanh(np.clip(value, PHI_MIN, PHI_MAX) / 2.0))
+
+
+def decode(code, llr, iterations, algorithm, norm):
+    """Layered decoding of (bits, F) channel LLRs, stopping once every check holds.
+
+    Returns the final posteriors and each frame's iteration count.
+    """
+    post = llr.copy()
+    messages = [np.zeros((len(index), code.z, llr.shape[1])) for index in code.index]
+    final = np.zeros_like(post)
+    used = np.zeros(llr.shape[1], dtype=np.int32)
+    active = np.arange(llr.shape[1])
+
+    for iteration in range(1, iterations + 1):
+        for index, message in zip(code.index, messages):
+            extrinsic = post[index] - message
+            negative = extrinsic < 0
+            sign = np.where(negative ^ np.bitwise_xor.reduce(negative, axis=0), -1.0, 1.0)
+            magnitude = np.abs(extrinsic)
+            if algorithm == "sum-product":
+                terms = phi(magnitude)
+                update = phi(terms.sum(axis=0) - terms)
+            else:
+                order = np.argsort(magnitude, axis=0)
+                smallest = np.take_along_axis(magnitude, order[:2], axis=0)
+                update = np.where(np.arange(len(index))[:, None, None] == order[0],
+                                  smallest[1], smallest[0]) * norm
+            message[...] = sign * update
+            post[index] = extrinsic + message
+
+        done = code.satisfied((post < 0).astype(np.uint8)) | (iteration == iterations)
+        if done.any():
+            final[:, active[done]] = post[:, done]
+            used[active[done]] = iteration
+            active = active[~done]
+            post = post[:, ~done]
+            messages = [message[:, :, ~done] for message in messages]
+        if active.size == 0:
+            break
+    return final, used
+
+
+def frames_at(code, ebn0_db, rng, count):
+    """Random codewords over BPSK and AWGN; returns the codewords, received values and Es/N0."""
+    esn0 = 10.0 ** (ebn0_db / 10.0) * code.k / int(code.sent.sum())
+    word = code.encode(rng.integers(0, 2, size=(code.k, count), dtype=np.uint8))
+    received = (1.0 - 2.0 * word) + math.sqrt(1.0 / (2.0 * esn0)) * rng.standard_normal(word.shape)
+    return word, np.where(code.sent[:, None], received, 0.0), esn0
+
+
+def measure(job):
+    """Frames at one point until enough of them fail or the frame limit.
+
+    The decoder of a job is "float" or the llr_scale and normalization of the 6-bit decoder. A
+    frame fails when its information bits are wrong or its parity is unmet.
+    """
+    name, ebn0_db, decoder, seed, frames_max, errors_max, args = job
+    code = ShippedCode(name)
+    rng = np.random.default_rng(seed)
+    count = {"frames": 0, "errors": 0, "undetected": 0, "unmet": 0, "unmet_right": 0, "iterations": 0}
+    while count["frames"] < frames_max and count["errors"] + count["unmet_right"] < errors_max:
+        batch = min(args.batch, frames_max - count["frames"])
+        word, received, esn0 = frames_at(code, ebn0_db, rng, batch)
+        if count["frames"] == 0 and not code.satisfied(word).all():
+            raise ValueError(f"{code.name}: an encoded frame breaks a check")
+        if decoder == "float":
+            post, used = decode(code, 4.0 * esn0 * received, args.iterations, args.algorithm, args.norm)
+            unmet = ~code.satisfied((post < 0).astype(np.uint8))
+        else:
+            scale, norm = decoder
+            post, used, parity = ldpc_fer.decode(code, ldpc_fer.demapper_llr(received, esn0, scale),
+                                                 True, ldpc_fer.ITER_CAP, norm)
+            unmet = ~parity
+        wrong = ((post[:code.k] < 0) != word[:code.k]).any(axis=0)
+        count["frames"] += batch
+        count["errors"] += int(wrong.sum())
+        count["undetected"] += int((wrong & ~unmet).sum())
+        count["unmet"] += int(unmet.sum())
+        count["unmet_right"] += int((unmet & ~wrong).sum())
+        count["iterations"] += int(used.sum())
+    return count
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--code", default="r12_k16384")
+    parser.add_argument("--ebn0", type=float, nargs="+", default=[0.8, 1.0, 1.2, 1.5, 2.0, 3.0])
+    parser.add_argument("--algorithm", choices=("sum-product", "min-sum"), default="sum-product")
+    parser.add_argument("--norm", type=float, default=0.75, help="floating-point min-sum normalization")
+    parser.add_argument("--iterations", type=int, default=50, help="floating-point iteration cap")
+    parser.add_argument("--frames", type=int, default=1000, help="frame limit per point")
+    parser.add_argument("--errors", type=int, default=50, help="frame errors that end a point")
+    parser.add_argument("--fixed-ebn0", type=float, default=3.0,
+                        help="Eb/N0 of the 6-bit decoder's rows (0 to leave them out)")
+    parser.add_argument("--batch", type=int, default=50)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=20261221)
+    args = parser.parse_args()
+
+    started = time.time()
+    jobs = [(args.code, ebn0_db, "float", args.seed + number, args.frames, args.errors, args)
+            for number, ebn0_db in enumerate(args.ebn0)]
+    settings = [(16, 12), (40, 12), (40, 13)] if args.fixed_ebn0 else []
+    jobs += [(args.code, args.fixed_ebn0, setting, args.seed + 100 + number, args.frames,
+              args.errors, args) for number, setting in enumerate(settings)]
+    with multiprocessing.Pool(args.jobs) as pool:
+        results = pool.map(measure, jobs, chunksize=1)
+
+    code = ShippedCode(args.code)
+    rate = code.k / int(code.sent.sum())
+    method = args.algorithm + (f" x {args.norm:g}" if args.algorithm == "min-sum" else "")
+    print(f"{code.name}: floating-point layered {method}, at most {args.iterations} iterations, "
+          f"exact LLRs, {args.errors} frame errors or {args.frames} frames per point, seed {args.seed}")
+    header = (f"{'Eb/N0':>6} {'Es/N0':>6} {'frames':>6} {'errors':>6} {'FER':>9} "
+              f"{'undetected':>10} {'unmet':>6} {'unmet, info right':>17} {'iter':>6}")
+    print(header)
+    for (_, ebn0_db, decoder, *_), count in zip(jobs, results):
+        if decoder != "float" and ebn0_db == args.fixed_ebn0 and decoder == settings[0]:
+            print(f"{code.name}: 6-bit layered min-sum of the decoder, {ldpc_fer.ITER_CAP} iterations, "
+                  "demapper LLRs at ideal estimates")
+            print(f"{'scale':>5} {'norm':>4} " + header)
+        prefix = "" if decoder == "float" else f"{decoder[0]:5d} {decoder[1]:4d} "
+        frames = count["frames"]
+        print(f"{prefix}{ebn0_db:6.2f} {ebn0_db + 10 * math.log10(rate):6.2f} {frames:6d} "
+              f"{count['errors']:6d} {count['errors'] / frames:9.2e} {count['undetected']:10d} "
+              f"{count['unmet']:6d} "
+              f"{count['unmet_right']:17d} {count['iterations'] / frames:6.2f}")
+    print(f"run time {time.time() - started:.0f} s with {args.jobs} jobs")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
