@@ -34,9 +34,12 @@ task automatic test_burst_1e6_symbols();
   prof.pll_trk_bn = 0.001;
   prof.tim_bn = 0.002;
 
-  // At the profile's default of 16 the decoder misses codewords near 0 dB, so 40 is programmed
+  // At the profile's defaults the decoder misses codewords near 0 dB: llr_scale 16 truncates its
+  // messages, and 128-symbol M2M4 blocks scatter the payload gain by about a third
   if (!$value$plusargs("llr_scale=%d", value)) value = 40;
   prof.llr_scale = value;
+  if (!$value$plusargs("m2m4_log2=%d", value)) value = 10;
+  prof.m2m4_log2 = value;
 
   // Lock threshold of the tracking section's table for bursts down to 0 dB
   prof.lock_threshold = 112;
