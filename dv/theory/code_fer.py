@@ -131,11 +131,42 @@ def frames_at(code, ebn0_db, rng, count):
     return word, np.where(code.sent[:, None], received, 0.0), esn0
 
 
+def demapper_gain(code, received, esn0, scale, block, rng):
+    """The demapper's BPSK gain per bit, ideal or from M2M4 blocks of the payload.
+
+    Block b takes the estimate of block b - 2, and the first two take the ideal gain in place of
+    the preamble estimate. A block with Es or N0 at or below 0 keeps the gain in use.
+    """
+    ideal = 4.0 * esn0 * scale / 16.0
+    if not block:
+        return ideal
+    rail = received[code.sent]
+    quadrature = math.sqrt(1.0 / (2.0 * esn0)) * rng.standard_normal(rail.shape)
+    blocks = rail.shape[0] // block
+    power = (rail[:blocks * block] ** 2 + quadrature[:blocks * block] ** 2).reshape(
+        blocks, block, -1)
+    m2 = power.mean(axis=1)
+    m4 = (power ** 2).mean(axis=1)
+    signal = np.sqrt(np.maximum(0.0, 2.0 * m2 ** 2 - m4))
+    noise = m2 - signal
+    estimate = 4.0 * np.sqrt(signal) / np.where(noise > 0, noise, 1.0) * scale / 16.0
+    valid = (signal > 0) & (noise > 0)
+
+    gains = np.full((blocks + 1, rail.shape[1]), ideal)
+    for number in range(2, blocks + 1):
+        gains[number] = np.where(valid[number - 2], estimate[number - 2], gains[number - 1])
+    per_symbol = np.repeat(gains, block, axis=0)[:rail.shape[0]]
+    gain = np.zeros(received.shape)
+    gain[code.sent] = per_symbol
+    return gain
+
+
 def measure(job):
     """Frames at one point until enough of them fail or the frame limit.
 
-    The decoder of a job is "float" or the llr_scale and normalization of the 6-bit decoder. A
-    frame fails when its information bits are wrong or its parity is unmet.
+    The decoder of a job is "float", or the llr_scale, normalization and M2M4 block length of the
+    6-bit decoder (0 for the ideal gain). A frame fails when its information bits are wrong or
+    its parity is unmet.
     """
     name, ebn0_db, decoder, seed, frames_max, errors_max, args = job
     code = ShippedCode(name)
@@ -150,9 +181,10 @@ def measure(job):
             post, used = decode(code, 4.0 * esn0 * received, args.iterations, args.algorithm, args.norm)
             unmet = ~code.satisfied((post < 0).astype(np.uint8))
         else:
-            scale, norm = decoder
-            post, used, parity = ldpc_fer.decode(code, ldpc_fer.demapper_llr(received, esn0, scale),
-                                                 True, ldpc_fer.ITER_CAP, norm)
+            scale, norm, block = decoder
+            gain = demapper_gain(code, received, esn0, scale, block, rng)
+            llr = np.clip(np.floor(received * gain + 0.5), -ldpc_fer.LLR_MAX, ldpc_fer.LLR_MAX)
+            post, used, parity = ldpc_fer.decode(code, llr, True, ldpc_fer.ITER_CAP, norm)
             unmet = ~parity
         wrong = ((post[:code.k] < 0) != word[:code.k]).any(axis=0)
         count["frames"] += batch
@@ -183,7 +215,8 @@ def main():
     started = time.time()
     jobs = [(args.code, ebn0_db, "float", args.seed + number, args.frames, args.errors, args)
             for number, ebn0_db in enumerate(args.ebn0)]
-    settings = [(16, 12), (40, 12), (40, 13)] if args.fixed_ebn0 else []
+    settings = ([(16, 12, 0), (40, 12, 0), (40, 13, 0), (40, 12, 128), (40, 12, 1024)]
+                if args.fixed_ebn0 else [])
     jobs += [(args.code, args.fixed_ebn0, setting, args.seed + 100 + number, args.frames,
               args.errors, args) for number, setting in enumerate(settings)]
     with multiprocessing.Pool(args.jobs) as pool:
@@ -200,9 +233,9 @@ def main():
     for (_, ebn0_db, decoder, *_), count in zip(jobs, results):
         if decoder != "float" and ebn0_db == args.fixed_ebn0 and decoder == settings[0]:
             print(f"{code.name}: 6-bit layered min-sum of the decoder, {ldpc_fer.ITER_CAP} iterations, "
-                  "demapper LLRs at ideal estimates")
-            print(f"{'scale':>5} {'norm':>4} " + header)
-        prefix = "" if decoder == "float" else f"{decoder[0]:5d} {decoder[1]:4d} "
+                  "demapper LLRs with the ideal gain (M2M4 0) or the gain of M2M4 blocks")
+            print(f"{'scale':>5} {'norm':>4} {'M2M4':>5} " + header)
+        prefix = "" if decoder == "float" else f"{decoder[0]:5d} {decoder[1]:4d} {decoder[2]:5d} "
         frames = count["frames"]
         print(f"{prefix}{ebn0_db:6.2f} {ebn0_db + 10 * math.log10(rate):6.2f} {frames:6d} "
               f"{count['errors']:6d} {count['errors'] / frames:9.2e} {count['undetected']:10d} "
