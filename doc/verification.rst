@@ -496,6 +496,68 @@ Every frame of both bursts had CRC and parity ok under both simulators, and
 the status records counted 40 and 63 frames. The cycle watchdogs are set at
 1,500,000 and 1,600,000 clocks.
 
+The 1e6-symbol burst
+~~~~~~~~~~~~~~~~~~~~
+
+``top_burst_1e6_symbols`` sends the longest burst that a modcod entry allows
+through the whole block: 31 codewords of ``r12_k16384`` in BPSK after a
+1,024-symbol preamble, 1,018,944 symbols at 25 Msym/s from 100 Msps, at
+Es/N0 0 dB (Eb/N0 3 dB). The residual Doppler rate after the front end's NCO
+is 1e-7 cycles per symbol squared, so the residual carrier moves from 0.0014
+to 0.103 cycles per symbol over the burst. No symbol-rate error is drawn. The
+window is 17,323,544 clocks long, so the test runs outside CI, under
+Verilator alone, with ``make test-long`` (seed 31). It checks that the model
+decodes every codeword, every frame record against the model, the status
+record (locked, no slip) and the frame, status, CRC fail, parity fail and
+overrun counters.
+
+The profile programs ``llr_scale`` = 40 and M2M4 blocks of 1,024 symbols
+(``m2m4_log2`` = 10). The test used to run at 2 dB, because at 0 dB the
+model's own decoder left codewords with parity unmet. That came from the LLR
+scale and not from the code, the model's loops or the generator. With the
+testbench's default ``llr_scale`` of 16 the model left 8 of the 31
+codewords of seed 31 with parity unmet after 25 iterations, each with its
+information bits right, and with 40 it decoded all 31. The floating-point
+decoder of ``make code-fer`` decodes r12_k16384 at this Eb/N0 without a
+failure in 1,000 frames, while the 6-bit decoder with ideal gains shows the
+same kind of failure at ``llr_scale`` 16 (Shipped codes, section Decoding
+performance). The model's chain costs little here: its preamble estimate
+was -0.40 dB against -0.06 dB realized over the same symbols, and it needed
+8.0 iterations per codeword against 7.4 for ideal LLRs.
+
+The first run at 0 dB with ``llr_scale`` = 40 kept the profile's 128-symbol
+M2M4 blocks. The block crossed the whole burst locked and without a slip,
+and all 31 frames had CRC ok, but codewords 6, 7, 12 and 27 ended with
+parity unmet in the block while the model decoded them. From block 2 on the
+demapper takes the payload gain from the M2M4 estimate two blocks back,
+which over 128 symbols is noisy at 0 dB, while the model keeps the
+preamble's gain for the whole payload (see Limitations). With such gains the
+6-bit decoder of ``make code-fer`` left 51 of 700 codewords with parity unmet,
+against 11 of 1,000 with the ideal gain or with 1,024-symbol blocks.
+
+.. list-table:: Measured by ``make test-long`` under Verilator on a shared machine
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Wall time (CPU time)
+   * - ``llr_scale`` 40, 128-symbol M2M4 blocks
+     - failed: 4 of 31 frames with parity unmet in the block and decoded by
+       the model, CNT_PARITY_FAIL 4, every other check passed, locked,
+       0 slips, status record at clock 17,386,240 (22,696 clocks after the
+       window's end)
+     - 1,471 s (563 s)
+   * - ``llr_scale`` 40, 1,024-symbol M2M4 blocks (the listed test)
+     - passed with 597 checks: all 31 frames with parity and CRC ok as the
+       model predicts, every counter as expected, locked, 0 slips, status
+       record at clock 17,382,302 (18,758 clocks after the window's end)
+     - 1,019 s (521 s)
+
+The passing run still rests on chance to some degree. At the decoder's
+reset normalization of 12 about one codeword in 100 ends with parity unmet
+at this Eb/N0 even with ideal gains, so roughly three seeds in ten would
+fail on it (listed as a known issue).
+
 Resets
 ------
 
@@ -986,14 +1048,14 @@ Limitations
   is an allowance of the model, not a figure of the specification.
 * The ring wrap and the overrun run on a reduced ring, so the default ring
   size is covered only by tests that never wrap it.
-* No top-level burst is longer than the capture ring holds (about 65,000
-  symbols), because by the ring's release rule such a window always
-  overruns. The Doppler ramp over 1e6 symbols is therefore measured in the
-  loop harness only.
+* The 1e6-symbol burst runs outside CI, under Verilator alone and with one
+  seed.
 * The bursts of ``top_gaps_overrun`` that follow the first two are not
   predicted, because which of them overrun depends on the chain's buffering.
 * The acquisition theory check uses ideal pulses at whole-sample timing
   offsets, so it does not cover the loss from fractional timing offsets.
 * The model's LLR gain uses the preamble estimate for every block, while the
   demapper switches to M2M4 estimates from block 2 on. The model predicts the
-  decode outcome, not the iteration count.
+  decode outcome, not the iteration count. Near Es/N0 0 dB with 128-symbol
+  M2M4 blocks the difference decides codewords, so the 1e6-symbol burst
+  programs 1,024-symbol blocks.
