@@ -433,9 +433,9 @@ the token.
 Decoding performance
 --------------------
 
-``make code-fer`` measures r12_k16384 with a NumPy decoder of its own, which
-reads the code table as described above and shares nothing with the
-testbench. It encodes random information by back substitution, sends BPSK
+``make code-fer`` measures r12_k16384 with a NumPy sum-product decoder of its
+own, which reads the code table as described above and shares no code with
+the testbench or the decoder's models. It encodes random information by back substitution, sends BPSK
 over AWGN and decodes the exact channel LLRs (4 Es/N0 times the received
 value, 0 for punctured bits) by layered sum-product, with at most 50
 iterations and a stop once every check holds. Each point runs 1,000 frames or

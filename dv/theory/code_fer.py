@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Floating-point frame error rate of one shipped code over BPSK and AWGN with exact LLRs."""
+"""Frame error rate of a shipped code over BPSK and AWGN, in floating point and in the 6-bit decoder."""
 
 import argparse
 import json
