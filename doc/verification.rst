@@ -556,7 +556,11 @@ against 11 of 1,000 with the ideal gain or with 1,024-symbol blocks.
 The passing run still rests on chance to some degree. At the decoder's
 reset normalization of 12 about one codeword in 100 ends with parity unmet
 at this Eb/N0 even with ideal gains, so roughly three seeds in ten would
-fail on it (listed as a known issue).
+fail on it (listed as a known issue). The model alone (``+model_only``, the
+test's other arguments unchanged, under Verilator) decoded all 31 codewords
+at seeds 34 to 37 and left 2 at seed 32 and 3 at seed 33 with parity unmet
+after 25 iterations, each with its information bits right. Its other
+codewords took 6 to 12 iterations.
 
 Resets
 ------
