@@ -560,7 +560,7 @@ fail on it (listed as a known issue). The model alone (``+model_only``, the
 test's other arguments unchanged, under Verilator) decoded all 31 codewords
 at seeds 34 to 37 and left 2 at seed 32 and 3 at seed 33 with parity unmet
 after 25 iterations, each with its information bits right. Its other
-codewords took 6 to 12 iterations.
+codewords took 6 to 15 iterations.
 
 Resets
 ------
