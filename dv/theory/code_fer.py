@@ -171,7 +171,8 @@ def measure(job):
     name, ebn0_db, decoder, seed, frames_max, errors_max, args = job
     code = ShippedCode(name)
     rng = np.random.default_rng(seed)
-    count = {"frames": 0, "errors": 0, "undetected": 0, "unmet": 0, "unmet_right": 0, "iterations": 0}
+    count = {"frames": 0, "errors": 0, "undetected": 0, "unmet": 0, "unmet_right": 0, "iterations": 0,
+             "lightest": 0}
     while count["frames"] < frames_max and count["errors"] + count["unmet_right"] < errors_max:
         batch = min(args.batch, frames_max - count["frames"])
         word, received, esn0 = frames_at(code, ebn0_db, rng, batch)
@@ -190,6 +191,11 @@ def measure(job):
         count["frames"] += batch
         count["errors"] += int(wrong.sum())
         count["undetected"] += int((wrong & ~unmet).sum())
+
+        # Weight of the codeword between the sent one and an undetected error
+        for frame in np.flatnonzero(wrong & ~unmet):
+            weight = int(((post[:, frame] < 0) != word[:, frame])[code.sent].sum())
+            count["lightest"] = min(count["lightest"] or weight, weight)
         count["unmet"] += int(unmet.sum())
         count["unmet_right"] += int((unmet & ~wrong).sum())
         count["iterations"] += int(used.sum())
@@ -228,7 +234,7 @@ def main():
     print(f"{code.name}: floating-point layered {method}, at most {args.iterations} iterations, "
           f"exact LLRs, {args.errors} frame errors or {args.frames} frames per point, seed {args.seed}")
     header = (f"{'Eb/N0':>6} {'Es/N0':>6} {'frames':>6} {'errors':>6} {'FER':>9} "
-              f"{'undetected':>10} {'unmet':>6} {'unmet, info right':>17} {'iter':>6}")
+              f"{'undetected':>10} {'lightest':>8} {'unmet':>6} {'unmet, info right':>17} {'iter':>6}")
     print(header)
     for (_, ebn0_db, decoder, *_), count in zip(jobs, results):
         if decoder != "float" and ebn0_db == args.fixed_ebn0 and decoder == settings[0]:
@@ -239,7 +245,7 @@ def main():
         frames = count["frames"]
         print(f"{prefix}{ebn0_db:6.2f} {ebn0_db + 10 * math.log10(rate):6.2f} {frames:6d} "
               f"{count['errors']:6d} {count['errors'] / frames:9.2e} {count['undetected']:10d} "
-              f"{count['unmet']:6d} "
+              f"{count['lightest'] or '-':>8} {count['unmet']:6d} "
               f"{count['unmet_right']:17d} {count['iterations'] / frames:6.2f}")
     print(f"run time {time.time() - started:.0f} s with {args.jobs} jobs")
     return 0
