@@ -514,7 +514,8 @@ overrun counters.
 The profile programs ``llr_scale`` = 40 and M2M4 blocks of 1,024 symbols
 (``m2m4_log2`` = 10). The test used to run at 2 dB, because at 0 dB the
 model's own decoder left codewords with parity unmet. That came from the LLR
-scale and not from the code, the model's loops or the generator. With the
+scale, through the way the 6-bit decoder treats the code's degree-1 parity
+bits, and not from the model's loops or the generator. With the
 testbench's default ``llr_scale`` of 16 the model left 8 of the 31
 codewords of seed 31 with parity unmet after 25 iterations, each with its
 information bits right, and with 40 it decoded all 31. The floating-point
