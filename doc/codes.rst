@@ -434,16 +434,17 @@ Decoding performance
 --------------------
 
 ``make code-fer`` measures r12_k16384 with a NumPy sum-product decoder of its
-own, which reads the code table as described above and shares no code with
-the testbench or the decoder's models. It encodes random information by back substitution, sends BPSK
-over AWGN and decodes the exact channel LLRs (4 Es/N0 times the received
-value, 0 for punctured bits) by layered sum-product, with at most 50
-iterations and a stop once every check holds. Each point runs 1,000 frames or
-until 50 frames fail. A frame error is a wrong information bit, and an
-undetected error is a frame error whose decisions meet every check, so the
-decoder settled on another codeword. The run below took 1,075 s with two
-worker processes on a machine that was busy with other simulations (load
-average about 16 on eight cores).
+own, which reads the code table as described above and shares no code with the
+testbench or the decoder's models. It encodes random information by back
+substitution, sends BPSK over AWGN and decodes the exact channel LLRs (4 Es/N0
+times the received value, 0 for punctured bits) by layered sum-product, with
+at most 50 iterations and a stop once every check holds. Each point runs 1,000
+frames or until 50 frames fail. A frame error is a wrong information bit, and
+an undetected error is a frame error whose decisions meet every check, so the
+decoder settled on another codeword, and the lightest codeword column gives
+the smallest weight of the difference between that codeword and the one
+sent. The run below took 451 s with two worker processes on a machine that
+was busy with other simulations (load average about 10 on eight cores).
 
 .. list-table:: r12_k16384, floating-point sum-product (``make code-fer``)
    :header-rows: 1
@@ -453,52 +454,59 @@ average about 16 on eight cores).
      - Frames
      - FER
      - Undetected errors
+     - Lightest codeword
      - Mean iterations
    * - 0.80
      - -2.21
      - 1,000
      - 2.3e-2
      - 22 of 23
+     - 18
      - 20.3
    * - 1.00
      - -2.01
      - 1,000
      - 1.5e-2
      - 14 of 15
+     - 18
      - 15.7
    * - 1.20
      - -1.81
      - 1,000
      - 8.0e-3
      - 8 of 8
+     - 18
      - 12.7
    * - 1.50
      - -1.51
      - 1,000
      - 6.0e-3
      - 5 of 6
+     - 18
      - 10.0
    * - 2.00
      - -1.01
      - 1,000
      - 1.0e-3
      - 1 of 1
+     - 18
      - 7.4
    * - 3.00
      - -0.01
      - 1,000
      - 0
      - 0
+     - none
      - 4.8
 
-FER 1e-2 is reached near Eb/N0 1.1 dB (interpolated in log FER between 1.0
-and 1.2 dB), but the curve then falls slowly, and nearly every error is
-undetected. The code therefore has low-weight codewords. One of them, found
-at 1.2 dB, has weight 24: 6 information bits, 7 bits of degree-2 columns and
-11 of the degree-1 columns. The shorter rate-1/2 codes behave the same way
-(the same script with ``--code r12_k4096`` gave 11 undetected errors of 13 at
-1.0 dB, and with ``--code r12_k1024`` 3 of 3 at 2.5 dB), so the cause lies in
-the protograph or in the way it is lifted, not in one table. It has not been
+FER 1e-2 is reached near Eb/N0 1.1 dB (interpolated in log FER between 1.0 and
+1.2 dB), but the curve then falls slowly, and nearly every error is
+undetected. The code therefore has low-weight codewords, and one of weight 18
+came up at every point that had errors. The one at 2 dB has 6 information
+bits, 4 bits of degree-2 columns and 8 of the degree-1 columns. The shorter rate-1/2 codes behave the same way (the
+same script with ``--code r12_k4096`` gave 11 undetected errors of 13 at 1.0
+dB, and with ``--code r12_k1024`` 3 of 3 at 2.5 dB), so the cause lies in the
+protograph or in the way it is lifted, not in one table. It has not been
 found, and the codes have not been changed. Such a frame fails its CRC-32.
 
 The second part of the target runs the decoder's own 6-bit arithmetic
@@ -506,8 +514,8 @@ The second part of the target runs the decoder's own 6-bit arithmetic
 that ``theory_ldpc_fer`` compares bit for bit with the reference model, at
 Eb/N0 3 dB. That is the point of the 1e6-symbol top-level burst. The LLRs
 follow the demapper's BPSK formula, and the cap is 25 iterations. The gain is
-either the ideal one (A = 1, N0 = 1 / (Es/N0)) or that of the demapper's
-M2M4 blocks, where block b takes the estimate of block b - 2 and the first two
+either the ideal one (A = 1, N0 = 1 / (Es/N0)) or that of the demapper's M2M4
+blocks, where block b takes the estimate of block b - 2 and the first two
 blocks of each codeword take the ideal gain.
 
 .. list-table:: r12_k16384 at Eb/N0 3 dB, 6-bit decoder (``make code-fer``)
@@ -562,20 +570,19 @@ blocks of each codeword take the ideal gain.
      - 11
      - 7.5
 
-Nearly every failure at normalization 12 leaves the information bits right
-and the parity unmet. In the frames we traced with a floating-point min-sum
+Nearly every failure at normalization 12 leaves the information bits right and
+the parity unmet. In the frames we traced with a floating-point min-sum
 decoder at 2 dB, the wrong bits were in the degree-1 columns, at times with
-one degree-2 bit beside them. A degree-1 bit
-hears from one check only. When its channel LLR is strongly wrong, the
-message of that check, held down by the weakly decided degree-2 bits of the
-same check and by the normalization of 0.75, stays smaller than the LLR, and
-the bit is never turned. At llr_scale 16 one LSB is one nat, so small
-messages are truncated to zero and the rate of such codewords rises ninefold.
-The gain of 128-symbol M2M4 blocks is noisy at this Es/N0 and raises the rate
-about sevenfold, while 1,024-symbol blocks do as well as the ideal gain. Over
-31 codewords the rates above give a burst with at least one codeword whose
-parity is unmet in about 96% of cases at llr_scale 16, 29% at 40 with the
-ideal gain and 90% at 40 with 128-symbol blocks.
-Normalization 13 removed these failures here, but it has not been measured
-on the rest of the curve or on the other codes, so the reset value of
-DEC_CTRL stays at 12.
+one degree-2 bit beside them. A degree-1 bit hears from one check only. When
+its channel LLR is strongly wrong, the message of that check, held down by the
+weakly decided degree-2 bits of the same check and by the normalization of
+0.75, stays smaller than the LLR, and the bit is never turned. At llr_scale 16
+one LSB is one nat, so small messages are truncated to zero and the rate of
+such codewords rises ninefold. The gain of 128-symbol M2M4 blocks is noisy at
+this Es/N0 and raises the rate about sevenfold, while 1,024-symbol blocks do
+as well as the ideal gain. Over 31 codewords the rates above give a burst with
+at least one codeword whose parity is unmet in about 96% of cases at llr_scale
+16, 29% at 40 with the ideal gain and 90% at 40 with 128-symbol blocks.
+Normalization 13 removed these failures here, but it has not been measured on
+the rest of the curve or on the other codes, so the reset value of DEC_CTRL
+stays at 12.
