@@ -503,11 +503,17 @@ FER 1e-2 is reached near Eb/N0 1.1 dB (interpolated in log FER between 1.0 and
 1.2 dB), but the curve then falls slowly, and nearly every error is
 undetected. The code therefore has low-weight codewords, and one of weight 18
 came up at every point that had errors. The one at 2 dB has 6 information
-bits, 4 bits of degree-2 columns and 8 of the degree-1 columns. The shorter rate-1/2 codes behave the same way (the
+bits, 4 bits of degree-2 columns and 8 of the degree-1 columns, in the column
+blocks 0, 11, 14, 28, 30, 32, 33 and 34. Those eight blocks meet only seven
+base rows (1, 2, 12, 14, 16, 17 and 18). A quasi-cyclic code whose base matrix
+has such an m x (m + 1) sub-matrix of circulants always has a nonzero
+codeword of weight at most the sum of the permanents of its m x m minors,
+whatever the shifts, and here that sum is 18. The shifts are therefore not to
+blame. The base matrix is, and five of the eight blocks are its degree-1 and
+degree-2 columns, which bring in few rows. The shorter rate-1/2 codes behave the same way (the
 same script with ``--code r12_k4096`` gave 11 undetected errors of 13 at 1.0
-dB, and with ``--code r12_k1024`` 3 of 3 at 2.5 dB), so the cause lies in the
-protograph or in the way it is lifted, not in one table. It has not been
-found, and the codes have not been changed. Such a frame fails its CRC-32.
+dB, and with ``--code r12_k1024`` 3 of 3 at 2.5 dB). The codes have not been
+changed. Such a frame fails its CRC-32.
 
 The second part of the target runs the decoder's own 6-bit arithmetic
 (interface specification, section "LLR banks and decoder"), in the NumPy copy
