@@ -2,6 +2,7 @@
 """Frame error rate of a shipped code over BPSK and AWGN, in floating point and in the 6-bit decoder."""
 
 import argparse
+import itertools
 import json
 import math
 import multiprocessing
@@ -161,6 +162,29 @@ def demapper_gain(code, received, esn0, scale, block, rng):
     return gain
 
 
+def permanent(matrix):
+    rows = range(matrix.shape[0])
+    return sum(all(matrix[row, column[row]] for row in rows)
+               for column in itertools.permutations(range(matrix.shape[1])))
+
+
+def permanent_bound(code, blocks):
+    """Base rows that the column blocks meet, and the sum of the permanents of the minors.
+
+    When the blocks meet one row fewer than their number, every choice of shifts leaves a
+    nonzero codeword on them of weight at most that sum.
+    """
+    base = np.zeros((len(code.layers), code.cols), dtype=int)
+    for row, layer in enumerate(code.layers):
+        for column, _ in layer:
+            base[row, column] = 1
+    rows = [row for row in range(base.shape[0]) if base[row, blocks].any()]
+    if len(rows) != len(blocks) - 1:
+        return rows, None
+    sub = base[np.ix_(rows, blocks)]
+    return rows, sum(permanent(np.delete(sub, column, axis=1)) for column in range(len(blocks)))
+
+
 def measure(job):
     """Frames at one point until enough of them fail or the frame limit.
 
@@ -172,7 +196,7 @@ def measure(job):
     code = ShippedCode(name)
     rng = np.random.default_rng(seed)
     count = {"frames": 0, "errors": 0, "undetected": 0, "unmet": 0, "unmet_right": 0, "iterations": 0,
-             "lightest": 0}
+             "lightest": 0, "blocks": []}
     while count["frames"] < frames_max and count["errors"] + count["unmet_right"] < errors_max:
         batch = min(args.batch, frames_max - count["frames"])
         word, received, esn0 = frames_at(code, ebn0_db, rng, batch)
@@ -194,8 +218,10 @@ def measure(job):
 
         # Weight of the codeword between the sent one and an undetected error
         for frame in np.flatnonzero(wrong & ~unmet):
-            weight = int(((post[:, frame] < 0) != word[:, frame])[code.sent].sum())
-            count["lightest"] = min(count["lightest"] or weight, weight)
+            difference = np.flatnonzero((post[:, frame] < 0) != word[:, frame])
+            if not count["lightest"] or difference.size < count["lightest"]:
+                count["lightest"] = difference.size
+                count["blocks"] = sorted(set((difference // code.z).tolist()))
         count["unmet"] += int(unmet.sum())
         count["unmet_right"] += int((unmet & ~wrong).sum())
         count["iterations"] += int(used.sum())
@@ -247,6 +273,13 @@ def main():
               f"{count['errors']:6d} {count['errors'] / frames:9.2e} {count['undetected']:10d} "
               f"{count['lightest'] or '-':>8} {count['unmet']:6d} "
               f"{count['unmet_right']:17d} {count['iterations'] / frames:6.2f}")
+    lightest = min((count for count in results if count["lightest"]), default=None,
+                   key=lambda count: count["lightest"])
+    if lightest:
+        rows, bound = permanent_bound(code, lightest["blocks"])
+        print(f"lightest codeword behind an undetected error: weight {lightest['lightest']}, "
+              f"column blocks {lightest['blocks']}, base rows {rows}, permanent bound "
+              f"{bound if bound is not None else 'not defined'}")
     print(f"run time {time.time() - started:.0f} s with {args.jobs} jobs")
     return 0
 
