@@ -2,7 +2,6 @@
 """Frame error rate of a shipped code over BPSK and AWGN, in floating point and in the 6-bit decoder."""
 
 import argparse
-import itertools
 import json
 import math
 import multiprocessing
@@ -163,9 +162,12 @@ def demapper_gain(code, received, esn0, scale, block, rng):
 
 
 def permanent(matrix):
-    rows = range(matrix.shape[0])
-    return sum(all(matrix[row, column[row]] for row in rows)
-               for column in itertools.permutations(range(matrix.shape[1])))
+    """Ryser's formula over every subset of the columns."""
+    size = matrix.shape[1]
+    subsets = (np.arange(1 << size)[:, None] >> np.arange(size)) & 1
+    products = np.prod(matrix @ subsets.T, axis=0)
+    signs = np.where((size - subsets.sum(axis=1)) % 2, -1, 1)
+    return int((signs * products).sum())
 
 
 def permanent_bound(code, blocks):
@@ -179,7 +181,7 @@ def permanent_bound(code, blocks):
         for column, _ in layer:
             base[row, column] = 1
     rows = [row for row in range(base.shape[0]) if base[row, blocks].any()]
-    if len(rows) != len(blocks) - 1:
+    if len(rows) != len(blocks) - 1 or len(rows) > 20:
         return rows, None
     sub = base[np.ix_(rows, blocks)]
     return rows, sum(permanent(np.delete(sub, column, axis=1)) for column in range(len(blocks)))
@@ -279,7 +281,7 @@ def main():
         rows, bound = permanent_bound(code, lightest["blocks"])
         print(f"lightest codeword behind an undetected error: weight {lightest['lightest']}, "
               f"column blocks {lightest['blocks']}, base rows {rows}, permanent bound "
-              f"{bound if bound is not None else 'not defined'}")
+              f"{bound if bound is not None else 'not computed'}")
     print(f"run time {time.time() - started:.0f} s with {args.jobs} jobs")
     return 0
 
