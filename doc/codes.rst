@@ -443,8 +443,9 @@ frames or until 50 frames fail. A frame error is a wrong information bit, and
 an undetected error is a frame error whose decisions meet every check, so the
 decoder settled on another codeword, and the lightest codeword column gives
 the smallest weight of the difference between that codeword and the one
-sent. The run below took 451 s with two worker processes on a machine that
-was busy with other simulations (load average about 10 on eight cores).
+sent, punctured bits included. The run below took 687 s with two worker
+processes on a machine that was busy with other simulations (load average
+about 12 to 16 on eight cores).
 
 .. list-table:: r12_k16384, floating-point sum-product (``make code-fer``)
    :header-rows: 1
@@ -501,19 +502,21 @@ was busy with other simulations (load average about 10 on eight cores).
 
 FER 1e-2 is reached near Eb/N0 1.1 dB (interpolated in log FER between 1.0 and
 1.2 dB), but the curve then falls slowly, and nearly every error is
-undetected. The code therefore has low-weight codewords, and one of weight 18
-came up at every point that had errors. The one at 2 dB has 6 information
-bits, 4 bits of degree-2 columns and 8 of the degree-1 columns, in the column
-blocks 0, 11, 14, 28, 30, 32, 33 and 34. Those eight blocks meet only seven
-base rows (1, 2, 12, 14, 16, 17 and 18). A quasi-cyclic code whose base matrix
-has such an m x (m + 1) sub-matrix of circulants always has a nonzero
-codeword of weight at most the sum of the permanents of its m x m minors,
-whatever the shifts, and here that sum is 18. The shifts are therefore not to
-blame. The base matrix is, and five of the eight blocks are its degree-1 and
-degree-2 columns, which bring in few rows. The shorter rate-1/2 codes behave the same way (the
-same script with ``--code r12_k4096`` gave 11 undetected errors of 13 at 1.0
-dB, and with ``--code r12_k1024`` 3 of 3 at 2.5 dB). The codes have not been
-changed. Such a frame fails its CRC-32.
+undetected. The code therefore has low-weight codewords, and weight 18 was the
+lightest at every point that had errors. The target prints the column blocks
+of the first such codeword (at 0.8 dB), 12 blocks that meet only 11 base rows.
+The one at 2 dB, traced by replaying that point, has 6 information bits, 4
+bits of degree-2 columns and 8 of the degree-1 columns, in the column blocks 0,
+11, 14, 28, 30, 32, 33 and 34, which meet only seven base rows (1, 2, 12, 14,
+16, 17 and 18). A quasi-cyclic code whose base matrix has such an m x (m + 1)
+sub-matrix of circulants always has a nonzero codeword on those blocks of
+weight at most the sum of the permanents of the m x m minors, whatever the
+shifts. The sums are 30 and 18 for these two. The shifts are therefore not to
+blame but the base matrix, and its degree-1 and degree-2 columns, which bring
+in few rows, make up half or more of the blocks of both. The shorter rate-1/2
+codes behave the same way (the same script with ``--code r12_k4096`` gave 11
+undetected errors of 13 at 1.0 dB, and with ``--code r12_k1024`` 3 of 3 at
+2.5 dB). The codes have not been changed. Such a frame fails its CRC-32.
 
 The second part of the target runs the decoder's own 6-bit arithmetic
 (interface specification, section "LLR banks and decoder"), in the NumPy copy
