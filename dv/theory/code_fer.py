@@ -238,7 +238,7 @@ def main():
     parser.add_argument("--norm", type=float, default=0.75, help="floating-point min-sum normalization")
     parser.add_argument("--iterations", type=int, default=50, help="floating-point iteration cap")
     parser.add_argument("--frames", type=int, default=1000, help="frame limit per point")
-    parser.add_argument("--errors", type=int, default=50, help="frame errors that end a point")
+    parser.add_argument("--errors", type=int, default=50, help="failed frames that end a point")
     parser.add_argument("--fixed-ebn0", type=float, default=3.0,
                         help="Eb/N0 of the 6-bit decoder's rows (0 to leave them out)")
     parser.add_argument("--batch", type=int, default=50)
