@@ -349,3 +349,17 @@ specification and the RTL, or, for the long burst, in the testbench.
        figure.
      - ``pll_pm_wrong_odd_pick``; ``pll_pm_wrong_pick_noise``;
        ``pll_pm_carrier_check``; ``pll_pm_search_*``
+   * - PC-3
+     - The 1e6-symbol burst of r12_k16384 at Es/N0 0 dB (Eb/N0 3 dB) left
+       codewords with parity unmet in the model, far above where the code
+       decodes in floating point (FER 1e-2 near Eb/N0 1.1 dB). The test
+       kept an ``llr_scale`` of 16, one LSB per nat, which costs the 6-bit
+       decoder about 1 dB, and the demapper's payload gain from 128-symbol
+       M2M4 blocks is noisy at 0 dB.
+     - minor
+     - The test programs ``llr_scale`` 40 and 1,024-symbol M2M4 blocks and
+       runs at 0 dB. The model now takes the payload gain per M2M4 block as
+       the demapper does. The code's own weaknesses found on the way (low-
+       weight codewords, a parity-unmet floor at the reset normalization)
+       are listed as open faults.
+     - ``make test-long`` (``top_burst_1e6_symbols``); ``make code-fer``

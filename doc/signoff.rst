@@ -1284,7 +1284,13 @@ make target. The conditions and history of the rows are these.
 * Doppler ramp. The loop harness measured an RMS phase error of 1.098 and
   1.100 of the prediction over 1,012,944 symbols of a 1,018,944-symbol burst
   (31 codewords of r12_k16384, BPSK). At the top level the residual carrier
-  ramps from 0.0014 to 0.103 cycles per symbol over the burst.
+  ramps from 0.0014 to 0.103 cycles per symbol over the burst, which runs at
+  Es/N0 0 dB with ``llr_scale`` 40 and 1,024-symbol M2M4 blocks. Its status
+  record came at clock 17,382,302 after 1,019 s on a shared machine. With
+  128-symbol M2M4 blocks the same seed left four codewords with parity unmet
+  and CRC ok, because the payload gain from such short blocks is noisy at
+  0 dB. The test ran at 2 dB until the cause was found (Verification, "The
+  1e6-symbol burst").
 * PM acquisition. A detection whose chip grouping is still wrong after the
   carrier unit's search counts as a miss.
 * PM residual-carrier loop. The figure is over 1,512,192 chips, and

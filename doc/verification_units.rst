@@ -862,11 +862,12 @@ figures under each simulator. Seed 11 is the listed one.
 The harness takes the burst layout from a shipped code (``+CODE``, in BPSK)
 and a codeword count (``+CODEWORDS``, up to 63), so loop_ramp_target runs a
 burst that a modcod entry produces. The other two tests still split
-``+SYMBOLS`` into codewords of up to 65,535 payload symbols. The ramp is shown
-here and not at the top level. A top-level burst of 1e6 symbols (about 2e6
-samples) would take well over the CI time in simulation, and the longest
-top-level burst run is ``top_long_burst_ring8k`` (43,904 symbols over ten laps
-of an 8,192-sample ring).
+``+SYMBOLS`` into codewords of up to 65,535 payload symbols. In CI the ramp is
+shown here, because a top-level burst of 1e6 symbols (about 2e6 samples)
+takes well over the CI time in simulation. The same burst runs through the
+whole block in ``make test-long`` (``top_burst_1e6_symbols``, Verilator only),
+and the longest top-level burst in CI is ``top_long_burst_ring8k`` (43,904
+symbols over ten laps of an 8,192-sample ring).
 
 The theory check ``theory_pll_jitter`` runs the model's loop in the second
 and third order and a floating-point copy of the carrier unit's loop

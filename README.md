@@ -85,6 +85,7 @@ make gates                 # synthesized top: one top-level test, reset from X
 make gates-sim GATES_TEST=top_pm_n1  # another test on the last netlist
 make equiv                 # routed units proved equal to their RTL
 make test-long             # the 1e6-symbol burst at the top level, under Verilator
+make code-fer              # floating-point FER of the shipped r12_k16384 code
 ```
 
 CI runs `bash .ci/run`, which installs its packages and runs two lanes side
@@ -119,7 +120,7 @@ conditions and history of each row.
 | False alarms | at most 1% on noise-only windows | 0 and 1 of 200 | `make test` (`acq_false_alarm_target`) |
 | Carrier loop jitter | within 20% of the prediction, Bn = 0.001, BPSK, 0 dB | 1.023 and 1.094 of the prediction | `make test` (`loop_jitter_target`) |
 | Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 symbols | `make test` (`loop_ramp_target`) |
-| Doppler ramp, whole block | the same burst through the block | no slip, all 31 frames ok at Es/N0 2 dB | `make test-long` (`top_burst_1e6_symbols`) |
+| Doppler ramp, whole block | the same burst through the block | no slip, locked, all 31 frames with parity and CRC ok at Es/N0 0 dB (seed 31, Verilator) | `make test-long` (`top_burst_1e6_symbols`) |
 | PM acquisition | N = 4, P = 1,024, m = 1.2 rad, Es_f/N0 -10 dB: detection at least 95%, RMS error under 0.25 bin, false alarms at most 1% | 198 and 200 of 200, 0.107 and 0.110 bin, 1 and 0 of 200 | `make test` (`acq_pm_detect_target`, `acq_pm_false_alarm_target`) |
 | PM residual-carrier loop | within 20% of 0.059 rad at Bn T = 0.001, Es/N0 0 dB, m = 1.0 rad, N = 8 | 0.934 and 1.131 of the prediction | `make test` (`loop_pm_jitter_target`) |
 | PM subcarrier and carrier hold | 1e5 symbols, Es/N0 0 dB, N = 8, ramp 1e-7 cycles/symbol^2, no slip | no cycle or chip slip, lock held | `make test` (`loop_pm_hold_target`) |
