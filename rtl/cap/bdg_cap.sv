@@ -211,7 +211,7 @@ module bdg_cap
   logic [QUEUE_DEPTH-1:0] final_flag;
   logic [QUEUE_DEPTH-1:0] cut_flag;
   logic [QUEUE_DEPTH-1:0] overrun_flag;
-  logic [QUEUE_DEPTH-1:0][OVERRUN_COUNT_W-1:0] dropped;
+  logic [OVERRUN_COUNT_W-1:0] head_dropped;
   // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_W-1:0] write_word;
@@ -249,7 +249,8 @@ module bdg_cap
       .final_flag         (final_flag),
       .cut_flag           (cut_flag),
       .overrun_flag       (overrun_flag),
-      .dropped            (dropped),
+      .count_entry        (head_entry),
+      .count_dropped      (head_dropped),
       .evt_overrun        (evt.overrun),
       .evt_overrun_samples(evt.overrun_samples),
       .write_word         (write_word),
@@ -507,7 +508,7 @@ module bdg_cap
         replay_desc.kind <= DESC_END;
         replay_desc.flags.overrun <= replay_desc.flags.overrun || overrun_flag[head_entry];
         replay_desc.flags.win_cut <= replay_desc.flags.win_cut || cut_flag[head_entry];
-        replay_desc.res.overrun_count <= dropped[head_entry];
+        replay_desc.res.overrun_count <= head_dropped;
       end
       REPLAY_START: begin
         if (replay.desc_ready && !replay_has_window) begin

@@ -55,7 +55,12 @@ bind bdg_cap bdg_cap_chk #(
     .win_burst_id        (win_q.burst_id),
     .open_burst_id       (entry_desc[u_writer.open_entry].burst_id),
     .job_open            (job_open),
-    .job_burst_id        (entry_desc[acq_entry].burst_id)
+    .job_burst_id        (entry_desc[acq_entry].burst_id),
+    .started_set         (started_set),
+    .drop_pending        (u_writer.drop_pending),
+    .drop_entry          (u_writer.drop_entry),
+    .writer_stop         (writer_stop),
+    .head_entry          (head_entry)
 );
 
 bind bdg_cap_reader bdg_cap_reader_chk #(

@@ -6,6 +6,7 @@ module bdg_cap_chk
     parameter int QUEUE_DEPTH = 8,
     parameter int WINDOW_LEN_W = 32,
     localparam int WORD_W = $clog2(RING_SAMPLES / RING_WORD_LANES) + 1,
+    localparam int SLOT_W = $clog2(QUEUE_DEPTH),
     localparam int QPTR_W = $clog2(QUEUE_DEPTH) + 1,
     localparam int INDEX_W = WINDOW_LEN_W + 1,
     localparam int PENDING_W = 2
@@ -45,31 +46,36 @@ module bdg_cap_chk
     input logic                         done_ready,
 
     // Internal state
-    input logic        [    QPTR_W-1:0] queue_used,
-    input logic        [    QPTR_W-1:0] pending_used,
-    input logic        [ PENDING_W-1:0] pending_pop,
-    input logic        [    WORD_W-1:0] release_word,
-    input logic        [    WORD_W-1:0] write_word,
-    input logic                         writer_ram_write,
-    input logic        [    WORD_W-1:0] writer_ram_word,
-    input logic                         acq_ram_grant,
-    input logic        [    WORD_W-1:0] acq_ram_word,
-    input logic                         replay_ram_grant,
-    input logic        [    WORD_W-1:0] replay_ram_word,
-    input logic                         replay_ram_request,
-    input logic                         replay_reader_active,
-    input logic signed [   INDEX_W-1:0] replay_reader_index,
-    input logic        [    WORD_W-1:0] replay_first,
-    input logic                         acq_busy,
-    input logic        [    WORD_W-1:0] acq_first,
-    input logic                         replay_cmd,
-    input logic signed [   INDEX_W-1:0] replay_start,
-    input logic signed [   INDEX_W-1:0] replay_index,
-    input logic                         open_now,
-    input logic        [BURST_ID_W-1:0] win_burst_id,
-    input logic        [BURST_ID_W-1:0] open_burst_id,
-    input logic                         job_open,
-    input logic        [BURST_ID_W-1:0] job_burst_id
+    input logic        [     QPTR_W-1:0] queue_used,
+    input logic        [     QPTR_W-1:0] pending_used,
+    input logic        [  PENDING_W-1:0] pending_pop,
+    input logic        [     WORD_W-1:0] release_word,
+    input logic        [     WORD_W-1:0] write_word,
+    input logic                          writer_ram_write,
+    input logic        [     WORD_W-1:0] writer_ram_word,
+    input logic                          acq_ram_grant,
+    input logic        [     WORD_W-1:0] acq_ram_word,
+    input logic                          replay_ram_grant,
+    input logic        [     WORD_W-1:0] replay_ram_word,
+    input logic                          replay_ram_request,
+    input logic                          replay_reader_active,
+    input logic signed [    INDEX_W-1:0] replay_reader_index,
+    input logic        [     WORD_W-1:0] replay_first,
+    input logic                          acq_busy,
+    input logic        [     WORD_W-1:0] acq_first,
+    input logic                          replay_cmd,
+    input logic signed [    INDEX_W-1:0] replay_start,
+    input logic signed [    INDEX_W-1:0] replay_index,
+    input logic                          open_now,
+    input logic        [ BURST_ID_W-1:0] win_burst_id,
+    input logic        [ BURST_ID_W-1:0] open_burst_id,
+    input logic                          job_open,
+    input logic        [ BURST_ID_W-1:0] job_burst_id,
+    input logic        [QUEUE_DEPTH-1:0] started_set,
+    input logic                          drop_pending,
+    input logic        [     SLOT_W-1:0] drop_entry,
+    input logic                          writer_stop,
+    input logic        [     SLOT_W-1:0] head_entry
 );
 
   localparam int RING_WORDS = RING_SAMPLES / RING_WORD_LANES;
@@ -221,5 +227,12 @@ module bdg_cap_chk
   a_job_burst :
   assert property (res_valid && job_open |-> res_desc.burst_id == job_burst_id)
   else $error("cap: result for another burst than the job");
+
+  // Delayed drop counts
+  a_drop_add_open :
+  assert property (drop_pending |-> !started_set[drop_entry])
+  else $error("cap: a delayed drop count meets the opening of its entry");
+  c_drop_forward :
+  cover property (writer_stop && drop_pending && drop_entry == head_entry);
 
 endmodule

@@ -37,13 +37,16 @@ module bdg_cap_writer
     output bdg_sample_t [RING_WORD_LANES-1:0] ram_data,
 
     // Window state per entry
-    output logic [QUEUE_DEPTH-1:0]                      started_set,
-    output logic [QUEUE_DEPTH-1:0][         WORD_W-1:0] first_word,
-    output logic [QUEUE_DEPTH-1:0][          LEN_W-1:0] stored_len,
-    output logic [QUEUE_DEPTH-1:0]                      final_flag,
-    output logic [QUEUE_DEPTH-1:0]                      cut_flag,
-    output logic [QUEUE_DEPTH-1:0]                      overrun_flag,
-    output logic [QUEUE_DEPTH-1:0][OVERRUN_COUNT_W-1:0] dropped,
+    output logic [QUEUE_DEPTH-1:0]             started_set,
+    output logic [QUEUE_DEPTH-1:0][WORD_W-1:0] first_word,
+    output logic [QUEUE_DEPTH-1:0][ LEN_W-1:0] stored_len,
+    output logic [QUEUE_DEPTH-1:0]             final_flag,
+    output logic [QUEUE_DEPTH-1:0]             cut_flag,
+    output logic [QUEUE_DEPTH-1:0]             overrun_flag,
+
+    // Drop count of one entry
+    input  logic [         SLOT_W-1:0] count_entry,
+    output logic [OVERRUN_COUNT_W-1:0] count_dropped,
 
     // Events
     output logic                       evt_overrun,
@@ -236,7 +239,6 @@ module bdg_cap_writer
       cut_flag <= '0;
       overrun_flag <= '0;
       stored_len <= '0;
-      dropped <= '0;
       first_word <= '0;
     end else begin
       if (write_pending) begin
@@ -257,7 +259,6 @@ module bdg_cap_writer
         final_flag[pending_entry_0] <= 1'b1;
         cut_flag[pending_entry_0] <= win.cut;
         overrun_flag[pending_entry_0] <= 1'b0;
-        dropped[pending_entry_0] <= '0;
       end
       if (open_now) begin
         first_word[open_entry] <= next_word;
@@ -265,13 +266,10 @@ module bdg_cap_writer
         final_flag[open_entry] <= 1'b0;
         cut_flag[open_entry] <= 1'b0;
         overrun_flag[open_entry] <= 1'b0;
-        dropped[open_entry] <= '0;
       end
       if (drop_sample) begin
-        dropped[sample_entry] <= open_now ? OVERRUN_COUNT_W'(1) :
-            dropped[sample_entry] + OVERRUN_COUNT_W'(1);
         overrun_flag[sample_entry] <= 1'b1;
-        final_flag[sample_entry] <= 1'b1;
+        final_flag[sample_entry]   <= 1'b1;
       end
     end
   end
@@ -285,6 +283,50 @@ module bdg_cap_writer
       started_set[open_entry] = 1'b1;
     end
   end
+
+  // Drop counts, one clock behind the drops
+  logic drop_pending;
+  logic drop_first;
+  logic [SLOT_W-1:0] drop_entry;
+  logic [OVERRUN_COUNT_W-1:0] drop_next;
+  logic [QUEUE_DEPTH-1:0][OVERRUN_COUNT_W-1:0] dropped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_pending <= 1'b0;
+      drop_first   <= 1'b0;
+      drop_entry   <= '0;
+    end else begin
+      drop_pending <= drop_sample;
+      drop_first   <= open_now;
+      drop_entry   <= sample_entry;
+    end
+  end
+
+  assign drop_next = drop_first ? OVERRUN_COUNT_W'(1) : dropped[drop_entry] + OVERRUN_COUNT_W'(1);
+
+  // An entry opens again only after the replay has popped it, several clocks
+  // after its last drop, so a pending add never meets the clear of its entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= '0;
+    end else begin
+      if (drop_pending) begin
+        dropped[drop_entry] <= drop_next;
+      end
+      if (empty_window) begin
+        dropped[pending_entry_0] <= '0;
+      end
+      if (open_now) begin
+        dropped[open_entry] <= '0;
+      end
+    end
+  end
+
+  // Forward the pending add, so that a read in the clock after the last drop
+  // sees it.
+  assign count_dropped = drop_pending && drop_entry == count_entry ? drop_next :
+      dropped[count_entry];
 
   // Overrun events
   always_ff @(posedge clk) begin
