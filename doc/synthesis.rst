@@ -282,8 +282,9 @@ gates. OpenSTA gives it +272 ps, and in the whole design, where ``win.eow`` come
 the path is not among the 500 worst endpoints of the path report. It was a
 risk for the unit's own layout, and it did miss there (see "Layout"), so the
 window stream is now registered once at the unit's input. These figures were
-taken before that change, and ``make synth SYNTH_UNIT=cap`` has not been run
-since.
+taken before that change. Since then the drop count is also added one clock
+after the drop, and the unit alone has +135.1 ps in the path report (see
+*Sign-off checks*, section "Capture writer drop count").
 
 RAM tiling
 ----------
