@@ -932,6 +932,180 @@ bugs in copies of that model (*Protocol models*, section "Planted faults").
 Not run for the PM mode: the other PM tests and the other top-level tests on
 the netlist.
 
+Capture writer drop count
+-------------------------
+
+The full design's path report missed by 15.8 ps at the capture writer's drop
+counts (see "Full design after the timing and carrier changes"). Each entry
+of the window queue has a count of the samples its window dropped, and the
+writer incremented it in the same clock as the ring's room decision, through
+the select of the opening entry from the queue of waiting windows. The count
+is read only once, when the replay stops the window and writes it into the
+END descriptor. The writer therefore registers each drop with its entry and
+adds it one clock later. The replay's stop can come in the clock right after
+the window's last drop, so the read forwards a pending add to the entry it
+reads. The checker asserts that a pending add never meets the opening of its
+entry (``a_drop_add_open``) and covers the forwarded read
+(``c_drop_forward``).
+
+The records must stay bit-exact. These runs were made on the change
+(commit ``4e3f6e2``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``dv/run_tests.py --unit cap --sim both --jobs 2``
+     - 28 of 28 passed (14 tests, both simulators)
+   * - ``dv/run_tests.py --test top_gaps_overrun --test top_cap_min_guard
+       --test top_ring_wrap --sim verilator --jobs 2``
+     - 3 of 3 passed (272, 181 and 192 checks). In ``top_gaps_overrun`` three
+       records report an overrun with 11,744 dropped samples, equal to the
+       overrun counter of the register map
+   * - ``make -C formal`` with ``cap_replay/bmc``, ``cap_replay/reads``,
+       ``cap_replay/cover`` and the three capture faults
+     - passed (1,267 s, 203 s and 90 s on a loaded machine), every fault
+       caught
+   * - ``make equiv-rtl UNIT=cap REF=1eb34ef JOBS=2``
+     - no answer in either direction (exit 2 after 1,156 s and 431 s), which
+       is not a pass. The checker found no relation between the registers.
+       The new counts lag the old ones by a clock, so they have no partner
+
+The capture testbench compares each END's drop count with the overrun events
+of the same window, which the writer reports on its own path. The forwarded
+read happens once in ``cap_margin_start_outside`` and once in
+``cap_margin_mid_word_end``, as a probe bound on the design outside the
+testbench counted. On a copy of the writer without the forward (a deliberate
+test bug), both tests fail by one sample (523 dropped samples in the END
+against 524 events, and 482 against 483). Every other top-level test
+requires a drop count of zero in each status record.
+
+Synthesis
+~~~~~~~~~
+
+The unit alone, by ``make synth SYNTH_UNIT=cap JOBS=2``, on a tree of
+``1eb34ef`` and on ``4e3f6e2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``1eb34ef``
+     - ``4e3f6e2``
+   * - Cells, registers
+     - 29,364, 7,349
+     - 29,145, 7,350
+   * - Path report
+     - -19.5 ps at ``u_writer.dropped[223]`` from ``pending_head[2]``
+     - +135.1 ps at ``u_replay_reader.index[32]``
+   * - Synthesis estimate of the layout
+     - +249 ps
+     - +235 ps
+   * - OpenSTA on the netlist
+     - +493.5 ps
+     - +466.8 ps
+
+The full design, by ``make synth JOBS=4``. The first column repeats the run
+on ``e8956ea`` above, whose RTL is that of ``1eb34ef``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``e8956ea`` (``JOBS=2``)
+     - ``4e3f6e2``
+   * - Cells, registers, area
+     - 516,900, 113,831, 524,157 um²
+     - 517,049, 113,832, 524,155 um²
+   * - Path report
+     - -15.8 ps (total -31.5 ps) at ``u_cap/u_writer.dropped[30]`` and
+       ``dropped[190]``
+     - -32.4 ps (total -43.3 ps) at ``u_dmp/u_snr.s3_power_sq[39]`` and
+       ``s3_power_sq[38]`` (-10.9 ps), both from ``u_dmp/u_snr.s2_power[13]``.
+       No capture unit endpoint is among the 500 worst, the last of which has
+       +182.8 ps
+   * - Synthesis estimate of the layout
+     - +256 ps
+     - +252 ps
+   * - OpenSTA on the synthesized netlist
+     - +463.7 ps
+     - +408.1 ps, from ``u_dmp.u_snr.blk_s4[0]`` to ``snap_s4[39]``
+
+The new miss is the demapper's SNR squarer, which forms the square of the
+scaled power (21 by 21 bits) in one clock. The change did not touch that
+unit. As with the earlier misses, the path report moves by tens of
+picoseconds with any change elsewhere in the design.
+
+Layout
+~~~~~~
+
+``bdg_cap`` was laid out at full size by ``make pnr PNR_UNIT=cap JOBS=3`` on
+``4e3f6e2``, first with the unit's hold repair aimed at 20 ps as the layout
+settings give it, then twice more with the aim raised on the command line
+(``HOLD_SLACK_MARGIN=40`` and ``60``). ``make pnr-arrival PNR_UNIT=cap`` ran
+on each layout. Cells are standard cells after layout, fill excluded, and
+slacks are the worst by OpenSTA on the routed netlist with its parasitics.
+Every layout routed with no violation and no unrouted net.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold repair aim
+     - Cells
+     - Setup WC / BC
+     - Hold WC / BC
+     - Hold total at BC
+     - Flip-flop clock at BC, early / late
+     - Worst hold from an input
+     - Result
+   * - 20 ps
+     - 141,191
+     - +270.7 / +703.9 ps
+     - +70.0 / -3.9 ps
+     - -27.7 ps
+     - 282.6 / 292.5 ps
+     - +171.7 ps
+     - failed
+   * - 40 ps
+     - 139,281
+     - +246.8 / +672.2 ps
+     - +87.0 / -2.8 ps
+     - -24.3 ps
+     - 282.7 / 292.6 ps
+     - +179.5 ps
+     - failed
+   * - 60 ps
+     - 151,426
+     - +207.0 / +621.2 ps
+     - +121.6 / -5.1 ps
+     - -65.1 ps
+     - 281.6 / 291.9 ps
+     - +149.1 ps
+     - failed
+
+In all three the worst hold paths at BC run from the replay descriptor
+register to the output ``replay.desc`` (bits 360, 315 and 447 the worst),
+through an inverter and the output buffer and no hold buffer. The output's
+minimum delay asks the data to stay until 350 ps after the edge (50 ps plus
+the unit's figure of 300 ps at BC), but these registers see the clock at
+288 to 289 ps, and the launch adds only some 57 ps. The repair after global
+routing ended with every endpoint at or above its aim in each run, and it
+did not buffer these outputs at any aim, so its estimate of them before
+detailed routing lies more than 60 ps above the routed figure. Raising the
+aim therefore only adds buffers elsewhere (hold repair after the clock tree
+12,261, 13,113 and 21,810 buffers) and costs setup.
+
+The unit's tree came out about 30 ps shorter at BC than in its last passing
+layout (flip-flops from 322.8 ps), and its earliest flip-flop now sees the
+clock 17 ps before the figure in the constraints. This is the drift that
+``pnr_insertion_delay_drift`` describes. After two attempts the miss is
+listed as ``pnr_cap_hold_outputs``, with -2.8 ps at BC as the best figure.
+A lower figure for this unit in the constraints would give these outputs
+the same amount of hold slack and take it from the inputs, which have at
+least +149.1 ps. That is a change of the constraints and was not made
+here.
+
 Layouts with the units' own insertion delays
 --------------------------------------------
 
@@ -1136,177 +1310,3 @@ neighbour's tree is like the unit's own. The minimum input delays are then
 optimistic by that much. Every input still has at least +41.4 ps of hold
 slack at BC, well above it, but the margin is not part of the figures (see
 ``pnr_insertion_delay_drift``).
-
-Capture writer drop count
--------------------------
-
-The full design's path report missed by 15.8 ps at the capture writer's drop
-counts (see "Full design after the timing and carrier changes"). Each entry
-of the window queue has a count of the samples its window dropped, and the
-writer incremented it in the same clock as the ring's room decision, through
-the select of the opening entry from the queue of waiting windows. The count
-is read only once, when the replay stops the window and writes it into the
-END descriptor. The writer therefore registers each drop with its entry and
-adds it one clock later. The replay's stop can come in the clock right after
-the window's last drop, so the read forwards a pending add to the entry it
-reads. The checker asserts that a pending add never meets the opening of its
-entry (``a_drop_add_open``) and covers the forwarded read
-(``c_drop_forward``).
-
-The records must stay bit-exact. These runs were made on the change
-(commit ``4e3f6e2``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-   * - ``dv/run_tests.py --unit cap --sim both --jobs 2``
-     - 28 of 28 passed (14 tests, both simulators)
-   * - ``dv/run_tests.py --test top_gaps_overrun --test top_cap_min_guard
-       --test top_ring_wrap --sim verilator --jobs 2``
-     - 3 of 3 passed (272, 181 and 192 checks). In ``top_gaps_overrun`` three
-       records report an overrun with 11,744 dropped samples, equal to the
-       overrun counter of the register map
-   * - ``make -C formal`` with ``cap_replay/bmc``, ``cap_replay/reads``,
-       ``cap_replay/cover`` and the three capture faults
-     - passed (1,267 s, 203 s and 90 s on a loaded machine), every fault
-       caught
-   * - ``make equiv-rtl UNIT=cap REF=1eb34ef JOBS=2``
-     - no answer in either direction (exit 2 after 1,156 s and 431 s), which
-       is not a pass. The checker found no relation between the registers.
-       The new counts lag the old ones by a clock, so they have no partner
-
-The capture testbench compares each END's drop count with the overrun events
-of the same window, which the writer reports on its own path. The forwarded
-read happens once in ``cap_margin_start_outside`` and once in
-``cap_margin_mid_word_end``, as a probe bound on the design outside the
-testbench counted. On a copy of the writer without the forward (a deliberate
-test bug), both tests fail by one sample (523 dropped samples in the END
-against 524 events, and 482 against 483). Every other top-level test
-requires a drop count of zero in each status record.
-
-Synthesis
-~~~~~~~~~
-
-The unit alone, by ``make synth SYNTH_UNIT=cap JOBS=2``, on a tree of
-``1eb34ef`` and on ``4e3f6e2``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - ``1eb34ef``
-     - ``4e3f6e2``
-   * - Cells, registers
-     - 29,364, 7,349
-     - 29,145, 7,350
-   * - Path report
-     - -19.5 ps at ``u_writer.dropped[223]`` from ``pending_head[2]``
-     - +135.1 ps at ``u_replay_reader.index[32]``
-   * - Synthesis estimate of the layout
-     - +249 ps
-     - +235 ps
-   * - OpenSTA on the netlist
-     - +493.5 ps
-     - +466.8 ps
-
-The full design, by ``make synth JOBS=4``. The first column repeats the run
-on ``e8956ea`` above, whose RTL is that of ``1eb34ef``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - ``e8956ea`` (``JOBS=2``)
-     - ``4e3f6e2``
-   * - Cells, registers, area
-     - 516,900, 113,831, 524,157 um²
-     - 517,049, 113,832, 524,155 um²
-   * - Path report
-     - -15.8 ps (total -31.5 ps) at ``u_cap/u_writer.dropped[30]`` and
-       ``dropped[190]``
-     - -32.4 ps (total -43.3 ps) at ``u_dmp/u_snr.s3_power_sq[39]`` and
-       ``s3_power_sq[38]`` (-10.9 ps), both from ``u_dmp/u_snr.s2_power[13]``.
-       No capture unit endpoint is among the 500 worst, the last of which has
-       +182.8 ps
-   * - Synthesis estimate of the layout
-     - +256 ps
-     - +252 ps
-   * - OpenSTA on the synthesized netlist
-     - +463.7 ps
-     - +408.1 ps, from ``u_dmp.u_snr.blk_s4[0]`` to ``snap_s4[39]``
-
-The new miss is the demapper's SNR squarer, which forms the square of the
-scaled power (21 by 21 bits) in one clock. The change did not touch that
-unit. As with the earlier misses, the path report moves by tens of
-picoseconds with any change elsewhere in the design.
-
-Layout
-~~~~~~
-
-``bdg_cap`` was laid out at full size by ``make pnr PNR_UNIT=cap JOBS=3`` on
-``4e3f6e2``, first with the unit's hold repair aimed at 20 ps as the layout
-settings give it, then twice more with the aim raised on the command line
-(``HOLD_SLACK_MARGIN=40`` and ``60``). ``make pnr-arrival PNR_UNIT=cap`` ran
-on each layout. Cells are standard cells after layout, fill excluded, and
-slacks are the worst by OpenSTA on the routed netlist with its parasitics.
-Every layout routed with no violation and no unrouted net.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Hold repair aim
-     - Cells
-     - Setup WC / BC
-     - Hold WC / BC
-     - Hold total at BC
-     - Flip-flop clock at BC, early / late
-     - Worst hold from an input
-     - Result
-   * - 20 ps
-     - 141,191
-     - +270.7 / +703.9 ps
-     - +70.0 / -3.9 ps
-     - -27.7 ps
-     - 282.6 / 292.5 ps
-     - +171.7 ps
-     - failed
-   * - 40 ps
-     - 139,281
-     - +246.8 / +672.2 ps
-     - +87.0 / -2.8 ps
-     - -24.3 ps
-     - 282.7 / 292.6 ps
-     - +179.5 ps
-     - failed
-   * - 60 ps
-     - 151,426
-     - +207.0 / +621.2 ps
-     - +121.6 / -5.1 ps
-     - -65.1 ps
-     - 281.6 / 291.9 ps
-     - +149.1 ps
-     - failed
-
-In all three the worst hold paths at BC run from the replay descriptor
-register to the output ``replay.desc`` (bits 360, 315 and 447 the worst),
-through an inverter and the output buffer and no hold buffer. The output's
-minimum delay asks the data to stay until 350 ps after the edge (50 ps plus
-the unit's figure of 300 ps at BC), but these registers see the clock at
-288 to 289 ps, and the launch adds only some 57 ps. The repair after global
-routing ended with every endpoint at or above its aim in each run, and it
-did not buffer these outputs at any aim, so its estimate of them before
-detailed routing lies more than 60 ps above the routed figure. Raising the
-aim therefore only adds buffers elsewhere (hold repair after the clock tree
-12,261, 13,113 and 21,810 buffers) and costs setup.
-
-The unit's tree came out about 30 ps shorter at BC than in its last passing
-layout (flip-flops from 322.8 ps), and its earliest flip-flop now sees the
-clock 17 ps before the figure in the constraints. This is the drift that
-``pnr_insertion_delay_drift`` describes. After two attempts the miss is
-listed as ``pnr_cap_hold_outputs``, with -2.8 ps at BC as the best figure.
-A lower figure for this unit in the constraints would give these outputs
-the same amount of hold slack and take it from the inputs, which have at
-least +149.1 ps. That is a change of the constraints and was not made
-here.
