@@ -1106,6 +1106,11 @@ the same amount of hold slack and take it from the inputs, which have at
 least +149.1 ps. That is a change of the constraints and was not made
 here.
 
+``make equiv EQUIV_UNITS=cap JOBS=2`` proved the routed netlist of the third
+layout (aim 60 ps) equal to the RTL of ``4e3f6e2``: equivalent, proof 35 s
+(42 s in all), with the reference's x as don't-care. The other two layouts
+were not proved.
+
 Layouts with the units' own insertion delays
 --------------------------------------------
 
