@@ -959,10 +959,12 @@ The records must stay bit-exact. These runs were made on the change
    * - ``dv/run_tests.py --unit cap --sim both --jobs 2``
      - 28 of 28 passed (14 tests, both simulators)
    * - ``dv/run_tests.py --test top_gaps_overrun --test top_cap_min_guard
-       --test top_ring_wrap --sim verilator --jobs 2``
-     - 3 of 3 passed (272, 181 and 192 checks). In ``top_gaps_overrun`` three
-       records report an overrun with 11,744 dropped samples, equal to the
-       overrun counter of the register map
+       --test top_ring_wrap --jobs 2``, once with ``--sim verilator`` and
+       once with ``--sim sim``
+     - 6 of 6 passed (272, 181 and 192 checks under each simulator). In
+       ``top_gaps_overrun`` three records report an overrun, with 11,744
+       dropped samples under Verilator and 11,756 under the simulator, each
+       equal to the overrun counter of the register map
    * - ``make -C formal`` with ``cap_replay/bmc``, ``cap_replay/reads``,
        ``cap_replay/cover`` and the three capture faults
      - passed (1,267 s, 203 s and 90 s on a loaded machine), every fault
