@@ -1113,6 +1113,9 @@ layout (aim 60 ps) equal to the RTL of ``4e3f6e2``: equivalent, proof 35 s
 (42 s in all), with the reference's x as don't-care. The other two layouts
 were not proved.
 
+Not run for this change: ``make gates``, the mutant table (``make
+mutants``), ``make coverage`` and the other top-level tests.
+
 Layouts with the units' own insertion delays
 --------------------------------------------
 
