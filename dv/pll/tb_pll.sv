@@ -5,6 +5,9 @@ module tb_pll;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam real PI = 3.14159265358979;
   localparam real AMPLITUDE = 8000.0;
+  localparam int LOOP_DELAY = 8;
+  localparam int CHECK_SYMBOLS = 64;
+  localparam int PULL_IN_SEEDS = 16;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -51,6 +54,20 @@ module tb_pll;
     if (!ok) fail(what);
   endtask
 
+  // Checks whose failures are reported after the whole sweep, so that a
+  // sweep under Verilator, which stops at the first $error, prints every figure
+  string deferred[$];
+
+  task automatic check_later(bit ok, string what);
+    checks++;
+    if (!ok) deferred.push_back(what);
+  endtask
+
+  task automatic report_deferred();
+    foreach (deferred[i]) fail(deferred[i]);
+    deferred.delete();
+  endtask
+
   function automatic real gauss();
     real u1, u2;
     u1 = ($urandom() + 1.0) / 4294967297.0;
@@ -63,6 +80,25 @@ module tb_pll;
     if (r > 32767) r = 32767;
     if (r < -32768) r = -32768;
     return r;
+  endfunction
+
+  // Abramowitz and Stegun 7.1.26, within 1.5e-7
+  function automatic real erf(real x);
+    real t = 1.0 / (1.0 + 0.3275911 * (x < 0.0 ? -x : x));
+    real y = 1.0 - t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (
+        -1.453152027 + t * 1.061405429)))) * $exp(
+        -x * x
+    );
+    return (x < 0.0) ? -y : y;
+  endfunction
+
+  // Suggested lock threshold of the level table's highest row at or below an Es/N0
+  function automatic int suggested_threshold(real esn0);
+    if (esn0 >= 10.0) return 200;
+    if (esn0 >= 6.0) return 176;
+    if (esn0 >= 3.0) return 150;
+    if (esn0 >= 0.0) return 112;
+    return 64;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -414,7 +450,23 @@ module tb_pll;
   int noisy_chips = -1;  // chips from the burst's first that carry noise, -1 for all
   real chip_amplitude = AMPLITUDE;
   int scramble_from = -1;  // preamble symbols from here on carry random bits
+  bit preamble_negated = 1'b0;  // the preamble's data arm sent negated
   int pm_bits[$];
+
+  // NCO phase against the generator's carrier at every chip taken, in cycles
+  real nco_error[$];
+  int chip_clock[$];
+  bit record_nco = 1'b0;
+
+  always @(posedge clk) begin
+    if (record_nco && rst_n && in_link.valid && in_link.ready) begin
+      real err;
+      err = real'(dut.theta[47:16]) / (2.0 ** 32) - (phase0 + freq * nco_error.size() +
+          0.5 * doppler_rate * nco_error.size() ** 2);
+      nco_error.push_back(err - $floor(err + 0.5));
+      chip_clock.push_back(cycle);
+    end
+  end
 
   function automatic int pm_shift(int n);
     int s = 0;
@@ -444,6 +496,7 @@ module tb_pll;
         bit_value = lfsr[0] ? -1 : 1;
         lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
         if (scramble_from >= 0 && k >= scramble_from) bit_value = ($urandom() & 1) ? -1 : 1;
+        if (preamble_negated) bit_value = -bit_value;
       end else if (j >= 0 && k < total && pos < UW_SYMBOLS) begin
         bit_value = cfg_value.unique_word[pos] ? -1 : 1;
       end else begin
@@ -520,16 +573,32 @@ module tb_pll;
     real freq_error;
     int  counted = 0;
     int  wrong = 0;
+    int  nco_off = 0;
     out_i.delete();
     out_q.delete();
     if (!same_burst) generate_pm_burst();
     starts = 0;
     ends   = 0;
+    nco_error.delete();
+    chip_clock.delete();
+    record_nco = 1'b1;
     drive_burst();
     while (ends == 0) drive_tick();
+    record_nco = 1'b0;
     check(starts == 1, {label, ": one START"});
     check(out_i.size() == total, $sformatf(
           "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
+
+    // The carrier check's turn is the NCO's only one, so from then on it
+    // stays on the carrier
+    for (int k = CHECK_SYMBOLS + LOOP_DELAY + 1; k < total; k++) begin
+      int middle = 2 * sc_n * k + sc_n;
+      if (middle >= nco_error.size()) break;
+      checks++;
+      if (nco_error[middle] > 0.25 || nco_error[middle] < -0.25) nco_off++;
+    end
+    if (nco_off != 0) fail($sformatf("%s: NCO half a turn off on %0d symbols", label, nco_off));
+
     for (int k = check_from; k < out_i.size() && k < total; k++) begin
       if (k >= skip_from && k < skip_to) continue;
       err = $atan2(out_q[k] * pm_bits[k], out_i[k] * pm_bits[k]) * 180.0 / PI;
@@ -569,7 +638,7 @@ module tb_pll;
 
   // A PM burst near threshold: every symbol from the header on is taken as a
   // hard decision, and the errors must stay near those of the noise alone
-  task automatic pm_run_and_count(string label, int exp_slips);
+  task automatic pm_run_and_count(string label, int exp_slips, int skip_from = 0, int skip_to = 0);
     real esn0_symbol = 2.0 * sc_n * $sin(mod_index) ** 2 * (10.0 ** (esn0_db / 10.0));
     real expected = 0.0;
     int  counted = 0;
@@ -585,6 +654,7 @@ module tb_pll;
     check(out_i.size() == total, $sformatf(
           "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
     for (int k = preamble_len; k < out_i.size() && k < total; k++) begin
+      if (k >= skip_from && k < skip_to) continue;
       if (out_i[k] * pm_bits[k] <= 0.0) wrong++;
       counted++;
       checks++;
@@ -617,6 +687,12 @@ module tb_pll;
   // Grouping of the header, from the magnitudes of its symbols: the offset whose data-arm
   // magnitudes fit best, and the RMS misfit of that fit and of the next best
   function automatic int header_grouping(output real misfit, output real runner_up);
+    return segment_grouping(preamble_len + 4, preamble_len + HEADER_SYMBOLS - 1, misfit, runner_up);
+  endfunction
+
+  // The same fit over output symbols first to last - 1
+  function automatic int segment_grouping(int first, int last, output real misfit,
+                                          output real runner_up);
     int best = 0;
     int reach = (sc_n == 1) ? 1 : 2;
     real fits[5];
@@ -628,13 +704,13 @@ module tb_pll;
       real residual = 0.0;
       real gain;
       int  count = 0;
-      for (int k = preamble_len + 4; k < preamble_len + HEADER_SYMBOLS - 1; k++) begin
+      for (int k = first; k < last; k++) begin
         real model = real'(pm_data_arm(k, t) < 0 ? -pm_data_arm(k, t) : pm_data_arm(k, t));
         product += model * $sqrt(out_i[k] ** 2 + out_q[k] ** 2);
         power += model * model;
       end
       gain = product / power;
-      for (int k = preamble_len + 4; k < preamble_len + HEADER_SYMBOLS - 1; k++) begin
+      for (int k = first; k < last; k++) begin
         real model = real'(pm_data_arm(k, t) < 0 ? -pm_data_arm(k, t) : pm_data_arm(k, t));
         residual += ($sqrt(out_i[k] ** 2 + out_q[k] ** 2) - gain * model) ** 2;
         count++;
@@ -725,6 +801,129 @@ module tb_pll;
     burst_id++;
   endtask
 
+  // A PM burst measured segment by segment from the header on. A segment runs
+  // from one regrouping to the next (the header with unique word 0's symbols 0
+  // to 62, then each payload with the next unique word's), and its grouping
+  // against the sent chips comes from its magnitudes. A symbol counts as
+  // inverted when its bit's side of out.i is below -1/4 of the model
+  // amplitude, so the weak symbols of an odd grouping at N = 1 do not count.
+  // The NCO is read at the middle chip of every symbol against the
+  // generator's carrier, and it counts as half a turn off beyond a quarter
+  // turn. Symbol P is left out, because the stimuli below move the chips there.
+  int turned_symbols;
+  int last_turned;
+  int segment_first[$];
+  int segment_last[$];
+  int segment_offset[$];
+  int segment_inverted[$];
+  real segment_level[$];
+  task automatic pm_measure_turn(string label);
+    real amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    int  period = UW_SYMBOLS + pay_symbols;
+    int  header_end = preamble_len + HEADER_SYMBOLS;
+    int  turned_after_preamble = 0;
+    out_i.delete();
+    out_q.delete();
+    segment_first.delete();
+    segment_last.delete();
+    segment_offset.delete();
+    segment_inverted.delete();
+    segment_level.delete();
+    nco_error.delete();
+    chip_clock.delete();
+    turned_symbols = 0;
+    last_turned = -1;
+    generate_pm_burst();
+    starts = 0;
+    ends = 0;
+    record_nco = 1'b1;
+    drive_burst();
+    while (ends == 0) drive_tick();
+    record_nco = 1'b0;
+    check(out_i.size() == total, $sformatf(
+          "%s: %0d symbols out, expected %0d", label, out_i.size(), total));
+    if (out_i.size() != total) return;
+
+    // Segment bounds
+    segment_first.push_back(preamble_len + 1);
+    segment_last.push_back(header_end + UW_SYMBOLS - 1);
+    for (int c = 0; c < codewords; c++) begin
+      int first = header_end + c * period + UW_SYMBOLS;
+      int last = (c + 1 < codewords) ? first + period - 1 : total;
+      segment_first.push_back(first);
+      segment_last.push_back(last);
+    end
+
+    foreach (segment_first[s]) begin
+      real misfit;
+      real runner_up;
+      int  offset = segment_grouping(segment_first[s] + 4, segment_last[s] - 1, misfit, runner_up);
+      int  inverted = 0;
+      real level = 0.0;
+      for (int k = segment_first[s]; k < segment_last[s]; k++) begin
+        if (out_i[k] * pm_bits[k] < -0.25 * amp_model) inverted++;
+        level += out_i[k] * pm_bits[k];
+      end
+      level = level / (segment_last[s] - segment_first[s]) / amp_model;
+      segment_offset.push_back(offset);
+      segment_inverted.push_back(inverted);
+      segment_level.push_back(level);
+      $display(
+          "%s: segment %0d (symbols %0d to %0d) grouping %0d chips, %0d inverted, mean level %.3f of the model",
+          label, s, segment_first[s], segment_last[s] - 1, offset, inverted, level);
+    end
+
+    // NCO half a turn off from the carrier check's turn on
+    for (int k = CHECK_SYMBOLS + LOOP_DELAY + 1; k < total; k++) begin
+      int middle = 2 * sc_n * k + sc_n;
+      if (middle >= nco_error.size()) break;
+      if (nco_error[middle] > 0.25 || nco_error[middle] < -0.25) begin
+        turned_symbols++;
+        if (k >= preamble_len) turned_after_preamble++;
+        last_turned = k;
+      end
+    end
+    $display(
+        "%s: NCO half a turn off on %0d symbols from symbol %0d, %0d of them from the header on, the last %0d, slips %0d, locked %0d",
+        label, turned_symbols, CHECK_SYMBOLS + LOOP_DELAY + 1, turned_after_preamble, last_turned,
+        end_seen_desc.res.slips, end_seen_desc.res.locked);
+    burst_id++;
+  endtask
+
+  // Mean preamble detector output per radian over preamble symbols 0 to
+  // window - 1, read off the loop's frequency accumulator. With g1, g3 and the
+  // tracking gains at 0 and a small g2, F gains g2(e) for each of those
+  // symbols and for nothing else, because END comes 8 symbols after the
+  // window, so res.pll_freq less acq.freq is the sum of e. The drift that F
+  // causes stays under 1e-7 cycles per chip, a few milliradians over the burst.
+  task automatic pm_measure_slope(real phase_error, int window, output real slope);
+    real carrier = chip_amplitude * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+    real gain = real'(start_desc.prof.pll.pre_k2.mant) / (2.0 ** start_desc.prof.pll.pre_k2.shift);
+    real sum_e;
+    real realized;
+    int  keep_chips = (window + LOOP_DELAY) * 2 * sc_n;
+    out_i.delete();
+    out_q.delete();
+    start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + phase_error / (2.0 * PI)) * 65536.0 + 0.5));
+    realized = 2.0 * PI * (real'(start_desc.acq.phase) / 65536.0 - 0.25 - phase0);
+    generate_pm_burst();
+    while (in_i.size() > keep_chips) begin
+      void'(in_i.pop_back());
+      void'(in_q.pop_back());
+    end
+    starts = 0;
+    ends   = 0;
+    drive_burst();
+    while (ends == 0) drive_tick();
+    check(out_i.size() == window + LOOP_DELAY, $sformatf(
+          "pm slope: %0d symbols out, expected %0d", out_i.size(), window + LOOP_DELAY));
+
+    // An NCO ahead by phi turns the carrier arm by -phi, so e = -abs(a) sin(phi)
+    sum_e = (real'(end_seen_desc.res.pll_freq) - real'($signed(start_desc.acq.freq))) / gain;
+    slope = -sum_e / (window * carrier * $sin(realized));
+    burst_id++;
+  endtask
+
   // Loop delay: with no noise, no frequency error and only the phase term,
   // symbols 0 to 7 leave at the seed's phase, and symbol 8 is the first that
   // the correction of symbol 0 has turned. One NCO step is 0.35 degrees, and
@@ -767,19 +966,18 @@ module tb_pll;
     burst_id++;
   endtask
 
-  // Second half of the preamble, symbols P2 to P-2: each on its own chips, so
-  // at full amplitude up to the noise, with one sign against the bits (the
-  // half turn comes only at P-1)
+  // Second half of the preamble, symbols P2 to P-2: each on its own chips and
+  // with the data sign of the first search, so on its bit at full amplitude up
+  // to the noise
   task automatic check_preamble_second_half(string label);
     real amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
     real sigma = chip_amplitude / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0)));
     real noise = sigma * $sqrt(2.0 * sc_n) / (2.0 ** pm_shift(sc_n));
     real margin = (5.0 * noise > 0.1 * amp_model) ? 5.0 * noise : 0.1 * amp_model;
-    real sign = (out_i[preamble_len/2] * pm_bits[preamble_len/2] < 0.0) ? -1.0 : 1.0;
     real level;
     int  off = 0;
     for (int k = preamble_len / 2; k < preamble_len - 1; k++) begin
-      level = sign * out_i[k] * pm_bits[k];
+      level = out_i[k] * pm_bits[k];
       checks++;
       if (level < amp_model - margin || level > amp_model + margin) off++;
     end
@@ -859,6 +1057,12 @@ module tb_pll;
   int pm_whole_leads[3] = '{1, -2, -1};
   int pm_turn_leads[3] = '{0, 1, -1};
   int pm_slip_dirs[4] = '{-1, 1, 1, -1};
+  int pm_pick_sizes[6] = '{1, 1, 2, 2, 8, 8};
+  int pm_pick_dirs[6] = '{1, -1, 1, -1, 1, -1};
+  real pm_pick_seeds[6] = '{0.52, 0.02, 0.02, 0.52, 0.52, 0.02};
+  real pm_lock_levels[3] = '{19.0, 10.0, 6.0};
+  int pm_check_sizes[4] = '{1, 2, 8, 8};
+  real pm_check_seeds[4] = '{0.52, 0.52, 0.52, 0.02};
 
   initial begin
     bdg_gain_t k1, k2, k3;
@@ -940,8 +1144,9 @@ module tb_pll;
         end
       end
       "pm_group": begin
-        // Acquisition one or two chips off: the preamble search regroups, and
-        // an odd offset turns the carrier by half a turn
+        // Acquisition one or two chips off: the preamble searches regroup, and
+        // an odd offset puts acquisition's phase half a turn off, which the
+        // carrier check turns back
         qpsk = 1'b0;
         mod_index = 1.0;
         freq = -0.00013;
@@ -956,10 +1161,10 @@ module tb_pll;
         end
       end
       "pm_half_turn": begin
-        // Acquisition's phase 0.35 cycles out, so the preamble loop pulls in
-        // to the far stable point. With an even lead the NCO ends the
-        // preamble half a turn off, and with an odd lead the two half turns
-        // cancel. The header must come out right either way.
+        // Acquisition's phase 0.35 cycles out, so over the first 64 symbols
+        // the loop pulls in to the far stable point and the carrier check
+        // turns it back. With an odd lead the seed is another half turn off,
+        // and the two cancel. The header must come out right either way.
         qpsk = 1'b0;
         mod_index = 0.93;
         freq = 0.00019;
@@ -997,7 +1202,7 @@ module tb_pll;
       "pm_whole_preamble": begin
         // Random bits in place of the preamble's second half, so only the
         // first half's correlations, carried into the final search, can keep
-        // the grouping and give the half turn
+        // the grouping and give the data sign
         qpsk = 1'b0;
         mod_index = 1.0;
         freq = 0.00013;
@@ -1115,6 +1320,454 @@ module tb_pll;
         check_rate("pm search one chip early", picks[1], trial_count, rate_early);
         check_rate("pm search one chip late", picks[3], trial_count, rate_late);
       end
+      "pm_wrong_pick": begin
+        // Where a wrong odd pick of the whole-preamble search leaves the unit:
+        // from the header on the chips lie one chip off its grouping, and the
+        // searches' correlation has the sign of an inverted data arm. The
+        // preamble goes out with its data arm negated, so the searches keep
+        // acquisition's grouping, and a chip is dropped or repeated at symbol
+        // P. Seeds right and half a turn off (as acquisition reports an odd
+        // offset) are both sent.
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00013;
+        lead = 0;
+        preamble_len = 256;
+        preamble_negated = 1'b1;
+        slip_symbol = preamble_len;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        foreach (pm_pick_sizes[i]) begin
+          string label;
+          sc_n = pm_pick_sizes[i];
+          slip_dir = pm_pick_dirs[i];
+          seed_error = pm_pick_seeds[i];
+          label = $sformatf(
+              "pm wrong pick N=%0d %s, seed %s",
+              sc_n,
+              slip_dir < 0 ? "drop" : "repeat",
+              seed_error > 0.25 ? "half a turn off" : "right"
+          );
+          pm_profile(0.02, 0.005);
+          pm_measure_turn(label);
+          // A grouping r chips off keeps 1 - abs(r) / 2N of the data arm
+          foreach (segment_level[s]) begin
+            real expected;
+            expected = 1.0 - real'((segment_offset[s] < 0) ? -segment_offset[s] :
+                segment_offset[s]) / (2.0 * sc_n);
+            check_later(segment_level[s] > expected - 0.1 && segment_level[s] < expected + 0.1,
+                        $sformatf(
+                        "%s: segment %0d at %.3f of the model amplitude, expected %.3f",
+                        label,
+                        s,
+                        segment_level[s],
+                        expected
+                        ));
+            if (s > 0)
+              check_later(segment_offset[s] == 0, $sformatf(
+                          "%s: segment %0d on a grouping %0d chips off", label, s, segment_offset[s]
+                          ));
+          end
+          foreach (segment_inverted[s]) begin
+            check_later(segment_inverted[s] == 0, $sformatf(
+                        "%s: %0d symbols inverted in segment %0d", label, segment_inverted[s], s));
+          end
+          check_later(
+              turned_symbols == 0, $sformatf(
+              "%s: NCO half a turn off on %0d symbols from the header on", label, turned_symbols));
+          check_later(end_seen_desc.res.locked == 1'b1, {label, ": locked"});
+        end
+        report_deferred();
+      end
+      "pm_lock_slip": begin
+        // One chip dropped or repeated in codeword 0's payload at N = 1 and
+        // 2, so unique word 1 is formed on the old grouping until it regroups.
+        // The loop tracks, so the burst must read locked at the threshold that
+        // the level table suggests for the carrier arm's Es/N0 per symbol.
+        int payload0;
+        qpsk = 1'b0;
+        mod_index = 0.9;
+        freq = 0.00017;
+        lead = 0;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        payload0 = preamble_len + HEADER_SYMBOLS + UW_SYMBOLS;
+        foreach (pm_slip_sizes[i]) begin
+          foreach (pm_lock_levels[j]) begin
+            string label;
+            real carrier_db;
+            int threshold;
+            carrier_db = pm_lock_levels[j];
+            threshold = suggested_threshold(carrier_db);
+            sc_n = pm_slip_sizes[i];
+            slip_dir = pm_slip_dirs[i];
+            slip_symbol = payload0 + pay_symbols / 2;
+            esn0_db = carrier_db - 10.0 * $log10(2.0 * sc_n * $cos(mod_index) ** 2);
+            start_desc.prof.pll.lock_threshold = 8'(threshold);
+            label = $sformatf(
+                "pm lock N=%0d %s, carrier arm %.0f dB, threshold %0d",
+                sc_n,
+                slip_dir < 0 ? "drop" : "repeat",
+                carrier_db,
+                threshold
+            );
+            pm_profile(0.02, 0.005);
+            pm_run_and_count(label, 1, slip_symbol, payload0 + pay_symbols + UW_SYMBOLS);
+            check_later(end_seen_desc.res.locked == 1'b1, {label, ": locked"});
+          end
+        end
+        report_deferred();
+      end
+      "pm_carrier_check": begin
+        // A seed half a turn off at lead 0: symbols 0 to 63 leave inverted,
+        // the carrier check turns the NCO at the first chip of symbol 72, and
+        // the half-turn flag rights symbols 64 to 71 before it. A right seed
+        // is never turned. An aborted burst still has its header window and
+        // reads locked.
+        qpsk = 1'b0;
+        mod_index = 1.0;
+        freq = 0.00011;
+        lead = 0;
+        slip_symbol = -1;
+        preamble_len = 256;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        foreach (pm_check_sizes[i]) begin
+          string label;
+          int early_wrong;
+          int late_wrong;
+          int before_turn;
+          int after_turn;
+          sc_n = pm_check_sizes[i];
+          seed_error = pm_check_seeds[i];
+          label = $sformatf(
+              "pm carrier check N=%0d seed %s",
+              sc_n,
+              seed_error > 0.25 ? "half a turn off" : "right"
+          );
+          pm_profile(0.02, 0.005);
+          pm_run_and_check(label, preamble_len, 0, 0, 0);
+
+          // Output sign by symbol against the seed
+          early_wrong = 0;
+          late_wrong  = 0;
+          for (int k = LOOP_DELAY; k < CHECK_SYMBOLS; k++) begin
+            if ((out_i[k] * pm_bits[k] < 0.0) != (seed_error > 0.25)) early_wrong++;
+          end
+          for (int k = CHECK_SYMBOLS; k < preamble_len; k++) begin
+            if (out_i[k] * pm_bits[k] < 0.0) late_wrong++;
+          end
+          check(early_wrong == 0, $sformatf(
+                "%s: %0d of symbols 8 to 63 on the wrong side for the seed", label, early_wrong));
+          check(late_wrong == 0, $sformatf(
+                "%s: %0d preamble symbols from 64 on inverted", label, late_wrong));
+
+          // NCO at the middle chips of symbols 71 and 72
+          before_turn = 2 * sc_n * (CHECK_SYMBOLS + LOOP_DELAY - 1) + sc_n;
+          after_turn  = 2 * sc_n * (CHECK_SYMBOLS + LOOP_DELAY) + sc_n;
+          check(
+              (nco_error[before_turn] > 0.25 || nco_error[before_turn] < -0.25) ==
+                    (seed_error > 0.25),
+              $sformatf(
+              "%s: NCO %.3f cycles off the carrier at symbol 71", label, nco_error[before_turn]));
+          check(nco_error[after_turn] < 0.25 && nco_error[after_turn] > -0.25, $sformatf(
+                "%s: NCO %.3f cycles off the carrier at symbol 72", label, nco_error[after_turn]));
+          $display(
+              "%s: NCO %.3f cycles off at symbol 71 and %.3f at 72, symbol 64 taken %0d clocks after symbol 63",
+              label, nco_error[before_turn], nco_error[after_turn],
+              chip_clock[2*sc_n*CHECK_SYMBOLS] - chip_clock[2*sc_n*CHECK_SYMBOLS-1]);
+        end
+
+        abort_burst = 1'b1;
+        sc_n = 4;
+        seed_error = 0.02;
+        pm_profile(0.02, 0.005);
+        pm_run_truncated("pm aborted", preamble_len + HEADER_SYMBOLS, 0);
+        check(end_seen_desc.res.locked == 1'b1, "pm aborted: header window locked");
+        abort_burst = 1'b0;
+      end
+      "pm_pull_in": begin
+        // The preamble loop's pull-in at the implementation-loss settings
+        // (m = 1.2 rad, N = 8, P = 512, G1 = 0.0153 and G2 = 4.46e-5 per
+        // symbol, pre_k3 = 0) with acquisition's frequency 3.5 mrad per symbol
+        // off and no noise. With acquisition's phase right the NCO must be
+        // 0.146 rad off at symbol 256 and 0.059 rad at symbol 511, and for
+        // every seed phase it must stay within 0.34 rad over symbols 256 to
+        // 511 and move by at most 0.17 rad across them. These bounds are given to
+        // 0.01 rad, so they are checked to the half of that.
+        real kd;
+        real worst_error;
+        real worst_move;
+        qpsk = 1'b0;
+        abort_burst = 1'b1;
+        sc_n = 8;
+        mod_index = 1.2;
+        preamble_len = 512;
+        lead = 0;
+        slip_symbol = -1;
+        freq = 0.00013;
+        esn0_db = 200.0;
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.02, 0.005);
+        kd = chip_amplitude * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+        start_desc.prof.pll.pre_k1 = gain_of(0.0153 * (2.0 ** 32) / (2.0 * PI * kd));
+        start_desc.prof.pll.pre_k2 = gain_of(4.46e-5 * (2.0 ** 32) / (2.0 * PI * kd * 2.0 * sc_n));
+        start_desc.prof.pll.pre_k3 = '0;
+        worst_error = 0.0;
+        worst_move = 0.0;
+        for (int trial = 0; trial < 2 * PULL_IN_SEEDS; trial++) begin
+          real lowest;
+          real highest;
+          real at_256;
+          real at_511;
+          real offset;
+          int  sign;
+          sign = (trial < PULL_IN_SEEDS) ? 1 : -1;
+          offset = real'(trial % PULL_IN_SEEDS) / PULL_IN_SEEDS;
+          start_desc.acq.freq =
+              32'($rtoi((freq + sign * 3.5e-3 / (2.0 * PI * 2.0 * sc_n)) * (2.0 ** 32)));
+          start_desc.acq.phase = 16'($rtoi((phase0 + 0.25 + offset) * 65536.0 + 0.5));
+          nco_error.delete();
+          chip_clock.delete();
+          record_nco = 1'b1;
+          pm_run_truncated(
+              $sformatf(
+              "pm pull-in seed %.4f cycles, frequency %s", offset, sign > 0 ? "high" : "low"),
+              preamble_len + LOOP_DELAY, 0);
+          record_nco = 1'b0;
+
+          // Error in radians at the middle chip of each symbol of the window
+          lowest = 10.0;
+          highest = -10.0;
+          for (int k = preamble_len / 2; k < preamble_len; k++) begin
+            real err;
+            err = 2.0 * PI * nco_error[2*sc_n*k+sc_n];
+            if (err < lowest) lowest = err;
+            if (err > highest) highest = err;
+          end
+          at_256 = 2.0 * PI * nco_error[2*sc_n*(preamble_len/2)+sc_n];
+          at_511 = 2.0 * PI * nco_error[2*sc_n*(preamble_len-1)+sc_n];
+          if (-lowest > worst_error) worst_error = -lowest;
+          if (highest > worst_error) worst_error = highest;
+          if (highest - lowest > worst_move) worst_move = highest - lowest;
+          $display(
+              "pm pull-in seed %.4f cycles, frequency %s: %.4f rad at 256, %.4f at 511, %.4f to %.4f",
+              offset, sign > 0 ? "high" : "low", at_256, at_511, lowest, highest);
+          if (trial % PULL_IN_SEEDS == 0) begin
+            check(
+                (at_256 < 0.0 ? -at_256 : at_256) > 0.136 &&
+                      (at_256 < 0.0 ? -at_256 : at_256) < 0.156,
+                $sformatf("pm pull-in: %.3f rad at symbol 256, specified 0.146", at_256));
+            check(
+                (at_511 < 0.0 ? -at_511 : at_511) > 0.049 &&
+                      (at_511 < 0.0 ? -at_511 : at_511) < 0.069,
+                $sformatf("pm pull-in: %.3f rad at symbol 511, specified 0.059", at_511));
+          end
+          check(highest < 0.345 && lowest > -0.345, $sformatf(
+                "pm pull-in seed %.4f: %.3f to %.3f rad over symbols 256 to 511",
+                offset,
+                lowest,
+                highest
+                ));
+          check(highest - lowest < 0.175, $sformatf(
+                "pm pull-in seed %.4f: moved by %.3f rad over symbols 256 to 511",
+                offset,
+                highest - lowest
+                ));
+        end
+        $display(
+            "pm pull-in: largest error %.4f rad, largest move %.4f rad over symbols 256 to 511",
+            worst_error, worst_move);
+        abort_burst = 1'b0;
+      end
+      "pm_wrong_pick_noise": begin
+        // Wrong picks by noise, as in pm_search at N = 16, P = 256 and a
+        // data arm of -10 dB per symbol, with codeword 0 after the header.
+        // Whatever the pick, no symbol from the header on may leave inverted
+        // and the NCO must stay on the carrier. A pick one chip off is
+        // regrouped at unique word 0 (one slip), and one two chips off stays
+        // on its even grouping, which unique word 0 keeps (no slip).
+        int trial_count;
+        int picks[5];
+        int failed_trials;
+        real chip_db;
+        real amp_model;
+        if (!$value$plusargs("TRIALS=%d", trial_count)) trial_count = 200;
+        qpsk = 1'b0;
+        codewords = 1;
+        pay_symbols = 192;
+        sc_n = 16;
+        preamble_len = 256;
+        mod_index = 0.5;
+        freq = 0.00007;
+        lead = 0;
+        slip_symbol = -1;
+        seed_error = 0.0;
+        seed_freq_error = 0.0;
+        noisy_chips = 2 * sc_n * preamble_len;
+        chip_db = -10.0 - 10.0 * $log10(2.0 * sc_n * $sin(mod_index) ** 2);
+        esn0_db = chip_db;
+        chip_amplitude = 6000.0 * $sqrt(2.0 * (10.0 ** (chip_db / 10.0)));
+        if (chip_amplitude > 4000.0) chip_amplitude = 4000.0;
+        amp_model = chip_amplitude * $sin(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.002, 0.005);
+        watchdog_limit = cycle + trial_count * (6 * sc_n * (preamble_len + HEADER_SYMBOLS +
+            UW_SYMBOLS + pay_symbols) + 4000) + 100_000;
+        foreach (picks[i]) picks[i] = 0;
+        failed_trials = 0;
+
+        for (int trial = 0; trial < trial_count; trial++) begin
+          int  grouping;
+          int  inverted;
+          int  nco_off;
+          int  exp_slips;
+          real misfit;
+          real runner_up;
+          out_i.delete();
+          out_q.delete();
+          generate_pm_burst();
+          starts = 0;
+          ends   = 0;
+          nco_error.delete();
+          chip_clock.delete();
+          record_nco = 1'b1;
+          drive_burst();
+          while (ends == 0) drive_tick();
+          record_nco = 1'b0;
+          check_later(
+              out_i.size() == total, $sformatf(
+              "pm noisy pick trial %0d: %0d symbols out, expected %0d", trial, out_i.size(), total
+              ));
+          if (out_i.size() != total) continue;
+          grouping = header_grouping(misfit, runner_up);
+          picks[grouping+2]++;
+
+          // Unique word 0's last symbol is the regrouped one, formed partly on
+          // the old grouping, and on a grouping off acquisition's the header's
+          // first symbol takes up to two noisy preamble chips, so both are left
+          // out
+          inverted = 0;
+          for (int k = preamble_len + 1; k < total; k++) begin
+            if (k == preamble_len + HEADER_SYMBOLS + UW_SYMBOLS - 1) continue;
+            if (out_i[k] * pm_bits[k] < -0.25 * amp_model) begin
+              inverted++;
+              if (inverted == 1) $display("pm noisy pick trial %0d: symbol %0d inverted", trial, k);
+            end
+          end
+          nco_off = 0;
+          for (int k = CHECK_SYMBOLS + LOOP_DELAY + 1; k < total; k++) begin
+            real err;
+            err = nco_error[2*sc_n*k+sc_n];
+            if (err > 0.25 || err < -0.25) nco_off++;
+          end
+          exp_slips = (grouping == 1 || grouping == -1) ? 1 : 0;
+          check_later(inverted == 0 && nco_off == 0 && int'(end_seen_desc.res.slips) == exp_slips,
+                      $sformatf(
+                      "pm noisy pick trial %0d: grouping %0d, %0d symbols inverted, NCO off on %0d, slips %0d expected %0d",
+                      trial,
+                      grouping,
+                      inverted,
+                      nco_off,
+                      end_seen_desc.res.slips,
+                      exp_slips
+                      ));
+          if (inverted != 0 || nco_off != 0 || int'(end_seen_desc.res.slips) != exp_slips)
+            failed_trials++;
+          burst_id++;
+        end
+        $display(
+            "pm noisy pick N=%0d P=%0d: picks -2..+2 %0d %0d %0d %0d %0d, %0d of %0d trials with an inverted symbol, the NCO off or a wrong slip count",
+            sc_n, preamble_len, picks[0], picks[1], picks[2], picks[3], picks[4], failed_trials,
+            trial_count);
+        check(picks[1] + picks[3] > 0, "pm noisy pick: no odd pick to measure");
+        report_deferred();
+      end
+      "pm_detector_slope": begin
+        // Preamble detector slope at the implementation-loss point (Es/N0
+        // 3 dB per symbol, m = 1.2 rad, N = 8, P = 512), where the carrier arm
+        // is at -5.8 dB per symbol. Bursts cut after symbol 71 give the slope
+        // over symbols 0 to 63, whole preambles the slope over 0 to P - 1, and
+        // the two give the slope from symbol 64 on. Bursts alternate between
+        // NCO errors of +phi and -phi, which takes the arm's rounding bias out.
+        int trial_count;
+        real phase_error;
+        real slope;
+        real early[2];
+        real whole[2];
+        real late;
+        real late_spread;
+        real sigma;
+        real carrier;
+        real snr;
+        real sign_law;
+        if (!$value$plusargs("TRIALS=%d", trial_count)) trial_count = 160;
+        phase_error = 0.25;
+        qpsk = 1'b0;
+        abort_burst = 1'b1;
+        sc_n = 8;
+        mod_index = 1.2;
+        preamble_len = 512;
+        lead = 0;
+        slip_symbol = -1;
+        chip_amplitude = 2000.0;
+        freq = 3000.0 / (2.0 ** 32);
+        seed_freq_error = 0.0;
+        esn0_db = 3.0 - 10.0 * $log10(2.0 * sc_n);
+        start_desc.prof.acq.preamble_len = 14'(preamble_len);
+        pm_profile(0.02, 0.005);
+        start_desc.prof.pll.pre_k1 = '0;
+        start_desc.prof.pll.pre_k2 = gain_of(0.004);
+        start_desc.prof.pll.pre_k3 = '0;
+        start_desc.prof.pll.trk_k1 = '0;
+        start_desc.prof.pll.trk_k2 = '0;
+        start_desc.prof.pll.trk_k3 = '0;
+        watchdog_limit = cycle + trial_count * (6 * sc_n * (preamble_len + CHECK_SYMBOLS) + 4000) +
+            100_000;
+
+        // Mean and standard error of each window's slope
+        foreach (early[i]) early[i] = 0.0;
+        foreach (whole[i]) whole[i] = 0.0;
+        for (int trial = 0; trial < trial_count; trial++) begin
+          pm_measure_slope((trial % 2 != 0) ? -phase_error : phase_error, CHECK_SYMBOLS, slope);
+          early[0] += slope / trial_count;
+          early[1] += slope * slope / trial_count;
+          pm_measure_slope((trial % 2 != 0) ? -phase_error : phase_error, preamble_len, slope);
+          whole[0] += slope / trial_count;
+          whole[1] += slope * slope / trial_count;
+        end
+        early[1] = $sqrt((early[1] - early[0] * early[0]) / (trial_count - 1));
+        whole[1] = $sqrt((whole[1] - whole[0] * whole[0]) / (trial_count - 1));
+        late = (preamble_len * whole[0] - CHECK_SYMBOLS * early[0]) / (preamble_len - CHECK_SYMBOLS);
+        late_spread = $sqrt((preamble_len * whole[1]) ** 2 + (CHECK_SYMBOLS * early[1]) ** 2) /
+            (preamble_len - CHECK_SYMBOLS);
+
+        // sgn(a_i) a_q has the mean abs(a) sin(phi) (1 - 2 Q(abs(a) cos(phi) / sigma)), and a_q
+        // abs(a) sin(phi)
+        sigma = chip_amplitude / $sqrt(2.0 * (10.0 ** (esn0_db / 10.0))) * $sqrt(2.0 * sc_n) /
+            (2.0 ** pm_shift(sc_n));
+        carrier = chip_amplitude * $cos(mod_index) * 2.0 * sc_n / (2.0 ** pm_shift(sc_n));
+        snr = carrier * carrier / (2.0 * sigma * sigma);
+        sign_law = erf(carrier * $cos(phase_error) / (sigma * $sqrt(2.0)));
+        $display(
+            "pm detector slope: carrier arm %.2f dB per symbol, NCO error +-%.2f rad, %0d bursts per window",
+            10.0 * $log10(snr), phase_error, trial_count);
+        $display(
+            "pm detector slope: symbols 0 to 63 %.3f +- %.3f of abs(a), sgn(a_i) a_q law %.3f (%.3f at zero error)",
+            early[0], early[1], sign_law, erf(carrier / (sigma * $sqrt(2.0))));
+        $display(
+            "pm detector slope: symbols 0 to %0d %.3f +- %.3f, symbols 64 to %0d %.3f +- %.3f, a_q 1",
+            preamble_len - 1, whole[0], whole[1], preamble_len - 1, late, late_spread);
+        check(early[1] < 0.08 && late_spread < 0.04,
+              "pm detector slope: spread too wide to decide");
+        check(early[0] > sign_law - 4.0 * early[1] && early[0] < sign_law + 4.0 * early[1],
+              $sformatf(
+              "pm detector slope over symbols 0 to 63 %.3f +- %.3f, specified %.3f",
+              early[0],
+              early[1],
+              sign_law
+              ));
+        check(late > 1.0 - 4.0 * late_spread && late < 1.0 + 4.0 * late_spread, $sformatf(
+              "pm detector slope from symbol 64 on %.3f +- %.3f, specified 1", late, late_spread));
+      end
       "pm_slip": begin
         // One chip dropped or repeated in codeword 0's payload: the next
         // unique word regroups, counts a slip, and codeword 1 comes out right
@@ -1126,12 +1779,10 @@ module tb_pll;
         preamble_len = 256;
         start_desc.prof.acq.preamble_len = 14'(preamble_len);
         payload0 = preamble_len + HEADER_SYMBOLS + UW_SYMBOLS;
-        // At N = 1 the slipped unique word's own lock window holds the data
-        // arm on the carrier arm, which lowers its level ratio to about
-        // cos(m) / (cos(m) + sin(m) / 2) = 0.61 at m = 0.9
-        start_desc.prof.pll.lock_threshold = 8'd120;
         foreach (pm_slip_sizes[i]) begin
           sc_n = pm_slip_sizes[i];
+          start_desc.prof.pll.lock_threshold =
+              8'(suggested_threshold(esn0_db + 10.0 * $log10(2.0 * sc_n * $cos(mod_index) ** 2)));
           slip_dir = pm_slip_dirs[i];
           slip_symbol = payload0 + pay_symbols / 2;
           pm_profile(0.02, 0.005);
@@ -1240,6 +1891,13 @@ module tb_pll;
         lead = 2;
         pm_profile(0.02, 0.005);
         pm_run_and_check("pm N=16 lead 2", preamble_len, 0, 0, 0);
+
+        // A burst that ends before its first lock window is complete
+        sc_n = 4;
+        lead = 0;
+        pm_profile(0.02, 0.005);
+        pm_run_truncated("pm N=4 cut in the header", preamble_len + 40, 0);
+        check(end_seen_desc.res.locked == 1'b0, "pm N=4 cut in the header: no lock test, unlocked");
       end
       "pm_reset": begin
         // Reset in the middle of a PM burst's preamble search, then a PM

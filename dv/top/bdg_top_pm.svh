@@ -319,8 +319,6 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   int payload;
   int at;
   real known[];
-  real known_re[];
-  real known_im[];
   real uw[];
   int uw_at[$];
   real header[32];
@@ -332,7 +330,6 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   bit parity_ok;
   int errors;
   real aligned;
-  real snr_db;
   int window[$];
   real window_db;
 
@@ -400,26 +397,22 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   trk.carrier_kd_trk = trk.carrier_kd_pre * p.agc_payload_gain;
   bdg_profile_cfg::third_order(p.pll_pre_bn, trk.pre_k1, trk.pre_k2, trk.pre_k3);
   bdg_profile_cfg::third_order(p.pll_trk_bn, trk.pll_k1, trk.pll_k2, trk.pll_k3);
+  trk.lock_threshold = p.lock_threshold;
   trk.run_pm(win, res.index, res.freq, res.phase, total, known, air.preamble_len, uw_at, uw);
-  known_re = new[total];
-  known_im = new[total];
-  foreach (known_re[k]) begin
-    known_re[k] = (k < air.preamble_len) ? b.sym_re[k] : 0.0;
-    known_im[k] = 0.0;
-  end
-  void'(trk.snr_known(known_re, known_im, air.preamble_len / 2, air.preamble_len));
-  e.model_snr_db = 10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var);
+  trk.pm_preamble_estimate(known, air.preamble_len / 2, air.preamble_len);
+  e.model_snr_db = (trk.signal_amp > 0.0 && trk.noise_var > 0.0) ?
+      10.0 * $log10(trk.signal_amp * trk.signal_amp / trk.noise_var) : -99.0;
   e.expect_slips = trk.slips;
 
   // The scoreboard holds the block's preamble SNR to Es_f/N0 as set, because the realized
   // value over the preamble's own symbols is worked out for PSK pulses only
-  b.pre_esn0_db  = b.esn0_db;
+  b.pre_esn0_db = b.esn0_db;
   for (int k = air.preamble_len / 2; k < air.preamble_len; k++) window.push_back(k);
   window_db = 10.0 * $log10(pm_realized_esf(b, window));
   $display(
-      "PM model: burst %0d grouping %0d chips and half turn %0d at the preamble, slips %0d, Es_f/N0 %.2f dB (%.2f dB realized over symbols %0d to %0d), preamble SNR %.2f dB",
-      b.burst_id, trk.pre_offset, trk.pre_half_turn, trk.slips, b.esn0_db, window_db, window[0],
-      window[$], e.model_snr_db);
+      "PM model: burst %0d half turn %0d, grouping %0d then %0d chips, data sign %0d, slips %0d, lock ratio %.0f, Es_f/N0 %.2f dB (%.2f dB realized over symbols %0d to %0d), preamble SNR %.2f dB",
+      b.burst_id, trk.pre_half_turn, trk.pre_first, trk.pre_second, trk.data_sign, trk.slips,
+      trk.lock_ratio, b.esn0_db, window_db, window[0], window[$], e.model_snr_db);
 
   // Header
   foreach (header[i]) header[i] = 0.0;
@@ -461,18 +454,19 @@ function void pm_predict(bdg_expect e, int need_from = 0);
            trk.pre_offset,
            e.truth_index
            ));
+  sb.check(trk.lock_tests > 0 && trk.locked, $sformatf(
+           "PM model: burst %0d lock ratio %.0f over %0d tests, threshold %0d",
+           e.burst_id,
+           trk.lock_ratio,
+           trk.lock_tests,
+           p.lock_threshold
+           ));
   sb.check(e.model_header == b.modcod_index, $sformatf(
            "PM model: burst %0d header %0d, sent %0d", e.burst_id, e.model_header, b.modcod_index));
-  // After an odd grouping offset the preamble's symbols up to P - 2 are formed one chip off,
-  // as the carrier unit forms them, and the preamble estimate comes out 1 to 2 dB low at
-  // N = 16, so the payload's M2M4 estimate stands in for it there
-  snr_db = e.model_snr_db;
-  if (trk.pre_offset % 2 != 0) snr_db = trk.snr_m2m4(air.preamble_len + HEADER_SYMBOLS, total);
-  sb.check(bdg_dsp::abs_real(snr_db - b.esn0_db) <= 1.5, $sformatf(
-           "PM model: burst %0d %s SNR %.2f dB, Es_f/N0 %.2f dB",
+  sb.check(bdg_dsp::abs_real(e.model_snr_db - b.esn0_db) <= 1.5, $sformatf(
+           "PM model: burst %0d preamble SNR %.2f dB, Es_f/N0 %.2f dB",
            e.burst_id,
-           (trk.pre_offset % 2 != 0) ? "payload" : "preamble",
-           snr_db,
+           e.model_snr_db,
            b.esn0_db
            ));
   foreach (e.model_parity_ok[c])
@@ -928,6 +922,37 @@ function automatic real pm_sent_fundamental_db(bdg_pm_burst b, int symbols[$]);
   return 10.0 * $log10(energy / expected);
 endfunction
 
+// The model's preamble estimate against the realized Es_f/N0 over symbols P / 2 to P - 1 of
+// each burst, its mean and spread in dB, with the mean held to the implementation-loss limit
+function void pm_model_preamble_bias(bdg_pm_burst sent[$], bdg_expect e[$]);
+  int window[$];
+  real bias[$];
+  real mean;
+  real spread;
+  real low;
+  real high;
+  for (int k = air.preamble_len / 2; k < air.preamble_len; k++) window.push_back(k);
+  foreach (sent[i])
+  bias.push_back(e[i].model_snr_db - 10.0 * $log10(pm_realized_esf(sent[i], window)));
+  mean = 0.0;
+  low  = bias[0];
+  high = bias[0];
+  foreach (bias[i]) begin
+    mean += bias[i];
+    if (bias[i] < low) low = bias[i];
+    if (bias[i] > high) high = bias[i];
+  end
+  mean /= real'(bias.size());
+  spread = 0.0;
+  foreach (bias[i]) spread += (bias[i] - mean) ** 2;
+  spread = (bias.size() > 1) ? $sqrt(spread / real'(bias.size() - 1)) : 0.0;
+  $display(
+      "PM model: preamble SNR bias over %0d bursts %.2f dB mean, %.2f dB standard deviation, from %.2f to %.2f dB (limit %.2f dB on the mean)",
+      bias.size(), mean, spread, low, high, PmSnrLimitDb);
+  sb.check(bdg_dsp::abs_real(mean) <= PmSnrLimitDb, $sformatf(
+           "PM model: preamble SNR bias %.2f dB, more than %.2f dB", mean, PmSnrLimitDb));
+endfunction
+
 // Implementation loss at Es/N0 3 dB, m = 1.2 rad, N = 8. Every burst carries two codewords
 // of r12_k4096, 16,384 BPSK payload symbols, and the M2M4 block is as long as the payload, so
 // each status record's payload SNR covers the whole payload of its burst. The records are
@@ -989,6 +1014,10 @@ task automatic test_pm_snr_target();
     e.push_back(pm_burst_at(pb, s));
     sent.push_back(pb);
     s += pb.win_length + 64'(int'(64.0 * air.clocks_per_symbol()));
+  end
+  if ($test$plusargs("model_only")) begin
+    pm_model_preamble_bias(sent, e);
+    return;
   end
   pm_run(b, e, s);
 

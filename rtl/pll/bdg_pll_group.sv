@@ -6,8 +6,9 @@
 // turned data arm at a unique word, and hands it to the burst layout, which
 // regroups the next-but-one symbol. The preamble is searched at its middle and
 // again at its end, where the first half's sums are carried over to the new
-// grouping. The sign of the final preamble correlation sets the carrier's
-// half turn, and a nonzero choice at a unique word is a slip.
+// grouping. The preamble searches see the chips without the carrier check's
+// half turn, and the sign of the chosen correlation against the check's sets
+// the data sign. A nonzero choice at a unique word is a slip.
 module bdg_pll_group
   import bdg_pkg::*;
   import bdg_pll_pkg::*;
@@ -17,6 +18,7 @@ module bdg_pll_group
     input logic               start,
     input logic [SCALE_W-1:0] scale,
     input logic               reach_one,
+    input logic               half_turn,
 
     // Derotated chip
     input logic                       z_valid,
@@ -24,11 +26,11 @@ module bdg_pll_group
     input logic signed [SYMBOL_W-1:0] z_q,
     input side_t                      z_side,
 
-    output logic                        decided,
-    output logic signed [ OFFSET_W-1:0] offset,
-    output logic        [QUARTER_W-1:0] measured,
-    output logic                        slip,
-    output logic                        busy
+    output logic                       decided,
+    output logic signed [OFFSET_W-1:0] offset,
+    output logic                       data_sign,
+    output logic                       slip,
+    output logic                       busy
 );
 
   localparam int HISTORY = 2 * REACH;
@@ -45,8 +47,10 @@ module bdg_pll_group
     return SYMBOL_W'(shifted);
   endfunction
 
-  function automatic logic [Q_W-1:0] magnitude(logic signed [METRIC_W-1:0] value);
-    return value[METRIC_W-1] ? Q_W'(-value) : Q_W'(value);
+  // Ones' complement magnitude. The missing one of a negative value is added
+  // with the score, so the scan's mux is not followed by a carry chain.
+  function automatic logic [Q_W-1:0] inverted(logic signed [METRIC_W-1:0] value);
+    return Q_W'(value[METRIC_W-2:0] ^ {(METRIC_W - 1) {value[METRIC_W-1]}});
   endfunction
 
   // Scan order 0, -1, +1, -2, +2, the slots holding offsets -2 to +2
@@ -63,6 +67,7 @@ module bdg_pll_group
   // Chip history, the sides two chips deep
   logic signed [SYMBOL_W-1:0] hist_i[HISTORY];
   logic signed [SYMBOL_W-1:0] hist_q[HISTORY];
+  logic [HISTORY-1:0] hist_negate;
   side_t side_hist[2];
   /* verilator lint_off UNUSEDSIGNAL */
   // The chip side is carried whole, and only its chip and search marks are read
@@ -72,14 +77,22 @@ module bdg_pll_group
 
   logic signed [SYMBOL_W-1:0] tap_i[OFFSETS];
   logic signed [SYMBOL_W-1:0] tap_q[OFFSETS];
+  logic [OFFSETS-1:0] tap_negate;
   always_comb begin
     tap_i[OFFSETS-1] = z_i;
     tap_q[OFFSETS-1] = z_q;
+    tap_negate[OFFSETS-1] = z_side.search_negate;
     for (int j = 0; j < OFFSETS - 1; j++) begin
       tap_i[j] = hist_i[HISTORY-1-j];
       tap_q[j] = hist_q[HISTORY-1-j];
+      tap_negate[j] = hist_negate[HISTORY-1-j];
     end
   end
+
+  // A tap is subtracted on an odd chip, and once more negated when the NCO
+  // had taken the check's half turn
+  logic [OFFSETS-1:0] tap_subtract;
+  assign tap_subtract = {OFFSETS{control.chip_odd}} ^ tap_negate;
 
   logic signed [ARM_W-1:0] arm_i[OFFSETS];
   logic signed [ARM_W-1:0] arm_q[OFFSETS];
@@ -158,6 +171,8 @@ module bdg_pll_group
   logic signed [OFFSET_W-1:0] abs_offset;
   logic [Q_W-1:0] abs_i;
   logic [Q_W-1:0] abs_q;
+  logic abs_i_carry;
+  logic abs_q_carry;
   // The real part of the turned data arm is the quadrature rail of the metric
   logic signed [METRIC_W-1:0] abs_real;
 
@@ -187,6 +202,7 @@ module bdg_pll_group
         hist_i[h] <= '0;
         hist_q[h] <= '0;
       end
+      hist_negate  <= '0;
       side_hist[0] <= '0;
       side_hist[1] <= '0;
       for (int j = 0; j < OFFSETS; j++) begin
@@ -221,6 +237,8 @@ module bdg_pll_group
       abs_offset <= '0;
       abs_i <= '0;
       abs_q <= '0;
+      abs_i_carry <= 1'b0;
+      abs_q_carry <= 1'b0;
       abs_real <= '0;
       sum_valid <= 1'b0;
       sum_first <= 1'b0;
@@ -234,7 +252,7 @@ module bdg_pll_group
       best_negative <= 1'b0;
       decided <= 1'b0;
       offset <= '0;
-      measured <= '0;
+      data_sign <= 1'b0;
       slip <= 1'b0;
     end else if (start) begin
       side_hist[0] <= '0;
@@ -252,14 +270,15 @@ module bdg_pll_group
       sum_valid <= 1'b0;
       decided <= 1'b0;
       offset <= '0;
-      measured <= '0;
+      data_sign <= 1'b0;
       slip <= 1'b0;
     end else begin
       // History and data arms at every offset
       closed <= 1'b0;
       if (z_valid) begin
-        hist_i[0] <= z_i;
-        hist_q[0] <= z_q;
+        hist_i[0]   <= z_i;
+        hist_q[0]   <= z_q;
+        hist_negate <= {hist_negate[HISTORY-2:0], z_side.search_negate};
         for (int h = 1; h < HISTORY; h++) begin
           hist_i[h] <= hist_i[h-1];
           hist_q[h] <= hist_q[h-1];
@@ -269,11 +288,11 @@ module bdg_pll_group
         if (control.search) begin
           for (int j = 0; j < OFFSETS; j++) begin
             if (control.chip_first) begin
-              arm_i[j] <= control.chip_odd ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]);
-              arm_q[j] <= control.chip_odd ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]);
+              arm_i[j] <= tap_subtract[j] ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]);
+              arm_q[j] <= tap_subtract[j] ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]);
             end else begin
-              arm_i[j] <= arm_i[j] + (control.chip_odd ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]));
-              arm_q[j] <= arm_q[j] + (control.chip_odd ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]));
+              arm_i[j] <= arm_i[j] + (tap_subtract[j] ? -ARM_W'(tap_i[j]) : ARM_W'(tap_i[j]));
+              arm_q[j] <= arm_q[j] + (tap_subtract[j] ? -ARM_W'(tap_q[j]) : ARM_W'(tap_q[j]));
             end
           end
           closed <= control.chip_last;
@@ -318,24 +337,27 @@ module bdg_pll_group
         if (scan_index == scan_count - SCAN_W'(1)) scanning <= 1'b0;
       end
 
-      abs_valid     <= scanning;
-      abs_first     <= scan_index == '0;
-      abs_last      <= scan_index == scan_count - SCAN_W'(1);
+      abs_valid <= scanning;
+      abs_first <= scan_index == '0;
+      abs_last <= scan_index == scan_count - SCAN_W'(1);
       abs_candidate <= scan_candidate;
-      abs_offset    <= scan_offset(scan_index);
-      abs_i         <= magnitude(scan_metric_i);
-      abs_q         <= magnitude(scan_metric_q);
-      abs_real      <= scan_metric_q;
+      abs_offset <= scan_offset(scan_index);
+      abs_i <= inverted(scan_metric_i);
+      abs_q <= inverted(scan_metric_q);
+      abs_i_carry <= scan_metric_i[METRIC_W-1];
+      abs_q_carry <= scan_metric_q[METRIC_W-1];
+      abs_real <= scan_metric_q;
 
-      sum_valid     <= abs_valid;
-      sum_first     <= abs_first;
-      sum_last      <= abs_last;
+      sum_valid <= abs_valid;
+      sum_first <= abs_first;
+      sum_last <= abs_last;
       sum_candidate <= abs_candidate;
-      sum_offset    <= abs_offset;
-      sum_score     <= scan_uw ? SCORE_W'(abs_real) : SCORE_W'({1'b0, abs_i + abs_q});
-      sum_negative  <= abs_real[METRIC_W-1];
+      sum_offset <= abs_offset;
+      sum_score     <= scan_uw ? SCORE_W'(abs_real)
+          : SCORE_W'({1'b0, abs_i + abs_q + Q_W'(abs_i_carry) + Q_W'(abs_q_carry)});
+      sum_negative <= abs_real[METRIC_W-1];
 
-      slip          <= 1'b0;
+      slip <= 1'b0;
       if (sum_valid) begin
         if (better) begin
           best <= sum_score;
@@ -345,8 +367,12 @@ module bdg_pll_group
         if (sum_last) begin
           decided <= 1'b1;
           offset  <= chosen;
-          if (scan_uw) slip <= chosen != '0;
-          else if (!scan_half) measured <= {chosen_negative, 1'b0};
+          if (scan_uw) begin
+            slip <= chosen != '0;
+            data_sign <= 1'b0;
+          end else begin
+            data_sign <= chosen_negative ^ half_turn;
+          end
           if (!scan_half) begin
             candidate <= '1;
             for (int j = 0; j < OFFSETS; j++) begin
