@@ -1034,10 +1034,49 @@ on ``e8956ea`` above, whose RTL is that of ``1eb34ef``:
      - +463.7 ps
      - +408.1 ps, from ``u_dmp.u_snr.blk_s4[0]`` to ``snap_s4[39]``
 
-The new miss is the demapper's SNR squarer, which forms the square of the
-scaled power (21 by 21 bits) in one clock. The change did not touch that
-unit. As with the earlier misses, the path report moves by tens of
-picoseconds with any change elsewhere in the design.
+On the main line of that time the new miss was the demapper's SNR squarer,
+which formed the square of the scaled power (21 by 21 bits) in one clock.
+The change did not touch that unit.
+
+The change was then merged with the main line and the full design
+synthesized again by ``make synth JOBS=4``. The first two runs were on trees
+of a trial merge with the main line at the commit named, and the last on
+the merge commit ``11c421a`` (main line ``972458c``), whose RTL is that of
+the second run. That run gave the same netlist, so its figures are the
+final ones. Between them the demapper's SNR estimate was rebuilt, and the
+carrier unit changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - with ``b308c7b``
+     - with ``315798e``, and ``11c421a``
+   * - Cells, registers, area
+     - 519,108, 113,951, 524,320 um²
+     - 520,227, 114,021, 524,412 um²
+   * - Path report
+     - +99.7 ps at ``u_tim/period_queue[1][33]``, no negative slack
+     - -13.6 ps (one endpoint) at ``u_pll/u_detector.d9_high[2][24]`` from
+       ``u_pll/u_detector.d8_error[4]``, the next at +24.8 ps
+   * - Worst capture unit endpoint in the path report
+     - +180.4 ps at ``u_cap/u_writer.stored_len[254]``
+     - +215.4 ps at ``u_cap/u_replay_reader.index[25]``
+   * - Synthesis estimate of the layout
+     - +318 ps
+     - +279 ps
+   * - OpenSTA on the synthesized netlist
+     - +479.1 ps, from ``u_pll.u_group.corr_known`` to
+       ``metric_i[3][29]``
+     - +439.2 ps, from ``u_acq.u_post.u_chip.square_re[0]`` to ``x[36]``
+
+The final miss is in the carrier unit's loop gain products. The register
+``d8_error`` drives the products of every gain with a fan-out of 40 and
+then 54, so the multiply starts 642 ps after the edge. The change did not
+touch that unit, whose grouping search has +95.4 ps in the same report. As
+with the earlier misses, the path report moves by tens of picoseconds with
+any change elsewhere in the design, and the capture writer's path now
+lies far from it.
 
 Layout
 ~~~~~~
@@ -1046,9 +1085,11 @@ Layout
 ``4e3f6e2``, first with the unit's hold repair aimed at 20 ps as the layout
 settings give it, then twice more with the aim raised on the command line
 (``HOLD_SLACK_MARGIN=40`` and ``60``). ``make pnr-arrival PNR_UNIT=cap`` ran
-on each layout. Cells are standard cells after layout, fill excluded, and
-slacks are the worst by OpenSTA on the routed netlist with its parasitics.
-Every layout routed with no violation and no unrouted net.
+on each layout. Up to ``11c421a`` the unit's sources changed only by a
+package constant that it does not use. Cells are standard cells after
+layout, fill excluded, and slacks are the worst by OpenSTA on the routed
+netlist with its parasitics. Every layout routed with no violation and no
+unrouted net.
 
 .. list-table::
    :header-rows: 1
