@@ -974,14 +974,14 @@ The records must stay bit-exact. These runs were made on the change
        is not a pass. The checker found no relation between the registers.
        The new counts lag the old ones by a clock, so they have no partner
 
-The capture testbench compares each END's drop count with the overrun events
-of the same window, which the writer reports on its own path. The forwarded
+The capture testbench compares the drop counts of all END descriptors,
+summed, with the overrun events, which the writer reports on its own path. The forwarded
 read happens once in ``cap_margin_start_outside`` and once in
 ``cap_margin_mid_word_end``, as a probe bound on the design outside the
 testbench counted. On a copy of the writer without the forward (a deliberate
 test bug), both tests fail by one sample (523 dropped samples in the END
-against 524 events, and 482 against 483). Every other top-level test
-requires a drop count of zero in each status record.
+against 524 events, and 482 against 483). Apart from ``top_gaps_overrun``,
+the top-level tests require a drop count of zero in every status record.
 
 Synthesis
 ~~~~~~~~~
