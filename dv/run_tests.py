@@ -9,8 +9,10 @@ import json
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -61,18 +63,40 @@ class Test:
 
 
 def run(cmd, log, timeout, cwd=ROOT, env=None):
+    """Run a command into its log; returns exit code, output, wall seconds and CPU seconds.
+
+    The CPU time is user plus system time of the command and every process it waited for,
+    read from wait4, so parallel jobs do not mix their figures.
+    """
     start = time.time()
-    try:
-        result = subprocess.run(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=timeout, env=env)
-        text = result.stdout.decode(errors="replace")
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        text = (expired.stdout or b"").decode(errors="replace") + f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
     with open(log, "w") as handle:
-        handle.write(" ".join(shlex.quote(str(word)) for word in cmd) + "\n" + text)
-    return code, text, time.time() - start
+        handle.write(" ".join(shlex.quote(str(word)) for word in cmd) + "\n")
+        handle.flush()
+        process = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env,
+                                   start_new_session=True)
+        # The whole process group is stopped at the limit, so no simulator outlives its test
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        if expired.is_set():
+            handle.write(f"\nwall-clock limit of {timeout} s reached\n")
+    code = -1 if expired.is_set() else process.returncode
+    with open(log, errors="replace") as handle:
+        text = handle.read().split("\n", 1)[1]
+    return code, text, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def list_sources(filelist, seen=None):
@@ -100,6 +124,7 @@ def list_sources(filelist, seen=None):
 COVERAGE = False
 REUSE = False
 KNOWN = {}
+BUILDS = []
 
 
 def verilator_folder(test, build):
@@ -138,7 +163,9 @@ def verilator_build(test, build, timeout):
             cmd += ["--coverage-line", "--coverage-user"]
         # A build is allowed four times a test's limit, because on a loaded machine the top-level
         # model's largest file alone took over 15 minutes, and a build cut off starts it again
-        code, text, _ = run(cmd, os.path.join(folder, "build.log"), 4 * timeout)
+        code, text, seconds, cpu = run(cmd, os.path.join(folder, "build.log"), 4 * timeout)
+        BUILDS.append({"model": os.path.relpath(folder, build), "ok": code == 0, "wall": round(seconds, 1),
+                       "cpu": round(cpu, 1)})
         if code == 0 and os.path.exists(binary):
             open(stamp, "w").close()
         return binary, code, text
@@ -162,17 +189,17 @@ def run_one(test, simulator, build, timeout):
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "run.log")
     if test.kind == "command":
-        code, text, seconds = run(test.command, log, timeout)
+        code, text, seconds, cpu = run(test.command, log, timeout)
         counts = RESULT_RE.findall(text)
         if code != 0:
-            return False, f"exit code {code}", seconds, log
+            return False, f"exit code {code}", seconds, cpu, log
         if not counts or int(counts[-1][1]) != 0 or int(counts[-1][0]) == 0:
-            return False, "no passing result line", seconds, log
-        return True, f"{counts[-1][0]} passed", seconds, log
+            return False, "no passing result line", seconds, cpu, log
+        return True, f"{counts[-1][0]} passed", seconds, cpu, log
     if simulator == "sim":
         hook = os.environ.get("BDG_SIM_HOOK", os.path.join(ROOT, "tools", "sim_run.sh"))
         cmd = [hook, folder, test.filelist, test.top, str(test.seed)] + test.plusargs
-        code, text, seconds = run(cmd, log, timeout)
+        code, text, seconds, cpu = run(cmd, log, timeout)
     else:
         # Coverage data of an earlier run of the same model and arguments is reused, along
         # with its verdict, unless that run failed and the test is not a known issue
@@ -182,26 +209,26 @@ def run_one(test, simulator, build, timeout):
             with open(stamp) as handle:
                 recorded = json.load(handle)
             if recorded["identity"] == identity and (recorded["ok"] or test.name in KNOWN):
-                return recorded["ok"], recorded["why"] + " (reused)", recorded["seconds"], log
+                return recorded["ok"], recorded["why"] + " (reused)", 0.0, 0.0, log
         binary, code, text = verilator_build(test, build, timeout)
         if code != 0:
             with open(log, "w") as handle:
                 handle.write(text)
-            return False, "Verilator build failed", 0.0, log
+            return False, "Verilator build failed", 0.0, 0.0, log
         cmd = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"] + test.plusargs
         if COVERAGE:
             for name in ("coverage.dat", "coverage.json"):
                 if os.path.exists(os.path.join(folder, name)):
                     os.remove(os.path.join(folder, name))
             cmd.append(f"+verilator+coverage+file+{os.path.join(folder, 'coverage.dat')}")
-        code, text, seconds = run(cmd, log, timeout, cwd=folder)
+        code, text, seconds, cpu = run(cmd, log, timeout, cwd=folder)
         ok, why = judge(code, text)
         if COVERAGE:
             with open(stamp, "w") as handle:
-                json.dump({"identity": identity, "ok": ok, "why": why, "seconds": seconds}, handle)
-        return ok, why, seconds, log
+                json.dump({"identity": identity, "ok": ok, "why": why, "seconds": seconds, "cpu": cpu}, handle)
+        return ok, why, seconds, cpu, log
     ok, why = judge(code, text)
-    return ok, why, seconds, log
+    return ok, why, seconds, cpu, log
 
 
 def main():
@@ -263,6 +290,8 @@ def main():
 
     passed = failed = expected = 0
     unexpected_passes = []
+    records = []
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test in models.values():
             pool.submit(verilator_build, test, args.build, args.timeout)
@@ -271,9 +300,9 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             test, simulator = futures[future]
             try:
-                ok, why, seconds, log = future.result()
+                ok, why, seconds, cpu, log = future.result()
             except Exception as error:  # a crash of the runner itself is a failure
-                ok, why, seconds, log = False, f"runner error: {error}", 0.0, "-"
+                ok, why, seconds, cpu, log = False, f"runner error: {error}", 0.0, 0.0, "-"
             label = f"{test.name} [{simulator}]"
             if ok:
                 passed += 1
@@ -287,8 +316,10 @@ def main():
             else:
                 failed += 1
                 state = "FAIL"
-            print(f"{state:5} {label:50} {seconds:7.1f} s  {why}  {os.path.relpath(log, ROOT) if log != '-' else ''}",
-                  flush=True)
+            records.append({"test": test.name, "simulator": simulator, "state": state, "wall": round(seconds, 1),
+                            "cpu": round(cpu, 1)})
+            print(f"{state:5} {label:50} {seconds:7.1f} s {cpu:7.1f} cpu-s  {why}  "
+                  f"{os.path.relpath(log, ROOT) if log != '-' else ''}", flush=True)
 
     if args.coverage_list:
         files = []
@@ -308,6 +339,15 @@ def main():
     if not jobs:
         print("no tests selected")
         return 1
+    build_cpu = sum(record["cpu"] for record in BUILDS)
+    run_cpu = sum(record["cpu"] for record in records)
+    wall = time.time() - started
+    os.makedirs(args.build, exist_ok=True)
+    with open(os.path.join(args.build, "times.json"), "w") as handle:
+        json.dump({"wall": round(wall, 1), "jobs": args.jobs, "builds": BUILDS, "runs": records}, handle, indent=1)
+    print(f"time: {wall:.0f} s wall, {(build_cpu + run_cpu) / 60:.1f} CPU-minutes "
+          f"({build_cpu / 60:.1f} in {len(BUILDS)} Verilator builds, {run_cpu / 60:.1f} in {len(records)} runs), "
+          f"{os.path.relpath(os.path.join(args.build, 'times.json'), ROOT)}")
     print(f"known issues that failed as listed: {expected}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
