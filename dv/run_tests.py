@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import copy
 import glob
 import hashlib
 import json
@@ -45,10 +46,28 @@ def read_known(path):
     return known
 
 
+SIMULATORS = ("sim", "verilator")
+
+
 class Test:
+    """One list line. Words starting with @ are tags for the runner, never passed on:
+    @ci=SIM runs the test under SIM alone unless --other is given, and @shards=N splits
+    its trials over N runs (+shards=N +shard=I) and judges them in a combining run."""
+
     def __init__(self, words, where):
+        tags = dict(word[1:].partition("=")[::2] for word in words[1:] if word.startswith("@"))
+        words = [word for word in words if not word.startswith("@")]
         self.name = words[0]
         self.where = where
+        self.ci_sim = tags.pop("ci", None)
+        self.shards = int(tags.pop("shards", 0))
+        self.role = None
+        self.base = self.name
+        self.index = 0
+        if tags:
+            raise ValueError(f"{where}: unknown tags {', '.join(sorted(tags))}")
+        if self.ci_sim not in (None,) + SIMULATORS:
+            raise ValueError(f"{where}: @ci names no simulator")
         if len(words) >= 4 and words[1].endswith(".f"):
             self.kind = "sim"
             self.filelist = words[1]
@@ -60,6 +79,29 @@ class Test:
             self.command = words[1:]
             if self.command and self.command[0] == "python3":
                 self.command[0] = sys.executable
+            if self.shards:
+                raise ValueError(f"{where}: a command cannot be split into shards")
+
+    def split(self):
+        """The shard runs of a split test, then its combining run."""
+        if not self.shards:
+            return [self]
+        runs = []
+        for index in range(self.shards + 1):
+            run = copy.copy(self)
+            run.role = "shard" if index < self.shards else "combine"
+            run.index = index
+            if run.role == "shard":
+                run.name = f"{self.name}.s{index}"
+            runs.append(run)
+        return runs
+
+    def extra_plusargs(self, build, simulator):
+        if not self.role:
+            return []
+        folder = os.path.join(build, simulator, self.base, "shards")
+        extra = [f"+shards={self.shards}", f"+shard_dir={folder}"]
+        return extra + ([f"+shard={self.index}"] if self.role == "shard" else [])
 
 
 def run(cmd, log, timeout, cwd=ROOT, env=None):
@@ -188,6 +230,13 @@ def run_one(test, simulator, build, timeout):
     folder = os.path.join(build, simulator, test.name)
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "run.log")
+    plusargs = test.plusargs + test.extra_plusargs(build, simulator) if test.kind == "sim" else []
+    # A shard writes its tally afresh, so the combining run never reads one left by an earlier run
+    tally = None
+    if test.role:
+        os.makedirs(os.path.join(build, simulator, test.base, "shards"), exist_ok=True)
+    if test.role == "shard":
+        tally = os.path.join(build, simulator, test.base, "shards", f"shard_{test.index}.txt")
     if test.kind == "command":
         code, text, seconds, cpu = run(test.command, log, timeout)
         counts = RESULT_RE.findall(text)
@@ -198,24 +247,31 @@ def run_one(test, simulator, build, timeout):
         return True, f"{counts[-1][0]} passed", seconds, cpu, log
     if simulator == "sim":
         hook = os.environ.get("BDG_SIM_HOOK", os.path.join(ROOT, "tools", "sim_run.sh"))
-        cmd = [hook, folder, test.filelist, test.top, str(test.seed)] + test.plusargs
+        cmd = [hook, folder, test.filelist, test.top, str(test.seed)] + plusargs
+        if tally and os.path.exists(tally):
+            os.remove(tally)
         code, text, seconds, cpu = run(cmd, log, timeout)
     else:
         # Coverage data of an earlier run of the same model and arguments is reused, along
-        # with its verdict, unless that run failed and the test is not a known issue
+        # with its verdict, unless that run failed and the test is not a known issue. A shard
+        # is reused only with its tally, and a combining run is never reused.
         stamp = os.path.join(folder, "coverage.json")
-        identity = {"model": verilator_folder(test, build), "seed": test.seed, "plusargs": test.plusargs}
-        if COVERAGE and REUSE and os.path.exists(stamp) and os.path.exists(os.path.join(folder, "coverage.dat")):
+        identity = {"model": verilator_folder(test, build), "seed": test.seed, "plusargs": plusargs}
+        reusable = test.role != "combine" and (tally is None or os.path.exists(tally))
+        if COVERAGE and REUSE and reusable and os.path.exists(stamp) and \
+                os.path.exists(os.path.join(folder, "coverage.dat")):
             with open(stamp) as handle:
                 recorded = json.load(handle)
-            if recorded["identity"] == identity and (recorded["ok"] or test.name in KNOWN):
+            if recorded["identity"] == identity and (recorded["ok"] or test.base in KNOWN):
                 return recorded["ok"], recorded["why"] + " (reused)", 0.0, 0.0, log
         binary, code, text = verilator_build(test, build, timeout)
         if code != 0:
             with open(log, "w") as handle:
                 handle.write(text)
             return False, "Verilator build failed", 0.0, 0.0, log
-        cmd = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"] + test.plusargs
+        cmd = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"] + plusargs
+        if tally and os.path.exists(tally):
+            os.remove(tally)
         if COVERAGE:
             for name in ("coverage.dat", "coverage.json"):
                 if os.path.exists(os.path.join(folder, name)):
@@ -238,6 +294,8 @@ def main():
     parser.add_argument("--list", action="append",
                         help="run these test lists instead of dv/*/tests.list")
     parser.add_argument("--sim", default="both", choices=["sim", "verilator", "both"])
+    parser.add_argument("--other", action="store_true",
+                        help="only the runs that a test's @ci tag leaves out, under the other simulator")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
@@ -247,6 +305,8 @@ def main():
     parser.add_argument("--reuse", action="store_true",
                         help="with --coverage, reuse the data of an earlier run of the same model and arguments")
     parser.add_argument("--coverage-list", help="write the coverage data files of the selected tests here")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="start no further run after the first failure that is not a known issue")
     args = parser.parse_args()
     global COVERAGE, REUSE, KNOWN
     COVERAGE = args.coverage
@@ -265,14 +325,20 @@ def main():
         tests = [test for test in tests if test.name in args.test]
     known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
     KNOWN = known
-    simulators = ["sim", "verilator"] if args.sim == "both" else [args.sim]
+    simulators = list(SIMULATORS) if args.sim == "both" else [args.sim]
 
     jobs = []
     for test in tests:
         if test.kind == "command" and args.coverage and args.sim == "verilator":
             continue
-        for simulator in simulators if test.kind == "sim" else ["command"]:
-            jobs.append((test, simulator))
+        if test.kind == "command":
+            chosen = [] if args.other else ["command"]
+        elif args.other:
+            chosen = [simulator for simulator in simulators if test.ci_sim and simulator != test.ci_sim]
+        else:
+            chosen = [simulator for simulator in simulators if test.ci_sim in (None, simulator)]
+        for simulator in chosen:
+            jobs += [(run, simulator) for run in test.split()]
 
     # Every Verilator model is built first, the top-level ones ahead, so that no worker waits on
     # a build that has not started. The simulator and command jobs run while the builds finish,
@@ -288,38 +354,69 @@ def main():
         if simulator == "verilator" and not (COVERAGE and REUSE):
             models.setdefault((test.filelist, test.top), test)
 
+    # A combining run waits until every shard of its test under the same simulator has ended
+    shards_left = {}
+    for test, simulator in jobs:
+        if test.role == "shard":
+            shards_left[(test.base, simulator)] = shards_left.get((test.base, simulator), 0) + 1
+    held = {}
+
     passed = failed = expected = 0
     unexpected_passes = []
     records = []
+    not_run = 0
     started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test in models.values():
             pool.submit(verilator_build, test, args.build, args.timeout)
-        futures = {pool.submit(run_one, test, simulator, args.build, args.timeout): (test, simulator)
-                   for test, simulator in jobs}
-        for future in concurrent.futures.as_completed(futures):
-            test, simulator = futures[future]
-            try:
-                ok, why, seconds, cpu, log = future.result()
-            except Exception as error:  # a crash of the runner itself is a failure
-                ok, why, seconds, cpu, log = False, f"runner error: {error}", 0.0, 0.0, "-"
-            label = f"{test.name} [{simulator}]"
-            if ok:
-                passed += 1
-                state = "PASS"
-                if test.name in known:
-                    unexpected_passes.append(label)
-            elif test.name in known:
-                expected += 1
-                state = "KNOWN"
-                why += f" (known issue: {known[test.name]})"
+        pending = {}
+
+        def submit(test, simulator):
+            pending[pool.submit(run_one, test, simulator, args.build, args.timeout)] = (test, simulator)
+
+        for test, simulator in jobs:
+            if test.role == "combine" and shards_left.get((test.base, simulator)):
+                held[(test.base, simulator)] = test
             else:
-                failed += 1
-                state = "FAIL"
-            records.append({"test": test.name, "simulator": simulator, "state": state, "wall": round(seconds, 1),
-                            "cpu": round(cpu, 1)})
-            print(f"{state:5} {label:50} {seconds:7.1f} s {cpu:7.1f} cpu-s  {why}  "
-                  f"{os.path.relpath(log, ROOT) if log != '-' else ''}", flush=True)
+                submit(test, simulator)
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                test, simulator = pending.pop(future)
+                if future.cancelled():
+                    not_run += 1
+                    continue
+                try:
+                    ok, why, seconds, cpu, log = future.result()
+                except Exception as error:  # a crash of the runner itself is a failure
+                    ok, why, seconds, cpu, log = False, f"runner error: {error}", 0.0, 0.0, "-"
+                label = f"{test.name} [{simulator}]"
+                if ok:
+                    passed += 1
+                    state = "PASS"
+                    if test.base in known:
+                        unexpected_passes.append(label)
+                elif test.base in known:
+                    expected += 1
+                    state = "KNOWN"
+                    why += f" (known issue: {known[test.base]})"
+                else:
+                    failed += 1
+                    state = "FAIL"
+                records.append({"test": test.name, "simulator": simulator, "state": state,
+                                "wall": round(seconds, 1), "cpu": round(cpu, 1)})
+                print(f"{state:5} {label:50} {seconds:7.1f} s {cpu:7.1f} cpu-s  {why}  "
+                      f"{os.path.relpath(log, ROOT) if log != '-' else ''}", flush=True)
+                key = (test.base, simulator)
+                if test.role == "shard":
+                    shards_left[key] -= 1
+                    if shards_left[key] == 0 and key in held:
+                        submit(held.pop(key), simulator)
+                if state == "FAIL" and args.stop_on_fail:
+                    for other in pending:
+                        other.cancel()
+                    not_run += len(held)
+                    held.clear()
 
     if args.coverage_list:
         files = []
@@ -339,6 +436,8 @@ def main():
     if not jobs:
         print("no tests selected")
         return 1
+    if not_run:
+        print(f"stopped at the first failure, {not_run} runs not made")
     build_cpu = sum(record["cpu"] for record in BUILDS)
     run_cpu = sum(record["cpu"] for record in records)
     wall = time.time() - started
@@ -350,7 +449,7 @@ def main():
           f"{os.path.relpath(os.path.join(args.build, 'times.json'), ROOT)}")
     print(f"known issues that failed as listed: {expected}")
     print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    return 0 if failed == 0 and not not_run else 1
 
 
 if __name__ == "__main__":
