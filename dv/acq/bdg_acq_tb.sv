@@ -873,6 +873,91 @@ module bdg_acq_tb;
     end
   endtask
 
+  // Trial shards. With +shards=N and +shard=I a target case runs its share I of the trials
+  // and writes the tallies into +shard_dir; with +shards=N alone it runs no trials, reads the
+  // N tallies and judges the target on their sums. A shard reseeds the random source, so that
+  // no two shards draw the same trials.
+  int shards = 0;
+  int shard = -1;
+  string shard_dir = ".";
+
+  function automatic bit combining();
+    return shards > 0 && shard < 0;
+  endfunction
+
+  function automatic int shard_trials(int total);
+    if (shards == 0) return total;
+    if (combining()) return 0;
+    return (shard + 1) * total / shards - shard * total / shards;
+  endfunction
+
+  // Writes or adds up the tallies; returns 1 where this run judges the target
+  function automatic bit shard_exchange(int total, inout int detected, inout int located,
+                                        inout int regrouped, inout int wrong,
+                                        inout real freq_error_square);
+    int handle;
+    int fields;
+    int index;
+    int count;
+    int trials_read;
+    int values[5];
+    real square;
+    string path;
+    if (shards == 0) return 1;
+    if (!combining()) begin
+      path   = $sformatf("%s/shard_%0d.txt", shard_dir, shard);
+      handle = $fopen(path, "w");
+      if (handle == 0) begin
+        sanity_fail($sformatf("cannot write %s", path));
+        return 0;
+      end
+      $fdisplay(handle, "shard %0d of %0d: %0d %0d %0d %0d %0d %0.12f", shard, shards,
+                shard_trials(total), detected, located, regrouped, wrong, freq_error_square);
+      $fclose(handle);
+      $display("shard %0d of %0d: %0d trials written to %s", shard, shards, shard_trials(total),
+               path);
+      return 0;
+    end
+    trials_read = 0;
+    for (int part = 0; part < shards; part++) begin
+      path   = $sformatf("%s/shard_%0d.txt", shard_dir, part);
+      handle = $fopen(path, "r");
+      sanity_checks++;
+      if (handle == 0) begin
+        sanity_fail($sformatf("shard %0d of %0d has no result (%s)", part, shards, path));
+        continue;
+      end
+      fields = $fscanf(
+          handle,
+          "shard %d of %d: %d %d %d %d %d %f",
+          index,
+          count,
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          square
+      );
+      $fclose(handle);
+      if (fields != 8 || index != part || count != shards) begin
+        sanity_fail($sformatf("shard %0d of %0d: unreadable result in %s", part, shards, path));
+        continue;
+      end
+      trials_read += values[0];
+      detected += values[1];
+      located += values[2];
+      regrouped += values[3];
+      wrong += values[4];
+      freq_error_square += square;
+    end
+    sanity_checks++;
+    if (trials_read != total)
+      sanity_fail($sformatf("the shards ran %0d trials of %0d", trials_read, total));
+    $display("%0d shards combined: %0d trials", shards, trials_read);
+    return 1;
+  endfunction
+
   string test_name;
   int trials;
   real esn0_db;
@@ -887,7 +972,11 @@ module bdg_acq_tb;
     if (!$value$plusargs("trials=%d", trials)) trials = 10;
     if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = -10.0;
     if (!$value$plusargs("alpha=%d", alpha_measure)) alpha_measure = 3700;
+    void'($value$plusargs("shards=%d", shards));
+    void'($value$plusargs("shard=%d", shard));
+    void'($value$plusargs("shard_dir=%s", shard_dir));
     rng = new(64'h5EED_0000 + $urandom);
+    if (shards > 0 && shard >= 0) rng.reseed(rng.next() + 64'(shard + 1) * 64'hD1B5_4A32_D192_ED03);
     gen = new(rng);
     model = new(MaxFft);
     ring_model = new(ring, tb, rng);
@@ -1155,36 +1244,48 @@ module bdg_acq_tb;
       "detect_target": begin
         int  detected;
         int  located;
+        int  regrouped;
+        int  wrong;
         real freq_error_square;
         real rms;
         if (!$value$plusargs("trials=%d", trials)) trials = 200;
-        run_target(1, trials, detected, located, freq_error_square);
-        rms = (located > 0) ? $sqrt(freq_error_square / located) : 0.0;
-        $display(
-            "detect target: %0d of %0d detected within one sample (%0.1f%%), %0d with detect set, rms frequency error %0.3f bin, alpha %0d/256",
-            located, trials, 100.0 * located / trials, detected, rms, target_alpha());
-        sanity_checks += 3;
-        if (trials < 200) sanity_fail($sformatf("%0d trials, the target needs 200", trials));
-        if (located * 100 < 95 * trials)
-          sanity_fail($sformatf("detection %0d of %0d, below 95%%", located, trials));
-        if (located == 0 || rms >= 0.25)
-          sanity_fail($sformatf("rms frequency error %0.3f bin, not under 0.25", rms));
+        {detected, located, regrouped, wrong} = '0;
+        freq_error_square = 0.0;
+        if (!combining()) run_target(1, shard_trials(trials), detected, located, freq_error_square);
+        if (shard_exchange(trials, detected, located, regrouped, wrong, freq_error_square)) begin
+          rms = (located > 0) ? $sqrt(freq_error_square / located) : 0.0;
+          $display(
+              "detect target: %0d of %0d detected within one sample (%0.1f%%), %0d with detect set, rms frequency error %0.3f bin, alpha %0d/256",
+              located, trials, 100.0 * located / trials, detected, rms, target_alpha());
+          sanity_checks += 3;
+          if (trials < 200) sanity_fail($sformatf("%0d trials, the target needs 200", trials));
+          if (located * 100 < 95 * trials)
+            sanity_fail($sformatf("detection %0d of %0d, below 95%%", located, trials));
+          if (located == 0 || rms >= 0.25)
+            sanity_fail($sformatf("rms frequency error %0.3f bin, not under 0.25", rms));
+        end
       end
 
       // Requirement's false-alarm target on noise-only windows at the same noise level
       "false_alarm_target": begin
         int  detected;
         int  located;
+        int  regrouped;
+        int  wrong;
         real freq_error_square;
         if (!$value$plusargs("trials=%d", trials)) trials = 200;
-        run_target(0, trials, detected, located, freq_error_square);
-        $display(
-            "false-alarm target: %0d of %0d noise-only windows detected (%0.1f%%), alpha %0d/256",
-            detected, trials, 100.0 * detected / trials, target_alpha());
-        sanity_checks += 2;
-        if (trials < 200) sanity_fail($sformatf("%0d trials, the target needs 200", trials));
-        if (detected * 100 > trials)
-          sanity_fail($sformatf("false alarms %0d of %0d, above 1%%", detected, trials));
+        {detected, located, regrouped, wrong} = '0;
+        freq_error_square = 0.0;
+        if (!combining()) run_target(0, shard_trials(trials), detected, located, freq_error_square);
+        if (shard_exchange(trials, detected, located, regrouped, wrong, freq_error_square)) begin
+          $display(
+              "false-alarm target: %0d of %0d noise-only windows detected (%0.1f%%), alpha %0d/256",
+              detected, trials, 100.0 * detected / trials, target_alpha());
+          sanity_checks += 2;
+          if (trials < 200) sanity_fail($sformatf("%0d trials, the target needs 200", trials));
+          if (detected * 100 > trials)
+            sanity_fail($sformatf("false alarms %0d of %0d, above 1%%", detected, trials));
+        end
       end
 
       // PM chip offset in sixteenths of a chip (+sc_cycles)
@@ -1274,21 +1375,28 @@ module bdg_acq_tb;
         int  detected;
         int  located;
         int  regrouped;
+        int  wrong;
         real freq_error_square;
         real rms;
         if (!$value$plusargs("trials=%d", trials)) trials = 200;
-        run_pm_target(1, trials, detected, located, regrouped, freq_error_square);
-        rms = (located > 0) ? $sqrt(freq_error_square / located) : 0.0;
-        $display(
-            "PM detect target: %0d of %0d detected with the right chip grouping (%0.1f%%), %0d with detect set, %0d a chip or more off, %0d left wrong by the grouping search, rms frequency error %0.3f bin, alpha %0d/256",
-            located, trials, 100.0 * located / trials, detected, regrouped, grouping.wrong, rms,
-            pm_target_alpha());
-        sanity_checks += 3;
-        if (trials < 200) sanity_fail($sformatf("%0d trials, the check needs 200", trials));
-        if (located * 100 < 95 * trials)
-          sanity_fail($sformatf("PM detection %0d of %0d, below 95%%", located, trials));
-        if (located == 0 || rms >= 0.25)
-          sanity_fail($sformatf("PM rms frequency error %0.3f bin, not under 0.25", rms));
+        {detected, located, regrouped, wrong} = '0;
+        freq_error_square = 0.0;
+        if (!combining())
+          run_pm_target(1, shard_trials(trials), detected, located, regrouped, freq_error_square);
+        wrong = grouping.wrong;
+        if (shard_exchange(trials, detected, located, regrouped, wrong, freq_error_square)) begin
+          rms = (located > 0) ? $sqrt(freq_error_square / located) : 0.0;
+          $display(
+              "PM detect target: %0d of %0d detected with the right chip grouping (%0.1f%%), %0d with detect set, %0d a chip or more off, %0d left wrong by the grouping search, rms frequency error %0.3f bin, alpha %0d/256",
+              located, trials, 100.0 * located / trials, detected, regrouped, wrong, rms,
+              pm_target_alpha());
+          sanity_checks += 3;
+          if (trials < 200) sanity_fail($sformatf("%0d trials, the check needs 200", trials));
+          if (located * 100 < 95 * trials)
+            sanity_fail($sformatf("PM detection %0d of %0d, below 95%%", located, trials));
+          if (located == 0 || rms >= 0.25)
+            sanity_fail($sformatf("PM rms frequency error %0.3f bin, not under 0.25", rms));
+        end
       end
 
       // Feature's PM false-alarm check on noise-only windows at the same noise level
@@ -1296,16 +1404,22 @@ module bdg_acq_tb;
         int  detected;
         int  located;
         int  regrouped;
+        int  wrong;
         real freq_error_square;
         if (!$value$plusargs("trials=%d", trials)) trials = 200;
-        run_pm_target(0, trials, detected, located, regrouped, freq_error_square);
-        $display(
-            "PM false-alarm target: %0d of %0d noise-only windows detected (%0.1f%%), alpha %0d/256",
-            detected, trials, 100.0 * detected / trials, pm_target_alpha());
-        sanity_checks += 2;
-        if (trials < 200) sanity_fail($sformatf("%0d trials, the check needs 200", trials));
-        if (detected * 100 > trials)
-          sanity_fail($sformatf("PM false alarms %0d of %0d, above 1%%", detected, trials));
+        {detected, located, regrouped, wrong} = '0;
+        freq_error_square = 0.0;
+        if (!combining())
+          run_pm_target(0, shard_trials(trials), detected, located, regrouped, freq_error_square);
+        if (shard_exchange(trials, detected, located, regrouped, wrong, freq_error_square)) begin
+          $display(
+              "PM false-alarm target: %0d of %0d noise-only windows detected (%0.1f%%), alpha %0d/256",
+              detected, trials, 100.0 * detected / trials, pm_target_alpha());
+          sanity_checks += 2;
+          if (trials < 200) sanity_fail($sformatf("%0d trials, the check needs 200", trials));
+          if (detected * 100 > trials)
+            sanity_fail($sformatf("PM false alarms %0d of %0d, above 1%%", detected, trials));
+        end
       end
 
       // PM detection and false alarms against the CFAR window. Every window of at least 8 Nsc
@@ -1352,7 +1466,7 @@ module bdg_acq_tb;
     if (scoreboard.expected.size() != 0)
       scoreboard.fail($sformatf("%0d results missing", scoreboard.expected.size()));
     if (ring_model.errors + scoreboard.errors + sanity_errors + pm_check.errors == 0 &&
-        scoreboard.results > 0)
+        (scoreboard.results > 0 || combining()))
       $display(
           "TEST PASSED checks=%0d",
           ring_model.checks + scoreboard.checks + sanity_checks + pm_check.checks
