@@ -305,8 +305,6 @@ def main():
     parser.add_argument("--reuse", action="store_true",
                         help="with --coverage, reuse the data of an earlier run of the same model and arguments")
     parser.add_argument("--coverage-list", help="write the coverage data files of the selected tests here")
-    parser.add_argument("--stop-on-fail", action="store_true",
-                        help="start no further run after the first failure that is not a known issue")
     args = parser.parse_args()
     global COVERAGE, REUSE, KNOWN
     COVERAGE = args.coverage
@@ -364,7 +362,6 @@ def main():
     passed = failed = expected = 0
     unexpected_passes = []
     records = []
-    not_run = 0
     started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test in models.values():
@@ -383,9 +380,6 @@ def main():
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 test, simulator = pending.pop(future)
-                if future.cancelled():
-                    not_run += 1
-                    continue
                 try:
                     ok, why, seconds, cpu, log = future.result()
                 except Exception as error:  # a crash of the runner itself is a failure
@@ -412,11 +406,6 @@ def main():
                     shards_left[key] -= 1
                     if shards_left[key] == 0 and key in held:
                         submit(held.pop(key), simulator)
-                if state == "FAIL" and args.stop_on_fail:
-                    for other in pending:
-                        other.cancel()
-                    not_run += len(held)
-                    held.clear()
 
     if args.coverage_list:
         files = []
@@ -436,8 +425,6 @@ def main():
     if not jobs:
         print("no tests selected")
         return 1
-    if not_run:
-        print(f"stopped at the first failure, {not_run} runs not made")
     build_cpu = sum(record["cpu"] for record in BUILDS)
     run_cpu = sum(record["cpu"] for record in records)
     wall = time.time() - started
@@ -449,7 +436,7 @@ def main():
           f"{os.path.relpath(os.path.join(args.build, 'times.json'), ROOT)}")
     print(f"known issues that failed as listed: {expected}")
     print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 and not not_run else 1
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":

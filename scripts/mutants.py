@@ -250,29 +250,48 @@ def builds(folder):
     return lint.returncode == 0
 
 
-def run_tests(folder, tests):
-    """Run the tests in a copy; returns (status, test) with status passed, killed or a reason."""
+def run_test(folder, name):
+    """Run one test in a copy; returns passed, killed or a reason why there is no verdict."""
     cmd = [sys.executable, os.path.join(folder, "dv", "run_tests.py"), "--sim", "sim", "--jobs", "1",
-           "--build", os.path.join(folder, "build", "tests")]
-    for name in tests.split(","):
-        cmd += ["--test", name]
+           "--build", os.path.join(folder, "build", "tests"), "--test", name]
     result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
     text = result.stdout.decode(errors="replace")
-    failed = [line.split() for line in text.splitlines() if line.startswith("FAIL")]
-    ran = len([line for line in text.splitlines() if line.startswith(("PASS", "FAIL", "KNOWN"))])
-    for words in failed:
-        with open(os.path.join(folder, words[-1]), errors="replace") as handle:
-            log = handle.read()
-        if TIMEOUT not in log and VERDICT.search(log):
-            return "killed", words[1]
+    lines = [line.split() for line in text.splitlines() if line.startswith(("PASS", "FAIL", "KNOWN"))]
+    failed = [words for words in lines if words[0] == "FAIL"]
     if failed:
         with open(os.path.join(folder, failed[0][-1]), errors="replace") as handle:
             log = handle.read()
-        why = "wall-clock time-out" if TIMEOUT in log else "failed without a testbench verdict"
-        return f"no verdict, {failed[0][1]} {why}", failed[0][1]
-    if result.returncode != 0 or ran != len(tests.split(",")):
-        return f"no verdict, {ran} of {len(tests.split(','))} tests ran", ""
-    return "passed", ""
+        if TIMEOUT not in log and VERDICT.search(log):
+            return "killed"
+        return "wall-clock time-out" if TIMEOUT in log else "failed without a testbench verdict"
+    if result.returncode != 0 or len(lines) != 1:
+        return "did not run"
+    return "passed"
+
+
+def run_tests(folder, tests, first=None):
+    """Run the tests in a copy, the one named first ahead of the rest, and stop at the first kill.
+
+    Returns (status, test) with status passed, killed or a reason. A failure without a verdict
+    does not stop the run, because a later test can still kill the row.
+    """
+    names = tests.split(",")
+    if first in names:
+        names.remove(first)
+        names.insert(0, first)
+    no_verdict = None
+    for name in names:
+        status = run_test(folder, name)
+        if status == "killed":
+            return "killed", name
+        if status != "passed" and no_verdict is None:
+            no_verdict = (f"no verdict, {name} {status}", name)
+    return no_verdict or ("passed", "")
+
+
+def recorded_killer(row):
+    match = re.match(r"killed by (\S+)", row.get("result") or "")
+    return match.group(1) if match else None
 
 
 def run_row(row, build, baseline):
@@ -284,23 +303,13 @@ def run_row(row, build, baseline):
     if not builds(folder):
         shutil.rmtree(folder, ignore_errors=True)
         return row, "does not build"
-    status, test = run_tests(folder, row["test"])
+    status, test = run_tests(folder, row["test"], recorded_killer(row))
     shutil.rmtree(folder, ignore_errors=True)
     if status == "killed":
         return row, f"killed by {test}"
     if status == "passed":
         return row, "survived"
     return row, status
-
-
-def run_clean(tests, build, number):
-    folder = os.path.join(build, f"clean{number}")
-    copy_tree(folder)
-    if not builds(folder):
-        return tests, "a build error"
-    status, test = run_tests(folder, tests)
-    shutil.rmtree(folder, ignore_errors=True)
-    return tests, status if status != "killed" else f"a failure of {test}"
 
 
 def prove(job, build):
@@ -332,8 +341,26 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         wanted = [proof_rows[int(row["id"])] for row in selected if int(row["id"]) in proof_rows]
         proofs = [pool.submit(prove, job, build) for job in wanted]
-        sets = sorted({row["test"] for row in selected})
-        baseline = dict(pool.map(run_clean, sets, [build] * len(sets), range(len(sets))))
+        # Every test named by a row runs once on one clean copy, and a row's list passes when
+        # each of its tests does
+        clean = os.path.join(build, "clean")
+        copy_tree(clean)
+        clean_builds = builds(clean)
+        names = sorted({name for row in selected for name in row["test"].split(",")})
+        clean_status = dict(zip(names, pool.map(run_test, [clean] * len(names), names))) if clean_builds else {}
+        baseline = {}
+        for tests in sorted({row["test"] for row in selected}):
+            if not clean_builds:
+                baseline[tests] = "a build error"
+                continue
+            bad = [name for name in tests.split(",") if clean_status[name] != "passed"]
+            if not bad:
+                baseline[tests] = "passed"
+            elif clean_status[bad[0]] == "killed":
+                baseline[tests] = f"a failure of {bad[0]}"
+            else:
+                baseline[tests] = f"{clean_status[bad[0]]} on {bad[0]}"
+        shutil.rmtree(clean, ignore_errors=True)
         for tests, status in baseline.items():
             if status != "passed":
                 failures.append(f"clean tree gives {status} on {tests}")
