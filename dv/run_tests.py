@@ -348,7 +348,7 @@ def main():
 
     jobs.sort(key=long_first)
     models = {}
-    for test, simulator in jobs:
+    for test, simulator in sorted(jobs, key=lambda job: not job[0].where.startswith("dv/top/")):
         if simulator == "verilator" and not (COVERAGE and REUSE):
             models.setdefault((test.filelist, test.top), test)
 
