@@ -51,7 +51,7 @@ GATES_PARAMS = $(if $(GATES_SMALL),$(patsubst -G%,%,$(SMALL_PARAMS)))
 GATES_NETLIST = $(GATES_WORK)/bdg_top_gates.v
 GATES_DEFINES = $(foreach param,$(GATES_PARAMS),+define+BDG_GATES_$(param)) \
   $(foreach param,$(filter RING_SAMPLES=%,$(GATES_PARAMS)),+define+BDG_TB_$(param))
-GATES_TEST_LINE = $(shell awk '$$1 == "$(GATES_TEST)"' dv/top/tests.list)
+GATES_TEST_LINE = $(filter-out @%,$(shell awk '$$1 == "$(GATES_TEST)"' dv/top/tests.list))
 # The commit and RTL state the netlist was built from, which make gates-sim prints
 GATES_SOURCE = $(GATES_WORK)/source.txt
 GATES_DESCRIBE = git -C $(ROOT) describe --always --dirty
@@ -84,7 +84,7 @@ layout_arrival = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.sp
 FORMAT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-long elab model model-faults formal coverage mutants clean \
+.PHONY: all lint lint-verilator lint-slang lint-format test test-targets-other test-long elab model model-faults formal coverage mutants clean \
   synth pnr pnr-arrival gates gates-sim equiv equiv-rtl
 
 all: lint test elab
@@ -114,9 +114,14 @@ lint-format:
 	fi
 	@echo "verible-verilog-format: $(words $(FORMAT_FILES)) files formatted"
 
-# The Verilator models carry coverage, so that make coverage can reuse their data
+# The Verilator models carry coverage, so that make coverage can reuse their data. A test
+# tagged @ci=SIM in its list runs under that simulator alone.
 test:
 	BDG_SIM_HOOK=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --sim both --coverage --jobs $(JOBS)
+
+# The runs that make test leaves out: each @ci-tagged test under the other simulator
+test-targets-other:
+	BDG_SIM_HOOK=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --sim both --other --coverage --jobs $(JOBS)
 
 # Top-level tests too long for CI, under Verilator alone, one at a time
 test-long:

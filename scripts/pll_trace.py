@@ -18,7 +18,7 @@ def read_list(path):
     tests = {}
     with open(os.path.join(ROOT, path)) as handle:
         for line in handle:
-            words = shlex.split(line.split("#", 1)[0])
+            words = [word for word in shlex.split(line.split("#", 1)[0]) if not word.startswith("@")]
             if words:
                 tests[words[0]] = words[1:]
     return tests

@@ -23,7 +23,7 @@ def find_tests(names):
             for line in handle:
                 line = line.split("#", 1)[0].strip()
                 if line:
-                    words = shlex.split(line)
+                    words = [word for word in shlex.split(line) if not word.startswith("@")]
                     if words[0] in names:
                         found[words[0]] = words
     missing = [name for name in names if name not in found]
