@@ -167,11 +167,22 @@ COVERAGE = False
 REUSE = False
 KNOWN = {}
 BUILDS = []
+# Compiler jobs of a top-level Verilator build, which is the longest; one where the runner
+# has a single job. Every other model builds with one.
+BUILD_JOBS = 2
+# The C++ of these testbenches' models is optimized, because their tests (or their target
+# runs outside CI) run long enough to repay it. The other models build in about half the
+# CPU time at -O0, and their tests take seconds.
+OPTIMIZED_TOPS = {"bdg_top_tb", "bdg_acq_tb", "tb_dmp", "tb_loop_pm", "bdg_ldp_tb", "tb_pll"}
+
+
+def compiler_level(test):
+    return "-O1" if test.top in OPTIMIZED_TOPS else "-O0"
 
 
 def verilator_folder(test, build):
     """Model folder named by file list, top and source contents; tests that share them share it."""
-    digest = hashlib.sha1(f"{test.filelist}:{test.top}:{COVERAGE}".encode())
+    digest = hashlib.sha1(f"{test.filelist}:{test.top}:{COVERAGE}:{compiler_level(test)}".encode())
     # Included files are not named by the lists, so every source under rtl/ and dv/ counts
     sources = set([test.filelist] + list_sources(test.filelist))
     for folder in ("rtl", "dv"):
@@ -199,8 +210,9 @@ def verilator_build(test, build, timeout):
             return binary, 0, ""
         cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--x-assign", "unique", "--x-initial", "unique", "-O2", "--top-module", test.top,
-               "-f", test.filelist, "--Mdir", os.path.join(folder, "obj"), "-j", "2",
-               "-CFLAGS", "-O1", "--output-split", "20000"]
+               "-f", test.filelist, "--Mdir", os.path.join(folder, "obj"),
+               "-j", str(BUILD_JOBS if test.where.startswith("dv/top/") else 1),
+               "-CFLAGS", compiler_level(test), "--output-split", "20000"]
         if COVERAGE:
             cmd += ["--coverage-line", "--coverage-user"]
         # A build is allowed four times a test's limit, because on a loaded machine the top-level
@@ -306,8 +318,9 @@ def main():
                         help="with --coverage, reuse the data of an earlier run of the same model and arguments")
     parser.add_argument("--coverage-list", help="write the coverage data files of the selected tests here")
     args = parser.parse_args()
-    global COVERAGE, REUSE, KNOWN
+    global COVERAGE, REUSE, KNOWN, BUILD_JOBS
     COVERAGE = args.coverage
+    BUILD_JOBS = max(1, min(2, args.jobs))
     REUSE = args.reuse
     args.build = os.path.abspath(args.build)
 
