@@ -243,9 +243,14 @@ VERDICT = re.compile(r"TEST FAILED|^\s*%?(Error|ERROR|Fatal|FATAL)\b|[Aa]ssertio
 TIMEOUT = "wall-clock limit of"
 
 
-def builds(folder):
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "-f", "rtl/bdg_top.f", "--top-module", "bdg_top"],
+def builds(folder, unit=None):
+    """Verilator's lint of the unit that a row changes, or of the top where no unit is given.
+
+    The unit alone lints in about a sixth of the top's time, and a row changes one line
+    inside its unit."""
+    sources = ["-f", "rtl/common.f", "-f", f"rtl/{unit}.f", "--top-module", f"bdg_{unit}"] if unit else \
+        ["-f", "rtl/bdg_top.f", "--top-module", "bdg_top"]
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style"] + sources,
                           cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
     return lint.returncode == 0
 
@@ -300,7 +305,7 @@ def run_row(row, build, baseline):
     folder, why = apply_copy(row, build)
     if folder is None:
         return row, why
-    if not builds(folder):
+    if not builds(folder, row["unit"]):
         shutil.rmtree(folder, ignore_errors=True)
         return row, "does not build"
     status, test = run_tests(folder, row["test"], recorded_killer(row))
