@@ -85,22 +85,32 @@ make gates                 # synthesized top: one top-level test, reset from X
 make gates-sim GATES_TEST=top_pm_n1  # another test on the last netlist
 make equiv                 # routed units proved equal to their RTL
 make test-long             # the 1e6-symbol burst at the top level, under Verilator
+make test-targets-other    # the statistical targets under Verilator
 ```
 
-CI runs `bash .ci/run`, which installs its packages and runs two lanes side
-by side: `make test` and then `make coverage`, and `make lint`, `make elab`,
-`make formal` and `make mutants`. `make test` builds the Verilator models with
-coverage, so `make coverage` reruns only the tests whose data is missing or
-stale. A step may fail only if it is named in `dv/known_issues.list`.
-`tools/README.rst` says which tool runs each step. The last clean-clone run
-of `bash .ci/run`, on `8a61feb` with an empty home folder, passed in 2,720 s
-(45 min) on eight cores shared with another CI run for its first 17 minutes
-and with other jobs: test 2,695 s (392 runs passed, the two runs of
-`top_pm_snr_target` failed as listed) and coverage 19 s in one lane, lint
-48 s, elab 4 s, formal 842 s and mutants 1,082 s in the other. On eight
-cores with nothing else running, `d778b4a` took 1,397 s (23 min), before
-`top_pm_snr_target` and the PM grouping-search and window tests were added.
-The present tree has not been timed on a machine with nothing else running.
+CI runs `bash .ci/run`, which installs its packages and runs two lanes side by
+side: `make test` and then `make coverage`, and `make lint`, `make elab`,
+`make formal` and `make mutants`. The lanes share the machine's cores
+(`nproc`). The checks get a quarter of them (at least one) at a lower priority
+and the tests the rest (at least two), and a check that starts after the tests
+are done takes every core. Each step prints its wall time and its CPU time.
+`make test` runs every test under the simulator and under Verilator, whose
+models carry coverage, so `make coverage` reruns only the tests whose data is
+missing or stale.
+
+The statistical target measurements are the exception. Each runs in CI under
+one simulator, as tagged in its list, and `make test-targets-other` runs it
+under the other. These run under the simulator in CI: the acquisition targets
+(`acq_detect_target`, `acq_false_alarm_target`, `acq_pm_detect_target`,
+`acq_pm_false_alarm_target` and the three `acq_pm_window` tests),
+`ldp_fer_target`, `loop_jitter_target`, `loop_ramp_target`,
+`loop_pm_jitter_target`, the four `pll_pm_search` points and
+`top_pm_snr_target`. `loop_pm_hold_target` and `loop_pm_snr_target` run under
+Verilator in CI, because they reach lines of the timing loop that no other
+test reaches. The two PM acquisition targets run their 200 trials as four
+shards of 50, and a last run judges the target on the sums of the shards'
+tallies. A step may fail only if it is named in `dv/known_issues.list`.
+`tools/README.rst` says which tool runs each step.
 
 ## Results
 
