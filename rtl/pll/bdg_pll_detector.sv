@@ -101,7 +101,10 @@ module bdg_pll_detector
   logic d8_valid;
   logic d8_pre_gain;
   logic [QUARTER_W-1:0] d8_rot;
-  logic signed [ERR_W-1:0] d8_error;
+  // One copy of the detector output per gain, each read by that gain's two
+  // products. The attribute stops synthesis from joining the equal copies back
+  // into one register, whose bits would then drive all six products.
+  (* keep *) logic signed [ERR_W-1:0] d8_error[GAINS];
 
   logic d9_valid;
   logic [QUARTER_W-1:0] d9_rot;
@@ -193,9 +196,11 @@ module bdg_pll_detector
       d8_valid <= 1'b0;
       d8_pre_gain <= 1'b0;
       d8_rot <= '0;
-      d8_error <= '0;
+      for (int g = 0; g < GAINS; g++) begin
+        d8_error[g] <= '0;
+      end
       d9_valid <= 1'b0;
-      d9_rot <= '0;
+      d9_rot   <= '0;
       for (int g = 0; g < GAINS; g++) begin
         d9_high[g]  <= '0;
         d9_low[g]   <= '0;
@@ -254,14 +259,16 @@ module bdg_pll_detector
       d8_valid <= d7_valid;
       d8_pre_gain <= d7_side.pre_gain;
       d8_rot <= d7_rot;
-      d8_error <= sat_error(error_select);
+      for (int g = 0; g < GAINS; g++) begin
+        d8_error[g] <= sat_error(error_select);
+      end
 
       // Gain products in halves of the mantissa
       d9_valid <= d8_valid;
-      d9_rot <= d8_rot;
+      d9_rot   <= d8_rot;
       for (int g = 0; g < GAINS; g++) begin
-        d9_high[g]  <= d8_error * low_byte(gain_set[g].mant[15:8]);
-        d9_low[g]   <= d8_error * low_byte(gain_set[g].mant[7:0]);
+        d9_high[g]  <= d8_error[g] * low_byte(gain_set[g].mant[15:8]);
+        d9_low[g]   <= d8_error[g] * low_byte(gain_set[g].mant[7:0]);
         d9_shift[g] <= gain_set[g].shift;
       end
 
