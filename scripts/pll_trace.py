@@ -24,6 +24,15 @@ def read_list(path):
     return tests
 
 
+def last_line(path):
+    # Read only the tail, because a statistical test leaves a trace of several GB
+    with open(path, "rb") as handle:
+        handle.seek(0, os.SEEK_END)
+        handle.seek(max(0, handle.tell() - 4096))
+        lines = handle.read().splitlines()
+    return lines[-1] if lines else b""
+
+
 def run_one(folder, name, words):
     filelist, top, seed = words[:3]
     plusargs = words[3:]
@@ -38,11 +47,7 @@ def run_one(folder, name, words):
         code = subprocess.call(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     with open(log) as handle:
         passed = "TEST PASSED" in handle.read()
-    ended = False
-    if os.path.exists(trace):
-        with open(trace) as handle:
-            lines = handle.read().splitlines()
-        ended = bool(lines) and lines[-1].startswith("end ")
+    ended = os.path.exists(trace) and last_line(trace).startswith(b"end ")
     ok = code == 0 and passed and ended
     return name, ok, f"exit {code}, {'passed' if passed else 'no pass line'}, {'trace ended' if ended else 'trace cut short'}"
 
