@@ -1157,6 +1157,72 @@ were not proved.
 Not run for this change: ``make gates``, the mutant table (``make
 mutants``), ``make coverage`` and the other top-level tests.
 
+Carrier detector gain products
+------------------------------
+
+The full design's last miss after the capture change was in the carrier
+unit's detector (see "Capture writer drop count"). Each bit of the detector
+output ``d8_error`` fed the high and low halves of all three gain products,
+a fan-out of about 54, and the path from ``d8_error[4]`` to
+``d9_high[2][24]`` missed by 13.6 ps. The detector now registers its output
+once per gain, and each copy feeds only the two halves of its own gain. The
+stages and the latency are unchanged. Synthesis joins equal registers, so
+the copies carry the ``keep`` attribute. All three survive in the
+synthesized netlist as 54 flip-flops (``u_pll/u_detector.d8_error[0]`` to
+``d8_error[2]``).
+
+The unit's outputs must stay bit-exact. ``scripts/pll_trace.py run`` traced
+all 29 carrier-unit tests and ``top_smoke``, ``top_pm_n1``, ``top_pm_n8``
+and ``top_pm_chip_slip`` under the simulator, once on a tree of the main
+line (``a0e3ef0``) and once on the change (``cbc188e``). All 33 traces
+were identical, 62,193,137 lines over 63,197,711 clocks, by
+``scripts/pll_trace.py compare`` and, for ``pll_pm_search_n16`` and
+``pll_pm_search_n8``, by ``cmp``. The four statistical ``pll_pm_search_*``
+tests account for most of that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``dv/run_tests.py --unit pll --sim both --jobs 3``
+     - 58 of 58 passed (29 tests, both simulators)
+   * - ``make lint``
+     - passed
+
+The full design was synthesized by ``make synth JOBS=4`` on ``cbc188e``.
+The first column repeats the run on ``11c421a`` above, whose RTL is that of
+``a0e3ef0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``11c421a``
+     - ``cbc188e``
+   * - Cells, registers, area
+     - 520,227, 114,021, 524,412 um²
+     - 519,322, 114,057, 524,400 um²
+   * - Path report
+     - -13.6 ps (one endpoint) at ``u_pll/u_detector.d9_high[2][24]`` from
+       ``u_pll/u_detector.d8_error[4]``
+     - +69.0 ps, no negative slack, worst path
+       ``u_tim/u_ontime.mu_pipe[4][10]`` to ``s6_part[1][2][19]``. No
+       detector endpoint is among the 500 worst, the last of which has
+       +239.3 ps
+   * - Synthesis estimate of the layout
+     - +279 ps
+     - +284 ps
+   * - OpenSTA on the synthesized netlist
+     - +439.2 ps
+     - +436.5 ps, from ``u_acq.u_mag.square_im[0]`` to
+       ``square_sum[35]``, and +715.4 ps at ``u_detector.d9_high[2][24]``
+
+With this run the full design's path report has no negative slack, and
+``synth_cap_writer_path`` is no longer a known issue. The unit was not laid
+out again, and neither ``make equiv`` nor ``make gates`` was run for this
+change.
+
 Layouts with the units' own insertion delays
 --------------------------------------------
 

@@ -128,7 +128,7 @@ conditions and history of each row.
 | PM end to end | N = 1, 2, 8 and 16 with exact records, interleaved with PSK | ten `top_pm_*` tests pass | `make test` |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2, k = 1,024, rate 1/2 | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches, the test plan's cover points | 98.9% of lines, 98.4% of branches, 81 of 81 cover points | `make coverage` |
-| Clock | 425 MHz at the slow corner | OpenSTA +463.7 ps; synthesis path report -15.8 ps (known issue `synth_cap_writer_path`) | `make synth` |
+| Clock | 425 MHz at the slow corner | OpenSTA +436.5 ps; synthesis path report +69.0 ps | `make synth` |
 | Layout | every net routed, no violation, no negative setup or hold slack at WC and BC | every unit passes, `ctl`, `acq` and `ldp` at reduced size; the top not laid out | `make pnr`, `make pnr-arrival` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a test and leaves reset from X | every routed unit proved; reset check and five top-level tests on the synthesized netlist | `make equiv`, `make gates`, `make gates-sim` |
 | Formal | the four invariants proved at small sizes | proved, three unbounded and the rest bounded at 16 to 27 clocks; all 10 planted faults caught | `make formal` |
