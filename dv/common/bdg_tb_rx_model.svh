@@ -411,10 +411,46 @@ class bdg_track_model;
     return 10.0 * $log10(s / (m2 - s + 1e-30));
   endfunction
 
-  // 6-bit LLRs, positive for bit 0, scaled by 2 A / sigma^2 per rail
+  // Demapper gain of every payload symbol. payload_at lists the burst symbols of the payload in
+  // order with the unique words left out, and block is B. Blocks 0 and 1 take first_gain, block
+  // b from 2 on the M2M4 gain of block b - 2, and a block whose Es or N0 is not above 0 leaves
+  // the gain in use. scale is llr_scale / 16, divided by sqrt(2) for QPSK.
+  function void payload_gains(int payload_at[$], int block, real first_gain, real scale,
+                              output real gains[]);
+    real m2;
+    real m4;
+    real power;
+    real es;
+    real n0;
+    real gain;
+    int  from;
+    gains = new[payload_at.size()];
+    gain  = first_gain;
+    foreach (payload_at[i]) begin
+      if (i % block == 0 && i >= 2 * block) begin
+        from = i - 2 * block;
+        m2 = 0.0;
+        m4 = 0.0;
+        for (int k = from; k < from + block; k++) begin
+          power = sym_re[payload_at[k]] ** 2 + sym_im[payload_at[k]] ** 2;
+          m2 += power;
+          m4 += power * power;
+        end
+        m2 /= real'(block);
+        m4 /= real'(block);
+        es = 2.0 * m2 * m2 - m4;
+        es = (es > 0.0) ? $sqrt(es) : 0.0;
+        n0 = m2 - es;
+        if (es > 0.0 && n0 > 0.0) gain = 4.0 * $sqrt(es) / n0 * scale;
+      end
+      gains[i] = gain;
+    end
+  endfunction
+
+  // 6-bit LLRs, positive for bit 0, rounded with halves toward plus infinity
   function int llr6(real value, real scale);
     int q;
-    q = int'(value * scale);
+    q = int'($floor(value * scale + 0.5));
     if (q > 31) q = 31;
     if (q < -31) q = -31;
     return q;

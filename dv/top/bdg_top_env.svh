@@ -351,7 +351,9 @@ class bdg_top_env;
     int llr[];
     int at;
     real gain;
-    real n0_est;
+    real scale;
+    int payload_at[$];
+    real gains[];
     bit randomized[];
     int iterations;
     bit parity_ok;
@@ -445,10 +447,20 @@ class bdg_top_env;
     index = bdg_rm_header::decode(header, metric);
     e.model_header = index;
 
-    // LLRs with the demapper's preamble gain and the bit-exact decoder
-    n0_est = trk.noise_var;
-    gain = 4.0 * trk.signal_amp / n0_est * real'(prof.llr_scale) / 16.0;
-    if (b.code.qpsk) gain /= $sqrt(2.0);
+    // LLRs with the demapper's gain per M2M4 block and the bit-exact decoder
+    scale = real'(prof.llr_scale) / 16.0;
+    if (b.code.qpsk) scale /= $sqrt(2.0);
+    gain = 4.0 * bdg_dsp::abs_real(trk.signal_amp) / trk.noise_var * scale;
+    at = prof.preamble_len + HEADER_SYMBOLS;
+    for (int c = 0; c < b.code.codewords; c++) begin
+      at += 64;
+      for (int s = 0; s < b.code.payload_symbols(); s++) payload_at.push_back(at + s);
+      at += b.code.payload_symbols();
+    end
+    trk.payload_gains(payload_at, 1 << ((prof.m2m4_log2 < 7) ? 7 : prof.m2m4_log2), gain, scale,
+                      gains);
+    show_gains("model", b.burst_id, gains);
+
     e.model_parity_ok.delete();
     e.model_crc_computed.delete();
     e.model_crc_received.delete();
@@ -458,11 +470,13 @@ class bdg_top_env;
     for (int c = 0; c < b.code.codewords; c++) begin
       at += 64;
       llr = new[b.code.tx_bits()];
-      for (int s = 0; s < b.code.payload_symbols(); s++)
-      if (b.code.qpsk) begin
-        llr[2*s]   = trk.llr6(trk.sym_re[at+s], gain);
-        llr[2*s+1] = trk.llr6(trk.sym_im[at+s], gain);
-      end else llr[s] = trk.llr6(trk.sym_re[at+s], gain);
+      for (int s = 0; s < b.code.payload_symbols(); s++) begin
+        gain = gains[c*b.code.payload_symbols()+s];
+        if (b.code.qpsk) begin
+          llr[2*s]   = trk.llr6(trk.sym_re[at+s], gain);
+          llr[2*s+1] = trk.llr6(trk.sym_im[at+s], gain);
+        end else llr[s] = trk.llr6(trk.sym_re[at+s], gain);
+      end
       if (e.erase_from >= 0)
         for (int s = 0; s < b.code.payload_symbols(); s++)
         if (at + s >= e.erase_from)
@@ -478,6 +492,21 @@ class bdg_top_env;
       $display("model: burst %0d codeword %0d parity %0d after %0d iterations, %0d bit errors",
                b.burst_id, c, parity_ok, iterations, errors);
     end
+  endfunction
+
+  // Spread of the LLR gain over a burst's payload
+  function void show_gains(string who, int burst_id, real gains[]);
+    real low;
+    real high;
+    if (gains.size() == 0) return;
+    low  = gains[0];
+    high = gains[0];
+    foreach (gains[i]) begin
+      if (gains[i] < low) low = gains[i];
+      if (gains[i] > high) high = gains[i];
+    end
+    $display("%s: burst %0d LLR gain %.4f from the preamble, %.4f to %.4f over the payload, %.4f at its end",
+             who, burst_id, gains[0], low, high, gains[gains.size()-1]);
   endfunction
 
   // -------------------------------------------------------------------------

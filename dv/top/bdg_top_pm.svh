@@ -325,6 +325,8 @@ function void pm_predict(bdg_expect e, int need_from = 0);
   real metric;
   int llr[];
   real gain;
+  int payload_at[$];
+  real gains[];
   bit randomized[];
   int iterations;
   bit parity_ok;
@@ -429,8 +431,18 @@ function void pm_predict(bdg_expect e, int need_from = 0);
     at   = air.preamble_len + HEADER_SYMBOLS;
     for (int c = 0; c < b.code.codewords; c++) begin
       at += UW_SYMBOLS;
+      for (int s = 0; s < payload; s++) payload_at.push_back(at + s);
+      at += payload;
+    end
+    trk.payload_gains(payload_at, 1 << ((p.m2m4_log2 < 7) ? 7 : p.m2m4_log2), gain,
+                      real'(p.llr_scale) / 16.0, gains);
+    show_gains("PM model", b.burst_id, gains);
+
+    at = air.preamble_len + HEADER_SYMBOLS;
+    for (int c = 0; c < b.code.codewords; c++) begin
+      at += UW_SYMBOLS;
       llr = new[payload];
-      foreach (llr[s]) llr[s] = trk.llr6(trk.sym_re[at+s], gain);
+      foreach (llr[s]) llr[s] = trk.llr6(trk.sym_re[at+s], gains[c*payload+s]);
       at += payload;
       b.code.decode_air(llr, e.iter_cap, 12, randomized, iterations, parity_ok);
       errors = 0;
