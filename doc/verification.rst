@@ -65,9 +65,12 @@ specification, so that each stage can be checked with a stated tolerance:
        tracking bandwidths (rate gain 0 on the preamble), unique-word
        quarter-turn resolution.
    * - Demapper
-     - Data-aided Es/N0 over the second half of the preamble, M2M4, and 6-bit
-       LLRs with the gain ``4 A / N0 x llr_scale / 16`` (divided by sqrt(2) for
-       QPSK).
+     - Data-aided Es/N0 over the second half of the preamble, M2M4 over
+       blocks of B payload symbols, and 6-bit LLRs with the gain
+       ``4 A / N0 x llr_scale / 16`` (divided by sqrt(2) for QPSK). In PSK
+       and PM bursts alike, payload blocks 0 and 1 take the preamble
+       estimate's gain and every later block b that of block b - 2, unless
+       Es or N0 of block b - 2 is not above 0 and the gain in use stays.
 
 At the top level the model rebuilds the exact input samples of each window
 (the DDC model's samples are a pure function of the sample index), runs the
@@ -1122,6 +1125,11 @@ Limitations
   predicted, because which of them overrun depends on the chain's buffering.
 * The acquisition theory check uses ideal pulses at whole-sample timing
   offsets, so it does not cover the loss from fractional timing offsets.
-* The model's LLR gain uses the preamble estimate for every block, while the
-  demapper switches to M2M4 estimates from block 2 on. The model predicts the
-  decode outcome, not the iteration count.
+* The model's LLR gains follow the formulas in floating point, while the
+  demapper may be 1% off them, so a codeword close to its decode threshold
+  can pass parity in one and fail in the other. The scoreboard has no
+  allowance for this. It compares the parity flag exactly, and the tests
+  run where the model decodes every codeword, except where a failure comes
+  from a cycle slip, erased LLRs, a cap of one iteration or a payload that
+  is no codeword. The model predicts the decode outcome, not the iteration
+  count.
