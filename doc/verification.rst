@@ -1135,5 +1135,6 @@ Limitations
   count. At 0 dB the gain of a 128-symbol block swings widely, because the
   M2M4 estimate of Es comes near 0. ``top_burst_1e6_symbols`` (seed 31) run
   at 0 dB gave gains from 0.05 to 2.9 times the preamble's, and 5 of its
-  31 codewords passed parity in only one of the two, 3 in the block and 2 in
-  the model.
+  31 codewords passed parity in only one of the two under Verilator, 3 in
+  the block and 2 in the model. The simulator draws another burst from the
+  same seed, and there 8 did, 6 in the block and 2 in the model.
