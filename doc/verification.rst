@@ -65,9 +65,12 @@ specification, so that each stage can be checked with a stated tolerance:
        tracking bandwidths (rate gain 0 on the preamble), unique-word
        quarter-turn resolution.
    * - Demapper
-     - Data-aided Es/N0 over the second half of the preamble, M2M4, and 6-bit
-       LLRs with the gain ``4 A / N0 x llr_scale / 16`` (divided by sqrt(2) for
-       QPSK).
+     - Data-aided Es/N0 over the second half of the preamble, M2M4 over
+       blocks of B payload symbols, and 6-bit LLRs with the gain
+       ``4 A / N0 x llr_scale / 16`` (divided by sqrt(2) for QPSK). In PSK
+       and PM bursts alike, payload blocks 0 and 1 take the preamble
+       estimate's gain and every later block b that of block b - 2, unless
+       Es or N0 of block b - 2 is not above 0 and the gain in use stays.
 
 At the top level the model rebuilds the exact input samples of each window
 (the DDC model's samples are a pure function of the sample index), runs the
@@ -565,8 +568,9 @@ M2M4 blocks. The block crossed the whole burst locked and without a slip,
 and all 31 frames had CRC ok, but codewords 6, 7, 12 and 27 ended with
 parity unmet in the block while the model decoded them. From block 2 on the
 demapper takes the payload gain from the M2M4 estimate two blocks back,
-which over 128 symbols is noisy at 0 dB, while the model keeps the
-preamble's gain for the whole payload (see Limitations). With such gains the
+which over 128 symbols is noisy at 0 dB, while the model then kept the
+preamble's gain for the whole payload (it now follows the demapper's rule,
+see Limitations). With such gains the
 6-bit decoder of ``make code-fer`` left 51 of 700 codewords with parity unmet,
 against 11 of 1,000 with the ideal gain or with 1,024-symbol blocks.
 
@@ -1187,8 +1191,18 @@ Limitations
   predicted, because which of them overrun depends on the chain's buffering.
 * The acquisition theory check uses ideal pulses at whole-sample timing
   offsets, so it does not cover the loss from fractional timing offsets.
-* The model's LLR gain uses the preamble estimate for every block, while the
-  demapper switches to M2M4 estimates from block 2 on. The model predicts the
-  decode outcome, not the iteration count. Near Es/N0 0 dB with 128-symbol
-  M2M4 blocks the difference decides codewords, so the 1e6-symbol burst
-  programs 1,024-symbol blocks.
+* The model's LLR gains follow the formulas in floating point, while the
+  demapper may be 1% off them, so a codeword close to its decode threshold can
+  pass parity in one and fail in the other. The scoreboard has no allowance
+  for this. It compares the parity flag exactly, and the tests run where the
+  model decodes every codeword, except where a failure comes from a cycle
+  slip, erased LLRs, a cap of one iteration or a payload that is no codeword.
+  The model predicts the decode outcome, not the iteration count. At 0 dB the
+  gain of a 128-symbol block swings widely, because the M2M4 estimate of Es
+  comes near 0. ``top_burst_1e6_symbols`` (seed 31) run at 0 dB with
+  ``llr_scale`` 16 and 128-symbol blocks gave gains from 0.05 to 2.9 times the
+  preamble's, and 5 of its 31 codewords passed parity in only one of the two
+  under Verilator, 3 in the block and 2 in the model. The simulator draws
+  another burst from the same seed, and there 8 did, 6 in the block and 2 in
+  the model. The test therefore programs 1,024-symbol blocks and ``llr_scale``
+  40.
