@@ -1526,6 +1526,18 @@ the demapper's own, its minimum input delays are optimistic by that much.
 The worst input still has +42.6 ps of hold slack, well above it, but the
 margin is not part of the figures (see ``pnr_insertion_delay_drift``).
 
+The carrier unit was laid out again after its detector output was registered
+once per gain (section "Carrier detector gain products"), on commit
+``2e12f18``, by ``make pnr PNR_UNIT=pll JOBS=3`` on a machine shared with
+other jobs. The layout has 43,703 cells, no router violation and every net
+routed, worst setup +438.9 ps at WC and +745.9 ps at BC, and worst hold
++32.2 ps at WC and +25.0 ps at BC. ``make pnr-arrival PNR_UNIT=pll`` gives
+an early arrival at BC of 86.3 to 94.6 ps, +25.0 ps of hold to an output
+(``fifo[2][6]`` to ``out_link.data[6]``) and +56.7 ps from an input
+(``in_link.desc[426]``). ``make equiv EQUIV_UNITS=pll JOBS=3`` proved the
+routed netlist equal to the RTL (proof 31 s, 37 s in all). The table above
+gives the layout of the RTL before that change.
+
 Open points
 -----------
 
