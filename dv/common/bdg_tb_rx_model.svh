@@ -429,8 +429,8 @@ class bdg_track_model;
     foreach (payload_at[i]) begin
       if (i % block == 0 && i >= 2 * block) begin
         from = i - 2 * block;
-        m2 = 0.0;
-        m4 = 0.0;
+        m2   = 0.0;
+        m4   = 0.0;
         for (int k = from; k < from + block; k++) begin
           power = sym_re[payload_at[k]] ** 2 + sym_im[payload_at[k]] ** 2;
           m2 += power;

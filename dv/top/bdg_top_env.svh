@@ -451,7 +451,7 @@ class bdg_top_env;
     scale = real'(prof.llr_scale) / 16.0;
     if (b.code.qpsk) scale /= $sqrt(2.0);
     gain = 4.0 * bdg_dsp::abs_real(trk.signal_amp) / trk.noise_var * scale;
-    at = prof.preamble_len + HEADER_SYMBOLS;
+    at   = prof.preamble_len + HEADER_SYMBOLS;
     for (int c = 0; c < b.code.codewords; c++) begin
       at += 64;
       for (int s = 0; s < b.code.payload_symbols(); s++) payload_at.push_back(at + s);
@@ -505,8 +505,9 @@ class bdg_top_env;
       if (gains[i] < low) low = gains[i];
       if (gains[i] > high) high = gains[i];
     end
-    $display("%s: burst %0d LLR gain %.4f from the preamble, %.4f to %.4f over the payload, %.4f at its end",
-             who, burst_id, gains[0], low, high, gains[gains.size()-1]);
+    $display(
+        "%s: burst %0d LLR gain %.4f from the preamble, %.4f to %.4f over the payload, %.4f at its end",
+        who, burst_id, gains[0], low, high, gains[gains.size()-1]);
   endfunction
 
   // -------------------------------------------------------------------------
