@@ -1601,6 +1601,20 @@ make target. The conditions and history of the rows are these.
   ``theory_pm_loop`` checks the prediction and the loop gains in NumPy.
 * PM hold. 100,512 symbols with an RMS phase error of 1.062 and 1.068 of the
   prediction.
+* PM implementation loss. The status records' payload SNR is averaged as
+  linear ratios over two bursts of 16,384 payload symbols, each one M2M4
+  block, against the Es_f/N0 realized over the same symbols (1.51 and
+  1.47 dB, 1.48 dB set). The test's preamble checks pass as well, since the
+  carrier check and the preamble estimate on the complex amplitude. The
+  first figure is the simulator's in CI, the second Verilator's in ``make
+  test-targets-other``.
+* PM preamble estimate. ``loop_pm_pre_snr_target`` runs the timing, carrier
+  and demapper units on 24 bursts with seeds up to 0.3 bin and 1/8 turn off,
+  and compares the status value with the Es_f/N0 realized over symbols 256
+  to 511. With the true carrier phase the same estimate reads -0.13 and
+  -0.21 dB. ``top_pm_pre_snr_model`` gives the model's own figure over 12
+  bursts, -0.15 dB (spread 0.39 dB). ``loop_pm_seed_error`` sends 4 bursts of
+  three r12_k1024 codewords at 0.3 bin, two with the phase seed 0.3 turn off.
 * PM end to end. ``top_pm_n1``, ``top_pm_n2``, ``top_pm_n8``,
   ``top_pm_n16``, ``top_pm_mixed`` (PM and PSK back to back),
   ``top_pm_off_grid``, ``top_pm_chip_slip``, ``top_pm_qpsk_header``,
@@ -1610,8 +1624,9 @@ make target. The conditions and history of the rows are these.
   cover points.
 * Clock. At the release's RTL OpenSTA gave +474 ps and the synthesis path
   report +60.7 ps. The PM landing's path report missed by 27.8 ps in the
-  timing unit, which was then pipelined. The section "Full design after the
-  timing and carrier changes" gives the runs since.
+  timing unit, which was then pipelined, and later by 15.8 ps in the capture
+  writer and by 13.6 ps in the carrier detector, both since fixed (sections
+  "Capture writer drop count" and "Carrier detector gain products").
 * Layout. Each unit's port delays include the neighbouring unit's clock
   insertion delay (the SDC). ``bdg_fe``, ``bdg_dma``, ``bdg_llr`` and
   ``bdg_ldp`` (reduced size) pass with their own figures, with worst setup at

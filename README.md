@@ -10,10 +10,11 @@ rings over AXI4. Everything runs on one 425 MHz clock.
 
 This is release 1.0 with one feature added since: residual-carrier PCM/PM
 reception with subcarrier tracking, chosen per burst by the receive profile.
-The results below come from the release's runs, apart from the PM rows and
-the rows that name a later run. `dv/known_issues.list` lists the
-verification gaps and design notes that remain, and `doc/signoff.rst` says what
-was run for sign-off and what was not.
+The results below come from the runs of the present RTL, apart from the
+throughput, decoder, layout and netlist rows, whose units did not change since
+the runs that the sign-off page gives. `dv/known_issues.list` lists the open
+faults, verification gaps and design notes, and the document Sign-off checks
+says what was run for sign-off and what was not.
 
 ```
             +----+   +-----+  replay  +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+
@@ -113,6 +114,16 @@ shards of 50, and a last run judges the target on the sums of the shards'
 tallies. A step may fail only if it is named in `dv/known_issues.list`.
 `tools/README.rst` says which tool runs each step.
 
+On a clean clone of `af24f39` with an empty home folder, on eight cores with
+nothing else running, `bash .ci/run` passed in 954 s (15.9 min) and used
+116 CPU-minutes (user and system time of the whole run): test 899 s and
+87.3 CPU-minutes (415 runs passed, none failed), then coverage 13 s, in one
+lane; lint 17 s, elab under 1 s, formal 652 s (16.3 CPU-minutes) and mutants
+282 s (11.7 CPU-minutes) in the other. On two cores the same work is
+estimated at 65 to 75 minutes from these CPU figures, not measured.
+`make test-targets-other` on `c890d2d` ran the other simulator's 27 runs in
+1,259 s and 54.5 CPU-minutes with three jobs, all passing.
+
 ## Results
 
 Each figure was measured by the make target named with it, under the
@@ -125,22 +136,23 @@ conditions and history of each row.
 |---|---|---|---|
 | Sustained throughput | 8 back-to-back two-codeword bursts, 50 Msym/s QPSK, rate 4/5, k = 16,384, no drop | every record in order, CRC and parity ok, no overrun | `make test` (`top_throughput`) |
 | Throughput at the iteration cap | the same bursts, decoder at 25 iterations | every record in order, no overrun, last record 29,402 clocks after the last sample (margin 32,697) | `make test` (`top_throughput_cap`) |
-| Acquisition detection | at least 95% at Es/N0 -10 dB, P = 1,024 | 200 and 200 of 200 | `make test` (`acq_detect_target`) |
-| Acquisition frequency error | RMS under 0.25 bin | 0.107 and 0.104 bin | `make test` (`acq_detect_target`) |
-| False alarms | at most 1% on noise-only windows | 0 and 1 of 200 | `make test` (`acq_false_alarm_target`) |
-| Carrier loop jitter | within 20% of the prediction, Bn = 0.001, BPSK, 0 dB | 1.023 and 1.094 of the prediction | `make test` (`loop_jitter_target`) |
-| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 symbols | `make test` (`loop_ramp_target`) |
+| Acquisition detection | at least 95% at Es/N0 -10 dB, P = 1,024 | 200 and 200 of 200 | `make test`, `make test-targets-other` (`acq_detect_target`) |
+| Acquisition frequency error | RMS under 0.25 bin | 0.107 and 0.104 bin | `make test`, `make test-targets-other` (`acq_detect_target`) |
+| False alarms | at most 1% on noise-only windows | 0 and 1 of 200 | `make test`, `make test-targets-other` (`acq_false_alarm_target`) |
+| Carrier loop jitter | within 20% of the prediction, Bn = 0.001, BPSK, 0 dB | 1.023 and 1.094 of the prediction | `make test`, `make test-targets-other` (`loop_jitter_target`) |
+| Doppler ramp | 1e-7 cycles/symbol^2 over 1e6 symbols, no slip | no slip over 1,012,944 symbols | `make test`, `make test-targets-other` (`loop_ramp_target`) |
 | Doppler ramp, whole block | the same burst through the block | no slip, locked, all 31 frames with parity and CRC ok at Es/N0 0 dB (seed 31, Verilator) | `make test-long` (`top_burst_1e6_symbols`) |
-| PM acquisition | N = 4, P = 1,024, m = 1.2 rad, Es_f/N0 -10 dB: detection at least 95%, RMS error under 0.25 bin, false alarms at most 1% | 198 and 200 of 200, 0.107 and 0.110 bin, 1 and 0 of 200 | `make test` (`acq_pm_detect_target`, `acq_pm_false_alarm_target`) |
-| PM residual-carrier loop | within 20% of 0.059 rad at Bn T = 0.001, Es/N0 0 dB, m = 1.0 rad, N = 8 | 0.934 and 1.131 of the prediction | `make test` (`loop_pm_jitter_target`) |
-| PM subcarrier and carrier hold | 1e5 symbols, Es/N0 0 dB, N = 8, ramp 1e-7 cycles/symbol^2, no slip | no cycle or chip slip, lock held | `make test` (`loop_pm_hold_target`) |
-| PM implementation loss | payload SNR within 0.5 dB of Es_f/N0 at Es/N0 3 dB, m = 1.2 rad, N = 8 | 0.02 and -0.31 dB; the test fails on its preamble checks (known issue `top_pm_snr_target`) | `make test` (`top_pm_snr_target`) |
-| PM end to end | N = 1, 2, 8 and 16 with exact records, interleaved with PSK | ten `top_pm_*` tests pass | `make test` |
+| PM acquisition | N = 4, P = 1,024, m = 1.2 rad, Es_f/N0 -10 dB: detection at least 95%, RMS error under 0.25 bin, false alarms at most 1% | 196 and 197 of 200, 0.109 and 0.102 bin, 0 and 0 of 200 | `make test`, `make test-targets-other` (`acq_pm_detect_target`, `acq_pm_false_alarm_target`) |
+| PM residual-carrier loop | within 20% of 0.059 rad at Bn T = 0.001, Es/N0 0 dB, m = 1.0 rad, N = 8 | 0.938 and 1.120 of the prediction | `make test`, `make test-targets-other` (`loop_pm_jitter_target`) |
+| PM subcarrier and carrier hold | 1e5 symbols, Es/N0 0 dB, N = 8, ramp 1e-7 cycles/symbol^2, no slip | no cycle or chip slip, lock held | `make test`, `make test-targets-other` (`loop_pm_hold_target`) |
+| PM implementation loss | payload SNR within 0.5 dB of Es_f/N0 at Es/N0 3 dB, m = 1.2 rad, N = 8 | 0.02 and -0.31 dB, every codeword decoded | `make test`, `make test-targets-other` (`top_pm_snr_target`) |
+| PM preamble estimate | mean bias within 0.5 dB at the same point; a 0.3-bin seed error decodes what the true phase decodes | -0.27 and -0.38 dB over 24 bursts (spread 0.37 and 0.41 dB); 12 of 12 codewords | `make test` (`loop_pm_pre_snr_target`, `loop_pm_seed_error`) |
+| PM end to end | N = 1, 2, 8 and 16 with exact records, interleaved with PSK | ten `top_pm_*` tests and the PM truncation and window-rule tests pass | `make test` |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2, k = 1,024, rate 1/2 | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
-| Coverage | 90% of lines and branches, the test plan's cover points | 98.9% of lines, 98.4% of branches, 81 of 81 cover points | `make coverage` |
+| Coverage | 90% of lines and branches, the test plan's cover points | 99.0% of lines, 98.6% of branches, 81 of 81 cover points | `make coverage` |
 | Clock | 425 MHz at the slow corner | OpenSTA +436.5 ps; synthesis path report +69.0 ps | `make synth` |
-| Layout | every net routed, no violation, no negative setup or hold slack at WC and BC | every unit passes, `ctl`, `acq` and `ldp` at reduced size; the top not laid out | `make pnr`, `make pnr-arrival` |
-| Netlist checks | routed netlists equal to RTL; synthesized top passes a test and leaves reset from X | every routed unit proved; reset check and five top-level tests on the synthesized netlist | `make equiv`, `make gates`, `make gates-sim` |
+| Layout | every net routed, no violation, no negative setup or hold slack at WC and BC | every unit passes but `cap`, whose layout misses hold at BC by 2.8 ps (known issue `pnr_cap_hold_outputs`); `ctl`, `acq` and `ldp` at reduced size; the top not laid out | `make pnr`, `make pnr-arrival` |
+| Netlist checks | routed netlists equal to RTL; synthesized top passes a test and leaves reset from X | every routed unit proved, `cap`, `dmp`, `ctl` and `pll` on this RTL; reset check and five top-level tests on the PM landing's synthesized netlist | `make equiv`, `make gates`, `make gates-sim` |
 | Formal | the four invariants proved at small sizes | proved, three unbounded and the rest bounded at 16 to 27 clocks; all 10 planted faults caught | `make formal` |
 | Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 46 rows: 36 killed, 3 proved equivalent, 2 waived, 5 gone or not building, none surviving | `make mutants` |
 
