@@ -10,9 +10,9 @@ rings over AXI4. Everything runs on one 425 MHz clock.
 
 This is release 1.0 with one feature added since: residual-carrier PCM/PM
 reception with subcarrier tracking, chosen per burst by the receive profile.
-The results below come from the runs of the present RTL, apart from the
-throughput, decoder, layout and netlist rows, whose units did not change since
-the runs that the sign-off page gives. `dv/known_issues.list` lists the open
+The results below come from runs of the present RTL, apart from the layout
+and netlist rows, which give for each unchanged unit the runs that the
+sign-off page names. `dv/known_issues.list` lists the open
 faults, verification gaps and design notes, and the document Sign-off checks
 says what was run for sign-off and what was not.
 
