@@ -48,8 +48,9 @@ irq <-------+-----+  registers, schedule, time counter, modcod and code tables
 - Residual-carrier PCM/PSK/PM bursts, BPSK on a square-wave subcarrier of 1
   to 16 cycles per symbol with a modulation index of 0.2 to 1.4 rad: chip-pattern
   acquisition with pair-cell detection and arctangent chip timing, chip timing
-  as the subcarrier loop, residual-carrier tracking on the carrier arm, and a
-  chip-grouping search over the preamble and at every unique word
+  as the subcarrier loop, residual-carrier tracking on the carrier arm with
+  its half turn decided from the carrier arm, and a chip-grouping search over
+  the preamble and at every unique word
 
 ## Layout
 
