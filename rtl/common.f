@@ -1,6 +1,9 @@
 rtl/common/bdg_pkg.sv
 rtl/common/bdg_win_if.sv
 rtl/common/bdg_fe_ctl_if.sv
+rtl/common/bdg_cmb_ctl_if.sv
+rtl/common/bdg_cmb_rec_if.sv
+rtl/common/bdg_cmb_loop_if.sv
 rtl/common/bdg_desc_if.sv
 rtl/common/bdg_link_if.sv
 rtl/common/bdg_acq_if.sv

@@ -96,6 +96,17 @@ package bdg_pkg;
 
   localparam logic [31:0] BDG_ID_VALUE = 32'hBD60_0100;
 
+  // Two-antenna combiner: delays in input samples x 2^16, phases in cycles
+  // x 2^32, rates per clock x 2^48
+  localparam int CMB_TAU_W = 32;
+  localparam int CMB_THETA_W = 32;
+  localparam int CMB_RATE_W = 32;
+  localparam int CMB_DREF_W = 16;
+  localparam int CMB_DECIM_W = 13;
+  localparam int CMB_SCALE_W = 16;
+  localparam int CMB_WIN_DELAY_W = 24;
+  localparam int CMB_LATENCY = 8;
+
   // ---------------------------------------------------------------------------
   // Basic data types
   // ---------------------------------------------------------------------------
@@ -174,6 +185,82 @@ package bdg_pkg;
     bdg_carrier_e           mode;
     logic [SC_CYCLES_W-1:0] sc_cycles;
   } bdg_carrier_prof_t;
+
+  // Combiner source of a receive profile; 3 is invalid
+  typedef enum logic [1:0] {
+    CMB_SOURCE_A   = 2'd0,
+    CMB_SOURCE_B   = 2'd1,
+    CMB_SOURCE_SUM = 2'd2
+  } bdg_cmb_source_e;
+
+  // Combiner part of a profile, latched with the front-end settings at start
+  typedef struct packed {
+    bdg_cmb_source_e        source;
+    logic [CMB_DECIM_W-1:0] decim;
+    logic [CMB_SCALE_W-1:0] freq_scale;
+  } bdg_cmb_prof_t;
+
+  // Combiner settings from the register file
+  typedef struct packed {
+    logic                  enable;
+    logic [CMB_DREF_W-1:0] d_ref;
+    logic [3:0]            ks_log2;
+    logic [3:0]            kb_log2;
+    bdg_gain_t             phase_kp;
+    bdg_gain_t             phase_ki;
+    bdg_gain_t             delay_k;
+    bdg_gain_t             freq_k;
+    logic [15:0]           lock_mag;
+    logic [15:0]           lock_phase;
+    logic [7:0]            lock_count;
+    logic [7:0]            unlock_count;
+    logic [15:0]           w_a;
+    logic [15:0]           w_b;
+  } bdg_cmb_cfg_t;
+
+  // Delay and fringe model, loaded as one set
+  typedef struct packed {
+    logic signed [CMB_TAU_W-1:0]  tau0;
+    logic signed [CMB_RATE_W-1:0] tau_rate;
+    logic [CMB_THETA_W-1:0]       theta0;
+    logic signed [CMB_RATE_W-1:0] fringe;
+    logic [TIME_W-1:0]            t0;
+  } bdg_cmb_model_t;
+
+  // Combiner state for the register file
+  typedef struct packed {
+    logic                         aligned;
+    logic                         locked;
+    logic signed [CMB_TAU_W-1:0]  tau;
+    logic [CMB_THETA_W-1:0]       theta;
+    logic signed [CMB_RATE_W-1:0] freq_corr;
+    logic signed [31:0]           r0_i;
+    logic signed [31:0]           r0_q;
+    logic [31:0]                  power_a;
+    logic [31:0]                  power_b;
+    logic [31:0]                  blocks;
+  } bdg_cmb_status_t;
+
+  // Combiner events, one clock each
+  typedef struct packed {
+    logic align_err;
+    logic delay_err;
+    logic lock;
+    logic unlock;
+    logic fallback;
+  } bdg_cmb_evt_t;
+
+  // Per-window combiner result for the status record
+  typedef struct packed {
+    logic                        enabled;
+    bdg_cmb_source_e             source;
+    logic                        locked;
+    logic                        fallback;
+    logic                        align_err;
+    logic                        delay_err;
+    logic signed [CMB_TAU_W-1:0] tau;
+    logic [CMB_THETA_W-1:0]      theta;
+  } bdg_cmb_rec_t;
 
   // The part of a profile that travels with the burst
   typedef struct packed {

@@ -297,6 +297,7 @@ module bdg_ctl_seq
   end
 
   assign fe_ctl.prof = profiles[head.mode].fe;
+  assign fe_ctl.cmb_prof = bdg_cmb_prof_t'('0);
   assign fe_ctl.doppler = head.doppler;
   assign fe_ctl.doppler_rate = head.doppler_rate;
   assign fe_ctl.open = take && desc_window;
