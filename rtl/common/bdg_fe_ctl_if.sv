@@ -14,5 +14,5 @@ interface bdg_fe_ctl_if;
 
   modport ctl(output start, prof, cmb_prof, doppler, doppler_rate, open, open_id, close, close_cut);
   modport fe(input start, prof, doppler, doppler_rate, open, open_id, close, close_cut);
-  modport cmb(input start, cmb_prof, open, open_id, close, close_cut);
+  modport cmb(input start, prof, cmb_prof, doppler, doppler_rate, open, open_id, close, close_cut);
 endinterface
