@@ -4,7 +4,8 @@ Control
 Control owns the register file, the 64-bit time counter, the burst schedule,
 the four receive profiles, the modcod table and the interrupt. It drives the
 front end's window events, hands a START descriptor for every schedule entry
-to the capture ring, and generates the receive reset for the chain. All
+to the capture ring, holds the settings of the two-antenna combiner and
+generates the receive reset for the chain. All
 timings below count clocks of ``clk`` and refer to the time counter value
 ``T`` of a clock, which is what TIME_LO and TIME_HI would read in that
 clock.
@@ -57,8 +58,11 @@ rx_enable stops further entries from reaching the head, but an entry past its
 head clock runs to the end.
 
 In its head clock the entry's words are copied, together with the group delay
-``G`` and the validity of its profile. With start ``S``, length ``N`` and
-``T0`` the counter in the head clock:
+``G``, the validity of its profile and the window delay ``D`` = ``CMB_LATENCY``
++ CMB_WIN_DELAY. ``CMB_LATENCY`` is a parameter of the unit (0 unless the
+instance sets it, and the combiner's line latency in the top), and
+CMB_WIN_DELAY is the register's value in the head clock. With start ``S``,
+length ``N`` and ``T0`` the counter in the head clock:
 
 * if the profile is not valid (with the PM rules when its carrier mode is
   PM), or N is below 4, the entry is a configuration error;
@@ -74,25 +78,38 @@ Scheduled window
 
    * - Clock
      - Port activity
-   * - T = S
+   * - T = S + D
      - ``fe_ctl.start`` high for one clock with ``prof`` (the profile's
-       front-end settings), ``doppler`` and ``doppler_rate`` valid. If the
+       front-end settings), ``cmb_prof`` (its CMB source and freq_scale and
+       the decimation), ``doppler`` and ``doppler_rate`` valid. If the
        previous window is still open and would not close in this clock,
        ``fe_ctl.close_cut`` is high in the same clock and IRQ_WIN_CUT is set.
-   * - T = S + G
+   * - T = S + D + G
      - the START descriptor is offered on ``win_desc``. If ``win_desc.ready``
        is high in this clock it is taken and ``fe_ctl.open`` is high with
        ``open_id`` = the burst id.
-   * - T = S + G + N
+   * - T = S + D + G + N
      - ``fe_ctl.close`` high for one clock, unless the window was cut.
 
-If ``win_desc.ready`` is low in the clock T = S + G, the offered descriptor
+The window delay moves every front-end event and the offer of the
+descriptor by ``D`` clocks, so that a window opens on the same antenna A
+sample that it would open on without the combiner's line. It moves nothing
+else: the missed check and ``win_time`` use ``S``, and a later change of
+CMB_WIN_DELAY does not affect an entry past its head clock. With
+``CMB_LATENCY`` = 0 and CMB_WIN_DELAY = 0, ``D`` is 0 and the times are those
+of a block without the combiner. For example, with ``CMB_LATENCY`` = 8,
+CMB_WIN_DELAY = 100, S = 50,000, G = 37 and N = 300, the start is in the clock
+with T = 50,108, the open at 50,145, the close at 50,445, the descriptor
+carries win_time 50,000, and the entry is missed only if T0 is above 49,992.
+
+If ``win_desc.ready`` is low in the clock T = S + D + G, the offered descriptor
 already carries the missed flag and skip in that clock and keeps them until
 it is taken, and no window opens. In every case the descriptor is held
 stable from the clock it is offered until it is taken. ``fe_ctl.open`` is the
 AND of the offer, ``win_desc.ready`` and the descriptor being a window, so the
 capture ring's ready must not depend on ``win_desc.valid`` or the payload. The
-front end latches ``prof``, ``doppler`` and ``doppler_rate`` at start, and
+front end latches ``prof``, ``doppler`` and ``doppler_rate`` at start, the
+combiner latches ``cmb_prof`` then, and
 ``close`` of one window may come in the same clock as ``open`` of the next.
 
 Each event happens in clock n + 2, where n is the first clock with T at or
@@ -172,6 +189,60 @@ Control is the master of ``code_wr`` and issues one request at a time:
 until ``req_ready``. After a read request it waits for ``rsp_valid`` before it
 issues anything else. No request is raised while ``rx_rst_n`` is low.
 
+Combiner
+--------
+
+Control holds the combiner's registers and talks to it over ``cmb``
+(``bdg_cmb_ctl_if``). It also gives the combiner the time counter on
+``time_now``, the value T of each clock, so the combiner's delay and fringe
+models run on the same time as the schedule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Signal
+     - Behaviour
+   * - ``cmb.cfg``
+     - the settings, straight from CMB_CTRL.enable, CMB_DREF, CMB_BLOCK, the
+       four gains, CMB_LOCK, CMB_LOCK_COUNT and CMB_WEIGHTS
+   * - ``cmb.model``
+     - the model copy, loaded from CMB_TAU0, CMB_TAU_RATE, CMB_THETA0,
+       CMB_FRINGE and CMB_T0_LO/HI by a model load and held otherwise
+   * - ``cmb.model_load``
+     - high for one clock per model load, in the first clock with the new
+       copy on ``cmb.model``
+   * - ``cmb.status``
+     - read by CMB_STATUS, CMB_TAU, CMB_THETA, CMB_FREQ_CORR and the last
+       block's registers
+   * - ``cmb.evt``
+     - one-clock events that set the five combiner bits of IRQ_STATUS
+
+Model load
+~~~~~~~~~~
+
+Writing CMB_CTRL.model_load = 1 makes a load pending at the edge that raises
+``BVALID`` (clock e is the first clock after that edge). The load is done in
+clock p, the first clock from e + 1 on in which STATUS.window_open is 0. The
+window counts as open from the clock after ``fe_ctl.open`` up to the clock
+before its ``fe_ctl.close`` or ``fe_ctl.close_cut``, so:
+
+* with no window open the load is done in clock e + 1;
+* with a window open it is done in the clock of that window's
+  ``fe_ctl.close`` or ``fe_ctl.close_cut``;
+* a receive reset forgets the open window, so a pending load is done in the
+  second clock of the reset at the latest.
+
+In clock p ``cmb.model_load`` is high and ``cmb.model`` already holds the six
+registers as they read in clock p - 1. CMB_CTRL.model_load and
+CMB_STATUS.model_load read 1 from clock e to clock p - 1. ``cmb.model`` then
+stays as it is until the next load, whatever is written to the registers.
+Clock p may be the clock of a ``fe_ctl.open``, and that whole window then
+uses the new model. For example, a load written while a window is open, with
+``fe_ctl.close`` in clock 1,000, gives ``cmb.model_load`` in clock 1,000, and
+writes to CMB_TAU0 whose ``BVALID`` rises in clock 1,000 or later are not in
+that load.
+
 Receive reset
 -------------
 
@@ -185,6 +256,8 @@ Writing CTRL.rx_reset = 1 starts the receive reset at the edge that raises
   no close is sent (a front-end event in clock e + 1 reaches the front end in
   its reset and has no effect);
 * the burst id returns to 0;
+* a pending model load is done as the model load rules say, since no window
+  is open any more;
 * the two in-flight counts are added to CNT_DROPPED and cleared before
   ``rx_rst_n`` returns high;
 * IRQ_RX_RESET_DONE is set at the end of clock e + 16, and CTRL.rx_reset
@@ -236,3 +309,8 @@ Other ports
        IRQ_OVERRUN)
    * - ``irq``
      - registered OR of IRQ_STATUS and IRQ_ENABLE
+   * - ``time_now``
+     - the time counter value T of the clock, as TIME_LO and TIME_HI would
+       read it
+   * - ``cmb``
+     - as described under Combiner

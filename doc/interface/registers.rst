@@ -96,12 +96,12 @@ Global registers
      - IRQ_STATUS
      - W1C
      - 0
-     - [9:0] sticky interrupt status, bits as in the interrupt table
+     - [14:0] sticky interrupt status, bits as in the interrupt table
    * - 0x0010
      - IRQ_ENABLE
      - RW
      - 0
-     - [9:0] interrupt enables
+     - [14:0] interrupt enables
    * - 0x0014
      - PAGE0_INFLIGHT
      - RO
@@ -312,6 +312,26 @@ after none are.
    * - 9
      - WIN_CUT
      - a window is closed early by the start of the next entry
+   * - 10
+     - CMB_ALIGN_ERR
+     - the combiner reports an alignment error (``cmb.evt.align_err``)
+   * - 11
+     - CMB_DELAY_ERR
+     - the combiner reports a delay outside its line (``cmb.evt.delay_err``)
+   * - 12
+     - CMB_LOCK
+     - the combiner locks (``cmb.evt.lock``)
+   * - 13
+     - CMB_UNLOCK
+     - the combiner loses lock (``cmb.evt.unlock``)
+   * - 14
+     - CMB_FALLBACK
+     - a window that asked for B or the combination falls back to A
+       (``cmb.evt.fallback``)
+
+The five combiner bits are chain events, so like the chain's counters they
+are set only in a clock in which ``rx_rst_n`` was high in the clock before.
+The bit is set at the edge that ends the clock of the event pulse.
 
 Counters
 --------
@@ -416,6 +436,220 @@ a write is seen by the DMA from the clock after the edge that raises
      - RO
      - 0
      - bits 39:32 of the same
+
+Combiner registers
+------------------
+
+The combiner of the second antenna is set up from 0x0200 to 0x02FF. Every
+setting resets to 0, so after ``rst_n`` the combiner is disabled, every
+profile uses antenna A, and the block behaves as it does without a second
+antenna. Addresses in this range that the table does not list are unmapped
+and answer SLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0200
+     - CMB_CTRL
+     - see below
+     - 0
+     - [0] enable (RW), [8] model_load (W1S)
+   * - 0x0204
+     - CMB_DREF
+     - RW
+     - 0
+     - [15:0] reference delay D_ref of the line, in input samples
+   * - 0x0208
+     - CMB_WIN_DELAY
+     - RW
+     - 0
+     - [23:0] clocks added to every window event, usually round(D_ref x
+       clocks per input sample)
+   * - 0x020C
+     - CMB_BLOCK
+     - RW
+     - 0
+     - [3:0] ks_log2 (K_s = 2^ks_log2 pairs per sub-block), [11:8] kb_log2
+       (K_b = 2^kb_log2 sub-blocks per block)
+   * - 0x0210
+     - CMB_PHASE_KP
+     - RW
+     - 0
+     - phase loop proportional gain: [15:0] mantissa, [21:16] shift
+   * - 0x0214
+     - CMB_PHASE_KI
+     - RW
+     - 0
+     - phase loop integral gain, packed as CMB_PHASE_KP
+   * - 0x0218
+     - CMB_DELAY_K
+     - RW
+     - 0
+     - delay loop gain, packed as CMB_PHASE_KP
+   * - 0x021C
+     - CMB_FREQ_K
+     - RW
+     - 0
+     - frequency detector gain, packed as CMB_PHASE_KP
+   * - 0x0220
+     - CMB_LOCK
+     - RW
+     - 0
+     - [15:0] lock_mag, [31:16] lock_phase (cycles x 2^16)
+   * - 0x0224
+     - CMB_LOCK_COUNT
+     - RW
+     - 0
+     - [7:0] lock_count, [15:8] unlock_count
+   * - 0x0228
+     - CMB_WEIGHTS
+     - RW
+     - 0
+     - [15:0] w_a, [31:16] w_b, unsigned, 32,768 is 1.0
+   * - 0x0230
+     - CMB_TAU0
+     - RW
+     - 0
+     - delay model tau0, signed, input samples x 2^16
+   * - 0x0234
+     - CMB_TAU_RATE
+     - RW
+     - 0
+     - delay model rate, signed, input samples per clock x 2^48
+   * - 0x0238
+     - CMB_THETA0
+     - RW
+     - 0
+     - fringe model phase theta0, cycles x 2^32
+   * - 0x023C
+     - CMB_FRINGE
+     - RW
+     - 0
+     - fringe rate, signed, cycles per clock x 2^48
+   * - 0x0240
+     - CMB_T0_LO
+     - RW
+     - 0
+     - model epoch t0 bits 31:0, a time counter value
+   * - 0x0244
+     - CMB_T0_HI
+     - RW
+     - 0
+     - bits 63:32 of the same
+   * - 0x0260
+     - CMB_STATUS
+     - RO
+     - 0
+     - [0] aligned, [1] locked, [8] model_load pending
+   * - 0x0264
+     - CMB_TAU
+     - RO
+     - 0
+     - effective delay tau, signed, input samples x 2^16
+   * - 0x0268
+     - CMB_THETA
+     - RO
+     - 0
+     - effective fringe phase theta, cycles x 2^32
+   * - 0x026C
+     - CMB_FREQ_CORR
+     - RO
+     - 0
+     - frequency correction of the loops, signed, cycles per clock x 2^48
+   * - 0x0270
+     - CMB_R0_I
+     - RO
+     - 0
+     - real part of the last block's R0, signed; the read copies the next
+       four registers
+   * - 0x0274
+     - CMB_R0_Q
+     - RO
+     - 0
+     - imaginary part of the same, as copied by the last CMB_R0_I read
+   * - 0x0278
+     - CMB_POWER_A
+     - RO
+     - 0
+     - the last block's power sum of A, as copied
+   * - 0x027C
+     - CMB_POWER_B
+     - RO
+     - 0
+     - the last block's power sum of B, as copied
+   * - 0x0280
+     - CMB_BLOCKS
+     - RO
+     - 0
+     - blocks completed since the receive reset, as copied
+
+The settings (CMB_CTRL.enable, CMB_DREF, CMB_BLOCK, the gains, CMB_LOCK,
+CMB_LOCK_COUNT and CMB_WEIGHTS) go to the combiner as they are written, with
+no check. A write is seen by the combiner from the clock in which ``BVALID``
+rises. What a change does in the middle of a window, and what block lengths,
+gains and weights outside their useful ranges do, is the combiner's part.
+CMB_DREF in particular is passed on at once, and the combiner takes a new
+value into use only between windows. CMB_WIN_DELAY is read by control itself
+when an entry reaches the head (see the control section).
+
+The model registers (CMB_TAU0 to CMB_T0_HI) are only held here. The combiner
+works with a copy that is taken as one set by a model load, so software
+writes all six and then CMB_CTRL.model_load = 1, and writes to them after
+that have no effect on the combiner until the next load.
+
+CMB_CTRL
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - [0]
+     - enable
+     - RW
+     - combining enabled
+   * - [8]
+     - model_load
+     - W1S
+     - loads the six model registers into the combiner, at once when no
+       window is open and otherwise when the open window ends. It reads 1
+       while the load is pending, and a write of 1 while one is pending
+       changes nothing.
+
+Combiner status
+~~~~~~~~~~~~~~~
+
+CMB_STATUS bits 0 and 1, CMB_TAU, CMB_THETA and CMB_FREQ_CORR read the
+combiner's live status (``cmb.status``) and CMB_STATUS bit 8 reads the same
+pending flag as CMB_CTRL.model_load. The last block's sums change together
+once per block, so reading CMB_R0_I copies R0_Q, POWER_A, POWER_B and BLOCKS
+into holding registers in the same clock. Those four addresses read the
+holding registers, which keep their values until the next CMB_R0_I read,
+so software reads CMB_R0_I first and gets one consistent set. The widths
+and scaling of R0 and the power sums are those the combiner's back end
+reports.
+
+Resets
+~~~~~~
+
+``rst_n`` returns every combiner register, the pending model load, the
+combiner's model copy and the holding registers to 0. The receive reset
+changes none of them. A pending load is done during the receive reset,
+because the reset ends the open window (see the control section). The live
+status reads whatever the combiner reports, which its own receive reset
+clears as the combiner pages describe. A register access that arrives in the
+first clock after either reset is answered like any other, with the reset
+values after ``rst_n``.
 
 Schedule window
 ---------------
@@ -548,6 +782,10 @@ that uses it is at the head.
      - CARRIER
      - [0] carrier mode (0 PSK, 1 PM), [12:8] sc_cycles N, the subcarrier
        cycles per symbol (PM only)
+   * - +0x50
+     - CMB
+     - [1:0] source (0 antenna A, 1 antenna B, 2 the combination, 3
+       invalid), [31:16] freq_scale of the combiner's frequency correction
    * - +0x80 + 4 k
      - FIR_TAP k
      - [17:0] FIR coefficient k (k from 0 to 16, ``fir_taps[k]``), two's
@@ -555,7 +793,20 @@ that uses it is at the head.
 
 A profile is valid when all of these hold: P is 256 to 8,192, L is 8 to 64,
 fft_log2 is 6 to 10, L x 2^fft_log2 is at least P, W is a multiple of 32
-from 32 to 1,024, and cic_ratio is 1 to 2,048.
+from 32 to 1,024, cic_ratio is 1 to 2,048, and the CMB source is not 3.
+
+The CMB word is read in the entry's start clock with the front-end fields
+and goes to the combiner with ``fe_ctl.start`` (``fe_ctl.cmb_prof``).
+freq_scale is passed as written, and the combiner's back end defines it.
+Control adds the decimation, the input samples per front-end output sample,
+as cic_ratio x 2 with hb_enable set and cic_ratio without (1 to 4,096,
+``decim``). The source is the only combiner field that the validity check
+looks at. A CMB word of 0 selects antenna A, so profiles written before the
+combiner existed keep working. Whether the combiner is enabled, B is aligned
+or the combiner is locked is decided by the combiner when the window opens,
+because those can change after the entry has passed the check. The block
+lengths and gains are global settings, not part of the profile, and the
+decimation is always in range once cic_ratio is, so none of them takes part.
 
 CARRIER resets to 0, the PSK mode, so software that never writes it gets the
 suppressed-carrier receiver, and the value of N is then ignored. In the PM
