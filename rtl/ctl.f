@@ -8,5 +8,6 @@ rtl/ctl/bdg_ctl_time.sv
 rtl/ctl/bdg_ctl_cmp.sv
 rtl/ctl/bdg_ctl_seq.sv
 rtl/ctl/bdg_ctl_count.sv
+rtl/ctl/bdg_ctl_cmb.sv
 rtl/ctl/bdg_ctl_irq.sv
 rtl/ctl/bdg_ctl.sv

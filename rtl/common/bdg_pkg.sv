@@ -567,6 +567,34 @@ package bdg_pkg;
   localparam logic [15:0] REG_DMA_ERR_ADDR_LO = 16'h0144;
   localparam logic [15:0] REG_DMA_ERR_ADDR_HI = 16'h0148;
 
+  // Combiner
+  localparam logic [15:0] REG_CMB_CTRL = 16'h0200;
+  localparam logic [15:0] REG_CMB_DREF = 16'h0204;
+  localparam logic [15:0] REG_CMB_WIN_DELAY = 16'h0208;
+  localparam logic [15:0] REG_CMB_BLOCK = 16'h020C;
+  localparam logic [15:0] REG_CMB_PHASE_KP = 16'h0210;
+  localparam logic [15:0] REG_CMB_PHASE_KI = 16'h0214;
+  localparam logic [15:0] REG_CMB_DELAY_K = 16'h0218;
+  localparam logic [15:0] REG_CMB_FREQ_K = 16'h021C;
+  localparam logic [15:0] REG_CMB_LOCK = 16'h0220;
+  localparam logic [15:0] REG_CMB_LOCK_COUNT = 16'h0224;
+  localparam logic [15:0] REG_CMB_WEIGHTS = 16'h0228;
+  localparam logic [15:0] REG_CMB_TAU0 = 16'h0230;
+  localparam logic [15:0] REG_CMB_TAU_RATE = 16'h0234;
+  localparam logic [15:0] REG_CMB_THETA0 = 16'h0238;
+  localparam logic [15:0] REG_CMB_FRINGE = 16'h023C;
+  localparam logic [15:0] REG_CMB_T0_LO = 16'h0240;
+  localparam logic [15:0] REG_CMB_T0_HI = 16'h0244;
+  localparam logic [15:0] REG_CMB_STATUS = 16'h0260;
+  localparam logic [15:0] REG_CMB_TAU = 16'h0264;
+  localparam logic [15:0] REG_CMB_THETA = 16'h0268;
+  localparam logic [15:0] REG_CMB_FREQ_CORR = 16'h026C;
+  localparam logic [15:0] REG_CMB_R0_I = 16'h0270;
+  localparam logic [15:0] REG_CMB_R0_Q = 16'h0274;
+  localparam logic [15:0] REG_CMB_POWER_A = 16'h0278;
+  localparam logic [15:0] REG_CMB_POWER_B = 16'h027C;
+  localparam logic [15:0] REG_CMB_BLOCKS = 16'h0280;
+
   // Windows
   localparam logic [15:0] REG_SCHED_BASE = 16'h0400;
   localparam int SCHED_STRIDE = 32;
@@ -605,6 +633,7 @@ package bdg_pkg;
   localparam int PROF_PLL_MODE = 'h44;
   localparam int PROF_DMP = 'h48;
   localparam int PROF_CARRIER = 'h4C;
+  localparam int PROF_CMB = 'h50;
   localparam int PROF_FIR_TAPS = 'h80;
 
   // Interrupt status bits
@@ -618,6 +647,11 @@ package bdg_pkg;
   localparam int IRQ_RX_RESET_DONE = 7;
   localparam int IRQ_DMA_RESET_DONE = 8;
   localparam int IRQ_WIN_CUT = 9;
-  localparam int IRQ_BITS = 10;
+  localparam int IRQ_CMB_ALIGN_ERR = 10;
+  localparam int IRQ_CMB_DELAY_ERR = 11;
+  localparam int IRQ_CMB_LOCK = 12;
+  localparam int IRQ_CMB_UNLOCK = 13;
+  localparam int IRQ_CMB_FALLBACK = 14;
+  localparam int IRQ_BITS = 15;
 
 endpackage

@@ -1,14 +1,19 @@
 // Control unit. Software reaches the registers, the schedule, the profiles
 // and the modcod and code tables through the AXI4-Lite port. The sequencer
 // compares the time counter with each schedule entry and drives the front
-// end and the capture ring, and the unit also counts the chain's events,
-// raises the interrupt and makes the receive reset for the chain.
+// end and the capture ring, and the unit also holds the combiner's settings,
+// counts the chain's events, raises the interrupt and makes the receive reset
+// for the chain.
 module bdg_ctl
   import bdg_pkg::*;
   import bdg_ctl_pkg::*;
 #(
     parameter int AXI_ADDR_WIDTH   = 40,
-    parameter int CODE_TABLE_DEPTH = 2048
+    parameter int CODE_TABLE_DEPTH = 2048,
+    // The top passes the package's value of the same name
+    /* verilator lint_off VARHIDDEN */
+    parameter int CMB_LATENCY      = 0
+    /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -34,97 +39,103 @@ module bdg_ctl
     input  logic                                pps,
     output logic                                irq,
     output logic                                rx_rst_n,
+    output logic              [     TIME_W-1:0] time_now,
            bdg_fe_ctl_if.ctl                    fe_ctl,
            bdg_desc_if.src                      win_desc,
            bdg_cfg_if.ctl                       cfg,
            bdg_mem_if.slave                     modcod_rd,
            bdg_mem_if.master                    code_wr,
            bdg_dma_ctl_if.ctl                   dma_ctl,
-           bdg_evt_if.ctl                       evt
+           bdg_evt_if.ctl                       evt,
+           bdg_cmb_ctl_if.ctl                   cmb
 );
 
   // Bus between the slave and the register file
-  logic                                 wr_req;
-  logic             [  AXIL_ADDR_W-1:0] wr_addr;
-  logic             [       WORD_W-1:0] wr_data;
-  logic             [       STRB_W-1:0] wr_strb;
-  logic                                 wr_done;
-  logic                                 wr_err;
-  logic                                 rd_req;
-  logic             [  AXIL_ADDR_W-1:0] rd_addr;
-  logic                                 rd_done;
-  logic             [       WORD_W-1:0] rd_data;
-  logic                                 rd_err;
+  logic                                   wr_req;
+  logic             [    AXIL_ADDR_W-1:0] wr_addr;
+  logic             [         WORD_W-1:0] wr_data;
+  logic             [         STRB_W-1:0] wr_strb;
+  logic                                   wr_done;
+  logic                                   wr_err;
+  logic                                   rd_req;
+  logic             [    AXIL_ADDR_W-1:0] rd_addr;
+  logic                                   rd_done;
+  logic             [         WORD_W-1:0] rd_data;
+  logic                                   rd_err;
 
   // Register writes
-  logic                                 wr_commit;
-  logic             [       WORD_W-1:0] wr_mask;
-  logic                                 sched_wr;
-  logic                                 prof_wr;
-  logic                                 modcod_wr;
-  logic                                 pps_load_lo_wr;
-  logic                                 pps_load_hi_wr;
-  logic                                 pps_arm_wr;
-  logic                                 irq_status_wr;
-  logic                                 irq_enable_wr;
+  logic                                   wr_commit;
+  logic             [         WORD_W-1:0] wr_mask;
+  logic                                   sched_wr;
+  logic                                   prof_wr;
+  logic                                   modcod_wr;
+  logic                                   pps_load_lo_wr;
+  logic                                   pps_load_hi_wr;
+  logic                                   pps_arm_wr;
+  logic                                   irq_status_wr;
+  logic                                   irq_enable_wr;
+  logic                                   cmb_wr;
+  logic                                   cmb_rd;
+  logic             [         WORD_W-1:0] cmb_rdata;
 
   // Tables
-  logic             [       WORD_W-1:0] sched_rdata;
-  logic             [       WORD_W-1:0] prof_rdata;
-  logic                                 modcod_rd_req;
-  logic                                 modcod_rd_done;
-  logic             [       WORD_W-1:0] modcod_rdata;
-  logic                                 code_wr_req;
-  logic                                 code_wr_done;
-  logic                                 code_rd_req;
-  logic                                 code_rd_done;
-  logic             [       WORD_W-1:0] code_rdata;
-  logic                                 code_rd_err;
-  bdg_sched_entry_t                     entries         [SCHED_ENTRIES];
-  bdg_prof_t                            profiles        [     PROFILES];
-  logic             [     PROFILES-1:0] prof_ok;
+  logic             [         WORD_W-1:0] sched_rdata;
+  logic             [         WORD_W-1:0] prof_rdata;
+  logic                                   modcod_rd_req;
+  logic                                   modcod_rd_done;
+  logic             [         WORD_W-1:0] modcod_rdata;
+  logic                                   code_wr_req;
+  logic                                   code_wr_done;
+  logic                                   code_rd_req;
+  logic                                   code_rd_done;
+  logic             [         WORD_W-1:0] code_rdata;
+  logic                                   code_rd_err;
+  bdg_sched_entry_t                       entries          [SCHED_ENTRIES];
+  bdg_prof_t                              profiles         [     PROFILES];
+  logic             [       PROFILES-1:0] prof_ok;
 
   // Time
-  logic             [       TIME_W-1:0] time_now;
-  logic             [       TIME_W-1:0] pps_load;
-  logic                                 pps_armed;
-  logic             [       TIME_W-1:0] pps_last;
-  logic                                 pps_event;
+  logic             [         TIME_W-1:0] pps_load;
+  logic                                   pps_armed;
+  logic             [         TIME_W-1:0] pps_last;
+  logic                                   pps_event;
 
   // Sequencer
-  logic             [SCHED_INDEX_W-1:0] sched_prod;
-  logic             [SCHED_INDEX_W-1:0] sched_cons;
-  logic                                 rx_enable;
-  logic                                 page;
-  logic                                 take;
-  logic                                 take_page;
-  logic                                 take_opened;
-  logic                                 take_missed;
-  logic                                 sched_empty;
-  logic                                 win_cut;
-  logic                                 window_open;
-  logic                                 head_busy;
-  logic                                 desc_pending;
+  logic             [  SCHED_INDEX_W-1:0] sched_prod;
+  logic             [  SCHED_INDEX_W-1:0] sched_cons;
+  logic                                   rx_enable;
+  logic                                   page;
+  logic                                   take;
+  logic                                   take_page;
+  logic                                   take_opened;
+  logic                                   take_missed;
+  logic                                   sched_empty;
+  logic                                   win_cut;
+  logic                                   window_open;
+  logic                                   window_open_next;
+  logic             [CMB_WIN_DELAY_W-1:0] win_delay;
+  logic                                   head_busy;
+  logic                                   desc_pending;
 
   // Counters and interrupt
-  logic             [      COUNT_W-1:0] cnt_opened;
-  logic             [      COUNT_W-1:0] cnt_missed;
-  logic             [      COUNT_W-1:0] cnt_detected;
-  logic             [      COUNT_W-1:0] cnt_frames;
-  logic             [      COUNT_W-1:0] cnt_crc_fail;
-  logic             [      COUNT_W-1:0] cnt_parity_fail;
-  logic             [      COUNT_W-1:0] cnt_overrun;
-  logic             [      COUNT_W-1:0] cnt_dropped;
-  logic             [      COUNT_W-1:0] cnt_status;
-  logic             [   INFLIGHT_W-1:0] inflight        [ MODCOD_PAGES];
-  logic                                 overrun_event;
-  logic             [     IRQ_BITS-1:0] irq_events;
-  logic             [     IRQ_BITS-1:0] irq_status;
-  logic             [     IRQ_BITS-1:0] irq_enable;
-  logic                                 rx_reset_done;
-  logic                                 dma_reset_done;
-  logic                                 dma_error;
-  logic                                 rx_live;
+  logic             [        COUNT_W-1:0] cnt_opened;
+  logic             [        COUNT_W-1:0] cnt_missed;
+  logic             [        COUNT_W-1:0] cnt_detected;
+  logic             [        COUNT_W-1:0] cnt_frames;
+  logic             [        COUNT_W-1:0] cnt_crc_fail;
+  logic             [        COUNT_W-1:0] cnt_parity_fail;
+  logic             [        COUNT_W-1:0] cnt_overrun;
+  logic             [        COUNT_W-1:0] cnt_dropped;
+  logic             [        COUNT_W-1:0] cnt_status;
+  logic             [     INFLIGHT_W-1:0] inflight         [ MODCOD_PAGES];
+  logic                                   overrun_event;
+  logic             [       IRQ_BITS-1:0] irq_events;
+  logic             [       IRQ_BITS-1:0] irq_status;
+  logic             [       IRQ_BITS-1:0] irq_enable;
+  logic                                   rx_reset_done;
+  logic                                   dma_reset_done;
+  logic                                   dma_error;
+  logic                                   rx_live;
 
   bdg_ctl_axil u_axil (
       .clk           (clk),
@@ -186,6 +197,8 @@ module bdg_ctl
       .pps_arm_wr     (pps_arm_wr),
       .irq_status_wr  (irq_status_wr),
       .irq_enable_wr  (irq_enable_wr),
+      .cmb_wr         (cmb_wr),
+      .cmb_rd         (cmb_rd),
       .sched_rdata    (sched_rdata),
       .prof_rdata     (prof_rdata),
       .modcod_rd_req  (modcod_rd_req),
@@ -213,6 +226,7 @@ module bdg_ctl
       .cnt_dropped    (cnt_dropped),
       .cnt_status     (cnt_status),
       .inflight       (inflight),
+      .cmb_rdata      (cmb_rdata),
       .sched_cons     (sched_cons),
       .sched_prod     (sched_prod),
       .rx_enable      (rx_enable),
@@ -290,29 +304,48 @@ module bdg_ctl
       .pps_event (pps_event)
   );
 
-  bdg_ctl_seq u_seq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rx_rst_n    (rx_rst_n),
-      .time_now    (time_now),
-      .rx_enable   (rx_enable),
-      .page        (page),
-      .sched_prod  (sched_prod),
-      .sched_cons  (sched_cons),
-      .entries     (entries),
-      .profiles    (profiles),
-      .prof_ok     (prof_ok),
-      .fe_ctl      (fe_ctl),
-      .win_desc    (win_desc),
-      .take        (take),
-      .take_page   (take_page),
-      .take_opened (take_opened),
-      .take_missed (take_missed),
-      .sched_empty (sched_empty),
-      .win_cut     (win_cut),
-      .window_open (window_open),
-      .head_busy   (head_busy),
-      .desc_pending(desc_pending)
+  bdg_ctl_cmb u_cmb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_en           (cmb_wr),
+      .wr_word         (word_address(wr_addr)),
+      .wr_data         (wr_data),
+      .wr_mask         (wr_mask),
+      .rd_word         (word_address(rd_addr)),
+      .rd_take         (cmb_rd),
+      .rd_data         (cmb_rdata),
+      .window_open_next(window_open_next),
+      .win_delay       (win_delay),
+      .cmb             (cmb)
+  );
+
+  bdg_ctl_seq #(
+      .EVENT_LATENCY(CMB_LATENCY)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rx_rst_n        (rx_rst_n),
+      .time_now        (time_now),
+      .rx_enable       (rx_enable),
+      .page            (page),
+      .win_delay       (win_delay),
+      .sched_prod      (sched_prod),
+      .sched_cons      (sched_cons),
+      .entries         (entries),
+      .profiles        (profiles),
+      .prof_ok         (prof_ok),
+      .fe_ctl          (fe_ctl),
+      .win_desc        (win_desc),
+      .take            (take),
+      .take_page       (take_page),
+      .take_opened     (take_opened),
+      .take_missed     (take_missed),
+      .sched_empty     (sched_empty),
+      .win_cut         (win_cut),
+      .window_open     (window_open),
+      .window_open_next(window_open_next),
+      .head_busy       (head_busy),
+      .desc_pending    (desc_pending)
   );
 
   // Chain events count when the chain was out of reset in the clock before
@@ -358,6 +391,11 @@ module bdg_ctl
     irq_events[IRQ_RX_RESET_DONE] = rx_reset_done;
     irq_events[IRQ_DMA_RESET_DONE] = dma_reset_done;
     irq_events[IRQ_WIN_CUT] = win_cut;
+    irq_events[IRQ_CMB_ALIGN_ERR] = rx_live && cmb.evt.align_err;
+    irq_events[IRQ_CMB_DELAY_ERR] = rx_live && cmb.evt.delay_err;
+    irq_events[IRQ_CMB_LOCK] = rx_live && cmb.evt.lock;
+    irq_events[IRQ_CMB_UNLOCK] = rx_live && cmb.evt.unlock;
+    irq_events[IRQ_CMB_FALLBACK] = rx_live && cmb.evt.fallback;
   end
 
   bdg_ctl_irq u_irq (

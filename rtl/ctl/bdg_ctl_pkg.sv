@@ -51,6 +51,16 @@ package bdg_ctl_pkg;
   localparam int STATUS_DMA_HALTED = 10;
   localparam int STATUS_SCHED_COUNT = 16;
 
+  // CMB_CTRL and CMB_STATUS fields
+  localparam int CMB_CTRL_ENABLE = 0;
+  localparam int CMB_CTRL_MODEL_LOAD = 8;
+  localparam int CMB_STATUS_ALIGNED = 0;
+  localparam int CMB_STATUS_LOCKED = 1;
+  localparam int CMB_STATUS_LOAD_PENDING = 8;
+  localparam int CMB_BLOCK_KS = 0;
+  localparam int CMB_BLOCK_KB = 8;
+  localparam int CMB_HALF = 16;
+
   // Address windows
   localparam logic [15:0] SCHED_END = REG_SCHED_BASE + 16'(SCHED_ENTRIES * SCHED_STRIDE);
   localparam logic [15:0] PROF_END = REG_PROF_BASE + 16'(PROFILES * PROF_STRIDE);
@@ -68,11 +78,20 @@ package bdg_ctl_pkg;
     logic [PROFILE_W-1:0] mode;
   } bdg_sched_entry_t;
 
+  // Combiner word of a profile; source 3 makes the profile invalid
+  typedef struct packed {
+    logic [1:0]             source;
+    logic [CMB_SCALE_W-1:0] freq_scale;
+  } bdg_prof_cmb_t;
+
+  localparam logic [1:0] CMB_SOURCE_INVALID = 2'd3;
+
   // One receive profile as the sequencer sees it
   typedef struct packed {
     bdg_fe_prof_t             fe;
     bdg_rx_prof_t             rx;
     logic [GROUP_DELAY_W-1:0] group_delay;
+    bdg_prof_cmb_t            cmb;
   } bdg_prof_t;
 
   // Modcod entry packing in the four table words
@@ -140,6 +159,8 @@ package bdg_ctl_pkg;
   localparam int PF_LLR_SCALE = 8;
   localparam int PF_CARRIER_MODE = 0;
   localparam int PF_SC_CYCLES = 8;
+  localparam int PF_CMB_SOURCE = 0;
+  localparam int PF_CMB_FREQ_SCALE = 16;
 
   // Limits of a valid profile
   localparam int PREAMBLE_MIN = 256;
@@ -183,8 +204,21 @@ package bdg_ctl_pkg;
     logic [PROF_OFFSET_W-1:0] offset;
     offset = PROF_OFFSET_W'(word_address(addr));
     return addr >= REG_PROF_BASE && addr < PROF_END
-        && (offset <= PROF_OFFSET_W'(PROF_CARRIER)
+        && (offset <= PROF_OFFSET_W'(PROF_CMB)
         || (offset >= PROF_OFFSET_W'(PROF_FIR_TAPS) && offset < PROF_OFFSET_W'(PROF_FIR_END)));
+  endfunction
+
+  // Combiner registers among the global ones
+  function automatic logic cmb_hit(input logic [AXIL_ADDR_W-1:0] word);
+    case (word)
+      REG_CMB_CTRL, REG_CMB_DREF, REG_CMB_WIN_DELAY, REG_CMB_BLOCK, REG_CMB_PHASE_KP,
+      REG_CMB_PHASE_KI, REG_CMB_DELAY_K, REG_CMB_FREQ_K, REG_CMB_LOCK, REG_CMB_LOCK_COUNT,
+      REG_CMB_WEIGHTS, REG_CMB_TAU0, REG_CMB_TAU_RATE, REG_CMB_THETA0, REG_CMB_FRINGE,
+      REG_CMB_T0_LO, REG_CMB_T0_HI, REG_CMB_STATUS, REG_CMB_TAU, REG_CMB_THETA, REG_CMB_FREQ_CORR,
+      REG_CMB_R0_I, REG_CMB_R0_Q, REG_CMB_POWER_A, REG_CMB_POWER_B, REG_CMB_BLOCKS:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function automatic logic in_modcod(input logic [AXIL_ADDR_W-1:0] addr);

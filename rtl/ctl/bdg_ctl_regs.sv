@@ -36,6 +36,8 @@ module bdg_ctl_regs
     output logic              pps_arm_wr,
     output logic              irq_status_wr,
     output logic              irq_enable_wr,
+    output logic              cmb_wr,
+    output logic              cmb_rd,
 
     // Table reads
     input  logic [WORD_W-1:0] sched_rdata,
@@ -67,6 +69,7 @@ module bdg_ctl_regs
     input logic [   COUNT_W-1:0] cnt_dropped,
     input logic [   COUNT_W-1:0] cnt_status,
     input logic [INFLIGHT_W-1:0] inflight       [MODCOD_PAGES],
+    input logic [    WORD_W-1:0] cmb_rdata,
 
     // Sequencer
     input  logic [SCHED_INDEX_W-1:0] sched_cons,
@@ -161,7 +164,7 @@ module bdg_ctl_regs
       REG_ST_BASE_HI, REG_ST_SIZE, REG_ST_TAIL, REG_ST_HEAD, REG_DMA_ERR, REG_DMA_ERR_ADDR_LO,
       REG_DMA_ERR_ADDR_HI:
       return 1'b1;
-      default: return 1'b0;
+      default: return cmb_hit(word);
     endcase
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -226,6 +229,8 @@ module bdg_ctl_regs
   assign pps_arm_wr = wr_global && wr_word == REG_PPS_CTRL;
   assign irq_status_wr = wr_global && wr_word == REG_IRQ_STATUS;
   assign irq_enable_wr = wr_global && wr_word == REG_IRQ_ENABLE;
+  assign cmb_wr = wr_global && cmb_hit(wr_word);
+  assign cmb_rd = rd_req && rd_done && rd_target == TARGET_GLOBAL && cmb_hit(rd_word);
   assign rx_start = wr_global && wr_word == REG_CTRL && wr_mask[CTRL_RX_RESET]
       && wr_data[CTRL_RX_RESET];
   assign dma_start = wr_global && wr_word == REG_CTRL && wr_mask[CTRL_DMA_RESET]
@@ -446,7 +451,7 @@ module bdg_ctl_regs
       end
       REG_DMA_ERR_ADDR_LO: global_rdata = err_addr[0+:WORD_W];
       REG_DMA_ERR_ADDR_HI: global_rdata = err_addr[WORD_W+:WORD_W];
-      default: global_rdata = '0;
+      default: global_rdata = cmb_rdata;
     endcase
   end
 

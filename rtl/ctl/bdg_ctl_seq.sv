@@ -1,20 +1,24 @@
 // Schedule sequencer. The head entry is copied when it reaches the head, its
-// start, open and close times are formed over four clocks, and three pipelined
-// comparators then fire the front-end start, the window open and the close at
-// exact clocks. An entry leaves the head only when its START descriptor is
-// taken, which is also when its window opens; the open window moves to its own
-// slot so the next entry can be prepared while it runs.
+// start, open and close times, all moved by the window delay, are formed over
+// four clocks, and pipelined comparators then fire the front-end start, the
+// window open and the close at exact clocks. An entry leaves the head only
+// when its START descriptor is taken, which is also when its window opens; the
+// open window moves to its own slot so the next entry can be prepared while
+// it runs.
 module bdg_ctl_seq
   import bdg_pkg::*;
   import bdg_ctl_pkg::*;
-(
+#(
+    parameter int EVENT_LATENCY = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic rx_rst_n,
 
-    input logic [TIME_W-1:0] time_now,
-    input logic              rx_enable,
-    input logic              page,
+    input logic [         TIME_W-1:0] time_now,
+    input logic                       rx_enable,
+    input logic                       page,
+    input logic [CMB_WIN_DELAY_W-1:0] win_delay,
 
     input  logic             [SCHED_INDEX_W-1:0] sched_prod,
     output logic             [SCHED_INDEX_W-1:0] sched_cons,
@@ -35,6 +39,7 @@ module bdg_ctl_seq
 
     // Status
     output logic window_open,
+    output logic window_open_next,
     output logic head_busy,
     output logic desc_pending
 );
@@ -43,6 +48,8 @@ module bdg_ctl_seq
   localparam int CHUNK_W = 16;
   localparam int CHUNKS = TIME_W / CHUNK_W;
   localparam logic [TIME_W-1:0] LEAD = TIME_W'(-CMP_LEAD);
+  localparam int SHIFT_W = CMB_WIN_DELAY_W + 2;
+  localparam logic signed [SHIFT_W-1:0] SHIFT_BASE = SHIFT_W'(EVENT_LATENCY - CMP_LEAD);
 
   typedef enum logic [1:0] {
     HEAD_IDLE,
@@ -61,17 +68,22 @@ module bdg_ctl_seq
   bdg_sched_entry_t                                  head;
   logic             [      ENTRY_W-1:0]              head_slot;
   logic             [GROUP_DELAY_W-1:0]              head_delay;
+  logic signed      [      SHIFT_W-1:0]              head_shift;
   logic                                              head_ok;
 
   // Event times, each less the compare lead
+  logic             [       CHUNKS-1:0][CHUNK_W-1:0] miss_parts;
   logic             [       CHUNKS-1:0][CHUNK_W-1:0] start_parts;
   logic             [       CHUNKS-1:0][CHUNK_W-1:0] open_parts;
   logic             [       CHUNKS-1:0][CHUNK_W-1:0] close_parts;
+  logic             [       CHUNKS-2:0][        1:0] miss_carry;
   logic             [       CHUNKS-2:0][        1:0] start_carry;
   logic             [       CHUNKS-2:0][        1:0] open_carry;
   logic             [       CHUNKS-2:0][        1:0] close_carry;
+  logic             [       TIME_W-1:0]              shift_wide;
   logic             [       TIME_W-1:0]              delay_wide;
   logic             [       TIME_W-1:0]              length_wide;
+  logic             [       TIME_W-1:0]              miss_target;
   logic             [       TIME_W-1:0]              start_target;
   logic             [       TIME_W-1:0]              open_target;
   logic             [       TIME_W-1:0]              close_target;
@@ -86,6 +98,7 @@ module bdg_ctl_seq
   bdg_desc_t                                         desc;
   logic             [   BURST_ID_W-1:0]              next_id;
 
+  logic                                              miss_reached;
   logic                                              start_reached;
   logic                                              open_reached;
   logic                                              close_reached;
@@ -101,6 +114,17 @@ module bdg_ctl_seq
   logic                                              late;
   logic                                              offer_valid;
   bdg_sched_entry_t                                  slot_entry;
+
+  // Combiner part of a profile; decim is the CIC ratio, doubled by the
+  // halfband
+  function automatic bdg_cmb_prof_t cmb_prof_of(
+      input bdg_prof_cmb_t word, input logic [11:0] cic_ratio, input logic hb_enable);
+    bdg_cmb_prof_t value;
+    value.source = bdg_cmb_source_e'(word.source);
+    value.decim = hb_enable ? CMB_DECIM_W'({cic_ratio, 1'b0}) : CMB_DECIM_W'(cic_ratio);
+    value.freq_scale = word.freq_scale;
+    return value;
+  endfunction
 
   assign pending = sched_prod != sched_cons;
   assign slot_entry = entries[sched_cons[ENTRY_W-1:0]];
@@ -162,53 +186,65 @@ module bdg_ctl_seq
     end
   end
 
+  // The window delay of the head clock moves every event of the entry
   always_ff @(posedge clk) begin
     if (load_head) begin
       head_slot <= sched_cons[ENTRY_W-1:0];
+      head_shift <= SHIFT_W'(win_delay) + SHIFT_BASE;
       head_delay <= profiles[slot_entry.mode].group_delay;
       head_ok <= prof_ok[slot_entry.mode] && slot_entry.length >= 32'(MIN_WINDOW);
     end
   end
 
-  // Event times: start - 2, start + delay - 2, start + delay + length - 2,
-  // summed 16 bits per clock with the carry of each chunk registered into the
-  // next. The registers load every clock from the head copy, so the four
-  // chunks are settled when the four prep steps end, and they then hold
-  // because the head copy only changes on the next load.
+  // Event times: with the shift D - 2 (D the window delay), start + D - 2,
+  // start + D + delay - 2 and start + D + delay + length - 2, and start - 2
+  // for the missed check, summed 16 bits per clock with the carry of each
+  // chunk registered into the next. The registers load every clock from the
+  // head copy, so the four chunks are settled when the four prep steps end,
+  // and they then hold because the head copy only changes on the next load.
+  assign shift_wide  = TIME_W'(head_shift);
   assign delay_wide  = TIME_W'(head_delay);
   assign length_wide = TIME_W'(head.length);
 
   for (genvar c = 0; c < CHUNKS; c++) begin : g_chunk
     localparam int LOW = c * CHUNK_W;
+    logic [        1:0] miss_in;
     logic [        1:0] start_in;
     logic [        1:0] open_in;
     logic [        1:0] close_in;
     // The top chunk's carry falls off the end of the time
     /* verilator lint_off UNUSEDSIGNAL */
+    logic [CHUNK_W+1:0] miss_sum;
     logic [CHUNK_W+1:0] start_sum;
     logic [CHUNK_W+1:0] open_sum;
     logic [CHUNK_W+1:0] close_sum;
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (c == 0) begin : g_first
+      assign miss_in  = '0;
       assign start_in = '0;
       assign open_in  = '0;
       assign close_in = '0;
     end else begin : g_next
+      assign miss_in  = miss_carry[c-1];
       assign start_in = start_carry[c-1];
       assign open_in  = open_carry[c-1];
       assign close_in = close_carry[c-1];
     end
 
-    assign start_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
-        + (CHUNK_W + 2)'(start_in);
-    assign open_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
-        + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(open_in);
-    assign close_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
-        + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(length_wide[LOW+:CHUNK_W])
-        + (CHUNK_W + 2)'(close_in);
+    assign miss_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(miss_in);
+    assign start_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(shift_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(start_in);
+    assign open_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(shift_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(open_in);
+    assign close_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(shift_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(length_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(close_in);
 
     always_ff @(posedge clk) begin
+      miss_parts[c]  <= miss_sum[CHUNK_W-1:0];
       start_parts[c] <= start_sum[CHUNK_W-1:0];
       open_parts[c]  <= open_sum[CHUNK_W-1:0];
       close_parts[c] <= close_sum[CHUNK_W-1:0];
@@ -216,6 +252,7 @@ module bdg_ctl_seq
 
     if (c < CHUNKS - 1) begin : g_carry
       always_ff @(posedge clk) begin
+        miss_carry[c]  <= miss_sum[CHUNK_W+1:CHUNK_W];
         start_carry[c] <= start_sum[CHUNK_W+1:CHUNK_W];
         open_carry[c]  <= open_sum[CHUNK_W+1:CHUNK_W];
         close_carry[c] <= close_sum[CHUNK_W+1:CHUNK_W];
@@ -223,11 +260,21 @@ module bdg_ctl_seq
     end
   end
 
+  assign miss_target  = TIME_W'(miss_parts);
   assign start_target = TIME_W'(start_parts);
   assign open_target  = TIME_W'(open_parts);
   assign close_target = TIME_W'(close_parts);
 
   // Comparators
+  bdg_ctl_cmp u_miss_cmp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .time_now(time_now),
+      .target  (miss_target),
+      .arm     (head_state == HEAD_WAIT),
+      .reached (miss_reached)
+  );
+
   bdg_ctl_cmp u_start_cmp (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -256,9 +303,9 @@ module bdg_ctl_seq
   );
 
   // Decisions. The first compare after the times are formed tells whether
-  // the start has passed already.
+  // the start, without the window delay, has passed already.
   assign first_check = head_state == HEAD_WAIT && head_armed && !decided;
-  assign skip_now = first_check && (!head_ok || start_reached);
+  assign skip_now = first_check && (!head_ok || miss_reached);
   assign skip_missed = head_ok;
   assign fire_start = head_state == HEAD_WAIT && head_armed && !skip_now && !started
       && start_reached;
@@ -267,14 +314,19 @@ module bdg_ctl_seq
   assign fire_cut = fire_start && win_open && !fire_close;
 
   // Window slot
-  always_ff @(posedge clk) begin
+  always_comb begin
+    window_open_next = win_open;
     if (!rst_n || !rx_rst_n) begin
-      win_open <= 1'b0;
+      window_open_next = 1'b0;
     end else if (take && desc_window) begin
-      win_open <= 1'b1;
+      window_open_next = 1'b1;
     end else if (fire_close || fire_cut) begin
-      win_open <= 1'b0;
+      window_open_next = 1'b0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    win_open <= window_open_next;
   end
 
   always_ff @(posedge clk) begin
@@ -297,7 +349,9 @@ module bdg_ctl_seq
   end
 
   assign fe_ctl.prof = profiles[head.mode].fe;
-  assign fe_ctl.cmb_prof = bdg_cmb_prof_t'('0);
+  assign fe_ctl.cmb_prof = cmb_prof_of(
+      profiles[head.mode].cmb, profiles[head.mode].fe.cic_ratio, profiles[head.mode].fe.hb_enable
+  );
   assign fe_ctl.doppler = head.doppler;
   assign fe_ctl.doppler_rate = head.doppler_rate;
   assign fe_ctl.open = take && desc_window;

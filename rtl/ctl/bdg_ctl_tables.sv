@@ -119,6 +119,10 @@ module bdg_ctl_tables
         value[PF_CARRIER_MODE] = prof.rx.carrier.mode;
         value[PF_SC_CYCLES+:SC_CYCLES_W] = prof.rx.carrier.sc_cycles;
       end
+      PROF_WORD_W'(PROF_CMB / 4): begin
+        value[PF_CMB_SOURCE+:$bits(prof.cmb.source)] = prof.cmb.source;
+        value[PF_CMB_FREQ_SCALE+:CMB_SCALE_W] = prof.cmb.freq_scale;
+      end
       default: begin
         for (int k = 0; k < FIR_HALF_TAPS; k++) begin
           if (word >= PROF_WORD_W'(PROF_FIR_TAPS / 4) && tap == TAP_INDEX_W'(k)) begin
@@ -183,6 +187,10 @@ module bdg_ctl_tables
         next.rx.carrier.mode = bdg_carrier_e'(value[PF_CARRIER_MODE]);
         next.rx.carrier.sc_cycles = value[PF_SC_CYCLES+:SC_CYCLES_W];
       end
+      PROF_WORD_W'(PROF_CMB / 4): begin
+        next.cmb.source = value[PF_CMB_SOURCE+:$bits(next.cmb.source)];
+        next.cmb.freq_scale = value[PF_CMB_FREQ_SCALE+:CMB_SCALE_W];
+      end
       default: begin
         for (int k = 0; k < FIR_HALF_TAPS; k++) begin
           if (word >= PROF_WORD_W'(PROF_FIR_TAPS / 4) && tap == TAP_INDEX_W'(k)) begin
@@ -218,7 +226,7 @@ module bdg_ctl_tables
         && fft_log2 >= FFT_LOG2_MIN && fft_log2 <= FFT_LOG2_MAX
         && (seg << fft_log2) >= preamble
         && prof.rx.acq.win_sym[$clog2(WIN_STEP)-1:0] == '0 && win >= WIN_STEP && win <= WIN_MAX &&
-        ratio >= 1 && ratio <= CIC_RATIO_MAX;
+        ratio >= 1 && ratio <= CIC_RATIO_MAX && prof.cmb.source != CMB_SOURCE_INVALID;
 
     // PM counts the preamble in chips
     pm_ok = cycles >= SC_CYCLES_MIN && cycles <= SC_CYCLES_MAX
