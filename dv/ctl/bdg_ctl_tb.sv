@@ -4,6 +4,11 @@ module bdg_ctl_tb;
   import bdg_ctl_tb_pkg::*;
 
   localparam int CODE_DEPTH = 2048;
+`ifdef BDG_CTL_TB_LATENCY
+  localparam int LATENCY = `BDG_CTL_TB_LATENCY;
+`else
+  localparam int LATENCY = 0;
+`endif
   localparam int WATCHDOG = 200000;
 
   logic   clk = 1'b0;
@@ -48,10 +53,13 @@ module bdg_ctl_tb;
   ) code_wr ();
   bdg_dma_ctl_if #(.ADDR_W(40)) dma_ctl ();
   bdg_evt_if evt ();
+  bdg_cmb_ctl_if cmb ();
+  logic [TIME_W-1:0] time_now;
 
   bdg_ctl #(
       .AXI_ADDR_WIDTH  (40),
-      .CODE_TABLE_DEPTH(CODE_DEPTH)
+      .CODE_TABLE_DEPTH(CODE_DEPTH),
+      .CMB_LATENCY     (LATENCY)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -83,7 +91,9 @@ module bdg_ctl_tb;
       .modcod_rd     (modcod_rd),
       .code_wr       (code_wr),
       .dma_ctl       (dma_ctl),
-      .evt           (evt)
+      .evt           (evt),
+      .time_now      (time_now),
+      .cmb           (cmb)
   );
 
   // ---------------------------------------------------------------------------
@@ -383,6 +393,8 @@ module bdg_ctl_tb;
 
   // Event inputs
   initial begin
+    cmb.status = '0;
+    cmb.evt = '0;
     evt.overrun = 0;
     evt.overrun_samples = 0;
     evt.detected = 0;

@@ -27,6 +27,7 @@ package bdg_ctl_tb_pkg;
       value[REG_DERAND_SEED] = 32'hFFFFFFFF;
       value[REG_DEC_CTRL] = 32'h00000C19;
       value[REG_SCHED_PROD] = 0;
+      foreach (cmb_rw[i]) value[cmb_rw[i]] = 0;
       for (int r = 0; r < 2; r++) begin
         value[REG_FR_BASE_LO+r*32] = 0;
         value[REG_FR_BASE_HI+r*32] = 0;
@@ -64,6 +65,7 @@ package bdg_ctl_tb_pkg;
         'h44,
         'h48,
         'h4C,
+        'h50,
         'h80,
         'h84,
         'h88,
@@ -83,6 +85,43 @@ package bdg_ctl_tb_pkg;
         'hC0
     };
 
+    // Combiner settings and model registers, all reset to 0
+    static
+    int
+    cmb_rw[] = '{
+        REG_CMB_CTRL,
+        REG_CMB_DREF,
+        REG_CMB_WIN_DELAY,
+        REG_CMB_BLOCK,
+        REG_CMB_PHASE_KP,
+        REG_CMB_PHASE_KI,
+        REG_CMB_DELAY_K,
+        REG_CMB_FREQ_K,
+        REG_CMB_LOCK,
+        REG_CMB_LOCK_COUNT,
+        REG_CMB_WEIGHTS,
+        REG_CMB_TAU0,
+        REG_CMB_TAU_RATE,
+        REG_CMB_THETA0,
+        REG_CMB_FRINGE,
+        REG_CMB_T0_LO,
+        REG_CMB_T0_HI
+    };
+
+    static
+    int
+    cmb_ro[] = '{
+        REG_CMB_STATUS,
+        REG_CMB_TAU,
+        REG_CMB_THETA,
+        REG_CMB_FREQ_CORR,
+        REG_CMB_R0_I,
+        REG_CMB_R0_Q,
+        REG_CMB_POWER_A,
+        REG_CMB_POWER_B,
+        REG_CMB_BLOCKS
+    };
+
     // Read-only registers and their values while the block is idle
     static function bit read_only(int addr, output bit [31:0] idle);
       idle = 0;
@@ -95,7 +134,9 @@ package bdg_ctl_tb_pkg;
         REG_PPS_LAST_HI, REG_SCHED_CONS, REG_CNT_OPENED, REG_CNT_MISSED, REG_CNT_DETECTED,
         REG_CNT_FRAMES, REG_CNT_CRC_FAIL, REG_CNT_PARITY_FAIL, REG_CNT_OVERRUN,
         REG_CNT_DROPPED, REG_CNT_STATUS, REG_FR_HEAD, REG_ST_HEAD, REG_DMA_ERR,
-        REG_DMA_ERR_ADDR_LO, REG_DMA_ERR_ADDR_HI:
+        REG_DMA_ERR_ADDR_LO, REG_DMA_ERR_ADDR_HI, REG_CMB_STATUS, REG_CMB_TAU, REG_CMB_THETA,
+        REG_CMB_FREQ_CORR, REG_CMB_R0_I, REG_CMB_R0_Q, REG_CMB_POWER_A, REG_CMB_POWER_B,
+        REG_CMB_BLOCKS:
         return 1;
         default: return 0;
       endcase
@@ -117,6 +158,7 @@ package bdg_ctl_tb_pkg;
         'h44: return 32'h0000FF01;
         'h48: return 32'h0000FF0F;
         'h4C: return 32'h00001F01;
+        'h50: return 32'hFFFF0003;
         default: return 0;
       endcase
     endfunction
@@ -144,7 +186,16 @@ package bdg_ctl_tb_pkg;
       end
       case (addr)
         REG_CTRL: return 32'h13;
-        REG_IRQ_ENABLE: return 32'h3FF;
+        REG_IRQ_ENABLE: return 32'h7FFF;
+        REG_CMB_CTRL: return 32'h1;
+        REG_CMB_DREF: return 32'h0000FFFF;
+        REG_CMB_WIN_DELAY: return 32'h00FFFFFF;
+        REG_CMB_BLOCK: return 32'h00000F0F;
+        REG_CMB_PHASE_KP, REG_CMB_PHASE_KI, REG_CMB_DELAY_K, REG_CMB_FREQ_K: return 32'h003FFFFF;
+        REG_CMB_LOCK_COUNT: return 32'h0000FFFF;
+        REG_CMB_LOCK, REG_CMB_WEIGHTS, REG_CMB_TAU0, REG_CMB_TAU_RATE, REG_CMB_THETA0,
+        REG_CMB_FRINGE, REG_CMB_T0_LO, REG_CMB_T0_HI:
+        return 32'hFFFFFFFF;
         REG_PPS_LOAD_LO, REG_PPS_LOAD_HI, REG_UW_LO, REG_UW_HI, REG_DERAND_POLY, REG_DERAND_SEED:
         return 32'hFFFFFFFF;
         REG_PPS_CTRL: return 32'h1;
