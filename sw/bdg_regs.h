@@ -55,6 +55,34 @@
 #define BDG_DMA_ERR_ADDR_LO     0x0144u
 #define BDG_DMA_ERR_ADDR_HI     0x0148u
 
+/* Combiner */
+#define BDG_CMB_CTRL            0x0200u
+#define BDG_CMB_DREF            0x0204u
+#define BDG_CMB_WIN_DELAY       0x0208u
+#define BDG_CMB_BLOCK           0x020Cu
+#define BDG_CMB_PHASE_KP        0x0210u
+#define BDG_CMB_PHASE_KI        0x0214u
+#define BDG_CMB_DELAY_K         0x0218u
+#define BDG_CMB_FREQ_K          0x021Cu
+#define BDG_CMB_LOCK            0x0220u
+#define BDG_CMB_LOCK_COUNT      0x0224u
+#define BDG_CMB_WEIGHTS         0x0228u
+#define BDG_CMB_TAU0            0x0230u
+#define BDG_CMB_TAU_RATE        0x0234u
+#define BDG_CMB_THETA0          0x0238u
+#define BDG_CMB_FRINGE          0x023Cu
+#define BDG_CMB_T0_LO           0x0240u
+#define BDG_CMB_T0_HI           0x0244u
+#define BDG_CMB_STATUS          0x0260u
+#define BDG_CMB_TAU             0x0264u
+#define BDG_CMB_THETA           0x0268u
+#define BDG_CMB_FREQ_CORR       0x026Cu
+#define BDG_CMB_R0_I            0x0270u  /* the read copies R0_Q, POWER_A, POWER_B, BLOCKS */
+#define BDG_CMB_R0_Q            0x0274u
+#define BDG_CMB_POWER_A         0x0278u
+#define BDG_CMB_POWER_B         0x027Cu
+#define BDG_CMB_BLOCKS          0x0280u
+
 #define BDG_RING_BASE_MASK      0xFFFFF000u
 #define BDG_RING_BASE_HI_MASK   0x000000FFu
 #define BDG_RING_SIZE_MASK      0xFFFFF000u
@@ -77,6 +105,32 @@
 #define BDG_STATUS_SCHED_COUNT_SHIFT 16
 #define BDG_STATUS_SCHED_COUNT_MASK  (0x1Fu << 16)
 
+/* CMB_CTRL, CMB_STATUS and the combiner setting fields */
+#define BDG_CMB_CTRL_ENABLE         (1u << 0)
+#define BDG_CMB_CTRL_MODEL_LOAD     (1u << 8)
+#define BDG_CMB_STATUS_ALIGNED      (1u << 0)
+#define BDG_CMB_STATUS_LOCKED       (1u << 1)
+#define BDG_CMB_STATUS_LOAD_PENDING (1u << 8)
+#define BDG_CMB_DREF_MASK           0x0000FFFFu
+#define BDG_CMB_WIN_DELAY_MASK      0x00FFFFFFu
+#define BDG_CMB_BLOCK_KS_SHIFT      0
+#define BDG_CMB_BLOCK_KS_MASK       0x0000000Fu
+#define BDG_CMB_BLOCK_KB_SHIFT      8
+#define BDG_CMB_BLOCK_KB_MASK       0x00000F00u
+#define BDG_CMB_LOCK_MAG_SHIFT      0
+#define BDG_CMB_LOCK_MAG_MASK       0x0000FFFFu
+#define BDG_CMB_LOCK_PHASE_SHIFT    16
+#define BDG_CMB_LOCK_PHASE_MASK     0xFFFF0000u
+#define BDG_CMB_LOCK_COUNT_SHIFT    0
+#define BDG_CMB_LOCK_COUNT_MASK     0x000000FFu
+#define BDG_CMB_UNLOCK_COUNT_SHIFT  8
+#define BDG_CMB_UNLOCK_COUNT_MASK   0x0000FF00u
+#define BDG_CMB_WEIGHT_A_SHIFT      0
+#define BDG_CMB_WEIGHT_A_MASK       0x0000FFFFu
+#define BDG_CMB_WEIGHT_B_SHIFT      16
+#define BDG_CMB_WEIGHT_B_MASK       0xFFFF0000u
+#define BDG_CMB_WEIGHT_ONE          32768u
+
 /* Interrupt bits of IRQ_STATUS and IRQ_ENABLE */
 #define BDG_IRQ_STATUS_REC      (1u << 0)
 #define BDG_IRQ_FRAME_REC       (1u << 1)
@@ -88,7 +142,12 @@
 #define BDG_IRQ_RX_RESET_DONE   (1u << 7)
 #define BDG_IRQ_DMA_RESET_DONE  (1u << 8)
 #define BDG_IRQ_WIN_CUT         (1u << 9)
-#define BDG_IRQ_ALL             0x3FFu
+#define BDG_IRQ_CMB_ALIGN_ERR   (1u << 10)
+#define BDG_IRQ_CMB_DELAY_ERR   (1u << 11)
+#define BDG_IRQ_CMB_LOCK        (1u << 12)
+#define BDG_IRQ_CMB_UNLOCK      (1u << 13)
+#define BDG_IRQ_CMB_FALLBACK    (1u << 14)
+#define BDG_IRQ_ALL             0x7FFFu
 
 /* PPS_CTRL */
 #define BDG_PPS_CTRL_ARM        (1u << 0)
@@ -151,6 +210,7 @@
 #define BDG_PROF_PLL_MODE       0x44u
 #define BDG_PROF_DMP            0x48u
 #define BDG_PROF_CARRIER        0x4Cu
+#define BDG_PROF_CMB            0x50u
 #define BDG_PROF_FIR_TAP(k)     (0x80u + 4u * (k))
 #define BDG_PROF_FIR_TAPS       17u
 
@@ -195,6 +255,13 @@
 #define BDG_CARRIER_SC_CYCLES_MAX   16u
 #define BDG_PM_CHIPS_MAX            8192u
 #define BDG_PM_WIN_PER_SC_CYCLE     8u  /* a PM window needs win_sym >= 8 N chips */
+#define BDG_CMB_SOURCE_SHIFT        0
+#define BDG_CMB_SOURCE_MASK         0x00000003u
+#define BDG_CMB_SOURCE_A            0u
+#define BDG_CMB_SOURCE_B            1u
+#define BDG_CMB_SOURCE_SUM          2u  /* 3 is invalid: entries using the profile end as config errors */
+#define BDG_CMB_FREQ_SCALE_SHIFT    16
+#define BDG_CMB_FREQ_SCALE_MASK     0xFFFF0000u
 #define BDG_FIR_TAP_MASK            0x0003FFFFu
 
 /* Modcod table: page p, entry i, word w */
