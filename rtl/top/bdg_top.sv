@@ -105,6 +105,10 @@ module bdg_top
   bdg_cfg_if cfg_bus ();
   bdg_dma_ctl_if #(.ADDR_W(AXI_ADDR_WIDTH)) dma_ctl ();
   bdg_evt_if evt ();
+  bdg_cmb_ctl_if cmb_ctl ();
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TIME_W-1:0] time_now;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bdg_ctl #(
       .AXI_ADDR_WIDTH  (AXI_ADDR_WIDTH),
@@ -140,8 +144,14 @@ module bdg_top
       .modcod_rd     (modcod_rd),
       .code_wr       (code_wr),
       .dma_ctl       (dma_ctl),
-      .evt           (evt)
+      .evt           (evt),
+      .time_now      (time_now),
+      .cmb           (cmb_ctl)
   );
+
+  // No combiner yet: it reports nothing
+  assign cmb_ctl.status = '0;
+  assign cmb_ctl.evt = '0;
 
   bdg_fe u_fe (
       .clk             (clk),
