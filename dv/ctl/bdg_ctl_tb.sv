@@ -316,11 +316,15 @@ module bdg_ctl_tb;
   longint          pps_first_cycle;
   bit              pps_sampled;
   int              page_now;
+  int              win_delay_now;
+  int              win_delay_max;
+  int              win_delay_at     [longint];
 
   always @(posedge clk) begin
-    time_at[cycle]  = ref_time;
+    time_at[cycle] = ref_time;
+    win_delay_at[cycle] = win_delay_now;
     ready_at[cycle] = win_desc.ready;
-    page_at[cycle]  = page_now;
+    page_at[cycle] = page_now;
     if (!rst_n) ref_time <= 0;
     else if (pps_expect_armed && pps_first_cycle >= 0 && cycle == pps_first_cycle + 3) begin
       ref_time <= pps_load_value + 4;
@@ -340,6 +344,10 @@ module bdg_ctl_tb;
   bdg_rx_prof_t prof_rx[PROFILES];
   bit [11:0] prof_cic[PROFILES];
   bit prof_ok[PROFILES];
+  bit prof_hb[PROFILES];
+  bit prof_base_ok[PROFILES];
+  int prof_cmb_source[PROFILES];
+  int prof_cmb_scale[PROFILES];
 
   // Event monitor
   ev_t events[$];
@@ -350,7 +358,8 @@ module bdg_ctl_tb;
         events.push_back('{kind: EV_START, cycle: cycle, burst_id: 0, entry: 0, profile: 0,
                          page: 0, win_time: 0, skip: 0, missed: 0, config_err: 0,
                          doppler: fe_ctl.doppler, doppler_rate: fe_ctl.doppler_rate,
-                         cic: fe_ctl.prof.cic_ratio});
+                         cic: fe_ctl.prof.cic_ratio, cmb_source: fe_ctl.cmb_prof.source,
+                         decim: fe_ctl.cmb_prof.decim, freq_scale: fe_ctl.cmb_prof.freq_scale});
       end
       if (fe_ctl.close_cut) events.push_back('{kind: EV_CUT, cycle: cycle, default: 0});
       if (fe_ctl.close) events.push_back('{kind: EV_CLOSE, cycle: cycle, default: 0});
@@ -362,11 +371,21 @@ module bdg_ctl_tb;
                          page: win_desc.desc.page, win_time: win_desc.desc.win_time,
                          skip: win_desc.desc.skip, missed: win_desc.desc.flags.missed,
                          config_err: win_desc.desc.flags.config_err, doppler: 0, doppler_rate: 0,
-                         cic: 0});
+                         cic: 0, cmb_source: 0, decim: 0, freq_scale: 0});
         last_desc = win_desc.desc;
         check(win_desc.desc.kind == DESC_START, "descriptor kind");
         check_eq(win_desc.desc.prof, prof_rx[win_desc.desc.profile], "descriptor profile fields");
       end
+    end
+  end
+
+  // Model loads seen by the combiner, with the model of that clock
+  longint load_log[$];
+  bdg_cmb_model_t load_model_log[$];
+  always @(posedge clk) begin
+    if (rst_n && cmb.model_load) begin
+      load_log.push_back(cycle);
+      load_model_log.push_back(cmb.model);
     end
   end
 
@@ -492,11 +511,17 @@ module bdg_ctl_tb;
     b_rise_q.delete();
     r_rise_q.delete();
     for (int p = 0; p < PROFILES; p++) begin
-      prof_rx[p]  = '0;
+      prof_rx[p] = '0;
       prof_cic[p] = 0;
-      prof_ok[p]  = 0;
+      prof_ok[p] = 0;
+      prof_hb[p] = 0;
+      prof_base_ok[p] = 0;
+      prof_cmb_source[p] = 0;
+      prof_cmb_scale[p] = 0;
     end
     page_now = 0;
+    win_delay_now = 0;
+    win_delay_max = 0;
     @(negedge clk);
   endtask
 
@@ -544,12 +569,15 @@ module bdg_ctl_tb;
     wr(prof_addr(p, PROF_CARRIER), 32'(carrier) | (32'(cycles) << 8));
     prof_rx[p] = rx;
     prof_cic[p] = 12'(ratio);
+    prof_hb[p] = 0;
     pm_ok = cycles >= 1 && cycles <= 16 && 2 * cycles * preamble <= 8192
         && (seg << fft_log2) >= 2 * cycles * preamble && win >= 8 * cycles;
     prof_ok[p] = preamble >= 256 && preamble <= 8192 && seg >= 8 && seg <= 64
         && fft_log2 >= 6 && fft_log2 <= 10 && (seg << fft_log2) >= preamble
         && win % 32 == 0 && win >= 32 && win <= 1024 && ratio >= 1 && ratio <= 2048
         && (carrier == 0 || pm_ok);
+    prof_base_ok[p] = prof_ok[p];
+    prof_ok[p] = prof_ok[p] && prof_cmb_source[p] != 3;
   endtask
 
   task automatic write_entry(int slot, sched_entry_t e);
@@ -581,6 +609,26 @@ module bdg_ctl_tb;
     for (longint c = bcycle; c <= cycle; c++) page_at[c] = page;
   endtask
 
+  // Sets CMB_WIN_DELAY and notes its value from the clock BVALID rises
+  task automatic set_win_delay(int value);
+    longint bcycle;
+    write(REG_CMB_WIN_DELAY, value, 4'hF, AXI_RESP_OKAY, bcycle);
+    win_delay_now = value;
+    if (value > win_delay_max) win_delay_max = value;
+    for (longint c = bcycle; c <= cycle; c++) win_delay_at[c] = value;
+  endtask
+
+  // The combiner word of a profile and its halfband bit; the profile's other
+  // fields stay as set_profile wrote them
+  task automatic set_cmb_profile(int p, int source, int scale, bit hb);
+    wr(prof_addr(p, PROF_CMB), 32'(source) | (32'(scale) << 16));
+    wr(prof_addr(p, PROF_FE_CIC), 32'(prof_cic[p]) | (32'd5 << 16) | (32'(hb) << 24));
+    prof_hb[p] = hb;
+    prof_cmb_source[p] = source;
+    prof_cmb_scale[p] = scale;
+    prof_ok[p] = prof_base_ok[p] && source != 3;
+  endtask
+
   // Compare recorded events with the model's, both sorted by clock and kind
   task automatic compare_events(bdg_ctl_sched_model model, longint from_cycle);
     ev_t seen[$];
@@ -602,7 +650,9 @@ module bdg_ctl_tb;
       if (want[i].kind == EV_OPEN) same &= seen[i].burst_id == want[i].burst_id;
       if (want[i].kind == EV_START) begin
         same &= seen[i].doppler == want[i].doppler
-            && seen[i].doppler_rate == want[i].doppler_rate && seen[i].cic == want[i].cic;
+            && seen[i].doppler_rate == want[i].doppler_rate && seen[i].cic == want[i].cic
+            && seen[i].cmb_source == want[i].cmb_source && seen[i].decim == want[i].decim
+            && seen[i].freq_scale == want[i].freq_scale;
       end
       check(same, $sformatf("event %0d: expected %s, seen %s", i, ev_text(want[i]), ev_text(seen[i])
             ));
@@ -617,7 +667,7 @@ module bdg_ctl_tb;
     longint from;
     longint bcycle;
     longint last_close;
-    model = new();
+    model = new(LATENCY);
     rd(REG_SCHED_CONS, cons);
     for (int p = 0; p < PROFILES; p++) begin
       bit [31:0] gd;
@@ -625,6 +675,9 @@ module bdg_ctl_tb;
       model.group_delay[p] = gd;
       model.prof_valid[p] = prof_ok[p];
       model.cic[p] = prof_cic[p];
+      model.hb[p] = prof_hb[p];
+      model.cmb_source[p] = prof_cmb_source[p];
+      model.freq_scale[p] = prof_cmb_scale[p];
     end
     model.first_slot = cons % 16;
     model.first_id = first_id;
@@ -640,13 +693,15 @@ module bdg_ctl_tb;
     last_close = 0;
     foreach (list[j]) begin
       longint unsigned end_time;
-      end_time = list[j].start + 64'(model.group_delay[list[j].mode]) + list[j].length;
+      end_time = list[j].start + 64'(model.group_delay[list[j].mode]) + list[j].length
+          + 64'(LATENCY + win_delay_max);
       if (end_time > last_close) last_close = end_time;
     end
     while (ref_time < last_close + 64 || takes_since(from) < list.size()) @(negedge clk);
     model.ready_at = ready_at;
-    model.time_at  = time_at;
-    model.page_at  = page_at;
+    model.time_at = time_at;
+    model.page_at = page_at;
+    model.win_delay_at = win_delay_at;
     model.run();
     compare_events(model, from);
   endtask
@@ -656,6 +711,7 @@ module bdg_ctl_tb;
   // ---------------------------------------------------------------------------
 
   `include "bdg_ctl_tests.svh"
+  `include "bdg_ctl_cmb_tests.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -684,6 +740,12 @@ module bdg_ctl_tb;
       "pm_config": test_pm_config();
       "tables": test_tables();
       "reset": test_reset();
+      "cmb_regs": test_cmb_regs();
+      "cmb_profile": test_cmb_profile();
+      "cmb_delay": test_cmb_delay();
+      "cmb_load": test_cmb_load();
+      "cmb_irq": test_cmb_irq();
+      "cmb_resets": test_cmb_resets();
       default: check(0, {"unknown test ", test_name});
     endcase
     idle(10);

@@ -265,11 +265,14 @@ package bdg_ctl_tb_pkg;
     int              doppler;
     int              doppler_rate;
     int              cic;
+    int              cmb_source;
+    int              decim;
+    int              freq_scale;
   } ev_t;
 
   function automatic string ev_text(ev_t ev);
     return $sformatf(
-        "%s@%0d id=%0d entry=%0d prof=%0d page=%0d time=%0d skip=%0b missed=%0b cfg=%0b",
+        "%s@%0d id=%0d entry=%0d prof=%0d page=%0d time=%0d skip=%0b missed=%0b cfg=%0b cmb=%0d/%0d/%0h",
         ev.kind.name(),
         ev.cycle,
         ev.burst_id,
@@ -279,7 +282,10 @@ package bdg_ctl_tb_pkg;
         ev.win_time,
         ev.skip,
         ev.missed,
-        ev.config_err
+        ev.config_err,
+        ev.cmb_source,
+        ev.decim,
+        ev.freq_scale
     );
   endfunction
 
@@ -287,17 +293,31 @@ package bdg_ctl_tb_pkg;
   // of the capture ring and the time counter in every clock
   class bdg_ctl_sched_model;
 
-    sched_entry_t    entries           [       $];
-    longint          avail             [       $];
-    int              group_delay       [PROFILES];
-    bit              prof_valid        [PROFILES];
-    int              cic               [PROFILES];
+    sched_entry_t    entries               [       $];
+    longint          avail                 [       $];
+    int              group_delay           [PROFILES];
+    bit              prof_valid            [PROFILES];
+    int              cic                   [PROFILES];
+    bit              hb                    [PROFILES];
+    int              cmb_source            [PROFILES];
+    int              freq_scale            [PROFILES];
+    int              latency;
+    int              win_delay_at[longint];
     bit              ready_at[longint];
     longint unsigned time_at[longint];
     int              page_at[longint];
     int              first_slot;
     int              first_id;
-    ev_t             expected          [       $];
+    ev_t             expected              [       $];
+
+    function new(int latency = 0);
+      this.latency = latency;
+    endfunction
+
+    // Window delay latched in a head clock
+    function longint shift_at(longint head);
+      return latency + (win_delay_at.exists(head) ? win_delay_at[head] : 0);
+    endfunction
 
     // First clock at or after from whose time equals target
     function longint clock_of(longint from, longint unsigned target);
@@ -330,6 +350,7 @@ package bdg_ctl_tb_pkg;
         longint offer;
         longint start_clock;
         longint open_clock;
+        longint shift;
         bit config_err;
         bit missed;
         ev_t take;
@@ -350,7 +371,10 @@ package bdg_ctl_tb_pkg;
             config_err: config_err,
             doppler: 0,
             doppler_rate: 0,
-            cic: 0
+            cic: 0,
+            cmb_source: 0,
+            decim: 0,
+            freq_scale: 0
         };
         if (config_err || missed) begin
           offer = head + 7;
@@ -358,12 +382,14 @@ package bdg_ctl_tb_pkg;
           take.page = page_at[offer-1];
           expected.push_back(take);
         end else begin
-          start_clock = clock_of(head, e.start);
-          open_clock  = clock_of(head, e.start + group_delay[e.mode]);
-          expected.push_back('{kind: EV_START, cycle: start_clock, burst_id: 0, entry: 0,
-                             profile: e.mode, page: 0, win_time: 0, skip: 0, missed: 0,
-                             config_err: 0, doppler: e.doppler, doppler_rate: e.doppler_rate,
-                             cic: cic[e.mode]});
+          shift = shift_at(head);
+          start_clock = clock_of(head, e.start + shift);
+          open_clock = clock_of(head, e.start + shift + group_delay[e.mode]);
+          expected.push_back(
+              '{kind: EV_START, cycle: start_clock, burst_id: 0, entry: 0, profile: e.mode,
+              page: 0, win_time: 0, skip: 0, missed: 0, config_err: 0, doppler: e.doppler,
+              doppler_rate: e.doppler_rate, cic: cic[e.mode], cmb_source: cmb_source[e.mode],
+              decim: hb[e.mode] ? 2 * cic[e.mode] : cic[e.mode], freq_scale: freq_scale[e.mode]});
           if (prev_open && prev_close > start_clock) begin
             expected.push_back('{kind: EV_CUT, cycle: start_clock, default: 0});
             prev_open = 0;
@@ -377,7 +403,7 @@ package bdg_ctl_tb_pkg;
                                });
             if (prev_open) expected.push_back('{kind: EV_CLOSE, cycle: prev_close, default: 0});
             prev_open  = 1;
-            prev_close = clock_of(open_clock, e.start + group_delay[e.mode] + e.length);
+            prev_close = clock_of(open_clock, e.start + shift + group_delay[e.mode] + e.length);
           end else begin
             take.cycle  = first_ready(open_clock);
             take.missed = 1;

@@ -32,5 +32,8 @@ bind bdg_ctl bdg_ctl_chk u_chk (
     .modcod_rsp_valid(modcod_rd.rsp_valid),
     .sched_prod      (sched_prod),
     .sched_cons      (sched_cons),
-    .take            (take)
+    .take            (take),
+    .window_open     (window_open),
+    .cmb_load        (cmb.model_load),
+    .cmb_model       (cmb.model)
 );

@@ -39,7 +39,11 @@ module bdg_ctl_chk
 
     input logic [SCHED_INDEX_W-1:0] sched_prod,
     input logic [SCHED_INDEX_W-1:0] sched_cons,
-    input logic                     take
+    input logic                     take,
+
+    input logic           window_open,
+    input logic           cmb_load,
+    input bdg_cmb_model_t cmb_model
 );
 
   int writes_open;
@@ -146,5 +150,15 @@ module bdg_ctl_chk
   ) + SCHED_INDEX_W'($past(
       take
   )));
+
+  // The combiner's model changes only with a load, and never inside a window
+  a_cmb_load_between_windows :
+  assert property (@(posedge clk) disable iff (!rst_n) cmb_load |-> !window_open);
+  a_cmb_model_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !cmb_load |-> $stable(
+      cmb_model
+  ));
 
 endmodule

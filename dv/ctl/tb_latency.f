@@ -1,0 +1,2 @@
++define+BDG_CTL_TB_LATENCY=8
+-f dv/ctl/tb.f
