@@ -102,6 +102,11 @@ CMB_WIN_DELAY = 100, S = 50,000, G = 37 and N = 300, the start is in the clock
 with T = 50,108, the open at 50,145, the close at 50,445, the descriptor
 carries win_time 50,000, and the entry is missed only if T0 is above 49,992.
 
+Because an entry is taken at its open, the delay also moves the next entry's
+head clock by ``D``. An entry that follows a scheduled window therefore has to
+start at least G + D + 9 clocks after that window's start (G of the earlier
+profile), ``D`` clocks more than without the delay, or it is missed.
+
 If ``win_desc.ready`` is low in the clock T = S + D + G, the offered descriptor
 already carries the missed flag and skip in that clock and keeps them until
 it is taken, and no window opens. In every case the descriptor is held

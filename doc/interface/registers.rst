@@ -475,8 +475,8 @@ and answer SLVERR.
      - CMB_BLOCK
      - RW
      - 0
-     - [3:0] ks_log2 (K_s = 2^ks_log2 pairs per sub-block), [11:8] kb_log2
-       (K_b = 2^kb_log2 sub-blocks per block)
+     - [3:0] ks_log2 (K_s = 2^ks_log2 pairs per sub-block, 4 to 12), [11:8]
+       kb_log2 (K_b = 2^kb_log2 sub-blocks per block, 0 to 8)
    * - 0x0210
      - CMB_PHASE_KP
      - RW
