@@ -593,9 +593,10 @@ The settings (CMB_CTRL.enable, CMB_DREF, CMB_BLOCK, the gains, CMB_LOCK,
 CMB_LOCK_COUNT and CMB_WEIGHTS) go to the combiner as they are written, with
 no check. A write is seen by the combiner from the clock in which ``BVALID``
 rises. What a change does in the middle of a window, and what block lengths,
-gains and weights outside their useful ranges do, is the combiner's part.
-CMB_DREF in particular is passed on at once, and the combiner takes a new
-value into use only between windows. CMB_WIN_DELAY is read by control itself
+gains and weights outside their useful ranges do, is described in Combiner
+input side and Combiner back end. CMB_DREF in particular is passed on at
+once, and the combiner takes a new value into use only between windows
+(Combiner input side, section "Reference delay"). CMB_WIN_DELAY is read by control itself
 when an entry reaches the head (see the control section).
 
 The model registers (CMB_TAU0 to CMB_T0_HI) are only held here. The combiner
@@ -635,9 +636,8 @@ pending flag as CMB_CTRL.model_load. The last block's sums change together
 once per block, so reading CMB_R0_I copies R0_Q, POWER_A, POWER_B and BLOCKS
 into holding registers in the same clock. Those four addresses read the
 holding registers, which keep their values until the next CMB_R0_I read,
-so software reads CMB_R0_I first and gets one consistent set. The widths
-and scaling of R0 and the power sums are those the combiner's back end
-reports.
+so software reads CMB_R0_I first and gets one consistent set. The scaling
+of R0 and the power sums is given in Combiner back end, section "Status".
 
 Resets
 ~~~~~~
@@ -647,7 +647,7 @@ combiner's model copy and the holding registers to 0. The receive reset
 changes none of them. A pending load is done during the receive reset,
 because the reset ends the open window (see the control section). The live
 status reads whatever the combiner reports, which its own receive reset
-clears as the combiner pages describe. A register access that arrives in the
+clears (Combiner input side, section "Resets", and Combiner back end). A register access that arrives in the
 first clock after either reset is answered like any other, with the reset
 values after ``rst_n``.
 
