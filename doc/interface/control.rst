@@ -240,7 +240,9 @@ before its ``fe_ctl.close`` or ``fe_ctl.close_cut``, so:
 
 In clock p ``cmb.model_load`` is high and ``cmb.model`` already holds the six
 registers as they read in clock p - 1. CMB_CTRL.model_load and
-CMB_STATUS.model_load read 1 from clock e to clock p - 1. ``cmb.model`` then
+CMB_STATUS.model_load read 1 from clock e to clock p - 1. A second write of
+model_load = 1 whose ``BVALID`` rises in a clock from e + 1 to p is taken by
+the same load and starts no other. ``cmb.model`` then
 stays as it is until the next load, whatever is written to the registers.
 Clock p may be the clock of a ``fe_ctl.open``, and that whole window then
 uses the new model. For example, a load written while a window is open, with

@@ -341,6 +341,7 @@ task automatic test_cmb_load();
   longint rise;
   longint from;
   longint close_clock;
+  longint latency;
   int loads;
   rsp_t rsp;
   rsp_t rsp2;
@@ -443,6 +444,44 @@ task automatic test_cmb_load();
   check_eq(load_log[loads], rise + 2, "load in the second clock of the reset");
   check_eq(load_model_log[loads], model_of(words), "model loaded in the reset");
   check_eq(cmb.model, model_of(words), "model kept through the receive reset");
+
+  // A second load write whose BVALID rises in the close clock is taken by the
+  // pending load, and one a clock later starts its own
+  @(negedge clk);
+  #1;
+  from = cycle;
+  post_write(REG_UW_LO, 0);
+  wait_b(rsp);
+  latency = rsp.cycle - from;
+  wr(REG_CTRL, 32'h1);
+  for (int offset = 0; offset < 2; offset++) begin
+    longint unsigned close_time;
+    bit [31:0] cons;
+    rd(REG_SCHED_CONS, cons);
+    list.delete();
+    list.push_back('{now_time() + 600, 300, 7, 8, 0});
+    close_time = list[0].start + LATENCY + 20 + 300;
+    write_entry(cons % 16, list[0]);
+    from = cycle;
+    wr(REG_SCHED_PROD, (cons + 1) % 32);
+    wait_event(EV_OPEN, from);
+    write_model(words);
+    loads = load_log.size();
+    write_rise(REG_CMB_CTRL, 32'h101, rise);
+    while (now_time() + latency != close_time + offset) @(negedge clk);
+    #1;
+    post_write(REG_CMB_CTRL, 32'h101);
+    wait_b(rsp);
+    check_eq(time_at[rsp.cycle], close_time + offset, "second write placed as planned");
+    idle(4);
+    close_clock = event_cycle(EV_CLOSE, from);
+    check_eq(time_at[close_clock], close_time, "close clock");
+    check_eq(load_log.size(), loads + 1 + offset, $sformatf(
+             "loads for a second write %0d clocks after the close", offset));
+    check_eq(load_log[loads], close_clock, "first load in the close clock");
+    if (offset == 1) check_eq(load_log[loads+1], rsp.cycle + 1, "second load one clock later");
+    rd_check(REG_CMB_CTRL, 32'h1);
+  end
 endtask
 
 // The five combiner interrupt bits, their clearing and the receive reset
