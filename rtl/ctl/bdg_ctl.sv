@@ -9,11 +9,7 @@ module bdg_ctl
   import bdg_ctl_pkg::*;
 #(
     parameter int AXI_ADDR_WIDTH   = 40,
-    parameter int CODE_TABLE_DEPTH = 2048,
-    // The top passes the package's value of the same name
-    /* verilator lint_off VARHIDDEN */
-    parameter int CMB_LATENCY      = 0
-    /* verilator lint_on VARHIDDEN */
+    parameter int CODE_TABLE_DEPTH = 2048
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -319,9 +315,7 @@ module bdg_ctl
       .cmb             (cmb)
   );
 
-  bdg_ctl_seq #(
-      .EVENT_LATENCY(CMB_LATENCY)
-  ) u_seq (
+  bdg_ctl_seq u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
       .rx_rst_n        (rx_rst_n),

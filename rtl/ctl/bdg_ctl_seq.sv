@@ -8,9 +8,7 @@
 module bdg_ctl_seq
   import bdg_pkg::*;
   import bdg_ctl_pkg::*;
-#(
-    parameter int EVENT_LATENCY = 0
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic rx_rst_n,
@@ -47,9 +45,8 @@ module bdg_ctl_seq
   localparam int PREP_STEPS = 4;
   localparam int CHUNK_W = 16;
   localparam int CHUNKS = TIME_W / CHUNK_W;
-  localparam logic [TIME_W-1:0] LEAD = TIME_W'(-CMP_LEAD);
   localparam int SHIFT_W = CMB_WIN_DELAY_W + 2;
-  localparam logic signed [SHIFT_W-1:0] SHIFT_BASE = SHIFT_W'(EVENT_LATENCY - CMP_LEAD);
+  localparam logic signed [SHIFT_W-1:0] SHIFT_BASE = SHIFT_W'(-CMP_LEAD);
 
   typedef enum logic [1:0] {
     HEAD_IDLE,
@@ -72,18 +69,15 @@ module bdg_ctl_seq
   logic                                              head_ok;
 
   // Event times, each less the compare lead
-  logic             [       CHUNKS-1:0][CHUNK_W-1:0] miss_parts;
   logic             [       CHUNKS-1:0][CHUNK_W-1:0] start_parts;
   logic             [       CHUNKS-1:0][CHUNK_W-1:0] open_parts;
   logic             [       CHUNKS-1:0][CHUNK_W-1:0] close_parts;
-  logic             [       CHUNKS-2:0][        1:0] miss_carry;
   logic             [       CHUNKS-2:0][        1:0] start_carry;
   logic             [       CHUNKS-2:0][        1:0] open_carry;
   logic             [       CHUNKS-2:0][        1:0] close_carry;
   logic             [       TIME_W-1:0]              shift_wide;
   logic             [       TIME_W-1:0]              delay_wide;
   logic             [       TIME_W-1:0]              length_wide;
-  logic             [       TIME_W-1:0]              miss_target;
   logic             [       TIME_W-1:0]              start_target;
   logic             [       TIME_W-1:0]              open_target;
   logic             [       TIME_W-1:0]              close_target;
@@ -98,7 +92,6 @@ module bdg_ctl_seq
   bdg_desc_t                                         desc;
   logic             [   BURST_ID_W-1:0]              next_id;
 
-  logic                                              miss_reached;
   logic                                              start_reached;
   logic                                              open_reached;
   logic                                              close_reached;
@@ -196,10 +189,9 @@ module bdg_ctl_seq
     end
   end
 
-  // Event times: with the shift D - 2 (D the window delay), start + D - 2,
-  // start + D + delay - 2 and start + D + delay + length - 2, and start - 2
-  // for the missed check, summed 16 bits per clock with the carry of each
-  // chunk registered into the next. The registers load every clock from the
+  // Event times: with the shift W - 2 (W the window delay), start + W - 2,
+  // start + W + delay - 2 and start + W + delay + length - 2, summed 16 bits
+  // per clock with the carry of each chunk registered into the next. The registers load every clock from the
   // head copy, so the four chunks are settled when the four prep steps end,
   // and they then hold because the head copy only changes on the next load.
   assign shift_wide  = TIME_W'(head_shift);
@@ -208,32 +200,26 @@ module bdg_ctl_seq
 
   for (genvar c = 0; c < CHUNKS; c++) begin : g_chunk
     localparam int LOW = c * CHUNK_W;
-    logic [        1:0] miss_in;
     logic [        1:0] start_in;
     logic [        1:0] open_in;
     logic [        1:0] close_in;
     // The top chunk's carry falls off the end of the time
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [CHUNK_W+1:0] miss_sum;
     logic [CHUNK_W+1:0] start_sum;
     logic [CHUNK_W+1:0] open_sum;
     logic [CHUNK_W+1:0] close_sum;
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (c == 0) begin : g_first
-      assign miss_in  = '0;
       assign start_in = '0;
       assign open_in  = '0;
       assign close_in = '0;
     end else begin : g_next
-      assign miss_in  = miss_carry[c-1];
       assign start_in = start_carry[c-1];
       assign open_in  = open_carry[c-1];
       assign close_in = close_carry[c-1];
     end
 
-    assign miss_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
-        + (CHUNK_W + 2)'(miss_in);
     assign start_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W])
         + (CHUNK_W + 2)'(shift_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(start_in);
     assign open_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W])
@@ -244,7 +230,6 @@ module bdg_ctl_seq
         + (CHUNK_W + 2)'(length_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(close_in);
 
     always_ff @(posedge clk) begin
-      miss_parts[c]  <= miss_sum[CHUNK_W-1:0];
       start_parts[c] <= start_sum[CHUNK_W-1:0];
       open_parts[c]  <= open_sum[CHUNK_W-1:0];
       close_parts[c] <= close_sum[CHUNK_W-1:0];
@@ -252,7 +237,6 @@ module bdg_ctl_seq
 
     if (c < CHUNKS - 1) begin : g_carry
       always_ff @(posedge clk) begin
-        miss_carry[c]  <= miss_sum[CHUNK_W+1:CHUNK_W];
         start_carry[c] <= start_sum[CHUNK_W+1:CHUNK_W];
         open_carry[c]  <= open_sum[CHUNK_W+1:CHUNK_W];
         close_carry[c] <= close_sum[CHUNK_W+1:CHUNK_W];
@@ -260,21 +244,11 @@ module bdg_ctl_seq
     end
   end
 
-  assign miss_target  = TIME_W'(miss_parts);
   assign start_target = TIME_W'(start_parts);
   assign open_target  = TIME_W'(open_parts);
   assign close_target = TIME_W'(close_parts);
 
   // Comparators
-  bdg_ctl_cmp u_miss_cmp (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .time_now(time_now),
-      .target  (miss_target),
-      .arm     (head_state == HEAD_WAIT),
-      .reached (miss_reached)
-  );
-
   bdg_ctl_cmp u_start_cmp (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -303,9 +277,9 @@ module bdg_ctl_seq
   );
 
   // Decisions. The first compare after the times are formed tells whether
-  // the start, without the window delay, has passed already.
+  // the start has passed already.
   assign first_check = head_state == HEAD_WAIT && head_armed && !decided;
-  assign skip_now = first_check && (!head_ok || miss_reached);
+  assign skip_now = first_check && (!head_ok || start_reached);
   assign skip_missed = head_ok;
   assign fire_start = head_state == HEAD_WAIT && head_armed && !skip_now && !started
       && start_reached;
