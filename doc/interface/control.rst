@@ -58,15 +58,13 @@ rx_enable stops further entries from reaching the head, but an entry past its
 head clock runs to the end.
 
 In its head clock the entry's words are copied, together with the group delay
-``G``, the validity of its profile and the window delay ``D`` = ``CMB_LATENCY``
-+ CMB_WIN_DELAY. ``CMB_LATENCY`` is a parameter of the unit (0 unless the
-instance sets it, and the combiner's line latency in the top), and
-CMB_WIN_DELAY is the register's value in the head clock. With start ``S``,
-length ``N`` and ``T0`` the counter in the head clock:
+``G``, the validity of its profile and the window delay ``W``, the value of
+CMB_WIN_DELAY in the head clock. With start ``S``, length ``N`` and ``T0`` the
+counter in the head clock:
 
 * if the profile is not valid (with the PM rules when its carrier mode is
   PM), or N is below 4, the entry is a configuration error;
-* otherwise, if S < T0 + 8, the entry is missed;
+* otherwise, if S + W < T0 + 8, the entry is missed;
 * otherwise its window is scheduled.
 
 Scheduled window
@@ -78,36 +76,36 @@ Scheduled window
 
    * - Clock
      - Port activity
-   * - T = S + D
+   * - T = S + W
      - ``fe_ctl.start`` high for one clock with ``prof`` (the profile's
        front-end settings), ``cmb_prof`` (its CMB source and freq_scale and
        the decimation), ``doppler`` and ``doppler_rate`` valid. If the
        previous window is still open and would not close in this clock,
        ``fe_ctl.close_cut`` is high in the same clock and IRQ_WIN_CUT is set.
-   * - T = S + D + G
+   * - T = S + W + G
      - the START descriptor is offered on ``win_desc``. If ``win_desc.ready``
        is high in this clock it is taken and ``fe_ctl.open`` is high with
        ``open_id`` = the burst id.
-   * - T = S + D + G + N
+   * - T = S + W + G + N
      - ``fe_ctl.close`` high for one clock, unless the window was cut.
 
-The window delay moves every front-end event and the offer of the
-descriptor by ``D`` clocks, so that a window opens on the same antenna A
-sample that it would open on without the combiner's line. It moves nothing
-else: the missed check and ``win_time`` use ``S``, and a later change of
-CMB_WIN_DELAY does not affect an entry past its head clock. With
-``CMB_LATENCY`` = 0 and CMB_WIN_DELAY = 0, ``D`` is 0 and the times are those
-of a block without the combiner. For example, with ``CMB_LATENCY`` = 8,
-CMB_WIN_DELAY = 100, S = 50,000, G = 37 and N = 300, the start is in the clock
-with T = 50,108, the open at 50,145, the close at 50,445, the descriptor
-carries win_time 50,000, and the entry is missed only if T0 is above 49,992.
+The window delay moves every front-end event, the offer of the descriptor
+and the missed check by ``W`` clocks. Software sets it to the reference delay
+of the combiner's line in clocks, so that a window opens on the same antenna
+A sample as it would without the line. ``win_time`` stays ``S``, and a later
+change of CMB_WIN_DELAY does not affect an entry past its head clock. With
+CMB_WIN_DELAY = 0 every time is as in a block without the combiner. For
+example, with CMB_WIN_DELAY = 100, S = 50,000, G = 37 and N = 300, the start
+is in the clock with T = 50,100, the open at 50,137 and the close at 50,437,
+the descriptor carries win_time 50,000, and the entry is missed only if T0 is
+above 50,092.
 
-Because an entry is taken at its open, the delay also moves the next entry's
-head clock by ``D``. An entry that follows a scheduled window therefore has to
-start at least G + D + 9 clocks after that window's start (G of the earlier
-profile), ``D`` clocks more than without the delay, or it is missed.
+The combiner adds its own fixed line latency to the events on their way to the
+front ends, so the windows that control opens and closes run that many clocks
+ahead of the windows that the front ends see. Nothing in control depends on
+it.
 
-If ``win_desc.ready`` is low in the clock T = S + D + G, the offered descriptor
+If ``win_desc.ready`` is low in the clock T = S + W + G, the offered descriptor
 already carries the missed flag and skip in that clock and keeps them until
 it is taken, and no window opens. In every case the descriptor is held
 stable from the clock it is offered until it is taken. ``fe_ctl.open`` is the
@@ -249,6 +247,12 @@ uses the new model. For example, a load written while a window is open, with
 ``fe_ctl.close`` in clock 1,000, gives ``cmb.model_load`` in clock 1,000, and
 writes to CMB_TAU0 whose ``BVALID`` rises in clock 1,000 or later are not in
 that load.
+
+The window state here is control's own, which runs ahead of the front ends'
+windows by the combiner's line latency. The load is not delayed, because the
+combiner applies it to the samples entering its line, and those reach the
+front ends after the same latency (Combiner input side, section "Delay and
+fringe models").
 
 Receive reset
 -------------
