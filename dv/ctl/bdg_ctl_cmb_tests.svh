@@ -225,8 +225,8 @@ task automatic test_cmb_profile();
   check(cons > 0, "some windows opened");
 endtask
 
-// Every window event moved by CMB_LATENCY plus CMB_WIN_DELAY as latched at the
-// head clock, with win_time and the missed check on the start alone
+// Every window event moved by CMB_WIN_DELAY as latched at the head clock,
+// with win_time on the start alone and the missed check on the moved start
 task automatic test_cmb_delay();
   sched_entry_t list[$];
   longint unsigned base;
@@ -248,9 +248,9 @@ task automatic test_cmb_delay();
   list.push_back('{now_time() + 1000, 300, 5, 6, 0});
   from = cycle;
   run_schedule(list, 0);
-  check_eq(time_at[event_cycle(EV_START, from)], list[0].start + LATENCY + 100, "start clock");
-  check_eq(time_at[event_cycle(EV_OPEN, from)], list[0].start + LATENCY + 137, "open clock");
-  check_eq(time_at[event_cycle(EV_CLOSE, from)], list[0].start + LATENCY + 437, "close clock");
+  check_eq(time_at[event_cycle(EV_START, from)], list[0].start + 100, "start clock");
+  check_eq(time_at[event_cycle(EV_OPEN, from)], list[0].start + 137, "open clock");
+  check_eq(time_at[event_cycle(EV_CLOSE, from)], list[0].start + 437, "close clock");
   check_eq(last_desc.win_time, list[0].start, "win_time stays the start");
 
   // Random lists, a new delay per round, and delays rewritten while entries
@@ -281,10 +281,10 @@ task automatic test_cmb_delay();
     join
     ready_pct = 100;
   end
-  set_win_delay(0);
 
-  // Missed at the boundary of the start alone, with a delay that would leave
-  // time to open
+  // The missed boundary on the moved start: with a delay of 3000 the start
+  // itself has passed by thousands of clocks at the head clock, and only
+  // S + 3000 against the head clock decides
   @(negedge clk);
   #1;
   issue = cycle;
@@ -295,8 +295,8 @@ task automatic test_cmb_delay();
   for (int lead = 6; lead <= 9; lead++) begin
     longint unsigned start;
     rd(REG_SCHED_CONS, cons);
-    start = now_time() + 400;
-    model = new(LATENCY);
+    start = now_time() + 400 - 3000;
+    model = new();
     model.group_delay = '{37, 0, 0, 0};
     model.prof_valid = '{1, 1, 1, 1};
     model.cic = '{4, 4, 4, 4};
@@ -305,15 +305,15 @@ task automatic test_cmb_delay();
     list.delete();
     list.push_back('{start, 40, 1, 2, 0});
     write_entry(cons % 16, list[0]);
-    while (now_time() + latency + lead != start) @(negedge clk);
+    while (now_time() + latency + lead != start + 3000) @(negedge clk);
     #1;
     issue = cycle;
     post_write(REG_SCHED_PROD, (cons + 1) % 32);
     wait_b_cycle(bcycle);
-    check_eq(time_at[bcycle] + lead, start, "head clock placed as planned");
+    check_eq(time_at[bcycle] + lead, start + 3000, "head clock placed as planned");
     model.entries = list;
     model.avail   = '{bcycle};
-    idle(3400);
+    idle(400);
     model.ready_at = ready_at;
     model.time_at = time_at;
     model.page_at = page_at;
@@ -325,6 +325,7 @@ task automatic test_cmb_delay();
       if (events[i].cycle >= issue && events[i].kind == EV_TAKE) begin
         check_eq(events[i].missed, lead < 8, $sformatf("missed with the head clock %0d ahead", lead
                  ));
+        check_eq(events[i].win_time, start, "win_time of the entry");
       end
     end
   end
@@ -460,7 +461,7 @@ task automatic test_cmb_load();
     rd(REG_SCHED_CONS, cons);
     list.delete();
     list.push_back('{now_time() + 600, 300, 7, 8, 0});
-    close_time = list[0].start + LATENCY + 20 + 300;
+    close_time = list[0].start + 20 + 300;
     write_entry(cons % 16, list[0]);
     from = cycle;
     wr(REG_SCHED_PROD, (cons + 1) % 32);

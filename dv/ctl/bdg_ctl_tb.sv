@@ -4,11 +4,6 @@ module bdg_ctl_tb;
   import bdg_ctl_tb_pkg::*;
 
   localparam int CODE_DEPTH = 2048;
-`ifdef BDG_CTL_TB_LATENCY
-  localparam int LATENCY = `BDG_CTL_TB_LATENCY;
-`else
-  localparam int LATENCY = 0;
-`endif
   localparam int WATCHDOG = 200000;
 
   logic   clk = 1'b0;
@@ -58,8 +53,7 @@ module bdg_ctl_tb;
 
   bdg_ctl #(
       .AXI_ADDR_WIDTH  (40),
-      .CODE_TABLE_DEPTH(CODE_DEPTH),
-      .CMB_LATENCY     (LATENCY)
+      .CODE_TABLE_DEPTH(CODE_DEPTH)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -667,7 +661,7 @@ module bdg_ctl_tb;
     longint from;
     longint bcycle;
     longint last_close;
-    model = new(LATENCY);
+    model = new();
     rd(REG_SCHED_CONS, cons);
     for (int p = 0; p < PROFILES; p++) begin
       bit [31:0] gd;
@@ -694,7 +688,7 @@ module bdg_ctl_tb;
     foreach (list[j]) begin
       longint unsigned end_time;
       end_time = list[j].start + 64'(model.group_delay[list[j].mode]) + list[j].length
-          + 64'(LATENCY + win_delay_max);
+          + 64'(win_delay_max);
       if (end_time > last_close) last_close = end_time;
     end
     while (ref_time < last_close + 64 || takes_since(from) < list.size()) @(negedge clk);

@@ -301,7 +301,6 @@ package bdg_ctl_tb_pkg;
     bit              hb                    [PROFILES];
     int              cmb_source            [PROFILES];
     int              freq_scale            [PROFILES];
-    int              latency;
     int              win_delay_at[longint];
     bit              ready_at[longint];
     longint unsigned time_at[longint];
@@ -310,13 +309,9 @@ package bdg_ctl_tb_pkg;
     int              first_id;
     ev_t             expected              [       $];
 
-    function new(int latency = 0);
-      this.latency = latency;
-    endfunction
-
     // Window delay latched in a head clock
     function longint shift_at(longint head);
-      return latency + (win_delay_at.exists(head) ? win_delay_at[head] : 0);
+      return win_delay_at.exists(head) ? win_delay_at[head] : 0;
     endfunction
 
     // First clock at or after from whose time equals target
@@ -357,7 +352,8 @@ package bdg_ctl_tb_pkg;
         e = entries[j];
         head = avail[j] > prev_take + 1 ? avail[j] : prev_take + 1;
         config_err = !prof_valid[e.mode] || e.length < 4;
-        missed = !config_err && e.start < time_at[head] + 8;
+        shift = shift_at(head);
+        missed = !config_err && e.start + shift < time_at[head] + 8;
         take = '{
             kind: EV_TAKE,
             cycle: 0,
@@ -382,9 +378,8 @@ package bdg_ctl_tb_pkg;
           take.page = page_at[offer-1];
           expected.push_back(take);
         end else begin
-          shift = shift_at(head);
           start_clock = clock_of(head, e.start + shift);
-          open_clock = clock_of(head, e.start + shift + group_delay[e.mode]);
+          open_clock  = clock_of(head, e.start + shift + group_delay[e.mode]);
           expected.push_back(
               '{kind: EV_START, cycle: start_clock, burst_id: 0, entry: 0, profile: e.mode,
               page: 0, win_time: 0, skip: 0, missed: 0, config_err: 0, doppler: e.doppler,

@@ -436,7 +436,7 @@ task automatic test_missed();
     longint unsigned start;
     rd(REG_SCHED_CONS, cons);
     start = now_time() + 400;
-    model = new(LATENCY);
+    model = new();
     model.group_delay = '{20, 0, 0, 0};
     model.prof_valid = '{1, 1, 0, 0};
     model.cic = '{4, 4, 0, 0};
@@ -712,7 +712,7 @@ task automatic test_rx_reset();
   end
 
   // The remaining entry runs with burst ids from 0
-  model = new(LATENCY);
+  model = new();
   model.group_delay = '{10, 0, 0, 0};
   model.prof_valid = '{1, 0, 0, 0};
   model.cic = '{4, 0, 0, 0};
