@@ -35,5 +35,6 @@ bind bdg_ctl bdg_ctl_chk u_chk (
     .take            (take),
     .window_open     (window_open),
     .cmb_load        (cmb.model_load),
-    .cmb_model       (cmb.model)
+    .cmb_model       (cmb.model),
+    .cmb_prof        (fe_ctl.cmb_prof)
 );

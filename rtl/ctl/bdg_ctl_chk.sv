@@ -43,7 +43,8 @@ module bdg_ctl_chk
 
     input logic           window_open,
     input logic           cmb_load,
-    input bdg_cmb_model_t cmb_model
+    input bdg_cmb_model_t cmb_model,
+    input bdg_cmb_prof_t  cmb_prof
 );
 
   int writes_open;
@@ -150,6 +151,14 @@ module bdg_ctl_chk
   ) + SCHED_INDEX_W'($past(
       take
   )));
+
+  // A start never carries the invalid source, and decim is the CIC ratio or
+  // twice it
+  a_cmb_start_source :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_start |-> cmb_prof.source != 2'd3);
+  a_cmb_start_decim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_start |-> cmb_prof.decim != '0 && cmb_prof.decim <= CMB_DECIM_W'(2 * CIC_RATIO_MAX));
 
   // The combiner's model changes only with a load, and never inside a window
   a_cmb_load_between_windows :
