@@ -1,9 +1,10 @@
 // Schedule sequencer. The head entry is copied when it reaches the head, its
-// start, open and close times are formed over four clocks, and three pipelined
-// comparators then fire the front-end start, the window open and the close at
-// exact clocks. An entry leaves the head only when its START descriptor is
-// taken, which is also when its window opens; the open window moves to its own
-// slot so the next entry can be prepared while it runs.
+// start, open and close times, all moved by the window delay, are formed over
+// four clocks, and pipelined comparators then fire the front-end start, the
+// window open and the close at exact clocks. An entry leaves the head only
+// when its START descriptor is taken, which is also when its window opens; the
+// open window moves to its own slot so the next entry can be prepared while
+// it runs.
 module bdg_ctl_seq
   import bdg_pkg::*;
   import bdg_ctl_pkg::*;
@@ -12,9 +13,10 @@ module bdg_ctl_seq
     input logic rst_n,
     input logic rx_rst_n,
 
-    input logic [TIME_W-1:0] time_now,
-    input logic              rx_enable,
-    input logic              page,
+    input logic [         TIME_W-1:0] time_now,
+    input logic                       rx_enable,
+    input logic                       page,
+    input logic [CMB_WIN_DELAY_W-1:0] win_delay,
 
     input  logic             [SCHED_INDEX_W-1:0] sched_prod,
     output logic             [SCHED_INDEX_W-1:0] sched_cons,
@@ -35,6 +37,7 @@ module bdg_ctl_seq
 
     // Status
     output logic window_open,
+    output logic window_open_next,
     output logic head_busy,
     output logic desc_pending
 );
@@ -42,7 +45,8 @@ module bdg_ctl_seq
   localparam int PREP_STEPS = 4;
   localparam int CHUNK_W = 16;
   localparam int CHUNKS = TIME_W / CHUNK_W;
-  localparam logic [TIME_W-1:0] LEAD = TIME_W'(-CMP_LEAD);
+  localparam int SHIFT_W = CMB_WIN_DELAY_W + 2;
+  localparam logic signed [SHIFT_W-1:0] SHIFT_BASE = SHIFT_W'(-CMP_LEAD);
 
   typedef enum logic [1:0] {
     HEAD_IDLE,
@@ -61,6 +65,7 @@ module bdg_ctl_seq
   bdg_sched_entry_t                                  head;
   logic             [      ENTRY_W-1:0]              head_slot;
   logic             [GROUP_DELAY_W-1:0]              head_delay;
+  logic signed      [      SHIFT_W-1:0]              head_shift;
   logic                                              head_ok;
 
   // Event times, each less the compare lead
@@ -70,6 +75,7 @@ module bdg_ctl_seq
   logic             [       CHUNKS-2:0][        1:0] start_carry;
   logic             [       CHUNKS-2:0][        1:0] open_carry;
   logic             [       CHUNKS-2:0][        1:0] close_carry;
+  logic             [       TIME_W-1:0]              shift_wide;
   logic             [       TIME_W-1:0]              delay_wide;
   logic             [       TIME_W-1:0]              length_wide;
   logic             [       TIME_W-1:0]              start_target;
@@ -101,6 +107,17 @@ module bdg_ctl_seq
   logic                                              late;
   logic                                              offer_valid;
   bdg_sched_entry_t                                  slot_entry;
+
+  // Combiner part of a profile; decim is the CIC ratio, doubled by the
+  // halfband
+  function automatic bdg_cmb_prof_t cmb_prof_of(
+      input bdg_prof_cmb_t word, input logic [11:0] cic_ratio, input logic hb_enable);
+    bdg_cmb_prof_t value;
+    value.source = bdg_cmb_source_e'(word.source);
+    value.decim = hb_enable ? CMB_DECIM_W'({cic_ratio, 1'b0}) : CMB_DECIM_W'(cic_ratio);
+    value.freq_scale = word.freq_scale;
+    return value;
+  endfunction
 
   assign pending = sched_prod != sched_cons;
   assign slot_entry = entries[sched_cons[ENTRY_W-1:0]];
@@ -162,19 +179,22 @@ module bdg_ctl_seq
     end
   end
 
+  // The window delay of the head clock moves every event of the entry
   always_ff @(posedge clk) begin
     if (load_head) begin
       head_slot <= sched_cons[ENTRY_W-1:0];
+      head_shift <= SHIFT_W'(win_delay) + SHIFT_BASE;
       head_delay <= profiles[slot_entry.mode].group_delay;
       head_ok <= prof_ok[slot_entry.mode] && slot_entry.length >= 32'(MIN_WINDOW);
     end
   end
 
-  // Event times: start - 2, start + delay - 2, start + delay + length - 2,
-  // summed 16 bits per clock with the carry of each chunk registered into the
-  // next. The registers load every clock from the head copy, so the four
-  // chunks are settled when the four prep steps end, and they then hold
-  // because the head copy only changes on the next load.
+  // Event times: with the shift W - 2 (W the window delay), start + W - 2,
+  // start + W + delay - 2 and start + W + delay + length - 2, summed 16 bits
+  // per clock with the carry of each chunk registered into the next. The registers load every clock from the
+  // head copy, so the four chunks are settled when the four prep steps end,
+  // and they then hold because the head copy only changes on the next load.
+  assign shift_wide  = TIME_W'(head_shift);
   assign delay_wide  = TIME_W'(head_delay);
   assign length_wide = TIME_W'(head.length);
 
@@ -200,13 +220,14 @@ module bdg_ctl_seq
       assign close_in = close_carry[c-1];
     end
 
-    assign start_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
-        + (CHUNK_W + 2)'(start_in);
-    assign open_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
-        + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(open_in);
-    assign close_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(LEAD[LOW+:CHUNK_W])
-        + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(length_wide[LOW+:CHUNK_W])
-        + (CHUNK_W + 2)'(close_in);
+    assign start_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(shift_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(start_in);
+    assign open_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(shift_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(open_in);
+    assign close_sum = (CHUNK_W + 2)'(head.start[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(shift_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(delay_wide[LOW+:CHUNK_W])
+        + (CHUNK_W + 2)'(length_wide[LOW+:CHUNK_W]) + (CHUNK_W + 2)'(close_in);
 
     always_ff @(posedge clk) begin
       start_parts[c] <= start_sum[CHUNK_W-1:0];
@@ -267,14 +288,19 @@ module bdg_ctl_seq
   assign fire_cut = fire_start && win_open && !fire_close;
 
   // Window slot
-  always_ff @(posedge clk) begin
+  always_comb begin
+    window_open_next = win_open;
     if (!rst_n || !rx_rst_n) begin
-      win_open <= 1'b0;
+      window_open_next = 1'b0;
     end else if (take && desc_window) begin
-      win_open <= 1'b1;
+      window_open_next = 1'b1;
     end else if (fire_close || fire_cut) begin
-      win_open <= 1'b0;
+      window_open_next = 1'b0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    win_open <= window_open_next;
   end
 
   always_ff @(posedge clk) begin
@@ -297,7 +323,9 @@ module bdg_ctl_seq
   end
 
   assign fe_ctl.prof = profiles[head.mode].fe;
-  assign fe_ctl.cmb_prof = bdg_cmb_prof_t'('0);
+  assign fe_ctl.cmb_prof = cmb_prof_of(
+      profiles[head.mode].cmb, profiles[head.mode].fe.cic_ratio, profiles[head.mode].fe.hb_enable
+  );
   assign fe_ctl.doppler = head.doppler;
   assign fe_ctl.doppler_rate = head.doppler_rate;
   assign fe_ctl.open = take && desc_window;
