@@ -105,7 +105,7 @@ package bdg_pkg;
   localparam int CMB_DECIM_W = 13;
   localparam int CMB_SCALE_W = 16;
   localparam int CMB_WIN_DELAY_W = 24;
-  localparam int CMB_LATENCY = 8;
+  localparam int CMB_LATENCY = 16;
 
   // ---------------------------------------------------------------------------
   // Basic data types
