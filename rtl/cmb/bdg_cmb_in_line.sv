@@ -3,8 +3,8 @@
 // single-port RAM. A read asks for TAPS consecutive samples from a first
 // index and gets them two clocks later: recent samples come from the
 // history, older ones from four cached words that follow the read point and
-// are fetched from the RAM ahead of use. Reads have the RAM first, because a
-// completed word waits safely in the history until the RAM is free.
+// are fetched from the RAM ahead of use. A completed word is written at
+// once, and fetches take the other clocks, at least three in four.
 module bdg_cmb_in_line #(
     parameter int LINE_SAMPLES = 16384,
     parameter int WIDTH = 32,
@@ -78,30 +78,37 @@ module bdg_cmb_in_line #(
 
   // Fetch engine: the lowest empty slot whose word is in the RAM and not yet
   // overwritten, unless that word is already on its way
+  logic wanted;
   logic fetch;
   logic [SLOT_W-1:0] fetch_slot;
   logic [WORD_W-1:0] fetch_word;
   logic returning;
   logic [WORD_W-1:0] return_word;
 
-  function automatic logic in_ram(logic [WORD_W-1:0] word, logic [WORD_W-1:0] written);
+  // Until the RAM has been filled once, a word before the first one (a
+  // negative index) is not in it either
+  logic lapped;
+
+  function automatic logic in_ram(logic [WORD_W-1:0] word, logic [WORD_W-1:0] written, logic full);
     logic [WORD_W-1:0] behind;
     behind = written - word;
-    return behind != '0 && behind <= WORD_W'(WORDS);
+    return behind != '0 && behind <= WORD_W'(WORDS) &&
+        (full || behind[ADDR_W:0] <= written[ADDR_W:0]);
   endfunction
 
   always_comb begin
-    fetch = 1'b0;
+    wanted = 1'b0;
     fetch_slot = '0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (!slot_valid[slot] && in_ram(
-              base + WORD_W'(slot), words_written
+              base + WORD_W'(slot), words_written, lapped
           ) && !(returning && return_word == base + WORD_W'(slot))) begin
-        fetch = 1'b1;
+        wanted = 1'b1;
         fetch_slot = SLOT_W'(slot);
       end
     end
     fetch_word = base + WORD_W'(fetch_slot);
+    fetch = wanted && !write_due;
   end
 
   // RAM port
@@ -135,10 +142,14 @@ module bdg_cmb_in_line #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       words_written <= '0;
+      lapped <= 1'b0;
       returning <= 1'b0;
     end else begin
       if (ram_we) begin
         words_written <= words_written + 1'b1;
+        if (words_written[ADDR_W-1:0] == '1) begin
+          lapped <= 1'b1;
+        end
       end
       returning <= fetch;
     end

@@ -1,0 +1,36 @@
+// Checker bind for the combiner's input side
+bind bdg_cmb_in bdg_cmb_in_chk #(
+    .LINE_SAMPLES(LINE_SAMPLES)
+) u_cmb_in_chk (
+    .clk              (clk),
+    .rx_rst_n         (rx_rst_n),
+    .a_ready          (a_ready),
+    .b_ready          (b_ready),
+    .a_beat           (a_beat),
+    .b_beat           (b_beat),
+    .a_data           (a_data),
+    .b_data           (b_data),
+    .a_count          (a_count),
+    .b_count          (b_count),
+    .fe_valid         (fe_valid),
+    .delay            (delay),
+    .s1_valid         (s1_valid),
+    .s1_a_first       (s1_a_first),
+    .s1_b_first       (s1_b_first),
+    .a_ok             (a_ok),
+    .b_ok             (b_ok),
+    .a_tap            (a_tap),
+    .a_served         (a_served),
+    .b_taps           (b_taps),
+    .b_served         (b_served),
+    .a_pending        (u_align.a_pending),
+    .b_pending        (u_align.b_pending),
+    .aligned          (loop.aligned),
+    .align_err        (loop.align_err),
+    .a_ram_write      (u_line_a.ram_we),
+    .b_ram_write      (u_line_b.ram_we),
+    .a_written_samples({u_line_a.words_written, 2'b00}),
+    .b_written_samples({u_line_b.words_written, 2'b00}),
+    .a_line_count     (a_written),
+    .b_line_count     (b_written)
+);

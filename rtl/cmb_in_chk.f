@@ -1,0 +1,2 @@
+rtl/cmb/bdg_cmb_in_chk.sv
+rtl/cmb/bdg_cmb_in_bind.sv
