@@ -5,10 +5,11 @@
 // A_PATH set the reads are A's: one tap per beat, a clock after the beat, at
 // the beat's index minus a delay that may change at any time.
 module cmb_line_fv #(
-    parameter int LINE_SAMPLES = 64,
-    parameter int WIDTH = 2,
+    parameter int LINE_SAMPLES = 32,
+    parameter int WIDTH = 1,
     parameter int TAPS = 4,
-    parameter int INDEX_W = 8,
+    parameter int INDEX_W = 7,
+    parameter int HISTORY = 8,
     parameter bit A_PATH = 1'b0
 ) (
     input logic clk,
@@ -24,7 +25,7 @@ module cmb_line_fv #(
 
   localparam int WORDS = LINE_SAMPLES / 4;
   localparam int WORD_W = INDEX_W - 2;
-  localparam int REACH = LINE_SAMPLES - 32;
+  localparam int REACH = LINE_SAMPLES - HISTORY;
   localparam int REFILL = 8;
 
   logic started = 1'b0;
@@ -63,7 +64,8 @@ module cmb_line_fv #(
       .LINE_SAMPLES(LINE_SAMPLES),
       .WIDTH       (WIDTH),
       .TAPS        (TAPS),
-      .INDEX_W     (INDEX_W)
+      .INDEX_W     (INDEX_W),
+      .HISTORY     (HISTORY)
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -121,7 +123,7 @@ module cmb_line_fv #(
     end else begin
       ok_pipe <= {ok_pipe[0], ok};
       if (rd_valid) begin
-        seen <= 1'b1;
+        seen   <= 1'b1;
         refill <= jump ? 4'(REFILL - 1) : refill == '0 ? '0 : refill - 1'b1;
       end
     end
@@ -175,15 +177,15 @@ module cmb_line_fv #(
   end
 
   // Shadow of the RAM: which word each address holds
-  logic [WORD_W-1:0] shadow_word[WORDS];
-  logic [WORDS-1:0] shadow_valid;
+  logic [WORD_W-1:0] shadow_word  [WORDS];
+  logic [ WORDS-1:0] shadow_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_valid <= '0;
     end else if (u_dut.ram_en && u_dut.ram_we) begin
       shadow_valid[u_dut.ram_addr] <= 1'b1;
-      shadow_word[u_dut.ram_addr] <= u_dut.words_written;
+      shadow_word[u_dut.ram_addr]  <= u_dut.words_written;
     end
   end
 
@@ -191,7 +193,7 @@ module cmb_line_fv #(
     if (rst_n && started && u_dut.ram_en) begin
       if (u_dut.ram_we) begin
         assert (u_dut.words_written != u_dut.words_done);
-        assert (count - {u_dut.words_written, 2'b00} <= INDEX_W'(32));
+        assert (count - {u_dut.words_written, 2'b00} <= INDEX_W'(HISTORY));
       end else begin
         assert (shadow_valid[u_dut.ram_addr]);
         assert (shadow_word[u_dut.ram_addr] == u_dut.fetch_word);
@@ -203,7 +205,7 @@ module cmb_line_fv #(
   always_ff @(posedge clk) begin
     if (rst_n && started) begin
       cover (ok_pipe[1] && first_pipe[1] == watch_index && count > INDEX_W'(LINE_SAMPLES));
-      cover (ok_pipe[1] && count - first_pipe[1] > INDEX_W'(40));
+      cover (ok_pipe[1] && count - first_pipe[1] > INDEX_W'(HISTORY + 4));
       cover (u_dut.fetch && u_dut.write_due);
     end
   end

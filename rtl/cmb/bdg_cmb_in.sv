@@ -47,6 +47,7 @@ module bdg_cmb_in
   localparam int DELAY_MAX = LINE_SAMPLES - 128;
   localparam int REACH = LINE_SAMPLES - 32;
   localparam int OFFSET_W = LINE_W + 2;
+  localparam int RAW_W = 18;
   localparam int REFILL = 8;
   localparam int REFILL_W = $clog2(REFILL);
   localparam int THETA_LEAD = 5;
@@ -109,7 +110,7 @@ module bdg_cmb_in
 
   // Delay clamp for the next clock: floor(tau / 2^16) - D kept in
   // [-DELAY_MAX, -2]
-  logic signed [OFFSET_W:0] shift_raw;
+  logic signed [RAW_W-1:0] shift_raw;
   logic signed [OFFSET_W:0] shift_next;
   logic [15:0] mu_next;
   logic low_next;
@@ -120,11 +121,11 @@ module bdg_cmb_in
   logic signed [CMB_TAU_W-1:0] tau_clamped;
 
   always_comb begin
-    shift_raw = (OFFSET_W + 1)'($signed(tau_early[31:16])) -
-        $signed({1'b0, (OFFSET_W)'(delay_next)});
-    low_next = shift_raw < -(OFFSET_W + 1)'(DELAY_MAX);
-    high_next = shift_raw > -(OFFSET_W + 1)'(2);
-    shift_next = low_next ? -(OFFSET_W + 1)'(DELAY_MAX) : high_next ? -(OFFSET_W + 1)'(2) : shift_raw;
+    shift_raw = RAW_W'($signed(tau_early[31:16])) - $signed({2'b00, delay_next});
+    low_next = shift_raw < -RAW_W'(DELAY_MAX);
+    high_next = shift_raw > -RAW_W'(2);
+    shift_next = low_next ? -(OFFSET_W + 1)'(DELAY_MAX) : high_next ? -(OFFSET_W + 1)'(2) :
+        (OFFSET_W + 1)'(shift_raw);
     mu_next = low_next ? 16'd0 : high_next ? 16'hFFFF : tau_early[15:0];
   end
 
@@ -136,7 +137,7 @@ module bdg_cmb_in
     end
     shift <= shift_next;
     mu <= mu_next;
-    tau_clamped <= {16'(shift_next + (OFFSET_W + 1)'(delay_next)), mu_next};
+    tau_clamped <= {16'(shift_next) + delay_next, mu_next};
   end
 
   always_ff @(posedge clk) begin
@@ -247,8 +248,8 @@ module bdg_cmb_in
     b_in_line = b_span >= INDEX_W'(4) && b_span <= INDEX_W'(REACH) && b_span <= INDEX_W'(s1_b_sat);
     a_jump = s1_started && delay_step != '0 && delay_step != CMB_DREF_W'(1) && delay_step != '1;
     b_jump = s1_aligned && (s1_unaligned_seen || point_step > INDEX_W'(2));
-    a_ok = s1_a_ok && !a_jump && a_refill == '0;
-    b_ok = s1_aligned && b_in_line && !b_jump && b_refill == '0;
+    a_ok = s1_valid && s1_a_ok && !a_jump && a_refill == '0;
+    b_ok = s1_valid && s1_aligned && b_in_line && !b_jump && b_refill == '0;
   end
 
   always_ff @(posedge clk) begin

@@ -1,5 +1,5 @@
 // Delay line of one combiner port. Samples are written by the port's own
-// beat count into a 32-sample history in flops and, four to a word, into a
+// beat count into a history of the last HISTORY samples in flops and, four to a word, into a
 // single-port RAM. A read asks for TAPS consecutive samples from a first
 // index and gets them two clocks later: recent samples come from the
 // history, older ones from four cached words that follow the read point and
@@ -9,7 +9,8 @@ module bdg_cmb_in_line #(
     parameter int LINE_SAMPLES = 16384,
     parameter int WIDTH = 32,
     parameter int TAPS = 4,
-    parameter int INDEX_W = 32
+    parameter int INDEX_W = 32,
+    parameter int HISTORY = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +30,6 @@ module bdg_cmb_in_line #(
   localparam int WORDS = LINE_SAMPLES / LANES;
   localparam int ADDR_W = $clog2(WORDS);
   localparam int WORD_W = INDEX_W - 2;
-  localparam int HISTORY = 32;
   localparam int HISTORY_W = $clog2(HISTORY);
   localparam int SLOTS = 4;
   localparam int SLOT_W = $clog2(SLOTS);
