@@ -155,16 +155,18 @@ its alignment, the read point, the Farrow and the rotator.
 Reference delay
 ---------------
 
-``D(c)`` is the D_ref in use in clock ``c``, in input samples. With
-``d_max = LINE_SAMPLES - 128``, it is set at the end of clock ``c`` to
-``min(CMB_DREF, d_max)`` whenever, in clock ``c``, no window is open or
-``fe_ctl.close`` or ``fe_ctl.close_cut`` is high. A window is open from the
-clock after an ``fe_ctl.open`` to the clock of its ``close`` or
-``close_cut``, and an ``open`` in the same clock as a ``close`` keeps the
-window open. So a write to CMB_DREF while a window is open takes effect at
-the end of the clock of that window's close or cut, and D changes for the
-beats from the next clock on. ``D`` reads 0 in the first clock after a reset
-of either kind, and the receive reset forgets an open window.
+``D(c)`` is the D_ref in use in clock ``c``, in input samples. The input
+side registers ``ctl.cfg.d_ref`` limited to ``d_max = LINE_SAMPLES - 128``,
+so ``R(c) = min(ctl.cfg.d_ref of clock c - 1, d_max)``. ``D`` is set to
+``R(c)`` at the end of every clock ``c`` in which no window is open, the
+receive reset is on, or ``fe_ctl.close`` or ``fe_ctl.close_cut`` is high,
+and it holds otherwise. A window is open from the clock after an
+``fe_ctl.open`` to the clock of its ``close`` or ``close_cut``, and an
+``open`` in the same clock as a ``close`` keeps the window open. So a write
+to CMB_DREF while a window is open takes effect at the end of the clock of
+that window's close or cut, and D changes for the beats from the next clock
+on. The receive reset forgets an open window, and the full reset sets D to
+zero.
 
 A change of D realigns nothing: A may repeat or skip samples, and a change
 by more than one sample is an A jump.
@@ -379,8 +381,8 @@ the readies are low, ``fe_valid`` is low and ``delay_err`` and
 as described under Output pairs.
 
 In the first clock with ``rx_rst_n`` high again, both readies are high. A
-beat accepted in that clock is beat 0 of its port, D is
-``min(CMB_DREF, d_max)``, no window is open, B is unaligned and the loop
+beat accepted in that clock is beat 0 of its port, D is ``R`` of the last
+reset clock, no window is open, B is unaligned and the loop
 corrections are zero. An ``update`` in that clock is applied.
 The models are unchanged by the receive reset, so ``tau`` and ``theta``
 continue from the time counter. After a full reset the model set is zero

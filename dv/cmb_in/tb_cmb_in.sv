@@ -166,6 +166,7 @@ module tb_cmb_in;
   logic [31:0] m_tau_hist[HISTORY];
   logic [31:0] m_theta_hist[HISTORY];
   int m_delay;
+  int m_limit;
   bit m_window;
   longint m_wa;
   longint m_nb;
@@ -482,8 +483,8 @@ module tb_cmb_in;
     end
 
     // Reference delay and window
-    delay_next = (!m_window || window_close || window_cut || !rx_rst_n) ?
-        limited_delay(int'(d_ref)) : m_delay;
+    delay_next = (!m_window || window_close || window_cut || !rx_rst_n) ? m_limit : m_delay;
+    m_limit = limited_delay(int'(d_ref));
     if (!rx_rst_n) m_window = 0;
     else if (window_open) m_window = 1;
     else if (window_close || window_cut) m_window = 0;

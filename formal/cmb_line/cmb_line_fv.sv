@@ -196,7 +196,7 @@ module cmb_line_fv #(
         assert (count - {u_dut.words_written, 2'b00} <= INDEX_W'(HISTORY));
       end else begin
         assert (shadow_valid[u_dut.ram_addr]);
-        assert (shadow_word[u_dut.ram_addr] == u_dut.fetch_word);
+        assert (shadow_word[u_dut.ram_addr] == u_dut.base + WORD_W'(u_dut.fetch_slot));
       end
     end
   end

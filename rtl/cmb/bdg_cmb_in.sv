@@ -69,14 +69,16 @@ module bdg_cmb_in
   logic [CMB_DREF_W-1:0] delay_next;
   logic [CMB_DREF_W-1:0] delay_limited;
 
-  assign delay_limited = d_ref > CMB_DREF_W'(DELAY_MAX) ? CMB_DREF_W'(DELAY_MAX) : d_ref;
+  // The limit is registered, because the delay clamp behind it is long
   assign delay_next = (!window || window_close || window_cut || !rx_rst_n) ? delay_limited : delay;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window <= 1'b0;
-      delay  <= '0;
+      delay <= '0;
+      delay_limited <= '0;
     end else begin
+      delay_limited <= d_ref > CMB_DREF_W'(DELAY_MAX) ? CMB_DREF_W'(DELAY_MAX) : d_ref;
       delay <= delay_next;
       if (!rx_rst_n) begin
         window <= 1'b0;

@@ -1,10 +1,11 @@
 // Delay line of one combiner port. Samples are written by the port's own
-// beat count into a history of the last HISTORY samples in flops and, four to a word, into a
-// single-port RAM. A read asks for TAPS consecutive samples from a first
-// index and gets them two clocks later: recent samples come from the
-// history, older ones from four cached words that follow the read point and
-// are fetched from the RAM ahead of use. A completed word is written at
-// once, and fetches take the other clocks, at least three in four.
+// beat count into a history of the last HISTORY samples in flops and, four
+// to a word, into a single-port RAM. A read asks for TAPS consecutive samples
+// from a first index and gets them two clocks later: recent samples come
+// from the history, older ones from four cached words that start at the
+// read's first word and are fetched from the RAM ahead of use. A completed
+// word is written at once, and fetches take the other clocks, at least three
+// in four.
 module bdg_cmb_in_line #(
     parameter int LINE_SAMPLES = 16384,
     parameter int WIDTH = 32,
@@ -39,6 +40,7 @@ module bdg_cmb_in_line #(
   logic [WORD_W-1:0] words_written;
   logic [WORD_W-1:0] words_done;
   logic write_due;
+  logic lapped;
 
   always_ff @(posedge clk) begin
     if (wr_valid) begin
@@ -57,11 +59,12 @@ module bdg_cmb_in_line #(
   assign words_done = count[INDEX_W-1:2];
   assign write_due  = words_written != words_done;
 
-  // Cached words: slot k holds word base + k
+  // Cached words: slot k holds word base + k. Every read moves the base to
+  // its first word, by one word (a shift) or anywhere (a jump).
   logic [WORD_W-1:0] base;
+  logic [WORD_W-1:0] new_base;
   logic [SLOTS-1:0] slot_valid;
   logic [LANES*WIDTH-1:0] slot_data[SLOTS];
-  logic [WORD_W-1:0] new_base;
   logic shift;
   logic jump;
 
@@ -76,38 +79,51 @@ module bdg_cmb_in_line #(
     end
   end
 
-  // Fetch engine: the lowest empty slot whose word is in the RAM and not yet
-  // overwritten, unless that word is already on its way
+  // Words written ahead of the base, kept as a register so that the fetch
+  // test compares with constants
+  logic [WORD_W-1:0] lead;
+  logic base_low;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lead <= '0;
+    end else if (jump) begin
+      lead <= words_written + WORD_W'(write_due) - new_base;
+    end else begin
+      lead <= lead + WORD_W'(write_due) - WORD_W'(shift);
+    end
+  end
+
+  // Word base + k is in the RAM and not yet overwritten when 1 <= lead - k <=
+  // WORDS. Until the RAM has been filled once, a word before the first one
+  // is not in it either.
+  logic [SLOTS-1:0] in_ram;
+
+  always_comb begin
+    base_low = &base[WORD_W-1:2];
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      in_ram[slot] = lead >= WORD_W'(slot + 1) && lead <= WORD_W'(slot + WORDS) &&
+          (lapped || !base[WORD_W-1] || (base_low && 32'(base[1:0]) + slot >= SLOTS));
+    end
+  end
+
+  // Fetch engine: the lowest empty slot whose word is in the RAM, unless that
+  // word is already returning
+  logic returning;
+  logic [SLOT_W-1:0] return_slot;
   logic wanted;
   logic fetch;
   logic [SLOT_W-1:0] fetch_slot;
-  logic [WORD_W-1:0] fetch_word;
-  logic returning;
-  logic [WORD_W-1:0] return_word;
-
-  // Until the RAM has been filled once, a word before the first one (a
-  // negative index) is not in it either
-  logic lapped;
-
-  function automatic logic in_ram(logic [WORD_W-1:0] word, logic [WORD_W-1:0] written, logic full);
-    logic [WORD_W-1:0] behind;
-    behind = written - word;
-    return behind != '0 && behind <= WORD_W'(WORDS) &&
-        (full || behind[ADDR_W:0] <= written[ADDR_W:0]);
-  endfunction
 
   always_comb begin
     wanted = 1'b0;
     fetch_slot = '0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (!slot_valid[slot] && in_ram(
-              base + WORD_W'(slot), words_written, lapped
-          ) && !(returning && return_word == base + WORD_W'(slot))) begin
+      if (!slot_valid[slot] && in_ram[slot] && !(returning && return_slot == SLOT_W'(slot))) begin
         wanted = 1'b1;
         fetch_slot = SLOT_W'(slot);
       end
     end
-    fetch_word = base + WORD_W'(fetch_slot);
     fetch = wanted && !write_due;
   end
 
@@ -119,9 +135,9 @@ module bdg_cmb_in_line #(
   logic [LANES*WIDTH-1:0] ram_rdata;
 
   always_comb begin
-    ram_we   = !fetch && write_due;
+    ram_we   = write_due;
     ram_en   = fetch || write_due;
-    ram_addr = fetch ? fetch_word[ADDR_W-1:0] : words_written[ADDR_W-1:0];
+    ram_addr = write_due ? words_written[ADDR_W-1:0] : base[ADDR_W-1:0] + ADDR_W'(fetch_slot);
     for (int lane = 0; lane < LANES; lane++) begin
       ram_wdata[lane*WIDTH+:WIDTH] = history[{words_written[HISTORY_W-3:0], 2'(lane)}];
     end
@@ -143,32 +159,31 @@ module bdg_cmb_in_line #(
     if (!rst_n) begin
       words_written <= '0;
       lapped <= 1'b0;
-      returning <= 1'b0;
-    end else begin
-      if (ram_we) begin
-        words_written <= words_written + 1'b1;
-        if (words_written[ADDR_W-1:0] == '1) begin
-          lapped <= 1'b1;
-        end
+    end else if (ram_we) begin
+      words_written <= words_written + 1'b1;
+      if (words_written[ADDR_W-1:0] == '1) begin
+        lapped <= 1'b1;
       end
-      returning <= fetch;
     end
   end
+
+  // A fetched word returns in the next clock to the slot its word has moved
+  // to; a jump or a shift past slot 0 drops it
+  logic [SLOT_W-1:0] landing;
+  logic lands;
 
   always_ff @(posedge clk) begin
-    if (fetch) begin
-      return_word <= fetch_word;
+    if (!rst_n) begin
+      returning <= 1'b0;
+    end else begin
+      returning <= fetch && !jump && !(shift && fetch_slot == '0);
     end
+    return_slot <= fetch_slot - SLOT_W'(shift);
   end
 
-  // Slot update: a returning word lands where its word sits after this
-  // clock's shift, and a jump empties every slot
-  logic [WORD_W-1:0] next_base;
-  logic [WORD_W-1:0] return_offset;
-
   always_comb begin
-    next_base = jump ? new_base : shift ? base + 1'b1 : base;
-    return_offset = return_word - next_base;
+    lands   = returning && !jump && !(shift && return_slot == '0);
+    landing = return_slot - SLOT_W'(shift);
   end
 
   always_ff @(posedge clk) begin
@@ -176,14 +191,16 @@ module bdg_cmb_in_line #(
       base <= '0;
       slot_valid <= '0;
     end else begin
-      base <= next_base;
+      if (rd_valid) begin
+        base <= new_base;
+      end
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (jump) begin
           slot_valid[slot] <= 1'b0;
-        end else if (returning && !jump && return_offset == WORD_W'(slot)) begin
+        end else if (lands && landing == SLOT_W'(slot)) begin
           slot_valid[slot] <= 1'b1;
         end else if (shift) begin
-          slot_valid[slot] <= slot < SLOTS - 1 ? slot_valid[slot+1] : 1'b0;
+          slot_valid[slot] <= slot < SLOTS - 1 ? slot_valid[(slot+1)%SLOTS] : 1'b0;
         end
       end
     end
@@ -191,7 +208,7 @@ module bdg_cmb_in_line #(
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (returning && return_offset == WORD_W'(slot)) begin
+      if (lands && landing == SLOT_W'(slot)) begin
         slot_data[slot] <= ram_rdata;
       end else if (shift && slot < SLOTS - 1) begin
         slot_data[slot] <= slot_data[(slot+1)%SLOTS];
@@ -199,10 +216,11 @@ module bdg_cmb_in_line #(
     end
   end
 
-  // Serve the taps one clock after the request, from the state the request
-  // left behind
+  // Serve the taps one clock after the read, when the base is the read's
+  // first word. The first tap's age at that clock is taken at the read.
   logic serve;
-  logic [INDEX_W-1:0] serve_first;
+  logic [HISTORY_W-1:0] serve_first;
+  logic [INDEX_W-1:0] serve_age;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -214,23 +232,22 @@ module bdg_cmb_in_line #(
 
   always_ff @(posedge clk) begin
     if (rd_valid) begin
-      serve_first <= rd_first;
+      serve_first <= rd_first[HISTORY_W-1:0];
+      serve_age   <= count + INDEX_W'(wr_valid) - rd_first;
     end
   end
 
-  logic [INDEX_W-1:0] tap_index[TAPS];
   logic [INDEX_W-1:0] tap_age[TAPS];
-  logic [WORD_W-1:0] tap_slot[TAPS];
+  logic [2:0] tap_lane[TAPS];
   logic [TAPS-1:0] from_history;
   logic [TAPS-1:0] from_slot;
 
   always_comb begin
     for (int tap = 0; tap < TAPS; tap++) begin
-      tap_index[tap] = serve_first + INDEX_W'(tap);
-      tap_age[tap] = count - tap_index[tap];
-      tap_slot[tap] = tap_index[tap][INDEX_W-1:2] - base;
+      tap_age[tap] = serve_age - INDEX_W'(tap);
+      tap_lane[tap] = 3'(serve_first[1:0]) + 3'(tap);
       from_history[tap] = tap_age[tap] != '0 && tap_age[tap] <= INDEX_W'(HISTORY);
-      from_slot[tap] = tap_slot[tap] < WORD_W'(SLOTS) && slot_valid[tap_slot[tap][SLOT_W-1:0]];
+      from_slot[tap] = slot_valid[SLOT_W'(tap_lane[tap][2])];
     end
   end
 
@@ -247,8 +264,9 @@ module bdg_cmb_in_line #(
   always_ff @(posedge clk) begin
     if (serve) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        tap_data[tap] <= from_history[tap] ? history[tap_index[tap][HISTORY_W-1:0]] :
-            slot_data[tap_slot[tap][SLOT_W-1:0]][tap_index[tap][1:0]*WIDTH+:WIDTH];
+        tap_data[tap] <= from_history[tap] ?
+            history[serve_first+HISTORY_W'(tap)] :
+            slot_data[SLOT_W'(tap_lane[tap][2])][tap_lane[tap][1:0]*WIDTH+:WIDTH];
       end
     end
   end
