@@ -28,8 +28,8 @@ Ports
 -----
 
 The ports of ``bdg_cmb`` that belong to the input side are listed here. The
-window events on ``fe_ctl`` are those that control issues, already delayed by
-``CMB_LATENCY`` plus CMB_WIN_DELAY.
+input side watches the window events as the front ends see them (see Window
+events below).
 
 .. list-table::
    :header-rows: 1
@@ -71,8 +71,9 @@ window events on ``fe_ctl`` are those that control issues, already delayed by
      - The pair, in the input format. Not defined while ``fe_valid`` is low
    * - ``fe_ctl``
      - in
-     - ``open``, ``close`` and ``close_cut`` decide when D_ref is taken into
-       use
+     - Window events from control, passed on to the front ends. Their
+       delayed ``open``, ``close`` and ``close_cut`` decide when D_ref is
+       taken into use
    * - ``ctl.cfg.enable``, ``ctl.cfg.d_ref``
      - in
      - CMB_CTRL.enable and CMB_DREF
@@ -152,6 +153,23 @@ between windows only.
 B's output is described below in the order of its computation: the line and
 its alignment, the read point, the Farrow and the rotator.
 
+Window events
+-------------
+
+Every event that control issues on ``fe_ctl`` (``start``, ``open`` with
+``open_id``, ``close`` and ``close_cut``) reaches both front ends exactly
+``CMB_LATENCY`` clocks later, on the front ends' own link. A start carries
+the settings it had at control (front-end profile, combiner profile, Doppler
+and its rate). The receive reset drops the events in flight. Two starts can
+be in flight at once, which is enough because control's starts are at least
+9 clocks apart while the time counter runs freely, and a checker asserts
+that a third never comes.
+
+The pair of an A beat leaves ``CMB_LATENCY`` clocks after the beat too, so
+with D_ref = 0 and CMB_WIN_DELAY = 0 each front end sees every event on the
+same A sample as it would without the combiner. The window state used below
+is the one the front ends see.
+
 Reference delay
 ---------------
 
@@ -188,8 +206,10 @@ sample. While enable is 0 marks are ignored and no mark is pending.
 Pairing marks
 ~~~~~~~~~~~~~
 
-A mark seen in clock ``m`` is pending in clocks ``m + 1`` to ``m + 64``. In
-every clock the marks of that clock are paired as follows, in this order:
+A mark seen in clock ``m`` is pending in clocks ``m + 1`` to ``m + 64``.
+A mark is never pending on both ports at once, because the second one would
+have paired, so every clock makes at most one pair. In every clock the marks
+of that clock are paired as follows, in this order:
 
 #. a B mark pairs with a pending A mark, and an A mark with a pending B mark;
 #. an A mark and a B mark of the same clock that are left pair with each
@@ -207,8 +227,9 @@ A pair of the A sample ``ja`` with the B sample ``nb``, made in clock ``x``:
 Alignment errors
 ~~~~~~~~~~~~~~~~
 
-While B is aligned, each of the following, found in clock ``x``, is an
-alignment error:
+While B is aligned, each of the following, found in clock ``x`` with
+CMB_CTRL.enable = 1, is an alignment error (in a clock with enable = 0 no
+error is found, and B is unaligned from the next clock):
 
 * a pair of marks whose indices differ;
 * a pending mark that is still unpaired at the end of clock ``m + 64``;
@@ -255,6 +276,14 @@ load after ``rst_n`` every field is zero. For every clock ``c``::
 samples per clock x 2^48, ``theta0`` and ``theta`` in cycles x 2^32 and
 ``fringe`` in cycles per clock x 2^48. The products are exact, and software
 keeps ``T - t0`` within 2^39 clocks.
+
+The models describe the clock of the read, and the A sample read then was
+taken about ``D_ref`` input sample periods earlier. To describe the channel
+at the instant A's sample was taken, software adds the reference delay in
+clocks (as for CMB_WIN_DELAY) to ``t0``, and loads the model again when it
+changes D_ref. Note also that theta applies to B's sample, which was taken
+tau after A's, so at a fringe rate ``f`` the phase to load includes
+``f`` times tau.
 
 Loop corrections
 ~~~~~~~~~~~~~~~~
@@ -305,7 +334,7 @@ and the four taps are the B samples with A index ``p - 1``, ``p``, ``p + 1``
 and ``p + 2``. When ``tau_c`` differs from ``tau(c_j - 6)`` and CMB_CTRL.enable
 is 1 in clock ``c_j``, ``delay_err`` is high in clock ``c_j + 1``. The status
 and record tau is ``tau_c``: ``loop.tau`` in clock ``c + 1`` holds
-``tau_c(c)``.
+``tau_c(c)``, for every clock ``c``, those of the receive reset included.
 
 For example, with ``D_ref = 100`` and tau = 20.25 samples (``tau_c`` =
 1,327,104), beat 1,000 reads B around A index 920.25: taps 919 to 922 and
