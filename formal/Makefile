@@ -14,6 +14,7 @@ export TMPDIR := /tmp
 # Longest first, so that parallel runs finish close together
 PROOFS := \
 	cap_replay/bmc \
+	cmb_line/b_taps \
 	dma_tail/bmc \
 	out_order/bmc \
 	cap_replay/reads \
@@ -25,7 +26,9 @@ PROOFS := \
 	llr_owner/prove \
 	llr_owner/cover \
 	dma_axi/prove \
-	dma_wlast/cover
+	dma_wlast/cover \
+	cmb_line/a_path \
+	cmb_line/cover
 
 # Deliberate test faults, one per row of faults/faults.tsv
 FAULTS := $(addprefix fault/,$(shell grep -v '^\#' $(FORMAL)/faults/faults.tsv | tail -n +2 | cut -f1))

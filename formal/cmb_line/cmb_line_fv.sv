@@ -1,16 +1,21 @@
 // A combiner delay line serves every read that the specification calls
 // available with exactly the samples written at those indices, and its RAM
 // is never read at a word that is not yet written or already overwritten.
+// (The line's own served flag may also be set for indices below zero, which
+// the specification never calls available.)
 // One watched sample (any index, any value) stands for all of them. With
 // A_PATH set the reads are A's: one tap per beat, a clock after the beat, at
 // the beat's index minus a delay that may change at any time.
 module cmb_line_fv #(
-    parameter int LINE_SAMPLES = 32,
+    parameter int LINE_SAMPLES = 16,
     parameter int WIDTH = 1,
     parameter int TAPS = 4,
-    parameter int INDEX_W = 7,
+    parameter int INDEX_W = 6,
     parameter int HISTORY = 8,
-    parameter bit A_PATH = 1'b0
+    parameter int REACH = 12,
+    parameter bit A_PATH = 1'b0,
+    parameter bit SERVED = 1'b1,
+    parameter bit WRAP = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +30,6 @@ module cmb_line_fv #(
 
   localparam int WORDS = LINE_SAMPLES / 4;
   localparam int WORD_W = INDEX_W - 2;
-  localparam int REACH = LINE_SAMPLES - HISTORY;
   localparam int REFILL = 8;
 
   logic started = 1'b0;
@@ -78,11 +82,25 @@ module cmb_line_fv #(
       .count     (count)
   );
 
-  // The counts stay far from wrapping within the bound
+  // Samples written so far, held at the top once the index has wrapped
+  logic [INDEX_W-1:0] written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written <= '0;
+    end else if (wr_valid && written != '1) begin
+      written <= written + 1'b1;
+    end
+  end
+
+  // Without WRAP the write count stays below half the index range, so
+  // writes stop after two laps of the line
   always_comb begin
-    assume (count < INDEX_W'(2 ** (INDEX_W - 1)));
     if (A_PATH) begin
       assume (a_delay <= INDEX_W'(REACH - 1));
+    end
+    if (!WRAP) begin
+      assume (count < INDEX_W'(2 ** (INDEX_W - 1)));
     end
   end
 
@@ -101,7 +119,7 @@ module cmb_line_fv #(
     span = count - rd_first;
     step = rd_first - first_last;
     delay_step = a_delay - delay_last;
-    available = span >= INDEX_W'(A_PATH ? 1 : TAPS) && span <= INDEX_W'(REACH) && span <= count;
+    available = span >= INDEX_W'(A_PATH ? 1 : TAPS) && span <= INDEX_W'(REACH) && span <= written;
     if (A_PATH) begin
       jump = seen && delay_step != '0 && delay_step != INDEX_W'(1) && delay_step != '1;
     end else begin
@@ -111,6 +129,7 @@ module cmb_line_fv #(
 
   logic ok;
   logic [1:0] ok_pipe;
+  logic [1:0] available_pipe;
   logic [INDEX_W-1:0] first_pipe[2];
 
   assign ok = rd_valid && available && !jump && refill == '0;
@@ -120,8 +139,10 @@ module cmb_line_fv #(
       seen <= 1'b0;
       refill <= '0;
       ok_pipe <= '0;
+      available_pipe <= '0;
     end else begin
       ok_pipe <= {ok_pipe[0], ok};
+      available_pipe <= {available_pipe[0], rd_valid && available};
       if (rd_valid) begin
         seen   <= 1'b1;
         refill <= jump ? 4'(REFILL - 1) : refill == '0 ? '0 : refill - 1'b1;
@@ -161,13 +182,16 @@ module cmb_line_fv #(
     end
   end
 
-  // Served taps carry the written samples
+  // Available taps are served, and served taps carry the written samples
   always_ff @(posedge clk) begin
-    if (rst_n && started && ok_pipe[1]) begin
+    if (rst_n && started) begin
       for (int tap = 0; tap < TAPS; tap++) begin
         if (!A_PATH || tap == 0) begin
-          assert (tap_served[tap]);
-          if (first_pipe[1] + INDEX_W'(tap) == watch_index) begin
+          if (SERVED && ok_pipe[1]) begin
+            assert (tap_served[tap]);
+          end
+          if (available_pipe[1] && tap_served[tap] &&
+              first_pipe[1] + INDEX_W'(tap) == watch_index) begin
             assert (watch_written);
             assert (tap_data[tap] == watch_data);
           end
@@ -206,7 +230,7 @@ module cmb_line_fv #(
     if (rst_n && started) begin
       cover (ok_pipe[1] && first_pipe[1] == watch_index && count > INDEX_W'(LINE_SAMPLES));
       cover (ok_pipe[1] && count - first_pipe[1] > INDEX_W'(HISTORY + 4));
-      cover (u_dut.fetch && u_dut.write_due);
+      cover (u_dut.wanted && u_dut.write_due);
     end
   end
 
