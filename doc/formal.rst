@@ -599,3 +599,87 @@ time. One proof can be run alone, for example
 ``make -C formal faults`` run either group alone. SymbiYosys, Yosys with its SystemVerilog
 front end, ABC, yices and boolector must be on the path. ``TMPDIR`` is set to
 ``/tmp``, because ABC can hang under a long one.
+
+Combiner delay line
+-------------------
+
+The combiner's input side reads both delay lines once per A beat (see
+Combiner input side in the interface specification). The proof
+``cmb_line`` covers one line, ``bdg_cmb_in_line``, with its history, RAM,
+cached words and fetch engine. It shows that every read the specification
+calls available is served, that every served sample is the one written at
+its index, and that the RAM is never read at a word that is not yet written
+or already overwritten. With the line under A's reads this means that A
+beat ``j`` leaves the line once, in order, as A sample ``j - D``.
+
+The harness writes any sample in any clock and reads in any clock at any
+first index (task ``b_taps``, four taps, as B reads), or one clock after
+each beat at the beat's index minus a delay that may change in any clock
+(task ``a_path``, one tap, as A reads). It follows the specification's rule
+for an available read: every tap written, at most ``REACH`` samples behind
+the write count, and no jump (a first index moving by other than 0, 1 or 2,
+or for A a delay moving by more than one) in this read or the 7 before it.
+Such a read must have every tap served two clocks later. One watched sample,
+free but fixed for the run, stands for all data: a served tap of an
+available read at its index must carry its value. A shadow of the RAM's
+addresses checks that each fetch reads the word it asks for, and each write
+checks that its four samples are still in the history.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 14 14 10 10
+
+   * - Task
+     - Sizes
+     - Engine
+     - Depth
+     - Time
+     - Result
+   * - ``cmb_line/b_taps``
+     - ``LINE_SAMPLES`` = 16 (4 words), history of 8 samples,
+       ``REACH`` = 12, 1-bit samples, 6-bit indices, at most 32 writes
+     - abc pdr
+     - unbounded
+     - 309 s
+     - proved
+   * - ``cmb_line/a_path``
+     - as ``b_taps``, one tap, delay up to 11, writes without limit
+     - abc pdr
+     - unbounded
+     - 868 s
+     - proved
+   * - ``cmb_line/cover``
+     - as ``b_taps``
+     - smtbmc (yices)
+     - 30 clocks
+     - 1 s
+     - all reached
+
+Times are wall-clock times of the make targets, with the two proofs running
+side by side on the shared machine. The covers reach a fetch waiting for a
+write (clock 10), a read served from the cached words rather than the
+history (15), and the watched sample read after the line has wrapped (19).
+
+In ``a_path`` the writes go on without limit and the 6-bit indices wrap, so
+the modular arithmetic of the counts and of the cached words is covered
+there. ``b_taps`` keeps its write count below 32, two laps of the line, with
+reads and clocks unlimited. The same task with wrapping indices was stopped
+undecided after 25 minutes. The specification's ``REACH`` is
+``LINE_SAMPLES - 32`` with a history of 32 samples. The proof allows reads
+up to 4 samples short of the line, more than its sizes would scale to, so it
+is the stronger claim. Two planted faults of ``formal/faults/faults.tsv`` go
+with the proof: a fetch in the clock of a write, caught at step 13 by a wrong
+sample, and a returning word landing in its old slot after a shift, caught
+at step 14 by an available tap that is not served.
+
+The proof leaves out the choice of the read points (models, clamp and
+alignment), the zeros that the input side puts in for reads that are not
+available, the Farrow interpolator and the rotator. The unit testbench
+(``dv/cmb_in``) checks all of these against a model of the specification.
+``bdg_cmb_in_chk`` holds the proof's properties as concurrent SVA
+(``a_served_when_ok``, ``b_served_when_ok``, ``a_sample_exact``,
+``g_b_tap[*].a_b_sample_exact``, ``a_a_history``, ``a_b_history``), and
+also checks that every A beat is read once at its index minus D
+(``a_one_read``) and that its pair leaves ``CMB_LATENCY`` clocks later
+(``a_pair_out``, ``a_pair_from_beat``). Each task runs alone, for example as
+``make -C formal cmb_line/b_taps``.

@@ -13,8 +13,9 @@ export TMPDIR := /tmp
 # <folder>/<task>
 # Longest first, so that parallel runs finish close together
 PROOFS := \
-	cap_replay/bmc \
+	cmb_line/a_path \
 	cmb_line/b_taps \
+	cap_replay/bmc \
 	dma_tail/bmc \
 	out_order/bmc \
 	cap_replay/reads \
@@ -27,14 +28,13 @@ PROOFS := \
 	llr_owner/cover \
 	dma_axi/prove \
 	dma_wlast/cover \
-	cmb_line/a_path \
 	cmb_line/cover
 
 # Deliberate test faults, one per row of faults/faults.tsv
 FAULTS := $(addprefix fault/,$(shell grep -v '^\#' $(FORMAL)/faults/faults.tsv | tail -n +2 | cut -f1))
 
 # The longest proofs and faults, started first
-LONGEST := cap_replay/bmc out_order/bmc dma_tail/bmc fault/dma_tail_ahead_slot dma_wlast/prove \
+LONGEST := cmb_line/a_path cmb_line/b_taps cap_replay/bmc out_order/bmc dma_tail/bmc fault/dma_tail_ahead_slot dma_wlast/prove \
 	fault/dma_axi_limit
 
 .PHONY: all proofs faults clean $(PROOFS) $(FAULTS)
