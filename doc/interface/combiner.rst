@@ -301,7 +301,9 @@ samples x 2^16), ``freq_corr`` (32 bits, cycles per clock x 2^48) and
       phase_corr += sext(freq_corr) + (u ? theta_step * 2^16 : 0) (mod 2^48)
 
   where ``freq_corr`` on the right is its value in clock ``c``, before the
-  update. Nothing else changes them.
+  update. Nothing else changes them. The back end cuts its frequency steps
+  so that ``freq_corr`` stays within the signed 32-bit range (see Combiner
+  back end), so the wrap of ``freq_corr`` never comes from the loop.
 
 The effective values of clock ``c`` use the registers' values in that
 clock::
