@@ -255,6 +255,7 @@ package bdg_pkg;
     logic                        enabled;
     bdg_cmb_source_e             source;
     logic                        locked;
+    logic                        aligned;
     logic                        fallback;
     logic                        align_err;
     logic                        delay_err;

@@ -1,0 +1,9 @@
+-f rtl/cmb_in.f
+rtl/cmb/bdg_cmb_be_tables_pkg.sv
+rtl/cmb/bdg_cmb_be_cordic.sv
+rtl/cmb/bdg_cmb_be_div.sv
+rtl/cmb/bdg_cmb_be_corr.sv
+rtl/cmb/bdg_cmb_be_sub.sv
+rtl/cmb/bdg_cmb_be_block.sv
+rtl/cmb/bdg_cmb_be.sv
+rtl/cmb/bdg_cmb.sv
