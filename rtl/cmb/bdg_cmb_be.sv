@@ -71,6 +71,7 @@ module bdg_cmb_be
   end
 
   // Source decision at open
+  logic            locked;
   bdg_cmb_source_e source_used;
   logic            fallback;
 
@@ -285,7 +286,6 @@ module bdg_cmb_be
 
   logic lock_event;
   logic unlock_event;
-  logic locked;
   logic signed [31:0] status_r0_i;
   logic signed [31:0] status_r0_q;
   logic [31:0] status_power_a;

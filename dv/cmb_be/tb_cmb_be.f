@@ -1,0 +1,13 @@
+-f rtl/common.f
+rtl/cmb/bdg_cmb_be_tables_pkg.sv
+rtl/cmb/bdg_cmb_be_cordic.sv
+rtl/cmb/bdg_cmb_be_div.sv
+rtl/cmb/bdg_cmb_be_mul.sv
+rtl/cmb/bdg_cmb_be_wmul.sv
+rtl/cmb/bdg_cmb_be_norm.sv
+rtl/cmb/bdg_cmb_be_corr.sv
+rtl/cmb/bdg_cmb_be_sub.sv
+rtl/cmb/bdg_cmb_be_block.sv
+rtl/cmb/bdg_cmb_be.sv
+-f rtl/cmb_chk.f
+dv/cmb_be/tb_cmb_be.sv
