@@ -11,6 +11,10 @@ whether combined windows may use the sum. For every window it chooses antenna
 A, antenna B or the weighted sum, passes that stream to the capture ring with
 a fixed latency, and reports the choice in a per-window record.
 
+The back end sees the window events (``fe_ctl``) as the front ends see them,
+that is control's events delayed by ``CMB_LATENCY`` clocks inside the
+combiner. Every ``fe_ctl`` event named on this page is such a delayed event.
+
 Conventions
 -----------
 
@@ -93,9 +97,10 @@ every block, and use these scaled values.
 The sub-block phase trend is tracked through the block. After sub-block
 ``k`` the trend per sub-block is ``delta(k) = angle(X(k))`` (``delta(0) =
 0``), and the accumulated trend is ``phi(0) = 0``, ``phi(k) = phi(k-1) +
-delta(k)`` modulo one cycle. Derotating each sub-block by ``phi(k)`` lines
-them up with sub-block 0 before the coherent sum, so a fringe-rate error of up
-to a quarter cycle per sub-block costs little coherent gain. With ``kb = 0``
+delta(k)``, kept unwrapped (it is not reduced modulo one cycle). Derotating
+each sub-block by ``phi(k)`` lines them up with sub-block 0 before the
+coherent sum, so a fringe-rate error of up to a quarter cycle per sub-block
+costs little coherent gain. With ``kb = 0``
 there is no cross product inside a block, the frequency detector reads zero,
 and only the phase loop can follow the fringe rate.
 
@@ -115,12 +120,21 @@ When the last pair of a block has been summed, the back end derives::
     power_b = PB >> (ks + kb)
     nc      = N >> kb                  (mean |r0|^2, 48 bits)
     nref    = (power_a power_b) >> ks  (noise reference, 48 bits)
-    p       = angle(C) + phi(K_b - 1)  (phase at the block's last sub-block)
+    p       = angle(C) + floor(sum over k of phi(k) / K_b)   (phase at the block's centre)
     f       = delta(K_b - 1)           (trend, cycles per sub-block x 2^16)
     d       = floor(2^15 |Mp - Mm| / (Mp + Mm)) with the sign of Mp - Mm
 
 ``d`` is 0 when ``Mp + Mm`` is 0 and is clamped to -32,767 .. 32,767. The sum
-``p`` wraps modulo one cycle like every angle.
+``p`` wraps modulo one cycle like every angle. The mean of the unwrapped trend
+refers ``p`` to the middle of the block, where the coherent sum has its full
+gain. Referring it to the last sub-block instead would add the trend
+estimate's noise and leave ``p`` with the noise of a single sub-block.
+
+Compared with exact arithmetic, ``f`` is within 2^-13 cycles, ``p`` within
+``2^-13 + K_b 2^-15`` cycles (every ``delta`` is rounded to 2^-16 and the
+CORDIC angles add up), and ``d`` within ``2^15 (2^-12 + 4 K_b / (Mp + Mm))``,
+with ``Mp`` and ``Mm`` the exact magnitude sums. A model should treat ``|p|``
+within that bound of ``lock_phase`` as either side of the phase test.
 
 ``nref`` is the expected ``|r0|^2`` of a sub-block when the branches are
 uncorrelated. Each product ``A conj(B)`` then has mean power ``power_a
@@ -133,10 +147,11 @@ Lock test
 
 A block carries signal when::
 
-    256 nc >= cfg.lock_mag nref
+    256 nc >= cfg.lock_mag nref   and   nref > 0
 
 so ``cfg.lock_mag`` is the threshold in units of 1/256 of the noise
-reference. It is good when it carries signal and also ``|p| <=
+reference. The second condition keeps a silent branch (all zeros, so ``nc``
+= ``nref`` = 0) from passing. It is good when it carries signal and also ``|p| <=
 cfg.lock_phase`` (cycles x 2^16, ``|-32768|`` = 32,768).
 
 The lock state counts good blocks. While unlocked, ``good_run`` good blocks
@@ -177,7 +192,7 @@ per clock, as a small floating-point number::
     F          = m x 2^-(12 + e) fe output samples per clock
 
 Software sets it from the input sample period ``T`` in clocks and ``decim`` as
-``1 / (decim T)``, choosing the smallest ``e`` that keeps ``m`` below 4,096.
+``1 / (decim T)``, choosing the largest ``e`` that keeps ``m`` below 4,096.
 For example 200 Msps at ``decim`` = 2 gives ``F`` = 0.2353, ``e`` = 2, ``m``
 = 3,855, and 20 ksps of fe output gives ``e`` = 14, ``m`` = 3,158.
 
@@ -207,9 +222,10 @@ being processed read them.
 
 The steps go to the input side on the loop link in one clock with
 ``loop.update`` = 1, which adds them to ``tau_corr``, ``theta_corr`` and
-``freq_corr``. That clock comes at most 200 clocks after the block's last
-pair. Pairs that reach the back end in the meantime are summed into the next
-block as usual.
+``freq_corr``. A block gives no update and no lock count when ``cfg.enable``
+is 0 or a model load comes in the clock before its update would come, or when
+a model load came after the clock of its last pair. Pairs that reach the
+back end in the meantime are summed into the next block as usual.
 
 Source and fallback
 -------------------
@@ -360,10 +376,18 @@ queue full is not summed and the block in progress is discarded, so a profile
 with a higher fe output rate loses blocks, never samples: the output to the
 capture ring does not depend on the queue.
 
-Block processing takes at most 200 clocks. A block that finishes while the
-previous one is still being processed is dropped (no update, no lock count,
-not in ``blocks``). At 0.25 pairs per clock that needs ``K_s K_b`` < 64,
-outside the useful range.
+The timing of a block is fixed once its pairs are known. A counted pair seen
+on ``win_a`` in clock ``a(n)`` enters the multipliers in clock ``q(n) =
+max(a(n) + 1, q(n-1) + 4)`` (pairs lost at the queue do not take part). A
+block whose last pair entered in clock ``q`` gives its ``loop.update`` in
+clock ``q + 220``, or ``q + 207`` when ``kb`` = 0, and its status fields
+change in that clock too.
+
+The block stage then needs 161 clocks. A block whose last pair entered fewer
+than 162 clocks after the last pair of the previous block that was not
+dropped is itself dropped: no update, no lock count, not in ``blocks``.
+Because pairs enter at least 4 clocks apart, this needs ``K_s K_b`` below
+41, which only ``ks`` = 4 with ``kb`` of 0 or 1 allows.
 
 Resets
 ------

@@ -470,13 +470,18 @@ module tb_cmb_be;
   // ---------------------------------------------------------------------------
 
   typedef struct {
-    bit  signal;
+    bit signal;
     real phase;
     real trend;
     real delay;
+    longint pop_clock;
   } block_t;
 
   block_t model_blocks[$];
+  longint pop_clock;
+  longint last_pop = -100;
+  longint update_pop_clock;
+  longint update_latency = -1;
   int pair_count = 0;
   int sub_count = 0;
   bit restart = 1'b1;
@@ -500,6 +505,7 @@ module tb_cmb_be;
   real coherent_i;
   real coherent_q;
   real trend_phase;
+  real phase_sum;
   real last_trend;
   longint last_r0_i;
   longint last_r0_q;
@@ -530,12 +536,15 @@ module tb_cmb_be;
     end
     if (!rx_rst_n) begin
       model_blocks.delete();
-      restart = 1'b1;
+      restart  = 1'b1;
+      last_pop = -100;
     end else begin
       if (win_a.eow || ctl.model_load) restart = 1'b1;
       if (win_a.valid && win_a.in_win && !counted) restart = 1'b1;
       if (dut.u_corr.push && dut.u_corr.queue_full) restart = 1'b1;
       if (counted) begin
+        pop_clock = (cycle + 1 > last_pop + 4) ? cycle + 1 : last_pop + 4;
+        last_pop  = pop_clock;
         if (restart) begin
           pair_count = 0;
           sub_count = 0;
@@ -598,6 +607,7 @@ module tb_cmb_be;
             coherent_i = 0.0;
             coherent_q = 0.0;
             trend_phase = 0.0;
+            phase_sum = 0.0;
             last_trend = 0.0;
           end else begin
             cross_i += real'(r0_i * last_r0_i + r0_q * last_r0_q);
@@ -605,6 +615,7 @@ module tb_cmb_be;
             last_trend = (cross_i == 0.0 && cross_q == 0.0) ? 0.0 :
                 $atan2(cross_q, cross_i) / TWO_PI;
             trend_phase += last_trend;
+            phase_sum += trend_phase;
           end
           noncoherent += r0_i * r0_i + r0_q * r0_q;
           late_mag += $sqrt(real'(rp_i * rp_i + rp_q * rp_q));
@@ -626,11 +637,13 @@ module tb_cmb_be;
             power_b = sum_pb >>> (ks + kb);
             lhs = 128'(noncoherent >>> kb) << 8;
             rhs = 128'(ctl.cfg.lock_mag) * 128'((power_a * power_b) >>> ks);
-            block.signal = lhs >= rhs;
-            block.phase = wrap($atan2(coherent_q, coherent_i) / TWO_PI + trend_phase);
+            block.signal = lhs >= rhs && (power_a * power_b) >>> ks != 0;
+            block.phase =
+                wrap($atan2(coherent_q, coherent_i) / TWO_PI + phase_sum / real'(1 << kb));
             block.trend = wrap(last_trend);
             block.delay = (late_mag + early_mag) == 0.0 ? 0.0 :
                 32768.0 * (late_mag - early_mag) / (late_mag + early_mag);
+            block.pop_clock = pop_clock;
             model_blocks.push_back(block);
           end
         end
@@ -669,6 +682,16 @@ module tb_cmb_be;
       check(loop.update == step_signal, $sformatf("block %0d update %0d", blocks_done, loop.update
             ));
       if (loop.update) begin
+        if (update_latency < 0) begin
+          update_latency = cycle - update_pop_clock;
+          $display("cmb_be: update %0d clocks after the last pair's pop", update_latency);
+        end
+        check(cycle - update_pop_clock == update_latency, $sformatf(
+              "block %0d update %0d clocks after its last pop, earlier %0d",
+              blocks_done,
+              cycle - update_pop_clock,
+              update_latency
+              ));
         check(
             longint'(loop.theta_step) == theta_want && longint'(loop.freq_step) == freq_want
               && longint'(loop.tau_step) == tau_want,
@@ -764,8 +787,21 @@ module tb_cmb_be;
         residual_sum += r * r;
         residual_count++;
       end
+      update_pop_clock = want.pop_clock;
       step_pending = 1'b1;
-      step_signal  = dut.u_block.counts && dut.u_block.signal;
+      step_signal = dut.u_block.counts && dut.u_block.signal;
+    end
+  end
+
+  // Stage times, printed with +debug
+  longint sub_last_clock;
+  longint block_clock;
+  always @(posedge clk) begin
+    if (dut.sub_valid && dut.sub_last) sub_last_clock = cycle;
+    if (dut.block_valid) block_clock = cycle;
+    if (debug && dut.u_block.finish) begin
+      $display("cmb_be: last sub-block to block stage %0d clocks, block stage %0d clocks",
+               block_clock - sub_last_clock, cycle - block_clock);
     end
   end
 
@@ -787,10 +823,14 @@ module tb_cmb_be;
 
   task automatic base_config();
     bdg_cmb_cfg_t cfg;
+    int arg_ks;
+    int arg_kb;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.ks_log2 = 4'd6;
     cfg.kb_log2 = 4'd3;
+    if ($value$plusargs("ks=%d", arg_ks)) cfg.ks_log2 = 4'(arg_ks);
+    if ($value$plusargs("kb=%d", arg_kb)) cfg.kb_log2 = 4'(arg_kb);
     cfg.phase_kp = '{mant: 16'd1, shift: 6'd1};
     cfg.phase_ki = '{mant: 16'd1, shift: 6'd5};
     cfg.freq_k = '{mant: 16'd1, shift: 6'd6};

@@ -240,7 +240,7 @@ module bdg_cmb_be
   logic        [     33:0] early_sum;
   logic signed [     34:0] coherent_i;
   logic signed [     34:0] coherent_q;
-  logic        [     15:0] trend_phase;
+  logic signed [     33:0] phase_total;
   logic        [     15:0] trend;
   logic signed [     32:0] plain_i;
   logic signed [     32:0] plain_q;
@@ -273,7 +273,7 @@ module bdg_cmb_be
       .early_sum  (early_sum),
       .coherent_i (coherent_i),
       .coherent_q (coherent_q),
-      .trend_phase(trend_phase),
+      .phase_total(phase_total),
       .trend      (trend),
       .plain_i    (plain_i),
       .plain_q    (plain_q),
@@ -304,7 +304,7 @@ module bdg_cmb_be
       .early_sum     (early_sum),
       .coherent_i    (coherent_i),
       .coherent_q    (coherent_q),
-      .trend_phase   (trend_phase),
+      .phase_total   (phase_total),
       .trend         (trend),
       .plain_i       (plain_i),
       .plain_q       (plain_q),

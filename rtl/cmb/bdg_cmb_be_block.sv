@@ -22,7 +22,7 @@ module bdg_cmb_be_block
     input  logic         [           33:0] early_sum,
     input  logic signed  [           34:0] coherent_i,
     input  logic signed  [           34:0] coherent_q,
-    input  logic         [           15:0] trend_phase,
+    input  logic signed  [           33:0] phase_total,
     input  logic         [           15:0] trend,
     input  logic signed  [           32:0] plain_i,
     input  logic signed  [           32:0] plain_q,
@@ -185,7 +185,7 @@ module bdg_cmb_be_block
       held_noncoherent <= noncoherent;
       late <= 35'(late_sum);
       early <= 35'(early_sum);
-      held_phase <= trend_phase;
+      held_phase <= 16'(phase_total >>> cfg.kb_log2);
       held_trend <= trend;
       held_power_a <= power_a;
       held_power_b <= power_b;
@@ -315,7 +315,8 @@ module bdg_cmb_be_block
       reference <= 48'(mul1_product >> cfg.ks_log2);
     end
     if (lock_state == L_COMPARE) begin
-      signal <= (74'(held_noncoherent >> cfg.kb_log2) << 8) >= 74'(unsigned'(mul1_product));
+      signal <= (74'(held_noncoherent >> cfg.kb_log2) << 8) >= 74'(unsigned'(mul1_product))
+          && reference != '0;
     end
   end
 

@@ -28,7 +28,7 @@ module bdg_cmb_be_sub #(
     output logic        [     33:0] early_sum,
     output logic signed [     34:0] coherent_i,
     output logic signed [     34:0] coherent_q,
-    output logic        [     15:0] trend_phase,
+    output logic signed [     33:0] phase_total,
     output logic        [     15:0] trend,
     output logic signed [     32:0] plain_i,
     output logic signed [     32:0] plain_q,
@@ -45,6 +45,8 @@ module bdg_cmb_be_sub #(
   localparam int MAG_SUM_W = 34;
   localparam int C_W = 35;
   localparam int S_W = 33;
+  localparam int PHASE_W = 25;
+  localparam int PHASE_SUM_W = 34;
 
   typedef enum logic [3:0] {
     B_IDLE,
@@ -111,7 +113,7 @@ module bdg_cmb_be_sub #(
   logic signed [    MAG_W-1:0] cordic_b_x_out;
   logic signed [    MAG_W-1:0] cordic_b_y_out;
   logic        [         15:0] cordic_b_angle;
-  logic        [         15:0] phase;
+  logic signed [  PHASE_W-1:0] phase;
   logic        [         15:0] step;
 
   assign busy = state_a != A_IDLE || state_b != B_IDLE;
@@ -297,7 +299,8 @@ module bdg_cmb_be_sub #(
       .y_out(norm_q)
   );
 
-  // Trend and accumulated phase; the first sub-block of a block sets both to 0
+  // Trend and accumulated phase, unwrapped so that their sum gives the mean;
+  // the first sub-block of a block sets both to 0
   always_ff @(posedge clk) begin
     if (state_b == B_ACCUMULATE && first) begin
       step  <= '0;
@@ -305,7 +308,10 @@ module bdg_cmb_be_sub #(
     end
     if (state_b == B_VECTOR && cordic_b_done) begin
       step  <= cordic_b_angle;
-      phase <= phase + cordic_b_angle;
+      phase <= phase + PHASE_W'(signed'(cordic_b_angle));
+    end
+    if (state_b == B_ROTATE_START) begin
+      phase_total <= (first ? '0 : phase_total) + PHASE_SUM_W'(phase);
     end
   end
 
@@ -313,7 +319,7 @@ module bdg_cmb_be_sub #(
   assign cordic_b_rotate = state_b == B_ROTATE_START;
   assign cordic_b_x = cordic_b_rotate ? cur_i : norm_i;
   assign cordic_b_y = cordic_b_rotate ? cur_q : norm_q;
-  assign cordic_b_angle_in = -phase;
+  assign cordic_b_angle_in = -phase[15:0];
 
   bdg_cmb_be_cordic #(
       .IN_W(R_W)
@@ -355,7 +361,6 @@ module bdg_cmb_be_sub #(
     end
   end
 
-  assign trend_phase = phase;
   assign trend = step;
 
 endmodule
