@@ -224,7 +224,8 @@ The steps go to the input side on the loop link in one clock with
 ``loop.update`` = 1, which adds them to ``tau_corr``, ``theta_corr`` and
 ``freq_corr``. A block gives no update and no lock count when ``cfg.enable``
 is 0 or a model load comes in the clock before its update would come, or when
-a model load came after the clock of its last pair. Pairs that reach the
+a model load comes in any clock after the one of its last pair and before
+that. Pairs that reach the
 back end in the meantime are summed into the next block as usual.
 
 Source and fallback

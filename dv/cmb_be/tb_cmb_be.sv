@@ -682,12 +682,9 @@ module tb_cmb_be;
       check(loop.update == step_signal, $sformatf("block %0d update %0d", blocks_done, loop.update
             ));
       if (loop.update) begin
-        if (update_latency < 0) begin
-          update_latency = cycle - update_pop_clock;
-          $display("cmb_be: update %0d clocks after the last pair's pop", update_latency);
-        end
+        update_latency = ctl.cfg.kb_log2 == 0 ? 207 : 220;
         check(cycle - update_pop_clock == update_latency, $sformatf(
-              "block %0d update %0d clocks after its last pop, earlier %0d",
+              "block %0d update %0d clocks after its last pair entered, expected %0d",
               blocks_done,
               cycle - update_pop_clock,
               update_latency

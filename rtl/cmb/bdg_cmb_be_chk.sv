@@ -33,24 +33,34 @@ module bdg_cmb_be_chk
   assert property (win_a_valid == win_b_valid)
   else $error("cmb_be: front-end outputs out of lockstep");
 
-  // Link through the back end
+  // Link through the back end, checked once the whole latency lies out of reset
+  logic [LATENCY:0] running;
+
+  always_ff @(posedge clk) begin
+    running <= {running[LATENCY-1:0], rst_n};
+  end
+
   a_valid_latency :
-  assert property (##LATENCY win_valid == $past(win_a_valid, LATENCY))
+  assert property (&running |-> win_valid == $past(win_a_valid, LATENCY))
   else $error("cmb_be: valid not delayed by the fixed latency");
   a_tags_latency :
-  assert property (##LATENCY win_in_win == $past(
+  assert property (&running |-> win_in_win == $past(
       win_a_in_win, LATENCY
   ) && win_eow == $past(
       win_a_eow, LATENCY
   ))
   else $error("cmb_be: window tags not delayed by the fixed latency");
   a_source_a :
-  assert property (select == CMB_SOURCE_A |-> ##(LATENCY-1) win_sample == $past(
+  assert property (&running && $past(
+      select, LATENCY - 1
+  ) == CMB_SOURCE_A |-> win_sample == $past(
       win_a_sample, LATENCY
   ))
   else $error("cmb_be: source A sample changed");
   a_source_b :
-  assert property (select == CMB_SOURCE_B |-> ##(LATENCY-1) win_sample == $past(
+  assert property (&running && $past(
+      select, LATENCY - 1
+  ) == CMB_SOURCE_B |-> win_sample == $past(
       win_b_sample, LATENCY
   ))
   else $error("cmb_be: source B sample changed");
