@@ -100,9 +100,10 @@ The sub-block phase trend is tracked through the block. After sub-block
 delta(k)``, kept unwrapped (it is not reduced modulo one cycle). Derotating
 each sub-block by ``phi(k)`` lines them up with sub-block 0 before the
 coherent sum, so a fringe-rate error of up to a quarter cycle per sub-block
-costs little coherent gain. With ``kb = 0``
-there is no cross product inside a block, the frequency detector reads zero,
-and only the phase loop can follow the fringe rate.
+costs little coherent gain. ``delta`` and ``phi`` are integers in units of
+2^-16 cycles. With ``kb = 0`` there is no cross product inside a block, the
+frequency detector reads zero, and only the phase loop can follow the fringe
+rate.
 
 Magnitudes, angles and rotations are computed with a 16-step CORDIC. Its
 magnitude carries the CORDIC gain ``G = 1.64676``, which cancels in the delay
@@ -151,8 +152,8 @@ A block carries signal when::
 
 so ``cfg.lock_mag`` is the threshold in units of 1/256 of the noise
 reference. The second condition keeps a silent branch (all zeros, so ``nc``
-= ``nref`` = 0) from passing. It is good when it carries signal and also ``|p| <=
-cfg.lock_phase`` (cycles x 2^16, ``|-32768|`` = 32,768).
+= ``nref`` = 0) from passing. A block is good when it carries signal and also
+``|p| <= cfg.lock_phase`` (cycles x 2^16, ``|-32768|`` = 32,768).
 
 The lock state counts good blocks. While unlocked, ``good_run`` good blocks
 in a row lock the combiner when ``good_run`` reaches ``cfg.lock_count`` (a
@@ -225,8 +226,8 @@ The steps go to the input side on the loop link in one clock with
 ``freq_corr``. A block gives no update and no lock count when ``cfg.enable``
 is 0 or a model load comes in the clock before its update would come, or when
 a model load comes in any clock after the one of its last pair and before
-that. Pairs that reach the
-back end in the meantime are summed into the next block as usual.
+that. Pairs that reach the back end in the meantime are summed into the next
+block as usual.
 
 Source and fallback
 -------------------
@@ -379,7 +380,9 @@ capture ring does not depend on the queue.
 
 The timing of a block is fixed once its pairs are known. A counted pair seen
 on ``win_a`` in clock ``a(n)`` enters the multipliers in clock ``q(n) =
-max(a(n) + 1, q(n-1) + 4)`` (pairs lost at the queue do not take part). A
+max(a(n) + 1, q(n-1) + 4)``, where ``n - 1`` is the previous counted pair
+that was not lost. A pair is lost when it finds 8 pairs waiting, that is 8
+earlier pairs ``m`` with ``q(m) >= a(n)``. A
 block whose last pair entered in clock ``q`` gives its ``loop.update`` in
 clock ``q + 220``, or ``q + 207`` when ``kb`` = 0, and its status fields
 change in that clock too.
