@@ -478,6 +478,9 @@ module tb_cmb_be;
   } block_t;
 
   block_t model_blocks[$];
+  longint waiting[$];
+  bit lost;
+  int pairs_lost = 0;
   longint pop_clock;
   longint last_pop = -100;
   longint update_pop_clock;
@@ -530,21 +533,27 @@ module tb_cmb_be;
     ks = int'(ctl.cfg.ks_log2);
     kb = int'(ctl.cfg.kb_log2);
     counted = win_a.valid && win_a.in_win && ctl.cfg.enable && loop.aligned;
-    if (counted && dut.u_corr.queue_full) begin
-      counted = 1'b0;
-      restart = 1'b1;
-    end
+    // Pair queue as the page gives it: pairs wait until the clock they enter
+    while (waiting.size() > 0 && waiting[0] < cycle) void'(waiting.pop_front());
+    if (rx_rst_n) check(dut.corr_lost == lost, $sformatf("pair loss at cycle %0d", cycle));
+    lost = counted && waiting.size() == 8;
     if (!rx_rst_n) begin
       model_blocks.delete();
+      waiting.delete();
       restart  = 1'b1;
       last_pop = -100;
     end else begin
       if (win_a.eow || ctl.model_load) restart = 1'b1;
       if (win_a.valid && win_a.in_win && !counted) restart = 1'b1;
-      if (dut.u_corr.push && dut.u_corr.queue_full) restart = 1'b1;
+      if (lost) begin
+        counted = 1'b0;
+        restart = 1'b1;
+        pairs_lost++;
+      end
       if (counted) begin
         pop_clock = (cycle + 1 > last_pop + 4) ? cycle + 1 : last_pop + 4;
         last_pop  = pop_clock;
+        waiting.push_back(pop_clock);
         if (restart) begin
           pair_count = 0;
           sub_count = 0;
@@ -945,6 +954,7 @@ module tb_cmb_be;
     aligned_drive <= 1'b1;
     burst_percent = 0;
     finish_run(100_000);
+    $display("cmb_be mixed: pairs lost at the queue %0d", pairs_lost);
     $display("cmb_be mixed: blocks %0d records %0d sum %0d b %0d fallbacks %0d locks %0d",
              blocks_done, records_seen, sum_samples, b_samples, fallbacks, lock_events);
     check(records_seen > 50 && b_samples > 0 && sum_samples > 0 && fallbacks > 0,
