@@ -479,6 +479,8 @@ module tb_cmb_be;
 
   block_t model_blocks[$];
   longint waiting[$];
+  longint accepted_pop = -1000;
+  int blocks_dropped = 0;
   bit lost;
   int pairs_lost = 0;
   longint pop_clock;
@@ -540,7 +542,8 @@ module tb_cmb_be;
     if (!rx_rst_n) begin
       model_blocks.delete();
       waiting.delete();
-      restart  = 1'b1;
+      accepted_pop = -1000;
+      restart = 1'b1;
       last_pop = -100;
     end else begin
       if (win_a.eow || ctl.model_load) restart = 1'b1;
@@ -653,7 +656,13 @@ module tb_cmb_be;
             block.delay = (late_mag + early_mag) == 0.0 ? 0.0 :
                 32768.0 * (late_mag - early_mag) / (late_mag + early_mag);
             block.pop_clock = pop_clock;
-            model_blocks.push_back(block);
+            // The block stage turns away a block that comes too soon
+            if (pop_clock - accepted_pop >= 162) begin
+              model_blocks.push_back(block);
+              accepted_pop = pop_clock;
+            end else begin
+              blocks_dropped++;
+            end
           end
         end
       end
@@ -906,6 +915,25 @@ module tb_cmb_be;
     check(tau_corr_fixed == 0 || blocks_signal > 0, "delay moved without signal blocks");
   endtask
 
+  // Short blocks at the fastest pairs: the block stage drops some
+  task automatic run_short();
+    bdg_cmb_cfg_t cfg;
+    base_config();
+    spacing_min = 4;
+    spacing_max = 4;
+    @(posedge clk);
+    cfg = ctl.cfg;
+    cfg.ks_log2 = 4'd4;
+    cfg.kb_log2 = 4'd1;
+    ctl.cfg <= cfg;
+    reset_dut();
+    stimulus_on = 1'b1;
+    finish_run(60_000);
+    $display("cmb_be short: blocks %0d finished, %0d dropped by the model", blocks_done,
+             blocks_dropped);
+    check(blocks_done > 100 && blocks_dropped > 100, "short blocks too few or none dropped");
+  endtask
+
   // Mixed sources, enables, alignment, cuts, bursts, model loads and resets
   task automatic run_mixed();
     bdg_cmb_cfg_t cfg;
@@ -980,6 +1008,7 @@ module tb_cmb_be;
       "loops": run_loops();
       "noise": run_noise();
       "mixed": run_mixed();
+      "short": run_short();
       default: $fatal(1, "cmb_be tb: unknown scenario %s", scenario);
     endcase
     check(expected_records.size() <= 1, "records missing at the end");
