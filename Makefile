@@ -12,14 +12,17 @@ SIM_F := rtl/bdg_top_sim.f
 UNITS := ctl fe cap acq tim pll dmp llr ldp out dma
 
 # Reduced sizes used by the formal proofs and block layout
-SMALL_PARAMS := -GRING_SAMPLES=4096 -GMAX_FFT=64 -GMAX_Z=128 -GCODE_TABLE_DEPTH=256
+SMALL_PARAMS := -GRING_SAMPLES=4096 -GLINE_SAMPLES=1024 -GMAX_FFT=64 -GMAX_Z=128 -GCODE_TABLE_DEPTH=256
 
 # Synthesis and layout (outside CI). make synth times the full design, or one
 # unit with SYNTH_UNIT=dma; make pnr lays out one unit (PNR_UNIT) to GDS.
 SYN_BUILD := $(BUILD)/syn
 SYNTH_UNIT ?=
 SYNTH_TOP = $(if $(SYNTH_UNIT),bdg_$(SYNTH_UNIT),bdg_top)
-SYNTH_LISTS = $(if $(SYNTH_UNIT),rtl/common.f rtl/$(SYNTH_UNIT).f,$(TOP_F)) rtl/ram_macros.f
+# A unit alone also reads rtl/UNIT_deps.f where it has one: files of other
+# units that it shares, which the top's list already holds
+unit_lists = rtl/common.f $(wildcard rtl/$(1)_deps.f) rtl/$(1).f rtl/ram_macros.f
+SYNTH_LISTS = $(if $(SYNTH_UNIT),$(call unit_lists,$(SYNTH_UNIT)),$(TOP_F) rtl/ram_macros.f)
 SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_LIBS = $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
   $(foreach macro,fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64,$(SYN_LIB_DIR)/$(macro).lib)
@@ -66,7 +69,7 @@ EQUIV_PARAMS ?=
 UNIT ?=
 REF ?=
 EQUIV_RTL_WORK = $(BUILD)/equiv_rtl/$(UNIT)
-EQUIV_RTL_LISTS = rtl/common.f rtl/$(UNIT).f rtl/ram_macros.f
+EQUIV_RTL_LISTS = $(call unit_lists,$(UNIT))
 
 # Routed timing of one corner with OpenSTA. $(call layout_timing,CORNER,LIBRARIES)
 layout_timing = NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spef \
@@ -162,7 +165,7 @@ synth:
 
 pnr:
 	mkdir -p $(PNR_WORK) && echo "$(strip $(PNR_PARAMS))" > $(PNR_SIZES)
-	$(call synth_run,bdg_$(PNR_UNIT),rtl/common.f rtl/$(PNR_UNIT).f rtl/ram_macros.f,$(PNR_PARAMS),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist)
+	$(call synth_run,bdg_$(PNR_UNIT),$(call unit_lists,$(PNR_UNIT)),$(PNR_PARAMS),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist)
 	$(call pnr_run,$(SYN_BUILD)/pnr_$(PNR_UNIT),$(PNR_UNIT),$(SYN_BUILD)/pnr_$(PNR_UNIT)/netlist/bdg_$(PNR_UNIT).v,$(PNR_TARGET))
 	$(call layout_timing,WC,$(SYN_LIBS))
 	$(call layout_timing,BC,$(PNR_BC_LIBS))

@@ -1,0 +1,2 @@
+rtl/fe/bdg_fe_pkg.sv
+rtl/fe/bdg_fe_sin_table.sv
