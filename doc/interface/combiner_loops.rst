@@ -216,10 +216,13 @@ phase loop second order: the input side adds ``freq_corr`` to ``theta`` every
 clock.
 
 ``decim`` and ``freq_scale`` are those of the profile of the window the
-block lies in, as latched at its open. The gains are read when the block
-finishes. Software changes ``ks_log2`` and ``kb_log2`` only while
-``cfg.enable`` is 0, because the block being counted and the blocks still
-being processed read them.
+block lies in, as latched at its open. The gains, ``lock_mag``,
+``lock_phase``, ``ks_log2`` and ``kb_log2`` that a block's results and steps
+use are those of the clock 162 clocks before its update (see Throughput),
+where the block stage takes the block. ``lock_count``, ``unlock_count`` and
+``enable`` are read in the clock before the update. Software changes
+``ks_log2`` and ``kb_log2`` only while ``cfg.enable`` is 0, because the
+numbering of pairs and the sub-block sums read them too.
 
 The steps go to the input side on the loop link in one clock with
 ``loop.update`` = 1, which adds them to ``tau_corr``, ``theta_corr`` and
@@ -384,7 +387,7 @@ max(a(n) + 1, q(n-1) + 4)``, where ``n - 1`` is the previous counted pair
 that was not lost. A pair is lost when it finds 8 pairs waiting, that is 8
 earlier pairs ``m`` with ``q(m) >= a(n)``. A
 block whose last pair entered in clock ``q`` gives its ``loop.update`` in
-clock ``q + 220``, or ``q + 207`` when ``kb`` = 0, and its status fields
+clock ``q + 221``, or ``q + 207`` when ``kb`` = 0, and its status fields
 change in that clock too.
 
 The block stage then needs 161 clocks. A block whose last pair entered fewer

@@ -700,7 +700,7 @@ module tb_cmb_be;
       check(loop.update == step_signal, $sformatf("block %0d update %0d", blocks_done, loop.update
             ));
       if (loop.update) begin
-        update_latency = ctl.cfg.kb_log2 == 0 ? 207 : 220;
+        update_latency = ctl.cfg.kb_log2 == 0 ? 207 : 221;
         check(cycle - update_pop_clock == update_latency, $sformatf(
               "block %0d update %0d clocks after its last pair entered, expected %0d",
               blocks_done,

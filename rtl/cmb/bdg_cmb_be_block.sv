@@ -83,76 +83,80 @@ module bdg_cmb_be_block
   } op_e;
 
   // Block inputs held for the whole computation
-  logic                          running;
-  logic                          current;
-  logic        [           57:0] held_noncoherent;
-  logic        [           34:0] late;
-  logic        [           34:0] early;
-  logic        [           15:0] held_phase;
-  logic        [           15:0] held_trend;
-  logic        [           23:0] held_power_a;
-  logic        [           23:0] held_power_b;
-  logic        [CMB_DECIM_W-1:0] held_decim;
-  logic        [           11:0] scale_mant;
-  logic        [            3:0] scale_exp;
-  logic signed [           32:0] held_plain_i;
-  logic signed [           32:0] held_plain_q;
+  logic                           running;
+  logic                           current;
+  logic         [           57:0] held_noncoherent;
+  logic         [           34:0] late;
+  logic         [           34:0] early;
+  logic         [           15:0] held_phase;
+  // Only the block, loop and lock settings are read from the copy
+  /* verilator lint_off UNUSEDSIGNAL */
+  bdg_cmb_cfg_t                   held_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [           15:0] held_trend;
+  logic         [           23:0] held_power_a;
+  logic         [           23:0] held_power_b;
+  logic         [CMB_DECIM_W-1:0] held_decim;
+  logic         [           11:0] scale_mant;
+  logic         [            3:0] scale_exp;
+  logic signed  [           32:0] held_plain_i;
+  logic signed  [           32:0] held_plain_q;
 
   // Phase
-  logic signed [           24:0] norm_i;
-  logic signed [           24:0] norm_q;
-  logic                          phase_wait;
-  logic                          cordic_start;
-  logic                          cordic_done;
-  logic signed [           26:0] cordic_unused_x;
-  logic signed [           26:0] cordic_unused_y;
-  logic        [           15:0] coherent_angle;
-  logic                          phase_ready;
-  logic signed [           15:0] phase_error;
-  logic signed [           16:0] phase_to_remove;
-  logic signed [           16:0] trend_to_remove;
-  logic        [           16:0] phase_size;
+  logic signed  [           24:0] norm_i;
+  logic signed  [           24:0] norm_q;
+  logic                           phase_wait;
+  logic                           cordic_start;
+  logic                           cordic_done;
+  logic signed  [           26:0] cordic_unused_x;
+  logic signed  [           26:0] cordic_unused_y;
+  logic         [           15:0] coherent_angle;
+  logic                           phase_ready;
+  logic signed  [           15:0] phase_error;
+  logic signed  [           16:0] phase_to_remove;
+  logic signed  [           16:0] trend_to_remove;
+  logic         [           16:0] phase_size;
 
   // Delay
-  logic                          div_start;
-  logic                          div_done;
-  logic        [           14:0] ratio;
-  logic                          delay_ready;
-  logic signed [           15:0] delay_error;
+  logic                           div_start;
+  logic                           div_done;
+  logic         [           14:0] ratio;
+  logic                           delay_ready;
+  logic signed  [           15:0] delay_error;
 
   // Lock test
-  lock_state_e                   lock_state;
-  logic                          mul1_start;
-  logic signed [       A1_W-1:0] mul1_a;
-  logic        [       B1_W-1:0] mul1_b;
-  logic                          mul1_done;
-  logic signed [  A1_W+B1_W-1:0] mul1_product;
-  logic        [           47:0] reference;
-  logic                          signal;
-  logic                          good;
+  lock_state_e                    lock_state;
+  logic                           mul1_start;
+  logic signed  [       A1_W-1:0] mul1_a;
+  logic         [       B1_W-1:0] mul1_b;
+  logic                           mul1_done;
+  logic signed  [  A1_W+B1_W-1:0] mul1_product;
+  logic         [           47:0] reference;
+  logic                           signal;
+  logic                           good;
 
   // Steps
-  step_state_e                   step_state;
-  op_e                           op;
-  logic                          mul2_start;
-  logic signed [       A2_W-1:0] mul2_a;
-  logic        [       B2_W-1:0] mul2_b;
-  logic                          mul2_done;
-  logic signed [  A2_W+B2_W-1:0] mul2_product;
-  logic signed [       A2_W-1:0] partial;
-  logic signed [     WIDE_W-1:0] shift_in;
-  logic        [            6:0] shift_count;
-  logic        [            6:0] shift_limited;
-  logic signed [     WIDE_W-1:0] shifted;
-  logic signed [       WIDE_W:0] freq_wide;
-  logic signed [     WIDE_W-1:0] phase_term;
-  logic signed [     WIDE_W-1:0] trend_term;
+  step_state_e                    step_state;
+  op_e                            op;
+  logic                           mul2_start;
+  logic signed  [       A2_W-1:0] mul2_a;
+  logic         [       B2_W-1:0] mul2_b;
+  logic                           mul2_done;
+  logic signed  [  A2_W+B2_W-1:0] mul2_product;
+  logic signed  [       A2_W-1:0] partial;
+  logic signed  [     WIDE_W-1:0] shift_in;
+  logic         [            6:0] shift_count;
+  logic         [            6:0] shift_limited;
+  logic signed  [     WIDE_W-1:0] shifted;
+  logic signed  [       WIDE_W:0] freq_wide;
+  logic signed  [     WIDE_W-1:0] phase_term;
+  logic signed  [     WIDE_W-1:0] trend_term;
 
   // Lock counts
-  logic        [            7:0] good_run;
-  logic        [            7:0] bad_run;
-  logic                          finish;
-  logic                          counts;
+  logic         [            7:0] good_run;
+  logic         [            7:0] bad_run;
+  logic                           finish;
+  logic                           counts;
 
   function automatic logic signed [31:0] sat32(input logic signed [WIDE_W:0] value);
     if (value > (WIDE_W + 1)'(32'sh7fff_ffff)) begin
@@ -186,6 +190,7 @@ module bdg_cmb_be_block
       late <= 35'(late_sum);
       early <= 35'(early_sum);
       held_phase <= 16'(phase_total >>> cfg.kb_log2);
+      held_cfg <= cfg;
       held_trend <= trend;
       held_power_a <= power_a;
       held_power_b <= power_b;
@@ -294,7 +299,7 @@ module bdg_cmb_be_block
   end
 
   assign mul1_start = phase_wait || lock_state == L_REFERENCE;
-  assign mul1_a = lock_state == L_REFERENCE ? A1_W'({1'b0, cfg.lock_mag}) : A1_W'({1'b0, held_power_a});
+  assign mul1_a = lock_state == L_REFERENCE ? A1_W'({1'b0, held_cfg.lock_mag}) : A1_W'({1'b0, held_power_a});
   assign mul1_b = lock_state == L_REFERENCE ? reference : B1_W'(held_power_b);
 
   bdg_cmb_be_mul #(
@@ -312,10 +317,10 @@ module bdg_cmb_be_block
 
   always_ff @(posedge clk) begin
     if (lock_state == L_POWER && mul1_done) begin
-      reference <= 48'(mul1_product >> cfg.ks_log2);
+      reference <= 48'(mul1_product >> held_cfg.ks_log2);
     end
     if (lock_state == L_COMPARE) begin
-      signal <= (74'(held_noncoherent >> cfg.kb_log2) << 8) >= 74'(unsigned'(mul1_product))
+      signal <= (74'(held_noncoherent >> held_cfg.kb_log2) << 8) >= 74'(unsigned'(mul1_product))
           && reference != '0;
     end
   end
@@ -364,15 +369,15 @@ module bdg_cmb_be_block
       end
       OP_DELAY_GAIN: begin
         mul2_a = partial;
-        mul2_b = cfg.delay_k.mant;
+        mul2_b = held_cfg.delay_k.mant;
       end
       OP_PHASE_KP: begin
         mul2_a = A2_W'(phase_to_remove);
-        mul2_b = cfg.phase_kp.mant;
+        mul2_b = held_cfg.phase_kp.mant;
       end
       OP_PHASE_KI: begin
         mul2_a = A2_W'(phase_to_remove);
-        mul2_b = cfg.phase_ki.mant;
+        mul2_b = held_cfg.phase_ki.mant;
       end
       OP_PHASE_SCALE: begin
         mul2_a = partial;
@@ -380,7 +385,7 @@ module bdg_cmb_be_block
       end
       OP_TREND_GAIN: begin
         mul2_a = A2_W'(trend_to_remove);
-        mul2_b = cfg.freq_k.mant;
+        mul2_b = held_cfg.freq_k.mant;
       end
       default: begin
         mul2_a = partial;
@@ -407,11 +412,11 @@ module bdg_cmb_be_block
   // Right-shift counts: 20 minus each step's power of two
   always_comb begin
     case (op)
-      OP_DELAY_GAIN: shift_count = 7'd19 + 7'(cfg.delay_k.shift);
-      OP_PHASE_KP: shift_count = 7'd4 + 7'(cfg.phase_kp.shift);
+      OP_DELAY_GAIN: shift_count = 7'd19 + 7'(held_cfg.delay_k.shift);
+      OP_PHASE_KP: shift_count = 7'd4 + 7'(held_cfg.phase_kp.shift);
       OP_PHASE_SCALE:
-      shift_count = 7'(scale_exp) + 7'(cfg.ks_log2) + 7'(cfg.kb_log2) + 7'(cfg.phase_ki.shift);
-      default: shift_count = 7'(scale_exp) + 7'(cfg.ks_log2) + 7'(cfg.freq_k.shift);
+      shift_count = 7'(scale_exp) + 7'(held_cfg.ks_log2) + 7'(held_cfg.kb_log2) + 7'(held_cfg.phase_ki.shift);
+      default: shift_count = 7'(scale_exp) + 7'(held_cfg.ks_log2) + 7'(held_cfg.freq_k.shift);
     endcase
   end
 
@@ -443,7 +448,7 @@ module bdg_cmb_be_block
   // Lock state and the block's end
   assign finish = running && lock_state == L_DONE && step_state == M_DONE;
   assign counts = finish && current && cfg.enable && !clear;
-  assign good = signal && phase_size <= 17'(cfg.lock_phase);
+  assign good = signal && phase_size <= 17'(held_cfg.lock_phase);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -499,8 +504,8 @@ module bdg_cmb_be_block
       status_power_b <= '0;
     end else if (finish) begin
       blocks <= blocks + 1'b1;
-      r0_i <= 32'(held_plain_i >>> cfg.kb_log2);
-      r0_q <= 32'(held_plain_q >>> cfg.kb_log2);
+      r0_i <= 32'(held_plain_i >>> held_cfg.kb_log2);
+      r0_q <= 32'(held_plain_q >>> held_cfg.kb_log2);
       status_power_a <= 32'(held_power_a);
       status_power_b <= 32'(held_power_b);
     end

@@ -44,8 +44,33 @@ module bdg_cmb_be_cordic
   assign x_start = WORK_W'(x_in) <<< GUARD;
   assign y_start = WORK_W'(y_in) <<< GUARD;
   assign z_start = {angle_in, 4'b0000};
-  assign x_shift = x >>> step;
-  assign y_shift = y >>> step;
+  // The shift is picked by a one-hot copy of the step, one per rail, so no
+  // step decode sits in front of the adders
+  logic [CORDIC_STEPS-1:0] x_select;
+  logic [CORDIC_STEPS-1:0] y_select;
+
+  always_comb begin
+    x_shift = '0;
+    y_shift = '0;
+    for (int i = 0; i < CORDIC_STEPS; i++) begin
+      if (x_select[i]) begin
+        x_shift = x_shift | (x >>> i);
+      end
+      if (y_select[i]) begin
+        y_shift = y_shift | (y >>> i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      x_select <= CORDIC_STEPS'(1);
+      y_select <= CORDIC_STEPS'(1);
+    end else if (running) begin
+      x_select <= x_select << 1;
+      y_select <= y_select << 1;
+    end
+  end
 
   // Half-turn first, so the steps only need to cover a quarter cycle
   always_comb begin

@@ -120,6 +120,8 @@ module bdg_cmb_be_corr
   logic                          emit_last;
   logic        [      TAG_W-1:0] emit_tag;
   logic        [            4:0] power_shift;
+  logic        [            3:0] ks_held;
+  logic        [            3:0] kb_held;
 
   // Numbering at the queue input
   assign queue_full = count == (PTR_W + 1)'(QUEUE_DEPTH);
@@ -133,8 +135,8 @@ module bdg_cmb_be_corr
     push_flags.first_sub = pair_pos_now == '0;
     push_flags.first_block = pair_pos_now == '0 && sub_pos_now == '0;
     push_flags.sub_zero = sub_pos_now == '0;
-    push_flags.last_sub = pair_pos_now == 12'((1 << ks_log2) - 1);
-    push_flags.last_block = push_flags.last_sub && sub_pos_now == 8'((1 << kb_log2) - 1);
+    push_flags.last_sub = pair_pos_now == 12'((1 << ks_held) - 1);
+    push_flags.last_block = push_flags.last_sub && sub_pos_now == 8'((1 << kb_held) - 1);
   end
 
   always_ff @(posedge clk) begin
@@ -300,7 +302,12 @@ module bdg_cmb_be_corr
   end
 
   // Scaled sub-block sums, one clock after the last power is in
-  assign power_shift = 5'(ks_log2) + 5'(kb_log2);
+  // Block lengths through a register, off the settings' port paths
+  always_ff @(posedge clk) begin
+    ks_held <= ks_log2;
+    kb_held <= kb_log2;
+    power_shift <= 5'(ks_log2) + 5'(kb_log2);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -315,12 +322,12 @@ module bdg_cmb_be_corr
       sub_first <= emit_first;
       sub_last <= emit_last;
       tag <= emit_tag;
-      r0_i <= 25'(sum_r0_i >>> ks_log2);
-      r0_q <= 25'(sum_r0_q >>> ks_log2);
-      rp_i <= 25'(sum_late_i >>> ks_log2);
-      rp_q <= 25'(sum_late_q >>> ks_log2);
-      rm_i <= 25'(sum_early_i >>> ks_log2);
-      rm_q <= 25'(sum_early_q >>> ks_log2);
+      r0_i <= 25'(sum_r0_i >>> ks_held);
+      r0_q <= 25'(sum_r0_q >>> ks_held);
+      rp_i <= 25'(sum_late_i >>> ks_held);
+      rp_q <= 25'(sum_late_q >>> ks_held);
+      rm_i <= 25'(sum_early_i >>> ks_held);
+      rm_q <= 25'(sum_early_q >>> ks_held);
       power_a <= 24'(sum_power_a >> power_shift);
       power_b <= 24'(sum_power_b >> power_shift);
     end

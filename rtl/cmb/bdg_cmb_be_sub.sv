@@ -90,9 +90,11 @@ module bdg_cmb_be_sub #(
   // Products for |r0|^2 and the cross product
   logic        [          2:0] issue;
   logic        [          5:0] product_valid;
-  logic        [          2:0] product_index         [3];
+  logic        [          2:0] product_index         [4];
   logic signed [      R_W-1:0] mul_a;
   logic signed [      R_W-1:0] mul_b;
+  logic signed [      R_W-1:0] mul_a_held;
+  logic signed [      R_W-1:0] mul_b_held;
   logic signed [PRODUCT_W-1:0] mul_product;
   logic signed [PRODUCT_W-1:0] products              [6];
   logic        [      N_W-1:0] square;
@@ -238,30 +240,37 @@ module bdg_cmb_be_sub #(
     endcase
   end
 
+  // Operands through a register, so the select stays off the multiplier
+  always_ff @(posedge clk) begin
+    mul_a_held <= mul_a;
+    mul_b_held <= mul_b;
+  end
+
   bdg_cmb_be_wmul u_wmul (
       .clk    (clk),
-      .a      (mul_a),
-      .b      (mul_b),
+      .a      (mul_a_held),
+      .b      (mul_b_held),
       .product(mul_product)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n || state_b != B_MULTIPLY) begin
       product_valid <= '0;
-      product_index <= '{3'd7, 3'd7, 3'd7};
+      product_index <= '{3'd7, 3'd7, 3'd7, 3'd7};
     end else begin
       product_index[0] <= issue;
       product_index[1] <= product_index[0];
       product_index[2] <= product_index[1];
-      if (product_index[1] < 3'd6) begin
-        product_valid[product_index[1]] <= 1'b1;
+      product_index[3] <= product_index[2];
+      if (product_index[2] < 3'd6) begin
+        product_valid[product_index[2]] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_b == B_MULTIPLY && product_index[1] < 3'd6) begin
-      products[product_index[1]] <= mul_product;
+    if (state_b == B_MULTIPLY && product_index[2] < 3'd6) begin
+      products[product_index[2]] <= mul_product;
     end
   end
 
