@@ -107,10 +107,13 @@ rate.
 
 Magnitudes, angles and rotations are computed with a 16-step CORDIC. Its
 magnitude carries the CORDIC gain ``G = 1.64676``, which cancels in the delay
-detector and does not matter for ``C``, whose angle alone is used. An angle
-is within 2^-13 cycles of the exact ``atan2``, and a magnitude or rotation
-within 2^-13 of the exact value times ``G`` plus 2 LSB. A model may therefore
-use exact arithmetic throughout, with ``G`` left out.
+detector and does not matter for ``C``, whose angle alone is used. A
+magnitude or rotation is within 2^-13 of the exact value times ``G`` plus 2
+LSB. An angle is within 2^-13 cycles of the exact ``atan2`` for a vector of
+length 4,096 or more. ``X`` and ``C`` are shifted right together until both
+rails fit in 25 bits before their angle is taken, so this holds unless they
+are smaller than that to begin with. A model may therefore use exact
+arithmetic throughout, with ``G`` left out.
 
 Block results
 -------------
