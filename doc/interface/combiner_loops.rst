@@ -25,7 +25,8 @@ range, and ``x >> s`` on a signed value is ``floor(x / 2^s)``. A loop gain
 (``bdg_gain_t``) has the value ``mant x 2^-shift``. ``ks`` and ``kb`` are
 ``cfg.ks_log2`` and ``cfg.kb_log2``, so a sub-block holds ``K_s = 2^ks``
 pairs (``ks`` from 4 to 12) and a block ``K_b = 2^kb`` sub-blocks (``kb``
-from 0 to 8). Angles are in cycles x 2^16 as signed 16-bit values, so they
+from 0 to 8). A ``ks_log2`` below 4 acts as 4 and one above 12 as 12, and a
+``kb_log2`` above 8 acts as 8, so the reset value 0 gives ``ks`` = 4. Angles are in cycles x 2^16 as signed 16-bit values, so they
 run from -0.5 to just under 0.5 cycles.
 
 Pairs and blocks
@@ -402,10 +403,13 @@ Because pairs enter at least 4 clocks apart, this needs ``K_s K_b`` below
 Resets
 ------
 
-The receive reset clears the pair queue, every sum, the lock state and runs,
-the block count, the window state and any record not yet pushed, and holds
-``win.valid``, ``win.eow`` and ``rec.valid`` low. The output link and the
-record follow again from the first clock after it. The loop corrections
+The receive reset is synchronous. It clears the pair queue, every sum, the
+lock state and runs, the block count, the window state and any record not
+yet pushed. In the first clock with ``rx_rst_n`` low the outputs still show
+what the clock before left in them, so a sample or a record due in that clock
+still leaves. From the second clock of the reset to the first clock after it,
+``win.valid``, ``win.eow`` and ``rec.valid`` are low. A front end and the
+output unit on the same reset ignore that first clock's output anyway. The loop corrections
 themselves live in the input side and are cleared there by the same reset.
 The full reset reaches the back end through the receive reset, which is low
 whenever the full reset is.

@@ -60,6 +60,7 @@ module tb_cmb_be;
   int spacing_max = 5;
   int burst_percent = 0;
   bit bursts_allowed = 1'b0;
+  bit fast = 1'b0;
   real signal_amp = 300.0;
   real noise_sigma = 300.0;
   real fringe_true = 2.0e-6;  // cycles per clock
@@ -844,6 +845,8 @@ module tb_cmb_be;
     cfg.enable = 1'b1;
     cfg.ks_log2 = 4'd6;
     cfg.kb_log2 = 4'd3;
+    void'($value$plusargs("spacing_min=%d", spacing_min));
+    void'($value$plusargs("spacing_max=%d", spacing_max));
     if ($value$plusargs("ks=%d", arg_ks)) cfg.ks_log2 = 4'(arg_ks);
     if ($value$plusargs("kb=%d", arg_kb)) cfg.kb_log2 = 4'(arg_kb);
     cfg.phase_kp = '{mant: 16'd1, shift: 6'd1};

@@ -42,6 +42,26 @@ module bdg_cmb_be
   logic rst_n;
   assign rst_n = rx_rst_n;
 
+  // Block lengths outside their range act as the nearest end, so the reset
+  // value 0 still gives sub-blocks the stages can keep up with
+  localparam logic [3:0] KS_MIN = 4'd4;
+  localparam logic [3:0] KS_MAX = 4'd12;
+  localparam logic [3:0] KB_MAX = 4'd8;
+
+  bdg_cmb_cfg_t cfg;
+
+  always_comb begin
+    cfg = ctl.cfg;
+    if (ctl.cfg.ks_log2 < KS_MIN) begin
+      cfg.ks_log2 = KS_MIN;
+    end else if (ctl.cfg.ks_log2 > KS_MAX) begin
+      cfg.ks_log2 = KS_MAX;
+    end
+    if (ctl.cfg.kb_log2 > KB_MAX) begin
+      cfg.kb_log2 = KB_MAX;
+    end
+  end
+
   // Profile of the latest start
   bdg_cmb_prof_t prof_latched;
   bdg_cmb_prof_t prof_now;
@@ -212,8 +232,8 @@ module bdg_cmb_be
   ) u_corr (
       .clk         (clk),
       .rst_n       (rst_n),
-      .ks_log2     (ctl.cfg.ks_log2),
-      .kb_log2     (ctl.cfg.kb_log2),
+      .ks_log2     (cfg.ks_log2),
+      .kb_log2     (cfg.kb_log2),
       .push        (counted),
       .push_restart(push_restart),
       .push_a      (win_a.sample),
@@ -295,7 +315,7 @@ module bdg_cmb_be
   bdg_cmb_be_block u_block (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cfg           (ctl.cfg),
+      .cfg           (cfg),
       .clear         (ctl.model_load),
       .block_valid   (block_valid),
       .block_current (block_tag.epoch == epoch),
