@@ -111,7 +111,8 @@ magnitude carries the CORDIC gain ``G = 1.64676``, which cancels in the delay
 detector and does not matter for ``C``, whose angle alone is used. A
 magnitude or rotation is within 2^-13 of the exact value times ``G`` plus 2
 LSB. An angle is within 2^-13 cycles of the exact ``atan2`` for a vector of
-length 4,096 or more. ``X`` and ``C`` are shifted right together until both
+length 4,096 or more, and the angle of a zero vector is exactly 0. ``X`` and
+``C`` are shifted right together until both
 rails fit in 25 bits before their angle is taken, so this holds unless they
 are smaller than that to begin with. A model may therefore use exact
 arithmetic throughout, with ``G`` left out.
@@ -142,10 +143,23 @@ with ``Mp`` and ``Mm`` the exact magnitude sums. A model should treat ``|p|``
 within that bound of ``lock_phase`` as either side of the phase test.
 
 ``nref`` is the expected ``|r0|^2`` of a sub-block when the branches are
-uncorrelated. Each product ``A conj(B)`` then has mean power ``power_a
-power_b``, and the mean over ``K_s`` pairs has ``1 / K_s`` of it. With a
-correlation coefficient ``rho`` between the branches the expected ``nc`` is
-``nref (1 + rho^2 K_s)``.
+uncorrelated and their samples white. Each product ``A conj(B)`` then has
+mean power ``power_a power_b``, and the mean over ``K_s`` pairs has ``1 /
+K_s`` of it. With a correlation coefficient ``rho`` between the branches the
+expected ``nc`` is ``nref (1 + rho^2 K_s)``.
+
+The front ends' samples are not white, though. At two samples per symbol
+neighbouring noise samples are correlated, and for uncorrelated branches
+``nc / nref`` has the mean ``c = sum over lags l of rho_a(l) rho_b(l)``, with
+``rho_a`` and ``rho_b`` the normalized autocorrelations of the two outputs'
+noise. For root-raised-cosine matched filters ``c`` is 1.83 at a roll-off of
+0.35 and 1.75 at 0.5. With ``K_s`` well above the correlation length,
+``nc / nref`` on noise is then close to ``c`` times a gamma variable of
+shape ``K_b`` and mean 1. ``lock_mag`` must therefore sit well above ``256
+c``. For a chance of about 1e-6 that a noise-only block carries signal at
+``c`` = 1.83 it is about 2,500 with ``K_b`` = 4, 1,250 with ``K_b`` = 16 and
+800 with ``K_b`` = 64. A threshold near ``256 c`` lets a few per cent of
+noise blocks through, and each of them moves the loops.
 
 Lock test
 ~~~~~~~~~
@@ -233,8 +247,9 @@ The steps go to the input side on the loop link in one clock with
 ``freq_corr``. A block gives no update and no lock count when ``cfg.enable``
 is 0 or a model load comes in the clock before its update would come, or when
 a model load comes in any clock after the one of its last pair and before
-that. Pairs that reach the back end in the meantime are summed into the next
-block as usual.
+that. Such a block still counts in ``blocks`` and still sets the status
+fields, since the block stage finished it. Pairs that reach the back end in
+the meantime are summed into the next block as usual.
 
 Source and fallback
 -------------------

@@ -98,6 +98,10 @@ module tb_cmb_be_cordic;
       bits = $urandom_range(24, 3);
       xi   = random_rail(bits);
       yi   = random_rail(bits);
+      if (trial == 4) begin
+        xi = 0;
+        yi = 0;
+      end
       if (trial < 4) begin
         xi = trial[0] ? -(1 << 24) : (1 << 24) - 1;
         yi = trial[1] ? -(1 << 24) : (1 << 24) - 1;
@@ -115,6 +119,9 @@ module tb_cmb_be_cordic;
         error = (got - GAIN * length) / (GAIN * length);
         if (error < 0.0) error = -error;
         if (length > 4096.0 && error > worst_magnitude) worst_magnitude = error;
+      end
+      if (length == 0.0) begin
+        check(angle_out == 16'd0, $sformatf("angle of a zero vector: %0d", $signed(angle_out)));
       end
       if (length >= 4096.0) begin
         real error;

@@ -40,6 +40,7 @@ module bdg_cmb_be_cordic
   logic                             rotating;
   logic                             turn_up;
   logic                             flip;
+  logic                             zero;
 
   assign x_start = WORK_W'(x_in) <<< GUARD;
   assign y_start = WORK_W'(y_in) <<< GUARD;
@@ -102,6 +103,13 @@ module bdg_cmb_be_cordic
     end
   end
 
+  // A zero vector has angle 0, where the steps alone would end near a quarter
+  always_ff @(posedge clk) begin
+    if (start) begin
+      zero <= !rotate && x_in == '0 && y_in == '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       rotating <= rotate;
@@ -129,6 +137,6 @@ module bdg_cmb_be_cordic
 
   assign x_out = (IN_W + 2)'(x >>> GUARD);
   assign y_out = (IN_W + 2)'(y >>> GUARD);
-  assign angle_out = 16'((z + CORDIC_ANGLE_W'(8)) >> 4);
+  assign angle_out = zero ? 16'd0 : 16'((z + CORDIC_ANGLE_W'(8)) >> 4);
 
 endmodule
