@@ -110,12 +110,11 @@ Magnitudes, angles and rotations are computed with a 16-step CORDIC. Its
 magnitude carries the CORDIC gain ``G = 1.64676``, which cancels in the delay
 detector and does not matter for ``C``, whose angle alone is used. A
 magnitude or rotation is within 2^-13 of the exact value times ``G`` plus 2
-LSB. An angle is within 2^-13 cycles of the exact ``atan2`` for a vector of
-length 4,096 or more, and the angle of a zero vector is exactly 0. ``X`` and
-``C`` are shifted right together until both
-rails fit in 25 bits before their angle is taken, so this holds unless they
-are smaller than that to begin with. A model may therefore use exact
-arithmetic throughout, with ``G`` left out.
+LSB. Before their angle is taken, ``X`` and ``C`` are scaled by a common
+power of two so that the larger rail fills 24 bits and a sign, which moves
+the angle by less than 2^-20 cycles. Their angles are then within 2^-13 cycles of the exact
+``atan2``, and the angle of a zero vector is exactly 0. A model may therefore
+use exact arithmetic throughout, with ``G`` left out.
 
 Block results
 -------------
@@ -236,7 +235,7 @@ clock.
 ``decim`` and ``freq_scale`` are those of the profile of the window the
 block lies in, as latched at its open. The gains, ``lock_mag``,
 ``lock_phase``, ``ks_log2`` and ``kb_log2`` that a block's results and steps
-use are those of the clock 162 clocks before its update (see Throughput),
+use are those of the clock 163 clocks before its update (see Throughput),
 where the block stage takes the block. ``lock_count``, ``unlock_count`` and
 ``enable`` are read in the clock before the update. Software changes
 ``ks_log2`` and ``kb_log2`` only while ``cfg.enable`` is 0, because the
@@ -406,14 +405,15 @@ max(a(n) + 1, q(n-1) + 4)``, where ``n - 1`` is the previous counted pair
 that was not lost. A pair is lost when it finds 8 pairs waiting, that is 8
 earlier pairs ``m`` with ``q(m) >= a(n)``. A
 block whose last pair entered in clock ``q`` gives its ``loop.update`` in
-clock ``q + 221``, or ``q + 207`` when ``kb`` = 0, and its status fields
+clock ``q + 223``, or ``q + 208`` when ``kb`` = 0, and its status fields
 change in that clock too.
 
-The block stage then needs 161 clocks. A block whose last pair entered fewer
-than 162 clocks after the last pair of the previous block that was not
-dropped is itself dropped: no update, no lock count, not in ``blocks``.
-Because pairs enter at least 4 clocks apart, this needs ``K_s K_b`` below
-41, which only ``ks`` = 4 with ``kb`` of 0 or 1 allows.
+The block stage takes a block 163 clocks before its update and then needs
+162 clocks. A block whose last pair entered fewer than 163 clocks after the
+last pair of the previous block that was not dropped is itself dropped: no
+update, no lock count, not in ``blocks``. Because pairs enter at least 4
+clocks apart, this needs ``K_s K_b`` below 41, which only ``ks`` = 4 with
+``kb`` of 0 or 1 allows.
 
 Resets
 ------

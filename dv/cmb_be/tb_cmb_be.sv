@@ -658,7 +658,7 @@ module tb_cmb_be;
                 32768.0 * (late_mag - early_mag) / (late_mag + early_mag);
             block.pop_clock = pop_clock;
             // The block stage turns away a block that comes too soon
-            if (pop_clock - accepted_pop >= 162) begin
+            if (pop_clock - accepted_pop >= 163) begin
               model_blocks.push_back(block);
               accepted_pop = pop_clock;
             end else begin
@@ -701,7 +701,7 @@ module tb_cmb_be;
       check(loop.update == step_signal, $sformatf("block %0d update %0d", blocks_done, loop.update
             ));
       if (loop.update) begin
-        update_latency = ctl.cfg.kb_log2 == 0 ? 207 : 221;
+        update_latency = ctl.cfg.kb_log2 == 0 ? 208 : 223;
         check(cycle - update_pop_clock == update_latency, $sformatf(
               "block %0d update %0d clocks after its last pair entered, expected %0d",
               blocks_done,

@@ -105,7 +105,7 @@ module bdg_cmb_be_block
   // Phase
   logic signed  [           24:0] norm_i;
   logic signed  [           24:0] norm_q;
-  logic                           phase_wait;
+  logic         [            1:0] phase_wait;
   logic                           cordic_start;
   logic                           cordic_done;
   logic signed  [           26:0] cordic_unused_x;
@@ -219,7 +219,7 @@ module bdg_cmb_be_block
       phase_wait  <= '0;
       phase_ready <= 1'b0;
     end else begin
-      phase_wait <= block_valid && !running;
+      phase_wait <= {phase_wait[0], block_valid && !running};
       if (block_valid && !running) begin
         phase_ready <= 1'b0;
       end else if (cordic_done && running) begin
@@ -228,7 +228,7 @@ module bdg_cmb_be_block
     end
   end
 
-  assign cordic_start = phase_wait;
+  assign cordic_start = phase_wait[1];
 
   bdg_cmb_be_cordic #(
       .IN_W(25)
@@ -257,7 +257,7 @@ module bdg_cmb_be_block
   assign phase_size = phase_error < 0 ? 17'(-17'(phase_error)) : 17'(phase_error);
 
   // Early-late ratio
-  assign div_start = phase_wait;
+  assign div_start = phase_wait[0];
 
   bdg_cmb_be_div #(
       .D_W(35)
@@ -288,7 +288,7 @@ module bdg_cmb_be_block
       lock_state <= L_IDLE;
     end else begin
       case (lock_state)
-        L_IDLE: lock_state <= phase_wait ? L_POWER : L_IDLE;
+        L_IDLE: lock_state <= phase_wait[0] ? L_POWER : L_IDLE;
         L_POWER: lock_state <= mul1_done ? L_REFERENCE : L_POWER;
         L_REFERENCE: lock_state <= L_THRESHOLD;
         L_THRESHOLD: lock_state <= mul1_done ? L_COMPARE : L_THRESHOLD;
@@ -298,7 +298,7 @@ module bdg_cmb_be_block
     end
   end
 
-  assign mul1_start = phase_wait || lock_state == L_REFERENCE;
+  assign mul1_start = phase_wait[0] || lock_state == L_REFERENCE;
   assign mul1_a = lock_state == L_REFERENCE ? A1_W'({1'b0, held_cfg.lock_mag}) : A1_W'({1'b0, held_power_a});
   assign mul1_b = lock_state == L_REFERENCE ? reference : B1_W'(held_power_b);
 

@@ -54,6 +54,7 @@ module bdg_cmb_be_sub #(
     B_SUM,
     B_ACCUMULATE,
     B_NORMALIZE,
+    B_SCALE,
     B_VECTOR_START,
     B_VECTOR,
     B_ROTATE_START,
@@ -200,7 +201,8 @@ module bdg_cmb_be_sub #(
         end
         B_SUM: state_b <= B_ACCUMULATE;
         B_ACCUMULATE: state_b <= first ? B_ROTATE_START : B_NORMALIZE;
-        B_NORMALIZE: state_b <= B_VECTOR_START;
+        B_NORMALIZE: state_b <= B_SCALE;
+        B_SCALE: state_b <= B_VECTOR_START;
         B_VECTOR_START: state_b <= B_VECTOR;
         B_VECTOR: state_b <= cordic_b_done ? B_ROTATE_START : B_VECTOR;
         B_ROTATE_START: state_b <= B_ROTATE;
