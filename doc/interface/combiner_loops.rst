@@ -233,13 +233,12 @@ phase loop second order: the input side adds ``freq_corr`` to ``theta`` every
 clock.
 
 ``decim`` and ``freq_scale`` are those of the profile of the window the
-block lies in, as latched at its open. The gains, ``lock_mag``,
-``lock_phase``, ``ks_log2`` and ``kb_log2`` that a block's results and steps
-use are those of the clock 163 clocks before its update (see Throughput),
-where the block stage takes the block. ``lock_count``, ``unlock_count`` and
-``enable`` are read in the clock before the update. Software changes
-``ks_log2`` and ``kb_log2`` only while ``cfg.enable`` is 0, because the
-numbering of pairs and the sub-block sums read them too.
+block lies in, as latched at its open. ``ks_log2`` and ``kb_log2`` are taken
+in the clock of the block's first counted pair and hold for the whole block,
+so a change takes effect with the next block. The gains, ``lock_mag`` and
+``lock_phase`` are those of the clock where the block stage takes the block,
+163 clocks before its update (see Throughput). ``lock_count``,
+``unlock_count`` and ``enable`` are read in the clock before the update.
 
 The steps go to the input side on the loop link in one clock with
 ``loop.update`` = 1, which adds them to ``tau_corr``, ``theta_corr`` and
@@ -408,12 +407,12 @@ block whose last pair entered in clock ``q`` gives its ``loop.update`` in
 clock ``q + 223``, or ``q + 208`` when ``kb`` = 0, and its status fields
 change in that clock too.
 
-The block stage takes a block 163 clocks before its update and then needs
-162 clocks. A block whose last pair entered fewer than 163 clocks after the
-last pair of the previous block that was not dropped is itself dropped: no
-update, no lock count, not in ``blocks``. Because pairs enter at least 4
-clocks apart, this needs ``K_s K_b`` below 41, which only ``ks`` = 4 with
-``kb`` of 0 or 1 allows.
+The block stage takes a block in clock ``q + 60``, or ``q + 45`` when ``kb``
+= 0, which is 163 clocks before its update, and then needs 162 clocks. A
+block that reaches it fewer than 163 clocks after the previous block it took
+is dropped: no update, no lock count, not in ``blocks``. Because pairs enter
+at least 4 clocks apart, this needs ``K_s K_b`` below 41, which only ``ks`` =
+4 with ``kb`` of 0 or 1 allows.
 
 Resets
 ------

@@ -476,10 +476,15 @@ module tb_cmb_be;
     real trend;
     real delay;
     longint pop_clock;
+    int ks;
+    int kb;
   } block_t;
 
   block_t model_blocks[$];
   longint waiting[$];
+  int model_ks = 4;
+  longint take_clock;
+  int model_kb = 0;
   longint accepted_pop = -1000;
   int blocks_dropped = 0;
   bit lost;
@@ -488,6 +493,7 @@ module tb_cmb_be;
   longint last_pop = -100;
   longint update_pop_clock;
   longint update_latency = -1;
+  int update_kb;
   int pair_count = 0;
   int sub_count = 0;
   bit restart = 1'b1;
@@ -533,8 +539,6 @@ module tb_cmb_be;
     longint b_q;
     int ks;
     int kb;
-    ks = int'(ctl.cfg.ks_log2);
-    kb = int'(ctl.cfg.kb_log2);
     counted = win_a.valid && win_a.in_win && ctl.cfg.enable && loop.aligned;
     // Pair queue as the page gives it: pairs wait until the clock they enter
     while (waiting.size() > 0 && waiting[0] < cycle) void'(waiting.pop_front());
@@ -567,6 +571,14 @@ module tb_cmb_be;
           prev_b_q = 0;
           restart = 1'b0;
         end
+        // A block takes its lengths at its first pair
+        if (pair_count == 0 && sub_count == 0) begin
+          model_ks = int'(ctl.cfg.ks_log2) < 4 ? 4 : int'(ctl.cfg.ks_log2) > 12 ? 12 :
+              int'(ctl.cfg.ks_log2);
+          model_kb = int'(ctl.cfg.kb_log2) > 8 ? 8 : int'(ctl.cfg.kb_log2);
+        end
+        ks  = model_ks;
+        kb  = model_kb;
         a_i = longint'(win_a.sample.i);
         a_q = longint'(win_a.sample.q);
         b_i = longint'(win_b.sample.i);
@@ -657,10 +669,13 @@ module tb_cmb_be;
             block.delay = (late_mag + early_mag) == 0.0 ? 0.0 :
                 32768.0 * (late_mag - early_mag) / (late_mag + early_mag);
             block.pop_clock = pop_clock;
+            block.ks = ks;
+            block.kb = kb;
             // The block stage turns away a block that comes too soon
-            if (pop_clock - accepted_pop >= 163) begin
+            take_clock = pop_clock + (kb == 0 ? 45 : 60);
+            if (take_clock - accepted_pop >= 163) begin
               model_blocks.push_back(block);
-              accepted_pop = pop_clock;
+              accepted_pop = take_clock;
             end else begin
               blocks_dropped++;
             end
@@ -701,7 +716,7 @@ module tb_cmb_be;
       check(loop.update == step_signal, $sformatf("block %0d update %0d", blocks_done, loop.update
             ));
       if (loop.update) begin
-        update_latency = ctl.cfg.kb_log2 == 0 ? 208 : 223;
+        update_latency = update_kb == 0 ? 208 : 223;
         check(cycle - update_pop_clock == update_latency, $sformatf(
               "block %0d update %0d clocks after its last pair entered, expected %0d",
               blocks_done,
@@ -762,8 +777,8 @@ module tb_cmb_be;
         check(d - want.delay <= delay_slack && want.delay - d <= delay_slack, $sformatf(
               "block %0d delay error %0d, model %0.1f", blocks_done, d, want.delay));
       end
-      ks = int'(ctl.cfg.ks_log2);
-      kb = int'(ctl.cfg.kb_log2);
+      ks = want.ks;
+      kb = want.kb;
       e = int'(dut.u_block.scale_exp);
       m = int'(dut.u_block.scale_mant);
       ep = -128'(p);
@@ -804,6 +819,7 @@ module tb_cmb_be;
         residual_count++;
       end
       update_pop_clock = want.pop_clock;
+      update_kb = want.kb;
       step_pending = 1'b1;
       step_signal = dut.u_block.counts && dut.u_block.signal;
     end
@@ -970,6 +986,8 @@ module tb_cmb_be;
         4: begin
           cfg.w_a = 16'($urandom);
           cfg.w_b = 16'($urandom);
+          cfg.ks_log2 = 4'($urandom_range(7, 3));
+          cfg.kb_log2 = 4'($urandom_range(3));
           ctl.cfg <= cfg;
         end
         default: begin

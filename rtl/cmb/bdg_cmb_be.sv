@@ -226,6 +226,8 @@ module bdg_cmb_be
   logic        [     23:0] sub_power_a;
   logic        [     23:0] sub_power_b;
   logic        [TAG_W-1:0] sub_tag;
+  logic        [      3:0] sub_ks;
+  logic        [      3:0] sub_kb;
 
   bdg_cmb_be_corr #(
       .TAG_W(TAG_W)
@@ -251,7 +253,9 @@ module bdg_cmb_be
       .rm_q        (rm_q),
       .power_a     (sub_power_a),
       .power_b     (sub_power_b),
-      .tag         (sub_tag)
+      .tag         (sub_tag),
+      .sub_ks      (sub_ks),
+      .sub_kb      (sub_kb)
   );
 
   logic                    block_valid;
@@ -267,6 +271,8 @@ module bdg_cmb_be
   logic        [     23:0] block_power_a;
   logic        [     23:0] block_power_b;
   logic        [TAG_W-1:0] block_tag_bits;
+  logic        [      3:0] block_ks;
+  logic        [      3:0] block_kb;
   tag_t                    block_tag;
 
   bdg_cmb_be_sub #(
@@ -286,6 +292,8 @@ module bdg_cmb_be
       .sub_power_a(sub_power_a),
       .sub_power_b(sub_power_b),
       .sub_tag    (sub_tag),
+      .sub_ks     (sub_ks),
+      .sub_kb     (sub_kb),
       .busy       (sub_busy),
       .block_valid(block_valid),
       .noncoherent(noncoherent),
@@ -299,7 +307,9 @@ module bdg_cmb_be
       .plain_q    (plain_q),
       .power_a    (block_power_a),
       .power_b    (block_power_b),
-      .tag        (block_tag_bits)
+      .tag        (block_tag_bits),
+      .block_ks   (block_ks),
+      .block_kb   (block_kb)
   );
 
   assign block_tag = block_tag_bits;
@@ -331,6 +341,8 @@ module bdg_cmb_be
       .power_a       (block_power_a),
       .power_b       (block_power_b),
       .decim         (block_tag.decim),
+      .block_ks      (block_ks),
+      .block_kb      (block_kb),
       .freq_scale    (block_tag.freq_scale),
       .busy          (block_busy),
       .update        (loop.update),

@@ -29,6 +29,8 @@ module bdg_cmb_be_block
     input  logic         [           23:0] power_a,
     input  logic         [           23:0] power_b,
     input  logic         [CMB_DECIM_W-1:0] decim,
+    input  logic         [            3:0] block_ks,
+    input  logic         [            3:0] block_kb,
     input  logic         [CMB_SCALE_W-1:0] freq_scale,
     output logic                           busy,
     output logic                           update,
@@ -92,6 +94,8 @@ module bdg_cmb_be_block
   // Only the block, loop and lock settings are read from the copy
   /* verilator lint_off UNUSEDSIGNAL */
   bdg_cmb_cfg_t                   held_cfg;
+  logic         [            3:0] held_ks;
+  logic         [            3:0] held_kb;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [           15:0] held_trend;
   logic         [           23:0] held_power_a;
@@ -189,7 +193,9 @@ module bdg_cmb_be_block
       held_noncoherent <= noncoherent;
       late <= 35'(late_sum);
       early <= 35'(early_sum);
-      held_phase <= 16'(phase_total >>> cfg.kb_log2);
+      held_phase <= 16'(phase_total >>> block_kb);
+      held_ks <= block_ks;
+      held_kb <= block_kb;
       held_cfg <= cfg;
       held_trend <= trend;
       held_power_a <= power_a;
@@ -317,10 +323,10 @@ module bdg_cmb_be_block
 
   always_ff @(posedge clk) begin
     if (lock_state == L_POWER && mul1_done) begin
-      reference <= 48'(mul1_product >> held_cfg.ks_log2);
+      reference <= 48'(mul1_product >> held_ks);
     end
     if (lock_state == L_COMPARE) begin
-      signal <= (74'(held_noncoherent >> held_cfg.kb_log2) << 8) >= 74'(unsigned'(mul1_product))
+      signal <= (74'(held_noncoherent >> held_kb) << 8) >= 74'(unsigned'(mul1_product))
           && reference != '0;
     end
   end
@@ -415,8 +421,8 @@ module bdg_cmb_be_block
       OP_DELAY_GAIN: shift_count = 7'd19 + 7'(held_cfg.delay_k.shift);
       OP_PHASE_KP: shift_count = 7'd4 + 7'(held_cfg.phase_kp.shift);
       OP_PHASE_SCALE:
-      shift_count = 7'(scale_exp) + 7'(held_cfg.ks_log2) + 7'(held_cfg.kb_log2) + 7'(held_cfg.phase_ki.shift);
-      default: shift_count = 7'(scale_exp) + 7'(held_cfg.ks_log2) + 7'(held_cfg.freq_k.shift);
+      shift_count = 7'(scale_exp) + 7'(held_ks) + 7'(held_kb) + 7'(held_cfg.phase_ki.shift);
+      default: shift_count = 7'(scale_exp) + 7'(held_ks) + 7'(held_cfg.freq_k.shift);
     endcase
   end
 
@@ -504,8 +510,8 @@ module bdg_cmb_be_block
       status_power_b <= '0;
     end else if (finish) begin
       blocks <= blocks + 1'b1;
-      r0_i <= 32'(held_plain_i >>> held_cfg.kb_log2);
-      r0_q <= 32'(held_plain_q >>> held_cfg.kb_log2);
+      r0_i <= 32'(held_plain_i >>> held_kb);
+      r0_q <= 32'(held_plain_q >>> held_kb);
       status_power_a <= 32'(held_power_a);
       status_power_b <= 32'(held_power_b);
     end

@@ -30,7 +30,9 @@ module bdg_cmb_be_corr
     output logic signed [     24:0] rm_q,
     output logic        [     23:0] power_a,
     output logic        [     23:0] power_b,
-    output logic        [TAG_W-1:0] tag
+    output logic        [TAG_W-1:0] tag,
+    output logic        [      3:0] sub_ks,
+    output logic        [      3:0] sub_kb
 );
 
   localparam int QUEUE_DEPTH = 8;
@@ -48,6 +50,8 @@ module bdg_cmb_be_corr
   } slot_e;
 
   typedef struct packed {
+    logic [3:0] ks;
+    logic [3:0] kb;
     logic restart;
     logic first_sub;
     logic first_block;
@@ -120,8 +124,10 @@ module bdg_cmb_be_corr
   logic                          emit_last;
   logic        [      TAG_W-1:0] emit_tag;
   logic        [            4:0] power_shift;
-  logic        [            3:0] ks_held;
-  logic        [            3:0] kb_held;
+  logic        [            3:0] emit_ks;
+  logic        [            3:0] emit_kb;
+  logic        [            3:0] block_ks;
+  logic        [            3:0] block_kb;
 
   // Numbering at the queue input
   assign queue_full = count == (PTR_W + 1)'(QUEUE_DEPTH);
@@ -135,8 +141,10 @@ module bdg_cmb_be_corr
     push_flags.first_sub = pair_pos_now == '0;
     push_flags.first_block = pair_pos_now == '0 && sub_pos_now == '0;
     push_flags.sub_zero = sub_pos_now == '0;
-    push_flags.last_sub = pair_pos_now == 12'((1 << ks_held) - 1);
-    push_flags.last_block = push_flags.last_sub && sub_pos_now == 8'((1 << kb_held) - 1);
+    push_flags.ks = push_flags.first_block ? ks_log2 : block_ks;
+    push_flags.kb = push_flags.first_block ? kb_log2 : block_kb;
+    push_flags.last_sub = pair_pos_now == 12'((1 << push_flags.ks) - 1);
+    push_flags.last_block = push_flags.last_sub && sub_pos_now == 8'((1 << push_flags.kb) - 1);
   end
 
   always_ff @(posedge clk) begin
@@ -145,12 +153,16 @@ module bdg_cmb_be_corr
       sub_pos <= '0;
       restart_pending <= 1'b1;
       lost <= 1'b0;
+      block_ks <= 4'd4;
+      block_kb <= '0;
     end else begin
       lost <= push && queue_full;
       if (push && queue_full) begin
         restart_pending <= 1'b1;
       end else if (accept) begin
         restart_pending <= 1'b0;
+        block_ks <= push_flags.ks;
+        block_kb <= push_flags.kb;
         if (push_flags.last_sub) begin
           pair_pos <= '0;
           sub_pos  <= push_flags.last_block ? '0 : sub_pos_now + 1'b1;
@@ -299,15 +311,12 @@ module bdg_cmb_be_corr
     emit_first <= stage2.flags.sub_zero;
     emit_last  <= stage2.flags.last_block;
     emit_tag   <= stage2.tag;
+    emit_ks    <= stage2.flags.ks;
+    emit_kb    <= stage2.flags.kb;
   end
 
   // Scaled sub-block sums, one clock after the last power is in
-  // Block lengths through a register, off the settings' port paths
-  always_ff @(posedge clk) begin
-    ks_held <= ks_log2;
-    kb_held <= kb_log2;
-    power_shift <= 5'(ks_log2) + 5'(kb_log2);
-  end
+  assign power_shift = 5'(emit_ks) + 5'(emit_kb);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -322,12 +331,14 @@ module bdg_cmb_be_corr
       sub_first <= emit_first;
       sub_last <= emit_last;
       tag <= emit_tag;
-      r0_i <= 25'(sum_r0_i >>> ks_held);
-      r0_q <= 25'(sum_r0_q >>> ks_held);
-      rp_i <= 25'(sum_late_i >>> ks_held);
-      rp_q <= 25'(sum_late_q >>> ks_held);
-      rm_i <= 25'(sum_early_i >>> ks_held);
-      rm_q <= 25'(sum_early_q >>> ks_held);
+      sub_ks <= emit_ks;
+      sub_kb <= emit_kb;
+      r0_i <= 25'(sum_r0_i >>> emit_ks);
+      r0_q <= 25'(sum_r0_q >>> emit_ks);
+      rp_i <= 25'(sum_late_i >>> emit_ks);
+      rp_q <= 25'(sum_late_q >>> emit_ks);
+      rm_i <= 25'(sum_early_i >>> emit_ks);
+      rm_q <= 25'(sum_early_q >>> emit_ks);
       power_a <= 24'(sum_power_a >> power_shift);
       power_b <= 24'(sum_power_b >> power_shift);
     end

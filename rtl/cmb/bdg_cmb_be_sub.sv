@@ -21,6 +21,8 @@ module bdg_cmb_be_sub #(
     input  logic        [     23:0] sub_power_a,
     input  logic        [     23:0] sub_power_b,
     input  logic        [TAG_W-1:0] sub_tag,
+    input  logic        [      3:0] sub_ks,
+    input  logic        [      3:0] sub_kb,
     output logic                    busy,
     output logic                    block_valid,
     output logic        [     57:0] noncoherent,
@@ -34,7 +36,9 @@ module bdg_cmb_be_sub #(
     output logic signed [     32:0] plain_q,
     output logic        [     23:0] power_a,
     output logic        [     23:0] power_b,
-    output logic        [TAG_W-1:0] tag
+    output logic        [TAG_W-1:0] tag,
+    output logic        [      3:0] block_ks,
+    output logic        [      3:0] block_kb
 );
 
   localparam int R_W = 25;
@@ -369,6 +373,8 @@ module bdg_cmb_be_sub #(
       power_a <= sub_power_a;
       power_b <= sub_power_b;
       tag <= sub_tag;
+      block_ks <= sub_ks;
+      block_kb <= sub_kb;
     end
   end
 
