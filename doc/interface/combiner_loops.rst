@@ -23,11 +23,12 @@ Samples are the front ends' 12-bit I/Q (``bdg_sample_t``). For a pair we write
 rounds toward minus infinity, ``sat32(v)`` clamps ``v`` to the signed 32-bit
 range, and ``x >> s`` on a signed value is ``floor(x / 2^s)``. A loop gain
 (``bdg_gain_t``) has the value ``mant x 2^-shift``. ``ks`` and ``kb`` are
-``cfg.ks_log2`` and ``cfg.kb_log2``, so a sub-block holds ``K_s = 2^ks``
-pairs (``ks`` from 4 to 12) and a block ``K_b = 2^kb`` sub-blocks (``kb``
-from 0 to 8). A ``ks_log2`` below 4 acts as 4 and one above 12 as 12, and a
-``kb_log2`` above 8 acts as 8, so the reset value 0 gives ``ks`` = 4. Angles are in cycles x 2^16 as signed 16-bit values, so they
-run from -0.5 to just under 0.5 cycles.
+``cfg.ks_log2`` and ``cfg.kb_log2`` as the block took them at its first pair
+(see Loops), so a sub-block holds ``K_s = 2^ks`` pairs (``ks`` from 4 to 12)
+and a block ``K_b = 2^kb`` sub-blocks (``kb`` from 0 to 8). A ``ks_log2``
+below 4 acts as 4 and one above 12 as 12, and a ``kb_log2`` above 8 acts as
+8, so the reset value 0 gives ``ks`` = 4. Angles are in cycles x 2^16 as
+signed 16-bit values, so they run from -0.5 to just under 0.5 cycles.
 
 Pairs and blocks
 ----------------
@@ -112,9 +113,9 @@ detector and does not matter for ``C``, whose angle alone is used. A
 magnitude or rotation is within 2^-13 of the exact value times ``G`` plus 2
 LSB. Before their angle is taken, ``X`` and ``C`` are scaled by a common
 power of two so that the larger rail fills 24 bits and a sign, which moves
-the angle by less than 2^-20 cycles. Their angles are then within 2^-13 cycles of the exact
-``atan2``, and the angle of a zero vector is exactly 0. A model may therefore
-use exact arithmetic throughout, with ``G`` left out.
+the angle by less than 2^-20 cycles. Their angles are then within 2^-13
+cycles of the exact ``atan2``, and the angle of a zero vector is exactly 0.
+A model may therefore use exact arithmetic throughout, with ``G`` left out.
 
 Block results
 -------------
@@ -125,7 +126,7 @@ When the last pair of a block has been summed, the back end derives::
     power_b = PB >> (ks + kb)
     nc      = N >> kb                  (mean |r0|^2, 48 bits)
     nref    = (power_a power_b) >> ks  (noise reference, 48 bits)
-    p       = angle(C) + floor(sum over k of phi(k) / K_b)   (phase at the block's centre)
+    p       = angle(C) + floor(sum over k of phi(k) / K_b)   (at the block's centre)
     f       = delta(K_b - 1)           (trend, cycles per sub-block x 2^16)
     d       = floor(2^15 |Mp - Mm| / (Mp + Mm)) with the sign of Mp - Mm
 
