@@ -224,7 +224,11 @@ shift (a negative shift count is a left shift)::
     tau_step   = sat32(floor(d decim dk.mant 2^(1 - dk.shift)))
 
 with ``kp = cfg.phase_kp``, ``ki = cfg.phase_ki``, ``fk = cfg.freq_k``,
-``dk = cfg.delay_k`` and ``decim`` from the profile. In loop terms,
+``dk = cfg.delay_k`` and ``decim`` from the profile. ``freq_step`` is then
+cut to the range from ``-2^31 - fc`` to ``2^31 - 1 - fc``, with ``fc`` the
+input side's ``loop.freq_corr``, so that ``freq_corr`` stops at the ends of
+its 32 bits instead of wrapping round. ``fc`` only changes at the back end's
+own updates, so any clock between two updates gives it. In loop terms,
 ``theta_step`` is ``kp`` times the phase error in cycles, ``freq_step`` adds
 ``ki`` times the phase error per block plus ``fk`` times the measured trend,
 both converted to cycles per clock, and ``tau_step`` is ``dk`` times ``d /
@@ -232,6 +236,15 @@ both converted to cycles per clock, and ``tau_step`` is ``dk`` times ``d /
 a zero step and so freezes its loop. The two terms of ``freq_step`` make the
 phase loop second order: the input side adds ``freq_corr`` to ``theta`` every
 clock.
+
+The loops behave the same at every rate when counted in blocks: a trend of
+``f`` moves ``theta`` by ``fk K_b f`` over the next block. The frequency in
+cycles per clock that ``f`` stands for grows, though, as sub-blocks get
+shorter. At 50 Msym/s a sub-block of 64 pairs lasts 272 clocks, so the
+trend's noise alone reaches the ``2^-17`` cycles per clock of ``freq_corr``,
+and ``fk`` must then be small or 0. The frequency loop is meant for the long
+sub-blocks of low rates, where a few hertz of fringe-rate error turn a
+sub-block by a sizeable fraction of a cycle.
 
 ``decim`` and ``freq_scale`` are those of the profile of the window the
 block lies in, as latched at its open. ``ks_log2`` and ``kb_log2`` are taken

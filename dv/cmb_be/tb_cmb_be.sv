@@ -82,6 +82,7 @@ module tb_cmb_be;
   longint theta_corr_fixed = 0;
   longint freq_corr_fixed = 0;
   longint tau_corr_fixed = 0;
+  int freq_corr_ends = 0;
 
   // Window schedule and samples
   int window_timer = 0;
@@ -290,6 +291,11 @@ module tb_cmb_be;
       if (loop.update) begin
         theta_corr = theta_corr + real'(loop.theta_step) / 4294967296.0;
         freq_corr_fixed = freq_corr_fixed + longint'(loop.freq_step);
+        check(freq_corr_fixed <= 64'sd2147483647 && freq_corr_fixed >= -64'sd2147483648, $sformatf(
+              "freq_corr %0d out of its 32 bits at %0d", freq_corr_fixed, cycle));
+        if (freq_corr_fixed == 64'sd2147483647 || freq_corr_fixed == -64'sd2147483648) begin
+          freq_corr_ends++;
+        end
         freq_corr_real = real'(freq_corr_fixed) / 281474976710656.0;
         tau_corr_fixed = tau_corr_fixed + longint'(loop.tau_step);
         tau_corr = real'(tau_corr_fixed) / 65536.0;
@@ -791,6 +797,13 @@ module tb_cmb_be;
         )) + 128'(scaled(
           ef * ctl.cfg.freq_k.mant * m, 20 - e - ks - int'(ctl.cfg.freq_k.shift)))
       );
+      // Cut so that the input side's freq_corr cannot wrap
+      if (freq_want > 64'sd2147483647 - longint'(loop.freq_corr)) begin
+        freq_want = 64'sd2147483647 - longint'(loop.freq_corr);
+      end
+      if (freq_want < -64'sd2147483648 - longint'(loop.freq_corr)) begin
+        freq_want = -64'sd2147483648 - longint'(loop.freq_corr);
+      end
       tau_want = sat32(
           128'(scaled(128'(d) * decim * ctl.cfg.delay_k.mant, 1 - int'(ctl.cfg.delay_k.shift))));
       good = dut.u_block.signal && (p < 0 ? -p : p) <= int'(ctl.cfg.lock_phase);
@@ -934,6 +947,23 @@ module tb_cmb_be;
     check(tau_corr_fixed == 0 || blocks_signal > 0, "delay moved without signal blocks");
   endtask
 
+  // A frequency gain far too high: steps must stop at the ends of freq_corr
+  task automatic run_limit();
+    bdg_cmb_cfg_t cfg;
+    base_config();
+    @(posedge clk);
+    cfg = ctl.cfg;
+    cfg.freq_k = '{mant: 16'd64, shift: 6'd0};
+    cfg.phase_ki = '{mant: 16'd16, shift: 6'd0};
+    ctl.cfg <= cfg;
+    reset_dut();
+    stimulus_on = 1'b1;
+    finish_run(80_000);
+    $display("cmb_be limit: blocks %0d, freq_corr at the ends %0d times, last freq_corr %0d",
+             blocks_done, freq_corr_ends, freq_corr_fixed);
+    check(blocks_done > 20 && freq_corr_ends > 3, "freq_corr never reached its ends");
+  endtask
+
   // Short blocks at the fastest pairs: the block stage drops some
   task automatic run_short();
     bdg_cmb_cfg_t cfg;
@@ -1030,6 +1060,7 @@ module tb_cmb_be;
       "noise": run_noise();
       "mixed": run_mixed();
       "short": run_short();
+      "limit": run_limit();
       default: $fatal(1, "cmb_be tb: unknown scenario %s", scenario);
     endcase
     check(expected_records.size() <= 1, "records missing at the end");

@@ -349,6 +349,7 @@ module bdg_cmb_be
       .tau_step      (loop.tau_step),
       .theta_step    (loop.theta_step),
       .freq_step     (loop.freq_step),
+      .freq_corr     (loop.freq_corr),
       .locked        (locked),
       .lock_event    (lock_event),
       .unlock_event  (unlock_event),

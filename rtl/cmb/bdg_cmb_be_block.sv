@@ -37,6 +37,7 @@ module bdg_cmb_be_block
     output logic signed  [  CMB_TAU_W-1:0] tau_step,
     output logic signed  [CMB_THETA_W-1:0] theta_step,
     output logic signed  [ CMB_RATE_W-1:0] freq_step,
+    input  logic signed  [ CMB_RATE_W-1:0] freq_corr,
     output logic                           locked,
     output logic                           lock_event,
     output logic                           unlock_event,
@@ -152,7 +153,9 @@ module bdg_cmb_be_block
   logic         [            6:0] shift_count;
   logic         [            6:0] shift_limited;
   logic signed  [     WIDE_W-1:0] shifted;
-  logic signed  [       WIDE_W:0] freq_wide;
+  logic signed  [           31:0] freq_sum;
+  logic signed  [           32:0] freq_room_up;
+  logic signed  [           32:0] freq_room_down;
   logic signed  [     WIDE_W-1:0] phase_term;
   logic signed  [     WIDE_W-1:0] trend_term;
 
@@ -445,16 +448,30 @@ module bdg_cmb_be_block
       endcase
     end
     if (step_state == M_SUM) begin
-      freq_wide <= (WIDE_W + 1)'(phase_term) + (WIDE_W + 1)'(trend_term);
+      freq_sum <= sat32((WIDE_W + 1)'(phase_term) + (WIDE_W + 1)'(trend_term));
     end
   end
 
-  assign freq_step = sat32(freq_wide);
+  // The input side's freq_corr only changes at our own updates, so its room
+  // is known ahead, and the step is cut so the sum there cannot wrap
+  always_ff @(posedge clk) begin
+    freq_room_up   <= 33'sh0_7fff_ffff - 33'(freq_corr);
+    freq_room_down <= -33'sh0_8000_0000 - 33'(freq_corr);
+    if (finish) begin
+      if (33'(freq_sum) > freq_room_up) begin
+        freq_step <= 32'(freq_room_up);
+      end else if (33'(freq_sum) < freq_room_down) begin
+        freq_step <= 32'(freq_room_down);
+      end else begin
+        freq_step <= freq_sum;
+      end
+    end
+  end
 
   // Lock state and the block's end
   assign finish = running && lock_state == L_DONE && step_state == M_DONE;
   assign counts = finish && current && cfg.enable && !clear;
-  assign good = signal && phase_size <= 17'(held_cfg.lock_phase);
+  assign good   = signal && phase_size <= 17'(held_cfg.lock_phase);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
