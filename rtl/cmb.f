@@ -1,5 +1,6 @@
 -f rtl/cmb_in.f
 rtl/cmb/bdg_cmb_events.sv
+rtl/cmb/bdg_cmb_be_pkg.sv
 rtl/cmb/bdg_cmb_be_tables_pkg.sv
 rtl/cmb/bdg_cmb_be_cordic.sv
 rtl/cmb/bdg_cmb_be_div.sv

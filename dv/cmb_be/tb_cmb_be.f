@@ -1,4 +1,5 @@
 -f rtl/common.f
+rtl/cmb/bdg_cmb_be_pkg.sv
 rtl/cmb/bdg_cmb_be_tables_pkg.sv
 rtl/cmb/bdg_cmb_be_cordic.sv
 rtl/cmb/bdg_cmb_be_div.sv

@@ -6,6 +6,7 @@
 // trend and delay of B and send loop steps to the input side.
 module bdg_cmb_be
   import bdg_pkg::*;
+  import bdg_cmb_be_pkg::*;
 (
     input logic              clk,
     input logic              rx_rst_n,
@@ -44,9 +45,9 @@ module bdg_cmb_be
 
   // Block lengths outside their range act as the nearest end, so the reset
   // value 0 still gives sub-blocks the stages can keep up with
-  localparam logic [3:0] KS_MIN = 4'd4;
-  localparam logic [3:0] KS_MAX = 4'd12;
-  localparam logic [3:0] KB_MAX = 4'd8;
+  localparam logic [CMB_LOG2_W-1:0] KS_MIN = 4;
+  localparam logic [CMB_LOG2_W-1:0] KS_MAX = 12;
+  localparam logic [CMB_LOG2_W-1:0] KB_MAX = 8;
 
   bdg_cmb_cfg_t cfg;
 
@@ -210,24 +211,24 @@ module bdg_cmb_be
 
   // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    corr_lost;
-  logic                    sub_busy;
-  logic                    block_busy;
+  logic                          corr_lost;
+  logic                          sub_busy;
+  logic                          block_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    sub_valid;
-  logic                    sub_first;
-  logic                    sub_last;
-  logic signed [     24:0] r0_i;
-  logic signed [     24:0] r0_q;
-  logic signed [     24:0] rp_i;
-  logic signed [     24:0] rp_q;
-  logic signed [     24:0] rm_i;
-  logic signed [     24:0] rm_q;
-  logic        [     23:0] sub_power_a;
-  logic        [     23:0] sub_power_b;
-  logic        [TAG_W-1:0] sub_tag;
-  logic        [      3:0] sub_ks;
-  logic        [      3:0] sub_kb;
+  logic                          sub_valid;
+  logic                          sub_first;
+  logic                          sub_last;
+  logic signed [    CMB_R_W-1:0] r0_i;
+  logic signed [    CMB_R_W-1:0] r0_q;
+  logic signed [    CMB_R_W-1:0] rp_i;
+  logic signed [    CMB_R_W-1:0] rp_q;
+  logic signed [    CMB_R_W-1:0] rm_i;
+  logic signed [    CMB_R_W-1:0] rm_q;
+  logic        [CMB_POWER_W-1:0] sub_power_a;
+  logic        [CMB_POWER_W-1:0] sub_power_b;
+  logic        [      TAG_W-1:0] sub_tag;
+  logic        [ CMB_LOG2_W-1:0] sub_ks;
+  logic        [ CMB_LOG2_W-1:0] sub_kb;
 
   bdg_cmb_be_corr #(
       .TAG_W(TAG_W)
@@ -258,22 +259,22 @@ module bdg_cmb_be
       .sub_kb      (sub_kb)
   );
 
-  logic                    block_valid;
-  logic        [     57:0] noncoherent;
-  logic        [     33:0] late_sum;
-  logic        [     33:0] early_sum;
-  logic signed [     34:0] coherent_i;
-  logic signed [     34:0] coherent_q;
-  logic signed [     33:0] phase_total;
-  logic        [     15:0] trend;
-  logic signed [     32:0] plain_i;
-  logic signed [     32:0] plain_q;
-  logic        [     23:0] block_power_a;
-  logic        [     23:0] block_power_b;
-  logic        [TAG_W-1:0] block_tag_bits;
-  logic        [      3:0] block_ks;
-  logic        [      3:0] block_kb;
-  tag_t                    block_tag;
+  logic                              block_valid;
+  logic        [   CMB_NC_SUM_W-1:0] noncoherent;
+  logic        [  CMB_MAG_SUM_W-1:0] late_sum;
+  logic        [  CMB_MAG_SUM_W-1:0] early_sum;
+  logic signed [ CMB_COHERENT_W-1:0] coherent_i;
+  logic signed [ CMB_COHERENT_W-1:0] coherent_q;
+  logic signed [CMB_PHASE_SUM_W-1:0] phase_total;
+  logic        [    CMB_ANGLE_W-1:0] trend;
+  logic signed [    CMB_PLAIN_W-1:0] plain_i;
+  logic signed [    CMB_PLAIN_W-1:0] plain_q;
+  logic        [    CMB_POWER_W-1:0] block_power_a;
+  logic        [    CMB_POWER_W-1:0] block_power_b;
+  logic        [          TAG_W-1:0] block_tag_bits;
+  logic        [     CMB_LOG2_W-1:0] block_ks;
+  logic        [     CMB_LOG2_W-1:0] block_kb;
+  tag_t                              block_tag;
 
   bdg_cmb_be_sub #(
       .TAG_W(TAG_W)

@@ -7,45 +7,46 @@
 // is still here is dropped.
 module bdg_cmb_be_block
   import bdg_pkg::*;
+  import bdg_cmb_be_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // Only the block, loop and lock settings are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bdg_cmb_cfg_t                   cfg,
+    input  bdg_cmb_cfg_t                       cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           clear,
-    input  logic                           block_valid,
-    input  logic                           block_current,
-    input  logic         [           57:0] noncoherent,
-    input  logic         [           33:0] late_sum,
-    input  logic         [           33:0] early_sum,
-    input  logic signed  [           34:0] coherent_i,
-    input  logic signed  [           34:0] coherent_q,
-    input  logic signed  [           33:0] phase_total,
-    input  logic         [           15:0] trend,
-    input  logic signed  [           32:0] plain_i,
-    input  logic signed  [           32:0] plain_q,
-    input  logic         [           23:0] power_a,
-    input  logic         [           23:0] power_b,
-    input  logic         [CMB_DECIM_W-1:0] decim,
-    input  logic         [            3:0] block_ks,
-    input  logic         [            3:0] block_kb,
-    input  logic         [CMB_SCALE_W-1:0] freq_scale,
-    output logic                           busy,
-    output logic                           update,
-    output logic signed  [  CMB_TAU_W-1:0] tau_step,
-    output logic signed  [CMB_THETA_W-1:0] theta_step,
-    output logic signed  [ CMB_RATE_W-1:0] freq_step,
-    input  logic signed  [ CMB_RATE_W-1:0] freq_corr,
-    output logic                           locked,
-    output logic                           lock_event,
-    output logic                           unlock_event,
-    output logic signed  [           31:0] r0_i,
-    output logic signed  [           31:0] r0_q,
-    output logic         [           31:0] status_power_a,
-    output logic         [           31:0] status_power_b,
-    output logic         [           31:0] blocks
+    input  logic                               clear,
+    input  logic                               block_valid,
+    input  logic                               block_current,
+    input  logic         [   CMB_NC_SUM_W-1:0] noncoherent,
+    input  logic         [  CMB_MAG_SUM_W-1:0] late_sum,
+    input  logic         [  CMB_MAG_SUM_W-1:0] early_sum,
+    input  logic signed  [ CMB_COHERENT_W-1:0] coherent_i,
+    input  logic signed  [ CMB_COHERENT_W-1:0] coherent_q,
+    input  logic signed  [CMB_PHASE_SUM_W-1:0] phase_total,
+    input  logic         [    CMB_ANGLE_W-1:0] trend,
+    input  logic signed  [    CMB_PLAIN_W-1:0] plain_i,
+    input  logic signed  [    CMB_PLAIN_W-1:0] plain_q,
+    input  logic         [    CMB_POWER_W-1:0] power_a,
+    input  logic         [    CMB_POWER_W-1:0] power_b,
+    input  logic         [    CMB_DECIM_W-1:0] decim,
+    input  logic         [     CMB_LOG2_W-1:0] block_ks,
+    input  logic         [     CMB_LOG2_W-1:0] block_kb,
+    input  logic         [    CMB_SCALE_W-1:0] freq_scale,
+    output logic                               busy,
+    output logic                               update,
+    output logic signed  [      CMB_TAU_W-1:0] tau_step,
+    output logic signed  [    CMB_THETA_W-1:0] theta_step,
+    output logic signed  [     CMB_RATE_W-1:0] freq_step,
+    input  logic signed  [     CMB_RATE_W-1:0] freq_corr,
+    output logic                               locked,
+    output logic                               lock_event,
+    output logic                               unlock_event,
+    output logic signed  [               31:0] r0_i,
+    output logic signed  [               31:0] r0_q,
+    output logic         [               31:0] status_power_a,
+    output logic         [               31:0] status_power_b,
+    output logic         [               31:0] blocks
 );
 
   localparam int A1_W = 25;
@@ -86,84 +87,84 @@ module bdg_cmb_be_block
   } op_e;
 
   // Block inputs held for the whole computation
-  logic                           running;
-  logic                           current;
-  logic         [           57:0] held_noncoherent;
-  logic         [           34:0] late;
-  logic         [           34:0] early;
-  logic         [           15:0] held_phase;
+  logic                            running;
+  logic                            current;
+  logic         [CMB_NC_SUM_W-1:0] held_noncoherent;
+  logic         [            34:0] late;
+  logic         [            34:0] early;
+  logic         [ CMB_ANGLE_W-1:0] held_phase;
   // Only the block, loop and lock settings are read from the copy
   /* verilator lint_off UNUSEDSIGNAL */
-  bdg_cmb_cfg_t                   held_cfg;
-  logic         [            3:0] held_ks;
-  logic         [            3:0] held_kb;
+  bdg_cmb_cfg_t                    held_cfg;
+  logic         [  CMB_LOG2_W-1:0] held_ks;
+  logic         [  CMB_LOG2_W-1:0] held_kb;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [           15:0] held_trend;
-  logic         [           23:0] held_power_a;
-  logic         [           23:0] held_power_b;
-  logic         [CMB_DECIM_W-1:0] held_decim;
-  logic         [           11:0] scale_mant;
-  logic         [            3:0] scale_exp;
-  logic signed  [           32:0] held_plain_i;
-  logic signed  [           32:0] held_plain_q;
+  logic         [ CMB_ANGLE_W-1:0] held_trend;
+  logic         [ CMB_POWER_W-1:0] held_power_a;
+  logic         [ CMB_POWER_W-1:0] held_power_b;
+  logic         [ CMB_DECIM_W-1:0] held_decim;
+  logic         [            11:0] scale_mant;
+  logic         [             3:0] scale_exp;
+  logic signed  [ CMB_PLAIN_W-1:0] held_plain_i;
+  logic signed  [ CMB_PLAIN_W-1:0] held_plain_q;
 
   // Phase
-  logic signed  [           24:0] norm_i;
-  logic signed  [           24:0] norm_q;
-  logic         [            1:0] phase_wait;
-  logic                           cordic_start;
-  logic                           cordic_done;
-  logic signed  [           26:0] cordic_unused_x;
-  logic signed  [           26:0] cordic_unused_y;
-  logic         [           15:0] coherent_angle;
-  logic                           phase_ready;
-  logic signed  [           15:0] phase_error;
-  logic signed  [           16:0] phase_to_remove;
-  logic signed  [           16:0] trend_to_remove;
-  logic         [           16:0] phase_size;
+  logic signed  [            24:0] norm_i;
+  logic signed  [            24:0] norm_q;
+  logic         [             1:0] phase_wait;
+  logic                            cordic_start;
+  logic                            cordic_done;
+  logic signed  [            26:0] cordic_unused_x;
+  logic signed  [            26:0] cordic_unused_y;
+  logic         [ CMB_ANGLE_W-1:0] coherent_angle;
+  logic                            phase_ready;
+  logic signed  [ CMB_ANGLE_W-1:0] phase_error;
+  logic signed  [            16:0] phase_to_remove;
+  logic signed  [            16:0] trend_to_remove;
+  logic         [            16:0] phase_size;
 
   // Delay
-  logic                           div_start;
-  logic                           div_done;
-  logic         [           14:0] ratio;
-  logic                           delay_ready;
-  logic signed  [           15:0] delay_error;
+  logic                            div_start;
+  logic                            div_done;
+  logic         [            14:0] ratio;
+  logic                            delay_ready;
+  logic signed  [            15:0] delay_error;
 
   // Lock test
-  lock_state_e                    lock_state;
-  logic                           mul1_start;
-  logic signed  [       A1_W-1:0] mul1_a;
-  logic         [       B1_W-1:0] mul1_b;
-  logic                           mul1_done;
-  logic signed  [  A1_W+B1_W-1:0] mul1_product;
-  logic         [           47:0] reference;
-  logic                           signal;
-  logic                           good;
+  lock_state_e                     lock_state;
+  logic                            mul1_start;
+  logic signed  [        A1_W-1:0] mul1_a;
+  logic         [        B1_W-1:0] mul1_b;
+  logic                            mul1_done;
+  logic signed  [   A1_W+B1_W-1:0] mul1_product;
+  logic         [            47:0] reference;
+  logic                            signal;
+  logic                            good;
 
   // Steps
-  step_state_e                    step_state;
-  op_e                            op;
-  logic                           mul2_start;
-  logic signed  [       A2_W-1:0] mul2_a;
-  logic         [       B2_W-1:0] mul2_b;
-  logic                           mul2_done;
-  logic signed  [  A2_W+B2_W-1:0] mul2_product;
-  logic signed  [       A2_W-1:0] partial;
-  logic signed  [     WIDE_W-1:0] shift_in;
-  logic         [            6:0] shift_count;
-  logic         [            6:0] shift_limited;
-  logic signed  [     WIDE_W-1:0] shifted;
-  logic signed  [           31:0] freq_sum;
-  logic signed  [           32:0] freq_room_up;
-  logic signed  [           32:0] freq_room_down;
-  logic signed  [     WIDE_W-1:0] phase_term;
-  logic signed  [     WIDE_W-1:0] trend_term;
+  step_state_e                     step_state;
+  op_e                             op;
+  logic                            mul2_start;
+  logic signed  [        A2_W-1:0] mul2_a;
+  logic         [        B2_W-1:0] mul2_b;
+  logic                            mul2_done;
+  logic signed  [   A2_W+B2_W-1:0] mul2_product;
+  logic signed  [        A2_W-1:0] partial;
+  logic signed  [      WIDE_W-1:0] shift_in;
+  logic         [             6:0] shift_count;
+  logic         [             6:0] shift_limited;
+  logic signed  [      WIDE_W-1:0] shifted;
+  logic signed  [            31:0] freq_sum;
+  logic signed  [            32:0] freq_room_up;
+  logic signed  [            32:0] freq_room_down;
+  logic signed  [      WIDE_W-1:0] phase_term;
+  logic signed  [      WIDE_W-1:0] trend_term;
 
   // Lock counts
-  logic         [            7:0] good_run;
-  logic         [            7:0] bad_run;
-  logic                           finish;
-  logic                           counts;
+  logic         [             7:0] good_run;
+  logic         [             7:0] bad_run;
+  logic                            finish;
+  logic                            counts;
 
   function automatic logic signed [31:0] sat32(input logic signed [WIDE_W:0] value);
     if (value > (WIDE_W + 1)'(32'sh7fff_ffff)) begin

@@ -6,36 +6,39 @@
 // powers on its last sub-block.
 module bdg_cmb_be_corr
   import bdg_pkg::*;
+  import bdg_cmb_be_pkg::*;
 #(
     parameter int TAG_W = 8
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic        [      3:0] ks_log2,
-    input  logic        [      3:0] kb_log2,
-    input  logic                    push,
-    input  logic                    push_restart,
-    input  bdg_sample_t             push_a,
-    input  bdg_sample_t             push_b,
-    input  logic        [TAG_W-1:0] push_tag,
-    output logic                    lost,
-    output logic                    sub_valid,
-    output logic                    sub_first,
-    output logic                    sub_last,
-    output logic signed [     24:0] r0_i,
-    output logic signed [     24:0] r0_q,
-    output logic signed [     24:0] rp_i,
-    output logic signed [     24:0] rp_q,
-    output logic signed [     24:0] rm_i,
-    output logic signed [     24:0] rm_q,
-    output logic        [     23:0] power_a,
-    output logic        [     23:0] power_b,
-    output logic        [TAG_W-1:0] tag,
-    output logic        [      3:0] sub_ks,
-    output logic        [      3:0] sub_kb
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [ CMB_LOG2_W-1:0] ks_log2,
+    input  logic        [ CMB_LOG2_W-1:0] kb_log2,
+    input  logic                          push,
+    input  logic                          push_restart,
+    input  bdg_sample_t                   push_a,
+    input  bdg_sample_t                   push_b,
+    input  logic        [      TAG_W-1:0] push_tag,
+    output logic                          lost,
+    output logic                          sub_valid,
+    output logic                          sub_first,
+    output logic                          sub_last,
+    output logic signed [    CMB_R_W-1:0] r0_i,
+    output logic signed [    CMB_R_W-1:0] r0_q,
+    output logic signed [    CMB_R_W-1:0] rp_i,
+    output logic signed [    CMB_R_W-1:0] rp_q,
+    output logic signed [    CMB_R_W-1:0] rm_i,
+    output logic signed [    CMB_R_W-1:0] rm_q,
+    output logic        [CMB_POWER_W-1:0] power_a,
+    output logic        [CMB_POWER_W-1:0] power_b,
+    output logic        [      TAG_W-1:0] tag,
+    output logic        [ CMB_LOG2_W-1:0] sub_ks,
+    output logic        [ CMB_LOG2_W-1:0] sub_kb
 );
 
   localparam int QUEUE_DEPTH = 8;
+  localparam int PAIR_POS_W = 12;
+  localparam int SUB_POS_W = 8;
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
   localparam int PRODUCT_W = 2 * SAMPLE_W;
   localparam int VALUE_W = PRODUCT_W + 1;
@@ -50,8 +53,8 @@ module bdg_cmb_be_corr
   } slot_e;
 
   typedef struct packed {
-    logic [3:0] ks;
-    logic [3:0] kb;
+    logic [CMB_LOG2_W-1:0] ks;
+    logic [CMB_LOG2_W-1:0] kb;
     logic restart;
     logic first_sub;
     logic first_block;
@@ -75,14 +78,14 @@ module bdg_cmb_be_corr
   } stage_t;
 
   // Position of the next pair
-  logic        [           11:0] pair_pos;
-  logic        [            7:0] sub_pos;
+  logic        [ PAIR_POS_W-1:0] pair_pos;
+  logic        [  SUB_POS_W-1:0] sub_pos;
   logic                          restart_pending;
   logic                          queue_full;
   logic                          accept;
   logic                          restart_now;
-  logic        [           11:0] pair_pos_now;
-  logic        [            7:0] sub_pos_now;
+  logic        [ PAIR_POS_W-1:0] pair_pos_now;
+  logic        [  SUB_POS_W-1:0] sub_pos_now;
   flags_t                        push_flags;
 
   // Queue
@@ -123,11 +126,11 @@ module bdg_cmb_be_corr
   logic                          emit_first;
   logic                          emit_last;
   logic        [      TAG_W-1:0] emit_tag;
-  logic        [            4:0] power_shift;
-  logic        [            3:0] emit_ks;
-  logic        [            3:0] emit_kb;
-  logic        [            3:0] block_ks;
-  logic        [            3:0] block_kb;
+  logic        [   CMB_LOG2_W:0] power_shift;
+  logic        [ CMB_LOG2_W-1:0] emit_ks;
+  logic        [ CMB_LOG2_W-1:0] emit_kb;
+  logic        [ CMB_LOG2_W-1:0] block_ks;
+  logic        [ CMB_LOG2_W-1:0] block_kb;
 
   // Numbering at the queue input
   assign queue_full = count == (PTR_W + 1)'(QUEUE_DEPTH);
@@ -143,8 +146,8 @@ module bdg_cmb_be_corr
     push_flags.sub_zero = sub_pos_now == '0;
     push_flags.ks = push_flags.first_block ? ks_log2 : block_ks;
     push_flags.kb = push_flags.first_block ? kb_log2 : block_kb;
-    push_flags.last_sub = pair_pos_now == 12'((1 << push_flags.ks) - 1);
-    push_flags.last_block = push_flags.last_sub && sub_pos_now == 8'((1 << push_flags.kb) - 1);
+    push_flags.last_sub = pair_pos_now == PAIR_POS_W'((1 << push_flags.ks) - 1);
+    push_flags.last_block = push_flags.last_sub && sub_pos_now == SUB_POS_W'((1 << push_flags.kb) - 1);
   end
 
   always_ff @(posedge clk) begin
@@ -316,7 +319,7 @@ module bdg_cmb_be_corr
   end
 
   // Scaled sub-block sums, one clock after the last power is in
-  assign power_shift = 5'(emit_ks) + 5'(emit_kb);
+  assign power_shift = (CMB_LOG2_W + 1)'(emit_ks) + (CMB_LOG2_W + 1)'(emit_kb);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -4,41 +4,43 @@
 // the cross-product sum and adds r0 turned back by that trend into the
 // coherent sum. Two CORDICs work side by side, so a sub-block takes about 50
 // clocks, less than the 64 that 16 pairs need in the correlators.
-module bdg_cmb_be_sub #(
+module bdg_cmb_be_sub
+  import bdg_cmb_be_pkg::*;
+#(
     parameter int TAG_W = 8
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    sub_valid,
-    input  logic                    sub_first,
-    input  logic                    sub_last,
-    input  logic signed [     24:0] r0_i,
-    input  logic signed [     24:0] r0_q,
-    input  logic signed [     24:0] rp_i,
-    input  logic signed [     24:0] rp_q,
-    input  logic signed [     24:0] rm_i,
-    input  logic signed [     24:0] rm_q,
-    input  logic        [     23:0] sub_power_a,
-    input  logic        [     23:0] sub_power_b,
-    input  logic        [TAG_W-1:0] sub_tag,
-    input  logic        [      3:0] sub_ks,
-    input  logic        [      3:0] sub_kb,
-    output logic                    busy,
-    output logic                    block_valid,
-    output logic        [     57:0] noncoherent,
-    output logic        [     33:0] late_sum,
-    output logic        [     33:0] early_sum,
-    output logic signed [     34:0] coherent_i,
-    output logic signed [     34:0] coherent_q,
-    output logic signed [     33:0] phase_total,
-    output logic        [     15:0] trend,
-    output logic signed [     32:0] plain_i,
-    output logic signed [     32:0] plain_q,
-    output logic        [     23:0] power_a,
-    output logic        [     23:0] power_b,
-    output logic        [TAG_W-1:0] tag,
-    output logic        [      3:0] block_ks,
-    output logic        [      3:0] block_kb
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              sub_valid,
+    input  logic                              sub_first,
+    input  logic                              sub_last,
+    input  logic signed [        CMB_R_W-1:0] r0_i,
+    input  logic signed [        CMB_R_W-1:0] r0_q,
+    input  logic signed [        CMB_R_W-1:0] rp_i,
+    input  logic signed [        CMB_R_W-1:0] rp_q,
+    input  logic signed [        CMB_R_W-1:0] rm_i,
+    input  logic signed [        CMB_R_W-1:0] rm_q,
+    input  logic        [    CMB_POWER_W-1:0] sub_power_a,
+    input  logic        [    CMB_POWER_W-1:0] sub_power_b,
+    input  logic        [          TAG_W-1:0] sub_tag,
+    input  logic        [     CMB_LOG2_W-1:0] sub_ks,
+    input  logic        [     CMB_LOG2_W-1:0] sub_kb,
+    output logic                              busy,
+    output logic                              block_valid,
+    output logic        [   CMB_NC_SUM_W-1:0] noncoherent,
+    output logic        [  CMB_MAG_SUM_W-1:0] late_sum,
+    output logic        [  CMB_MAG_SUM_W-1:0] early_sum,
+    output logic signed [ CMB_COHERENT_W-1:0] coherent_i,
+    output logic signed [ CMB_COHERENT_W-1:0] coherent_q,
+    output logic signed [CMB_PHASE_SUM_W-1:0] phase_total,
+    output logic        [    CMB_ANGLE_W-1:0] trend,
+    output logic signed [    CMB_PLAIN_W-1:0] plain_i,
+    output logic signed [    CMB_PLAIN_W-1:0] plain_q,
+    output logic        [    CMB_POWER_W-1:0] power_a,
+    output logic        [    CMB_POWER_W-1:0] power_b,
+    output logic        [          TAG_W-1:0] tag,
+    output logic        [     CMB_LOG2_W-1:0] block_ks,
+    output logic        [     CMB_LOG2_W-1:0] block_kb
 );
 
   localparam int R_W = 25;
@@ -74,54 +76,54 @@ module bdg_cmb_be_sub #(
     A_DONE
   } chain_a_e;
 
-  chain_a_e                    state_a;
-  chain_b_e                    state_b;
-  logic                        first;
-  logic                        last;
-  logic signed [      R_W-1:0] cur_i;
-  logic signed [      R_W-1:0] cur_q;
-  logic signed [      R_W-1:0] prev_i;
-  logic signed [      R_W-1:0] prev_q;
+  chain_a_e                      state_a;
+  chain_b_e                      state_b;
+  logic                          first;
+  logic                          last;
+  logic signed [        R_W-1:0] cur_i;
+  logic signed [        R_W-1:0] cur_q;
+  logic signed [        R_W-1:0] prev_i;
+  logic signed [        R_W-1:0] prev_q;
 
   // CORDIC A: early and late magnitudes
-  logic                        cordic_a_start;
-  logic signed [      R_W-1:0] cordic_a_x;
-  logic signed [      R_W-1:0] cordic_a_y;
-  logic                        cordic_a_done;
-  logic signed [    MAG_W-1:0] cordic_a_mag;
-  logic signed [    MAG_W-1:0] cordic_a_unused_y;
-  logic        [         15:0] cordic_a_unused_angle;
+  logic                          cordic_a_start;
+  logic signed [        R_W-1:0] cordic_a_x;
+  logic signed [        R_W-1:0] cordic_a_y;
+  logic                          cordic_a_done;
+  logic signed [      MAG_W-1:0] cordic_a_mag;
+  logic signed [      MAG_W-1:0] cordic_a_unused_y;
+  logic        [CMB_ANGLE_W-1:0] cordic_a_unused_angle;
 
   // Products for |r0|^2 and the cross product
-  logic        [          2:0] issue;
-  logic        [          5:0] product_valid;
-  logic        [          2:0] product_index         [4];
-  logic signed [      R_W-1:0] mul_a;
-  logic signed [      R_W-1:0] mul_b;
-  logic signed [      R_W-1:0] mul_a_held;
-  logic signed [      R_W-1:0] mul_b_held;
-  logic signed [PRODUCT_W-1:0] mul_product;
-  logic signed [PRODUCT_W-1:0] products              [6];
-  logic        [      N_W-1:0] square;
-  logic signed [      X_W-1:0] cross_i;
-  logic signed [      X_W-1:0] cross_q;
-  logic signed [      X_W-1:0] cross_sum_i;
-  logic signed [      X_W-1:0] cross_sum_q;
+  logic        [            2:0] issue;
+  logic        [            5:0] product_valid;
+  logic        [            2:0] product_index         [4];
+  logic signed [        R_W-1:0] mul_a;
+  logic signed [        R_W-1:0] mul_b;
+  logic signed [        R_W-1:0] mul_a_held;
+  logic signed [        R_W-1:0] mul_b_held;
+  logic signed [  PRODUCT_W-1:0] mul_product;
+  logic signed [  PRODUCT_W-1:0] products              [6];
+  logic        [        N_W-1:0] square;
+  logic signed [        X_W-1:0] cross_i;
+  logic signed [        X_W-1:0] cross_q;
+  logic signed [        X_W-1:0] cross_sum_i;
+  logic signed [        X_W-1:0] cross_sum_q;
 
   // CORDIC B: trend angle, then the turn of r0
-  logic signed [      R_W-1:0] norm_i;
-  logic signed [      R_W-1:0] norm_q;
-  logic                        cordic_b_start;
-  logic                        cordic_b_rotate;
-  logic signed [      R_W-1:0] cordic_b_x;
-  logic signed [      R_W-1:0] cordic_b_y;
-  logic        [         15:0] cordic_b_angle_in;
-  logic                        cordic_b_done;
-  logic signed [    MAG_W-1:0] cordic_b_x_out;
-  logic signed [    MAG_W-1:0] cordic_b_y_out;
-  logic        [         15:0] cordic_b_angle;
-  logic signed [  PHASE_W-1:0] phase;
-  logic        [         15:0] step;
+  logic signed [        R_W-1:0] norm_i;
+  logic signed [        R_W-1:0] norm_q;
+  logic                          cordic_b_start;
+  logic                          cordic_b_rotate;
+  logic signed [        R_W-1:0] cordic_b_x;
+  logic signed [        R_W-1:0] cordic_b_y;
+  logic        [CMB_ANGLE_W-1:0] cordic_b_angle_in;
+  logic                          cordic_b_done;
+  logic signed [      MAG_W-1:0] cordic_b_x_out;
+  logic signed [      MAG_W-1:0] cordic_b_y_out;
+  logic        [CMB_ANGLE_W-1:0] cordic_b_angle;
+  logic signed [    PHASE_W-1:0] phase;
+  logic        [CMB_ANGLE_W-1:0] step;
 
   assign busy = state_a != A_IDLE || state_b != B_IDLE;
 
@@ -334,7 +336,7 @@ module bdg_cmb_be_sub #(
   assign cordic_b_rotate = state_b == B_ROTATE_START;
   assign cordic_b_x = cordic_b_rotate ? cur_i : norm_i;
   assign cordic_b_y = cordic_b_rotate ? cur_q : norm_q;
-  assign cordic_b_angle_in = -phase[15:0];
+  assign cordic_b_angle_in = -phase[CMB_ANGLE_W-1:0];
 
   bdg_cmb_be_cordic #(
       .IN_W(R_W)
