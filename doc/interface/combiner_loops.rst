@@ -155,7 +155,10 @@ neighbouring noise samples are correlated, and for uncorrelated branches
 noise. For root-raised-cosine matched filters ``c`` is 1.83 at a roll-off of
 0.35 and 1.75 at 0.5. With ``K_s`` well above the correlation length,
 ``nc / nref`` on noise is then close to ``c`` times a gamma variable of
-shape ``K_b`` and mean 1. ``lock_mag`` must therefore sit well above ``256
+shape ``K_b`` and mean 1. A sub-block then behaves as if it held ``K_s / c``
+independent pairs, so with signal the expected ``nc`` is about ``nref (c +
+rho^2 K_s)`` and the SNR of ``r0`` is ``1 / c`` of what white samples would
+give. ``lock_mag`` must therefore sit well above ``256
 c``. For a chance of about 1e-6 that a noise-only block carries signal at
 ``c`` = 1.83 it is about 2,500 with ``K_b`` = 4, 1,250 with ``K_b`` = 16 and
 800 with ``K_b`` = 64. A threshold near ``256 c`` lets a few per cent of
@@ -245,6 +248,13 @@ trend's noise alone reaches the ``2^-17`` cycles per clock of ``freq_corr``,
 and ``fk`` must then be small or 0. The frequency loop is meant for the long
 sub-blocks of low rates, where a few hertz of fringe-rate error turn a
 sub-block by a sizeable fraction of a cycle.
+
+Between updates ``theta`` runs on at ``freq_corr``, also through stretches
+where no block finishes (short windows, or no signal on B). Any error in
+``freq_corr`` then becomes a phase walk, and at low SNR the integrator
+(``ki``) and the trend (``fk``) leave ``freq_corr`` noisy. Where the fringe
+model is good, a first-order loop (``ki`` = ``fk`` = 0) holds the phase
+better across such stretches.
 
 ``decim`` and ``freq_scale`` are those of the profile of the window the
 block lies in, as latched at its open. ``ks_log2`` and ``kb_log2`` are taken
