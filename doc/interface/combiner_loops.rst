@@ -256,6 +256,10 @@ where no block finishes (short windows, or no signal on B). Any error in
 model is good, a first-order loop (``ki`` = ``fk`` = 0) holds the phase
 better across such stretches.
 
+The delay loop works in fe samples, so its noise in input samples grows with
+``decim``. At ``decim`` = 100 a jitter of 0.003 fe samples, harmless for
+combining, is 0.3 input samples in ``tau``.
+
 ``decim`` and ``freq_scale`` are those of the profile of the window the
 block lies in, as latched at its open. ``ks_log2`` and ``kb_log2`` are taken
 in the clock of the block's first counted pair and hold for the whole block,
