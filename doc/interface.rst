@@ -54,6 +54,26 @@ Ports
      - in
      - 32
      - ``[15:0]`` I, ``[31:16]`` Q, two's complement
+   * - ``s_axis_iq_tuser``
+     - in
+     - 1
+     - mark, set on the sample taken at a common instant of both antennas
+   * - ``s_axis_iq_b_tvalid``
+     - in
+     - 1
+     - antenna B sample valid, at most one sample per clock
+   * - ``s_axis_iq_b_tready``
+     - out
+     - 1
+     - equal to ``s_axis_iq_tready``
+   * - ``s_axis_iq_b_tdata``
+     - in
+     - 32
+     - antenna B sample, ``[15:0]`` I, ``[31:16]`` Q, two's complement
+   * - ``s_axis_iq_b_tuser``
+     - in
+     - 1
+     - antenna B mark
    * - ``pps``
      - in
      - 1
@@ -81,6 +101,17 @@ Ports
      - 1
      - level interrupt, active high
 
+The ``s_axis_iq`` port carries antenna A and ``s_axis_iq_b`` antenna B. The
+two downconverters share one sampling clock, so both ports carry the same
+sample rate, and each sets the mark bit (``tuser``) on the sample it took at
+the same instant, for example at each PPS edge. The beats of one instant can
+reach the two ports up to 64 clocks apart, in either order, and their
+``tvalid`` patterns need not match. Neither port is ever stalled. Antenna A
+feeds the chain whatever the combiner does. Antenna B is used only while the
+combiner is enabled (``CMB_CTRL.enable``), and with the combiner disabled, as
+after reset, port B and both mark bits have no effect on any output. The two
+combiner sections below give the marks, the alignment of B and the combining.
+
 The master has no read channels. The top-level parameters set the sizes of
 the RAMs so that proofs and layout can run at reduced sizes:
 
@@ -93,6 +124,10 @@ the RAMs so that proofs and layout can run at reduced sizes:
    * - ``RING_SAMPLES``
      - 131,072
      - capture ring depth in samples
+   * - ``LINE_SAMPLES``
+     - 16,384
+     - combiner delay line depth per port in samples, a power of two, at
+       least 1,024
    * - ``MAX_FFT``
      - 1,024
      - largest acquisition FFT
@@ -115,7 +150,9 @@ the RAMs so that proofs and layout can run at reduced sizes:
 .. include:: interface/burst.rst
 .. include:: interface/registers.rst
 .. include:: interface/control.rst
+.. include:: interface/combiner.rst
 .. include:: interface/frontend.rst
+.. include:: interface/combiner_loops.rst
 .. include:: interface/capture.rst
 .. include:: interface/acquisition.rst
 .. include:: interface/tracking.rst

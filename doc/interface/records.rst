@@ -149,10 +149,16 @@ column blocks of Z = 1,024, which is 32 + 6,016 = 6,048 bytes (378 beats).
 Status record
 -------------
 
-Each burst gets one 64-byte status record after its last frame record, built
-from the burst's END descriptor, also for a burst with no frames (missed,
+Each burst gets one status record after its last frame record, built from
+the burst's END descriptor, also for a burst with no frames (missed,
 configuration error, no detection, empty modcod entry, QPSK entry in a PM
-burst).
+burst). The record is 64 bytes long, unless the burst's window was opened
+with the combiner enabled (``CMB_CTRL.enable`` set in the clock of the
+window's open). Its record is then 80 bytes long, has bit 30 of word 0x04 set
+and carries the combiner words at 0x40 to 0x4C (see Combiner words below).
+A missed entry or a configuration error opens no window, so its record is
+always 64 bytes long. With the combiner disabled, which is its state after
+reset, every status record is exactly as the table gives it.
 
 .. list-table:: Status record
    :header-rows: 1
@@ -246,6 +252,11 @@ burst).
      - 29
      - carrier mode
      - ``prof.carrier.mode`` of the burst, 1 for PM
+   * -
+     - 30
+     - combiner words
+     - the window was opened with the combiner enabled, and words 0x40 to
+       0x4C follow
    * - 0x08
      - 15:0
      - status sequence
@@ -327,6 +338,79 @@ burst).
      - timing rate
      - ``res.tim_rate``
 
+Combiner words
+~~~~~~~~~~~~~~
+
+These four words follow the 64 bytes above in the record of a burst whose
+window was opened with the combiner enabled. They describe the window as the
+combiner handled it, and are taken from the combiner's report of that window,
+which it makes when the window closes.
+
+.. list-table:: Combiner words
+   :header-rows: 1
+   :widths: 10 10 30 50
+
+   * - Offset
+     - Bits
+     - Field
+     - Meaning
+   * - 0x40
+     - 1:0
+     - source
+     - source the window used: 0 antenna A, 1 antenna B, 2 the combination
+   * -
+     - 2
+     - locked
+     - the combiner was locked in the clock of the window's open
+   * -
+     - 3
+     - fallback
+     - the profile asked for the combination and the window used antenna A,
+       because B was not aligned or the combiner was not locked at open
+   * -
+     - 4
+     - alignment error
+     - an alignment error occurred while the window was open
+   * -
+     - 5
+     - delay error
+     - tau was clamped to the end of the delay line at least once while the
+       window was open
+   * -
+     - 6
+     - aligned
+     - antenna B was aligned to antenna A in the clock of the window's open
+   * -
+     - 31:7
+     - reserved
+     - 0
+   * - 0x44
+     - 31:0
+     - tau
+     - effective delay of B against A at the window's close, after the
+       clamp, in input samples x 2^16, two's complement
+   * - 0x48
+     - 31:0
+     - theta
+     - effective fringe phase at the window's close, in cycles x 2^32
+   * - 0x4C
+     - 31:0
+     - reserved
+     - 0
+
+The source, locked, fallback and aligned bits are decided once, at the
+window's open, and hold for the whole window. A window that used antenna B
+while B was not aligned (aligned clear, source 1) carried zero samples. The
+clock whose tau and theta the record gives, and the rules of the source
+decision, are those of the combiner's back end.
+
+For example, a burst on a profile with source "combination", whose window
+opened while B was aligned but the combiner had not yet locked, has an
+80-byte record whose word 0x40 reads 0x48 (aligned, fallback, source A). The
+same burst with the combiner disabled at open has a 64-byte record with bit
+30 of word 0x04 clear, and the fallback shows only as the combiner's fallback
+interrupt.
+
 The arrival time is given as an offset because it is always within 2^32
 clocks of the window start, and the window time is the one that means
 something when nothing was detected. The host gets the arrival time as the
@@ -344,7 +428,7 @@ Records pass to the DMA as 128-bit beats in record order, byte 0 of the
 record in bits 7 to 0 of its first beat. Every beat carries the ring
 (``RING_FRAME`` or ``RING_STATUS``), ``first`` and ``last`` flags and the
 record length in beats. A frame record is 2 + ceil(k / 128) beats and a
-status record 4 beats.
+status record 4 beats, or 5 with the combiner words.
 
 The output unit pulses its event lines for one clock, in the clock after the
 DMA accepts the last beat of a record.
@@ -374,5 +458,20 @@ setting up its derandomizer. For each codeword it reads the N =
 check the CRC and once to send the block, one word per clock. It then frees
 the bank, so a codeword takes about 2N + 12 clocks when the DMA keeps up,
 which is 32 information bits per clock. The unit takes one token at a time
-and holds ``ready`` low while it works on one. The receive reset clears the
+and holds ``ready`` low while it works on one.
+
+The combiner reports every window to the output unit when the window closes,
+also while the combiner is disabled, and the output unit keeps the reports in
+order in a queue of 32. It takes one report for each burst that had a window
+(every burst except missed entries and configuration errors) when it builds
+the burst's status record, and the report's burst id always equals the
+burst's. A burst's END normally reaches the output unit long after its window
+closed. A window that overran can end its burst while it is still open,
+though (Capture ring, section Overrun reporting), and the output unit then
+holds the status record, with ``ready`` low, until the window closes and its
+report arrives. The queue never overflows, because the burst of a closed
+window is either still in the capture ring, which holds at most 8 windows
+(``QUEUE_DEPTH``), or in one of the six units from the timing loop to the
+output unit, each of which holds at most two bursts (the one it works on and
+an END it has not yet handed on). At most 20 reports therefore wait at once. The receive reset clears the
 unit, and ``ready`` stays low while it is held.
