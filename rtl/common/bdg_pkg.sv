@@ -255,6 +255,7 @@ package bdg_pkg;
     logic                        enabled;
     bdg_cmb_source_e             source;
     logic                        locked;
+    logic                        aligned;
     logic                        fallback;
     logic                        align_err;
     logic                        delay_err;
@@ -453,7 +454,8 @@ package bdg_pkg;
 
   // Status record word 0x04: the burst's flags and its frame counts
   typedef struct packed {
-    logic [REC_WORD_W-3*CW_INDEX_W-13:0] reserved;
+    logic [REC_WORD_W-3*CW_INDEX_W-14:0] reserved;
+    logic                                cmb_words;
     bdg_carrier_e                        carrier;
     logic                                pm_qpsk;
     logic [CW_INDEX_W-1:0]               frames_parity_ok;
@@ -506,6 +508,26 @@ package bdg_pkg;
     bdg_status_info_t        info;
     bdg_rec_id_t             id;
   } bdg_status_record_t;
+
+  // Status record words 0x40 to 0x4C, present when the window's combiner was enabled
+  localparam int STATUS_CMB_BYTES = 16;
+
+  typedef struct packed {
+    logic [REC_WORD_W-8:0] reserved;
+    logic                  aligned;
+    logic                  delay_err;
+    logic                  align_err;
+    logic                  fallback;
+    logic                  locked;
+    bdg_cmb_source_e       source;
+  } bdg_status_cmb_flags_t;
+
+  typedef struct packed {
+    logic [REC_WORD_W-1:0]       reserved;
+    logic [CMB_THETA_W-1:0]      theta;
+    logic signed [CMB_TAU_W-1:0] tau;
+    bdg_status_cmb_flags_t       flags;
+  } bdg_status_cmb_t;
 
   // AXI responses
   localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
