@@ -10,12 +10,20 @@ typedef struct {
   bit page;
 } out_record_t;
 
+// Combiner report of a burst's window
+typedef struct {
+  bit [7:0] burst_id;
+  bdg_pkg::bdg_cmb_rec_t rec;
+} out_report_t;
+
 typedef struct {
   bdg_pkg::bdg_tok_kind_e kind;
   bdg_pkg::bdg_desc_t desc;
   bdg_pkg::bdg_cw_t cw;
   int words;
   bit crc_bad;
+  bit window;
+  out_report_t report;
 } out_token_t;
 
 // Records as the specification lays them out
@@ -127,14 +135,18 @@ class out_model;
     parity_ok += cw.parity_ok;
   endfunction
 
-  function void status(bdg_pkg::bdg_desc_t desc);
+  // A window opened with the combiner enabled adds words 0x40 to 0x4C
+  function void status(bdg_pkg::bdg_desc_t desc, bit window, bdg_pkg::bdg_cmb_rec_t report);
     out_record_t record;
-    record.ring  = bdg_pkg::RING_STATUS;
-    record.bytes = new[64];
-    record.page  = desc.page;
+    bit words;
+    words = window && report.enabled;
+    record.ring = bdg_pkg::RING_STATUS;
+    record.bytes = new[words ? 80 : 64];
+    record.page = desc.page;
     put32(record.bytes, 0, word0(desc, 8'h5A));
     put32(record.bytes, 4, {
-          2'b0,
+          1'b0,
+          words,
           desc.prof.carrier.mode == bdg_pkg::CARRIER_PM,
           desc.flags.pm_qpsk,
           6'(parity_ok),
@@ -165,6 +177,20 @@ class out_model;
     put32(record.bytes, 52, {desc.res.snr_pay, desc.res.snr_pre});
     put32(record.bytes, 56, desc.res.pll_freq);
     put32(record.bytes, 60, desc.res.tim_rate);
+    if (words) begin
+      put32(record.bytes, 64, {
+            25'b0,
+            report.aligned,
+            report.delay_err,
+            report.align_err,
+            report.fallback,
+            report.locked,
+            2'(report.source)
+            });
+      put32(record.bytes, 68, report.tau);
+      put32(record.bytes, 72, report.theta);
+      put32(record.bytes, 76, 32'b0);
+    end
     expected.push_back(record);
     status_seq++;
   endfunction
@@ -186,6 +212,7 @@ module bdg_out_tb;
   bdg_rec_if rec ();
   bdg_cfg_if cfg ();
   bdg_evt_if evt ();
+  bdg_cmb_rec_if cmb_rec ();
 
   bdg_out dut (
       .clk         (clk),
@@ -195,7 +222,8 @@ module bdg_out_tb;
       .release_bank(release_bank),
       .rec         (rec),
       .cfg         (cfg),
-      .evt         (evt)
+      .evt         (evt),
+      .cmb_rec     (cmb_rec)
   );
 
   bdg_rng rng;
@@ -213,6 +241,15 @@ module bdg_out_tb;
   int max_cols;
   int max_lift;
   int crc_bad_percent;
+  int cmb_enable_percent;
+  int report_percent;
+  int report_lead;
+
+  // Combiner reports, drawn from their own generator so that the other
+  // stimulus does not depend on them
+  bdg_rng report_rng;
+  out_report_t reports[$];
+  int reports_ahead;
 
   // Token source
   out_token_t tokens[$];
@@ -250,6 +287,7 @@ module bdg_out_tb;
   logic [BANK_ADDR_W-1:0] read_addr;
   logic [BANK_DATA_W-1:0] read_pipe;
   bit read_pipe_valid;
+  bit report_pop_now;
 
   initial begin
     clk = 1'b0;
@@ -273,6 +311,7 @@ module bdg_out_tb;
     read_now = bank.rd_en;
     reset_seen = !rst_n;
     read_addr = bank.rd_addr;
+    report_pop_now = dut.report_pop;
   end
 
   // Random descriptor contents
@@ -317,7 +356,7 @@ module bdg_out_tb;
   endfunction
 
   // One burst of tokens: START, C codewords, END
-  task automatic add_burst(int codewords, int cols, int lift);
+  task automatic add_burst(int codewords, int cols, int lift, bit force_window = 1'b0);
     out_token_t token;
     bdg_desc_t  start;
     start = random_desc(DESC_START, cols, lift, codewords);
@@ -338,8 +377,56 @@ module bdg_out_tb;
     end
     token.kind = TOK_END;
     token.desc = random_desc(DESC_END, cols, lift, codewords);
+    if (force_window) begin
+      token.desc.flags.missed = 1'b0;
+      token.desc.flags.config_err = 1'b0;
+    end
+    token.window = !(token.desc.flags.missed || token.desc.flags.config_err);
+    token.report = random_report(token.desc.burst_id);
     tokens.push_back(token);
+    if (token.window) reports.push_back(token.report);
   endtask
+
+  function automatic out_report_t random_report(bit [7:0] burst_id);
+    out_report_t report;
+    report.burst_id = burst_id;
+    report.rec.enabled = (report_rng.range(0, 99) < cmb_enable_percent);
+    report.rec.source = bdg_cmb_source_e'(report_rng.range(0, 2));
+    report.rec.locked = report_rng.bit1();
+    report.rec.aligned = report_rng.bit1();
+    report.rec.fallback = report_rng.bit1();
+    report.rec.align_err = report_rng.bit1();
+    report.rec.delay_err = report_rng.bit1();
+    report.rec.tau = 32'(report_rng.next());
+    report.rec.theta = 32'(report_rng.next());
+    return report;
+  endfunction
+
+  // After a reset the unit has lost its reports, so the bursts left are
+  // reported again from the start
+  function automatic void reports_restart();
+    reports.delete();
+    reports_ahead = 0;
+    foreach (tokens[t]) begin
+      if (tokens[t].kind == TOK_END && tokens[t].window) reports.push_back(tokens[t].report);
+    end
+  endfunction
+
+  // Reports come in order, at most report_lead of them waiting in the unit,
+  // and at times after their bursts' ENDs, so that the unit has to wait
+  function automatic void push_report();
+    cmb_rec.valid <= 1'b0;
+    if (reports.size() != 0 && reports_ahead < report_lead && report_rng.range(
+            0, 99
+        ) < report_percent) begin
+      out_report_t report;
+      report = reports.pop_front();
+      cmb_rec.valid <= 1'b1;
+      cmb_rec.burst_id <= report.burst_id;
+      cmb_rec.rec <= report.rec;
+      reports_ahead++;
+    end
+  endfunction
 
   // Model runs when a token is presented, so the bank holds its codeword
   // before the unit can read it
@@ -390,7 +477,7 @@ module bdg_out_tb;
         owned_bank = token.cw.bank;
       end
       default: begin
-        model.status(token.desc);
+        model.status(token.desc, token.window, token.report.rec);
         bursts_done++;
       end
     endcase
@@ -484,6 +571,7 @@ module bdg_out_tb;
         rst_left--;
         rst_n <= 1'b0;
         tok.valid <= 1'b0;
+        cmb_rec.valid <= 1'b0;
         presenting = 1'b0;
         owning = 1'b0;
         got.delete();
@@ -496,6 +584,7 @@ module bdg_out_tb;
         // Drop the burst in progress and offer the next START in the first
         // cycle after the reset
         while (tokens.size() != 0 && tokens[0].kind != TOK_START) void'(tokens.pop_front());
+        reports_restart();
         if (rst_left == 0) begin
           rst_n <= 1'b1;
           if (tokens.size() != 0) begin
@@ -522,7 +611,9 @@ module bdg_out_tb;
           owning = 1'b0;
         end
         if (rec_fire) record_beat();
+        if (report_pop_now) reports_ahead--;
         present();
+        push_report();
         rec.ready <= (rng.range(0, 99) < rec_ready_percent);
         release_bank.ready <= (rng.range(0, 99) < release_ready_percent);
       end
@@ -559,6 +650,7 @@ module bdg_out_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "out_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(longint'(seed) * 104729 + longint'(test_name.len()));
+    report_rng = new(longint'(seed) * 7919 + 17);
     model = new(rng);
     rec_ready_percent = 70;
     release_ready_percent = 60;
@@ -566,8 +658,12 @@ module bdg_out_tb;
     max_cols = 8;
     max_lift = 4;
     crc_bad_percent = 25;
+    cmb_enable_percent = 0;
+    report_percent = 100;
+    report_lead = 8;
     cfg.cfg = '0;
     tok.valid = 1'b0;
+    cmb_rec.valid = 1'b0;
     rec.ready = 1'b0;
     release_bank.ready = 1'b0;
     rst_n = 1'b0;
@@ -619,9 +715,47 @@ module bdg_out_tb;
           token.desc.flags.empty_entry = (b % 3 == 0) && (b % 2 == 0);
           token.desc.prof.carrier.mode = bdg_carrier_e'(b % 2);
           token.desc.prof.carrier.sc_cycles = 5'(1 + b);
+          token.window = 1'b1;
           tokens.push_back(token);
         end
+        // Every burst now has a window, so each gets its report
+        reports_restart();
         wait_drained();
+      end
+      "out_cmb": begin
+        // Combiner words in about half of the records, reports that come
+        // late, then the queue filled to its bound while the DMA stalls
+        cmb_enable_percent = 50;
+        report_percent = 5;
+        random_bursts(30);
+        wait_drained();
+        report_percent = 100;
+        report_lead = 20;
+        rec_ready_percent = 0;
+        for (int b = 0; b < 24; b++) add_burst(0, 1, 1, 1'b1);
+        for (int wait_left = 2000; wait_left > 0; wait_left--) begin
+          if (int'(dut.report_stored) + int'(dut.report_valid) == 20) break;
+          @(posedge clk);
+        end
+        check(int'(dut.report_stored) + int'(dut.report_valid) == 20, $sformatf(
+              "%0d reports queued while the records stall, expected 20",
+              int'(dut.report_stored) + int'(dut.report_valid)
+              ));
+        rec_ready_percent = 70;
+        wait_drained();
+        // Receive resets while a status record waits for its report
+        report_percent = 0;
+        for (int round = 0; round < 3; round++) begin
+          add_burst(1, 2, 1, 1'b1);
+          add_burst(0, 1, 1, 1'b1);
+          while (!(dut.state == 9 && dut.report_wait)) @(posedge clk);
+          wait_cycles(rng.range(0, 5));
+          rst_left = RX_RESET_CYCLES;
+          while (rst_left != 0) @(posedge clk);
+          report_percent = 30;
+          wait_drained();
+          report_percent = 0;
+        end
       end
       "out_reset": begin
         // Receive reset in the check pass, the send pass and the status

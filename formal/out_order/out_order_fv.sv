@@ -19,7 +19,9 @@ module out_order_fv
     input bdg_cw_t                   src_flags,
     input logic    [BANK_DATA_W-1:0] bank_data,
     input logic                      release_ready,
-    input logic                      rec_ready
+    input logic                      rec_ready,
+    input logic                      report_offer,
+    input logic                      report_enabled
 );
 
   bdg_tok_if tok ();
@@ -28,6 +30,7 @@ module out_order_fv
   bdg_rec_if rec ();
   bdg_cfg_if cfg ();
   bdg_evt_if evt ();
+  bdg_cmb_rec_if cmb_rec ();
 
   bdg_out u_dut (
       .clk         (clk),
@@ -37,7 +40,8 @@ module out_order_fv
       .release_bank(release_bank),
       .rec         (rec),
       .cfg         (cfg),
-      .evt         (evt)
+      .evt         (evt),
+      .cmb_rec     (cmb_rec)
   );
 
   assign cfg.cfg = '0;
@@ -59,6 +63,27 @@ module out_order_fv
   } burst_t;
 
   burst_t table_q[4];
+
+  // Combiner reports: one per burst, in order, each free to have its words,
+  // and never more than two ahead of the burst being sent
+  logic [BURST_ID_W-1:0] report_burst;
+  logic report_words[4];
+
+  assign cmb_rec.valid = rst_n && report_offer && BURST_ID_W'(report_burst - out_burst) < 2'd2;
+  assign cmb_rec.burst_id = report_burst;
+  always_comb begin
+    cmb_rec.rec = '0;
+    cmb_rec.rec.enabled = report_enabled;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_burst <= '0;
+    end else if (cmb_rec.valid) begin
+      report_words[report_burst[1:0]] <= report_enabled;
+      report_burst <= report_burst + 1'b1;
+    end
+  end
 
   // Token source: START, src_tokens CW tokens, END
   typedef enum logic [1:0] {
@@ -248,7 +273,8 @@ module out_order_fv
           assert (rec_id.burst_id == out_burst);
           assert (out_frames == expected.tokens);
           assert (status_info.frames == expected.tokens);
-          assert (rec.beats == REC_BEATS_W'(STATUS_RECORD_BYTES / 16));
+          assert (status_info.cmb_words == report_words[out_burst[1:0]]);
+          assert (rec.beats == REC_BEATS_W'(report_words[out_burst[1:0]] ? 5 : 4));
         end
       end
     end
@@ -259,6 +285,7 @@ module out_order_fv
     if (rst_n) begin
       cover (rec_take && rec.first && rec.ring == RING_STATUS && status_info.frames == CW_INDEX_W'(1));
       cover (rec_take && rec.first && rec.ring == RING_STATUS && out_burst == 8'd1);
+      cover (rec_take && rec.last && rec.ring == RING_STATUS && rec.beats == REC_BEATS_W'(5));
     end
   end
 

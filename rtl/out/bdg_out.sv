@@ -1,20 +1,23 @@
 // Output unit. For each decoded bank we read the information words twice:
 // the first pass derandomizes and checks the CRC, then the 32-byte frame
 // header goes out, and the second pass derandomizes again and sends the
-// block, two words per beat. Each burst ends with a 64-byte status record
-// built from its END descriptor. Records leave through a small FIFO whose
-// slots are reserved before the bank reads that fill them are issued.
+// block, two words per beat. Each burst ends with a status record built from
+// its END descriptor and, for a burst with a window, the combiner's report of
+// that window, which adds a fifth beat when the combiner was enabled. Records
+// leave through a small FIFO whose slots are reserved before the bank reads
+// that fill them are issued.
 module bdg_out
   import bdg_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-          bdg_tok_if.dst    tok,
-          bdg_bank_if.owner bank,
-          bdg_free_if.src   release_bank,
-          bdg_rec_if.src    rec,
-          bdg_cfg_if.unit   cfg,
-          bdg_evt_if.out    evt
+    input logic              clk,
+    input logic              rst_n,
+          bdg_tok_if.dst     tok,
+          bdg_bank_if.owner  bank,
+          bdg_free_if.src    release_bank,
+          bdg_rec_if.src     rec,
+          bdg_cfg_if.unit    cfg,
+          bdg_evt_if.out     evt,
+          bdg_cmb_rec_if.dst cmb_rec
 );
 
   localparam int WORD_W = LANES;
@@ -26,7 +29,9 @@ module bdg_out
   localparam int FIFO_COUNT_W = FIFO_PTR_W + 1;
   localparam int HEADER_BEATS = FRAME_HEADER_BYTES / AXI_STRB_W;
   localparam int STATUS_BEATS = STATUS_RECORD_BYTES / AXI_STRB_W;
-  localparam int BEAT_INDEX_W = $clog2(STATUS_BEATS);
+  localparam int CMB_BEATS = STATUS_CMB_BYTES / AXI_STRB_W;
+  localparam int BEAT_INDEX_W = $clog2(STATUS_BEATS + CMB_BEATS);
+  localparam int CMB_DEPTH = 32;
   localparam int WORD_BYTES_LOG2 = $clog2(WORD_W / 8);
   localparam int BEAT_BYTES_LOG2 = $clog2(AXI_STRB_W);
   localparam int COUNT_W = CW_INDEX_W;
@@ -61,9 +66,11 @@ module bdg_out
   localparam logic [REC_BYTES_W-1:0] CRC_BYTES = REC_BYTES_W'(CRC_W / 8);
   localparam logic [REC_BEATS_W-1:0] HEADER_BEAT_COUNT = REC_BEATS_W'(HEADER_BEATS);
   localparam logic [REC_BEATS_W-1:0] STATUS_BEAT_COUNT = REC_BEATS_W'(STATUS_BEATS);
+  localparam logic [REC_BEATS_W-1:0] STATUS_CMB_BEAT_COUNT = REC_BEATS_W'(STATUS_BEATS + CMB_BEATS);
   localparam logic [FIFO_COUNT_W-1:0] FIFO_FULL = FIFO_COUNT_W'(FIFO_DEPTH);
   localparam logic [BEAT_INDEX_W-1:0] HEADER_LAST = BEAT_INDEX_W'(HEADER_BEATS - 1);
   localparam logic [BEAT_INDEX_W-1:0] STATUS_LAST = BEAT_INDEX_W'(STATUS_BEATS - 1);
+  localparam logic [BEAT_INDEX_W-1:0] STATUS_CMB_LAST = BEAT_INDEX_W'(STATUS_BEATS + CMB_BEATS - 1);
 
   // Record FIFO pointers wrap on their own
   if (FIFO_DEPTH != (1 << FIFO_PTR_W)) begin : g_fifo_depth_check
@@ -75,7 +82,9 @@ module bdg_out
           bdg_frame_header_t
       ) != HEADER_BEATS * AXI_DATA_W || $bits(
           bdg_status_record_t
-      ) != STATUS_BEATS * AXI_DATA_W) begin : g_record_size_check
+      ) != STATUS_BEATS * AXI_DATA_W || $bits(
+          bdg_status_cmb_t
+      ) != CMB_BEATS * AXI_DATA_W) begin : g_record_size_check
     $fatal(1, "bdg_out: record header structs do not match the record sizes");
   end
 
@@ -168,10 +177,25 @@ module bdg_out
   bdg_frame_header_t header;
   logic [HEADER_BEATS-1:0][AXI_DATA_W-1:0] header_beats;
   bdg_status_record_t status_rec;
-  logic [STATUS_BEATS-1:0][AXI_DATA_W-1:0] status_beats;
+  bdg_status_cmb_t status_cmb;
+  logic [STATUS_BEATS+CMB_BEATS-1:0][AXI_DATA_W-1:0] status_beats;
   logic [REC_WORD_W-1:0] status_arrival_low;
   logic status_page;
+  logic [BEAT_INDEX_W-1:0] status_last;
+  logic [REC_BEATS_W-1:0] status_beat_count;
   logic [BEAT_INDEX_W-1:0] beat_index;
+
+  // Combiner reports
+  logic status_window;
+  logic report_wait;
+  logic report_pop;
+  logic report_valid;
+  bdg_cmb_rec_t report;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The report's burst id and the queue's fill are watched by the bound checker only
+  logic [BURST_ID_W-1:0] report_burst_id;
+  logic [$clog2(CMB_DEPTH+1)-1:0] report_stored;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output FIFO
   beat_t fifo_mem[FIFO_DEPTH];
@@ -265,13 +289,15 @@ module bdg_out
           end
         end
         S_STATUS_CALC: begin
-          state <= S_STATUS_SEND;
+          if (!report_wait) begin
+            state <= S_STATUS_SEND;
+          end
           beat_index <= '0;
         end
         S_STATUS_SEND: begin
           if (status_push) begin
             beat_index <= beat_index + 1'b1;
-            if (beat_index == STATUS_LAST) begin
+            if (beat_index == status_last) begin
               state <= S_IDLE;
             end
           end
@@ -463,6 +489,45 @@ module bdg_out
     end
   end
 
+  // Combiner report of the burst's window. Missed entries and configuration
+  // errors had no window, so they take none. A window that overran can end its
+  // burst while still open, and the record then waits for its report.
+  bdg_out_cmb #(
+      .DEPTH(CMB_DEPTH)
+  ) u_cmb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmb_rec      (cmb_rec),
+      .pop          (report_pop),
+      .head_valid   (report_valid),
+      .head_burst_id(report_burst_id),
+      .head_rec     (report),
+      .stored       (report_stored)
+  );
+
+  assign report_wait = status_window && !report_valid;
+  assign report_pop  = (state == S_STATUS_CALC) && status_window && report_valid;
+
+  always_ff @(posedge clk) begin
+    if (tok_take && tok.kind == TOK_END) begin
+      status_window <= !(tok.desc.flags.missed || tok.desc.flags.config_err);
+      status_cmb <= '0;
+      status_last <= STATUS_LAST;
+      status_beat_count <= STATUS_BEAT_COUNT;
+    end else if (report_pop && report.enabled) begin
+      status_cmb.flags.source <= report.source;
+      status_cmb.flags.locked <= report.locked;
+      status_cmb.flags.fallback <= report.fallback;
+      status_cmb.flags.align_err <= report.align_err;
+      status_cmb.flags.delay_err <= report.delay_err;
+      status_cmb.flags.aligned <= report.aligned;
+      status_cmb.tau <= report.tau;
+      status_cmb.theta <= report.theta;
+      status_last <= STATUS_CMB_LAST;
+      status_beat_count <= STATUS_CMB_BEAT_COUNT;
+    end
+  end
+
   // Status record
   always_ff @(posedge clk) begin
     if (tok_take && tok.kind == TOK_END) begin
@@ -510,10 +575,13 @@ module bdg_out
       status_rec.tim_rate <= tok.desc.res.tim_rate;
     end else if (state == S_STATUS_CALC) begin
       status_rec.arrival_offset <= status_arrival_low - status_rec.win_time[REC_WORD_W-1:0];
+      if (report_pop) begin
+        status_rec.info.cmb_words <= report.enabled;
+      end
     end
   end
 
-  assign status_beats = status_rec;
+  assign status_beats = {status_cmb, status_rec};
 
   // Beats into the FIFO
   assign header_push = (state == S_HEADER) && (committed < FIFO_FULL);
@@ -536,9 +604,9 @@ module bdg_out
     if (state == S_STATUS_SEND) begin
       push_beat.data  = status_beats[beat_index];
       push_beat.first = (beat_index == '0);
-      push_beat.last  = (beat_index == STATUS_LAST);
+      push_beat.last  = (beat_index == status_last);
       push_beat.ring  = RING_STATUS;
-      push_beat.beats = STATUS_BEAT_COUNT;
+      push_beat.beats = status_beat_count;
       push_beat.page  = status_page;
     end else if (state == S_HEADER) begin
       push_beat.data  = header_beats[beat_index[0]];

@@ -2,31 +2,43 @@
 module bdg_out_chk
   import bdg_pkg::*;
 #(
-    parameter int FIFO_DEPTH = 4
+    parameter int FIFO_DEPTH = 4,
+    parameter int CMB_DEPTH  = 32
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 tok_valid,
-    input logic                                 tok_ready,
-    input bdg_tok_kind_e                        tok_kind,
-    input bdg_cw_t                              tok_cw,
-    input logic                                 rd_en,
-    input logic                                 release_valid,
-    input logic                                 release_ready,
-    input logic          [       BANK_ID_W-1:0] release_bank,
-    input logic                                 rec_valid,
-    input logic                                 rec_ready,
-    input logic          [      AXI_DATA_W-1:0] rec_data,
-    input bdg_ring_e                            rec_ring,
-    input logic                                 rec_first,
-    input logic                                 rec_last,
-    input logic          [     REC_BEATS_W-1:0] rec_beats,
-    input logic          [$clog2(FIFO_DEPTH):0] fifo_count,
-    input logic          [$clog2(FIFO_DEPTH):0] committed,
-    input logic                                 fifo_push
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    tok_valid,
+    input logic                                    tok_ready,
+    input bdg_tok_kind_e                           tok_kind,
+    input bdg_cw_t                                 tok_cw,
+    input logic                                    rd_en,
+    input logic                                    release_valid,
+    input logic                                    release_ready,
+    input logic          [          BANK_ID_W-1:0] release_bank,
+    input logic                                    rec_valid,
+    input logic                                    rec_ready,
+    input logic          [         AXI_DATA_W-1:0] rec_data,
+    input bdg_ring_e                               rec_ring,
+    input logic                                    rec_first,
+    input logic                                    rec_last,
+    input logic          [        REC_BEATS_W-1:0] rec_beats,
+    input logic          [   $clog2(FIFO_DEPTH):0] fifo_count,
+    input logic          [   $clog2(FIFO_DEPTH):0] committed,
+    input logic                                    fifo_push,
+    input logic                                    report_push,
+    input logic          [$clog2(CMB_DEPTH+1)-1:0] report_stored,
+    input logic                                    report_valid,
+    input logic                                    report_pop,
+    input logic          [         BURST_ID_W-1:0] report_burst_id,
+    input logic          [         BURST_ID_W-1:0] status_burst_id
 );
 
   localparam int COUNT_W = $clog2(FIFO_DEPTH) + 1;
+  localparam int REPORT_COUNT_W = $clog2(CMB_DEPTH + 1);
+
+  // Windows closed and not yet reported: 8 in the capture ring, two bursts in
+  // each unit from the timing loop to the output unit
+  localparam int REPORT_BOUND = 20;
 
   logic owner;
   logic [BANK_ID_W-1:0] owned_bank;
@@ -100,12 +112,23 @@ module bdg_out_chk
   rec_single :
   assert property (rec_valid && rec_first |-> rec_last == (rec_beats == REC_BEATS_W'(1)));
   rec_status_size :
-  assert property (rec_valid && rec_ring == RING_STATUS |-> rec_beats == REC_BEATS_W'(4));
+  assert property (rec_valid && rec_ring == RING_STATUS |->
+      rec_beats == REC_BEATS_W'(4) || rec_beats == REC_BEATS_W'(5));
 
   // Record FIFO
   fifo_bound :
   assert property (committed <= COUNT_W'(FIFO_DEPTH) && fifo_count <= committed);
   fifo_no_overflow :
   assert property (fifo_push |-> fifo_count < COUNT_W'(FIFO_DEPTH) || (rec_valid && rec_ready));
+
+  // Combiner reports: the queue stays within its bound and pops in burst order
+  report_no_overflow :
+  assert property (report_push |-> report_stored < REPORT_COUNT_W'(CMB_DEPTH));
+  report_bound :
+  assert property (int'(report_stored) + int'(report_valid) <= REPORT_BOUND);
+  report_pop_valid :
+  assert property (report_pop |-> report_valid);
+  report_in_order :
+  assert property (report_pop |-> report_burst_id == status_burst_id);
 
 endmodule

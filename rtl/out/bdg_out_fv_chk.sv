@@ -118,6 +118,6 @@ module bdg_out_fv_chk
       int'(rec_beats) == exp_frame_beats);
   status_length :
   assert property (rec_valid && rec_first && rec_ring == RING_STATUS |->
-      int'(rec_beats) == STATUS_RECORD_BYTES / 16);
+      int'(rec_beats) == (STATUS_RECORD_BYTES + (status_info.cmb_words ? STATUS_CMB_BYTES : 0)) / 16);
 
 endmodule
