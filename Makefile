@@ -9,10 +9,10 @@ include $(ROOT)/tools/tools.mk
 
 TOP_F := rtl/bdg_top.f
 SIM_F := rtl/bdg_top_sim.f
-UNITS := ctl fe cap acq tim pll dmp llr ldp out dma
+UNITS := ctl cmb fe cap acq tim pll dmp llr ldp out dma
 
 # Reduced sizes used by the formal proofs and block layout
-SMALL_PARAMS := -GRING_SAMPLES=4096 -GMAX_FFT=64 -GMAX_Z=128 -GCODE_TABLE_DEPTH=256
+SMALL_PARAMS := -GRING_SAMPLES=4096 -GLINE_SAMPLES=1024 -GMAX_FFT=64 -GMAX_Z=128 -GCODE_TABLE_DEPTH=256
 
 # Synthesis and layout (outside CI). make synth times the full design, or one
 # unit with SYNTH_UNIT=dma; make pnr lays out one unit (PNR_UNIT) to GDS.

@@ -1,6 +1,7 @@
 -f rtl/common.f
 -f rtl/ctl.f
 -f rtl/fe.f
+-f rtl/cmb.f
 -f rtl/cap.f
 -f rtl/acq.f
 -f rtl/tim.f

@@ -12,6 +12,7 @@ module bdg_gates_reset_tb;
   int errors;
 
   logic s_axis_iq_tready;
+  logic s_axis_iq_b_tready;
   logic s_axil_awready;
   logic s_axil_wready;
   logic s_axil_bvalid;
@@ -37,9 +38,10 @@ module bdg_gates_reset_tb;
   logic m_axi_bready;
   logic irq;
 
-  logic [9:0] control;
-  string control_names[10] = '{
+  logic [10:0] control;
+  string control_names[11] = '{
       "s_axis_iq_tready",
+      "s_axis_iq_b_tready",
       "s_axil_awready",
       "s_axil_wready",
       "s_axil_bvalid",
@@ -53,6 +55,7 @@ module bdg_gates_reset_tb;
 
   assign control = {
     s_axis_iq_tready,
+    s_axis_iq_b_tready,
     s_axil_awready,
     s_axil_wready,
     s_axil_bvalid,
@@ -71,58 +74,63 @@ module bdg_gates_reset_tb;
   bdg_top #(
       .AXI_ADDR_WIDTH(AddrWidth)
   ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_axis_iq_tvalid(1'b0),
-      .s_axis_iq_tready(s_axis_iq_tready),
-      .s_axis_iq_tdata ('0),
-      .pps             (1'b0),
-      .s_axil_awvalid  (1'b0),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_awaddr   ('0),
-      .s_axil_awprot   ('0),
-      .s_axil_wvalid   (1'b0),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_wdata    ('0),
-      .s_axil_wstrb    ('0),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (1'b0),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_arvalid  (1'b0),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_araddr   ('0),
-      .s_axil_arprot   ('0),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (1'b0),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .m_axi_awid      (m_axi_awid),
-      .m_axi_awaddr    (m_axi_awaddr),
-      .m_axi_awlen     (m_axi_awlen),
-      .m_axi_awsize    (m_axi_awsize),
-      .m_axi_awburst   (m_axi_awburst),
-      .m_axi_awlock    (m_axi_awlock),
-      .m_axi_awcache   (m_axi_awcache),
-      .m_axi_awprot    (m_axi_awprot),
-      .m_axi_awqos     (m_axi_awqos),
-      .m_axi_awvalid   (m_axi_awvalid),
-      .m_axi_awready   (1'b0),
-      .m_axi_wdata     (m_axi_wdata),
-      .m_axi_wstrb     (m_axi_wstrb),
-      .m_axi_wlast     (m_axi_wlast),
-      .m_axi_wvalid    (m_axi_wvalid),
-      .m_axi_wready    (1'b0),
-      .m_axi_bid       ('0),
-      .m_axi_bresp     ('0),
-      .m_axi_bvalid    (1'b0),
-      .m_axi_bready    (m_axi_bready),
-      .irq             (irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_iq_tvalid  (1'b0),
+      .s_axis_iq_tready  (s_axis_iq_tready),
+      .s_axis_iq_tdata   ('0),
+      .s_axis_iq_tuser   (1'b0),
+      .s_axis_iq_b_tvalid(1'b0),
+      .s_axis_iq_b_tready(s_axis_iq_b_tready),
+      .s_axis_iq_b_tdata ('0),
+      .s_axis_iq_b_tuser (1'b0),
+      .pps               (1'b0),
+      .s_axil_awvalid    (1'b0),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     ('0),
+      .s_axil_awprot     ('0),
+      .s_axil_wvalid     (1'b0),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      ('0),
+      .s_axil_wstrb      ('0),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (1'b0),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (1'b0),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     ('0),
+      .s_axil_arprot     ('0),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (1'b0),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awlock      (m_axi_awlock),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awqos       (m_axi_awqos),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (1'b0),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (1'b0),
+      .m_axi_bid         ('0),
+      .m_axi_bresp       ('0),
+      .m_axi_bvalid      (1'b0),
+      .m_axi_bready      (m_axi_bready),
+      .irq               (irq)
   );
 
   task automatic check_known(int clock);
-    for (int index = 0; index < 10; index++) begin
-      if (control[9-index] !== 1'b0 && control[9-index] !== 1'b1) begin
-        $error("%s is %b in clock %0d after reset", control_names[index], control[9-index], clock);
+    for (int index = 0; index < 11; index++) begin
+      if (control[10-index] !== 1'b0 && control[10-index] !== 1'b1) begin
+        $error("%s is %b in clock %0d after reset", control_names[index], control[10-index], clock);
         errors++;
       end
     end

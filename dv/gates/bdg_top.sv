@@ -4,6 +4,9 @@
 `ifndef BDG_GATES_RING_SAMPLES
 `define BDG_GATES_RING_SAMPLES 131072
 `endif
+`ifndef BDG_GATES_LINE_SAMPLES
+`define BDG_GATES_LINE_SAMPLES 16384
+`endif
 `ifndef BDG_GATES_MAX_FFT
 `define BDG_GATES_MAX_FFT 1024
 `endif
@@ -18,6 +21,7 @@ module bdg_top
   import bdg_pkg::*;
 #(
     parameter int RING_SAMPLES = `BDG_GATES_RING_SAMPLES,
+    parameter int LINE_SAMPLES = `BDG_GATES_LINE_SAMPLES,
     parameter int MAX_FFT = `BDG_GATES_MAX_FFT,
     parameter int MAX_Z = `BDG_GATES_MAX_Z,
     parameter int MAX_ROWS = 24,
@@ -30,6 +34,11 @@ module bdg_top
     input  logic                      s_axis_iq_tvalid,
     output logic                      s_axis_iq_tready,
     input  logic [              31:0] s_axis_iq_tdata,
+    input  logic                      s_axis_iq_tuser,
+    input  logic                      s_axis_iq_b_tvalid,
+    output logic                      s_axis_iq_b_tready,
+    input  logic [              31:0] s_axis_iq_b_tdata,
+    input  logic                      s_axis_iq_b_tuser,
     input  logic                      pps,
     input  logic                      s_axil_awvalid,
     output logic                      s_axil_awready,
@@ -74,12 +83,15 @@ module bdg_top
 );
 
   initial begin
-    if (RING_SAMPLES != `BDG_GATES_RING_SAMPLES || MAX_FFT != `BDG_GATES_MAX_FFT ||
+    if (RING_SAMPLES != `BDG_GATES_RING_SAMPLES || LINE_SAMPLES != `BDG_GATES_LINE_SAMPLES ||
+        MAX_FFT != `BDG_GATES_MAX_FFT ||
         MAX_Z != `BDG_GATES_MAX_Z || MAX_ROWS != 24 || MAX_COLS != 48 ||
         CODE_TABLE_DEPTH != `BDG_GATES_CODE_TABLE_DEPTH || AXI_ADDR_WIDTH != 40) begin
-      $fatal(1, "netlist built with RING_SAMPLES=%0d MAX_FFT=%0d MAX_Z=%0d CODE_TABLE_DEPTH=%0d",
-             `BDG_GATES_RING_SAMPLES, `BDG_GATES_MAX_FFT, `BDG_GATES_MAX_Z,
-             `BDG_GATES_CODE_TABLE_DEPTH);
+      $fatal(
+          1,
+          "netlist built with RING_SAMPLES=%0d LINE_SAMPLES=%0d MAX_FFT=%0d MAX_Z=%0d CODE_TABLE_DEPTH=%0d",
+          `BDG_GATES_RING_SAMPLES, `BDG_GATES_LINE_SAMPLES, `BDG_GATES_MAX_FFT, `BDG_GATES_MAX_Z,
+          `BDG_GATES_CODE_TABLE_DEPTH);
     end
   end
 

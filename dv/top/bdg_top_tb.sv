@@ -22,6 +22,7 @@ module bdg_top_tb;
   bdg_tb_axil_if axil (.clk(clk));
   bdg_tb_axi_if #(.ADDR_W(AddrWidth)) axi (.clk(clk));
   bdg_tb_iq_if iq (.clk(clk));
+  bdg_tb_iq_if iq_b (.clk(clk));
 
   assign rst_n = iq.rst_n;
 
@@ -35,53 +36,66 @@ module bdg_top_tb;
       .AXI_ADDR_WIDTH(AddrWidth),
       .RING_SAMPLES  (`BDG_TB_RING_SAMPLES)
   ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_axis_iq_tvalid(iq.tvalid),
-      .s_axis_iq_tready(iq.tready),
-      .s_axis_iq_tdata (iq.tdata),
-      .pps             (iq.pps),
-      .s_axil_awvalid  (axil.awvalid),
-      .s_axil_awready  (axil.awready),
-      .s_axil_awaddr   (axil.awaddr),
-      .s_axil_awprot   (axil.awprot),
-      .s_axil_wvalid   (axil.wvalid),
-      .s_axil_wready   (axil.wready),
-      .s_axil_wdata    (axil.wdata),
-      .s_axil_wstrb    (axil.wstrb),
-      .s_axil_bvalid   (axil.bvalid),
-      .s_axil_bready   (axil.bready),
-      .s_axil_bresp    (axil.bresp),
-      .s_axil_arvalid  (axil.arvalid),
-      .s_axil_arready  (axil.arready),
-      .s_axil_araddr   (axil.araddr),
-      .s_axil_arprot   (axil.arprot),
-      .s_axil_rvalid   (axil.rvalid),
-      .s_axil_rready   (axil.rready),
-      .s_axil_rdata    (axil.rdata),
-      .s_axil_rresp    (axil.rresp),
-      .m_axi_awid      (axi.awid),
-      .m_axi_awaddr    (axi.awaddr),
-      .m_axi_awlen     (axi.awlen),
-      .m_axi_awsize    (axi.awsize),
-      .m_axi_awburst   (axi.awburst),
-      .m_axi_awlock    (axi.awlock),
-      .m_axi_awcache   (axi.awcache),
-      .m_axi_awprot    (axi.awprot),
-      .m_axi_awqos     (axi.awqos),
-      .m_axi_awvalid   (axi.awvalid),
-      .m_axi_awready   (axi.awready),
-      .m_axi_wdata     (axi.wdata),
-      .m_axi_wstrb     (axi.wstrb),
-      .m_axi_wlast     (axi.wlast),
-      .m_axi_wvalid    (axi.wvalid),
-      .m_axi_wready    (axi.wready),
-      .m_axi_bid       (axi.bid),
-      .m_axi_bresp     (axi.bresp),
-      .m_axi_bvalid    (axi.bvalid),
-      .m_axi_bready    (axi.bready),
-      .irq             (iq.irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_iq_tvalid  (iq.tvalid),
+      .s_axis_iq_tready  (iq.tready),
+      .s_axis_iq_tdata   (iq.tdata),
+      .s_axis_iq_tuser   (iq.tuser),
+      .s_axis_iq_b_tvalid(iq_b.tvalid),
+      .s_axis_iq_b_tready(iq_b.tready),
+      .s_axis_iq_b_tdata (iq_b.tdata),
+      .s_axis_iq_b_tuser (iq_b.tuser),
+      .pps               (iq.pps),
+      .s_axil_awvalid    (axil.awvalid),
+      .s_axil_awready    (axil.awready),
+      .s_axil_awaddr     (axil.awaddr),
+      .s_axil_awprot     (axil.awprot),
+      .s_axil_wvalid     (axil.wvalid),
+      .s_axil_wready     (axil.wready),
+      .s_axil_wdata      (axil.wdata),
+      .s_axil_wstrb      (axil.wstrb),
+      .s_axil_bvalid     (axil.bvalid),
+      .s_axil_bready     (axil.bready),
+      .s_axil_bresp      (axil.bresp),
+      .s_axil_arvalid    (axil.arvalid),
+      .s_axil_arready    (axil.arready),
+      .s_axil_araddr     (axil.araddr),
+      .s_axil_arprot     (axil.arprot),
+      .s_axil_rvalid     (axil.rvalid),
+      .s_axil_rready     (axil.rready),
+      .s_axil_rdata      (axil.rdata),
+      .s_axil_rresp      (axil.rresp),
+      .m_axi_awid        (axi.awid),
+      .m_axi_awaddr      (axi.awaddr),
+      .m_axi_awlen       (axi.awlen),
+      .m_axi_awsize      (axi.awsize),
+      .m_axi_awburst     (axi.awburst),
+      .m_axi_awlock      (axi.awlock),
+      .m_axi_awcache     (axi.awcache),
+      .m_axi_awprot      (axi.awprot),
+      .m_axi_awqos       (axi.awqos),
+      .m_axi_awvalid     (axi.awvalid),
+      .m_axi_awready     (axi.awready),
+      .m_axi_wdata       (axi.wdata),
+      .m_axi_wstrb       (axi.wstrb),
+      .m_axi_wlast       (axi.wlast),
+      .m_axi_wvalid      (axi.wvalid),
+      .m_axi_wready      (axi.wready),
+      .m_axi_bid         (axi.bid),
+      .m_axi_bresp       (axi.bresp),
+      .m_axi_bvalid      (axi.bvalid),
+      .m_axi_bready      (axi.bready),
+      .irq               (iq.irq)
   );
+
+  // Antenna B and both marks idle unless a test drives them
+  initial begin
+    iq.tuser = 1'b0;
+    iq_b.tvalid = 1'b0;
+    iq_b.tdata = '0;
+    iq_b.tuser = 1'b0;
+  end
 
   // Receive path reset as the specification derives it from rst_n and CTRL.rx_reset. The
   // write monitor keeps the address and data the slave holds; a CTRL write with rx_reset set

@@ -1,6 +1,7 @@
 -f rtl/common.f
 -f rtl/ctl.f
 -f rtl/fe.f
+-f rtl/cmb.f
 -f rtl/cap.f
 -f rtl/acq.f
 -f rtl/tim.f
@@ -13,6 +14,7 @@
 rtl/top/bdg_top.sv
 -f rtl/ctl_chk.f
 -f rtl/fe_chk.f
+-f rtl/cmb_chk.f
 -f rtl/cap_chk.f
 -f rtl/acq_chk.f
 -f rtl/tim_chk.f

@@ -1,11 +1,15 @@
 // Budgie-BDM burst demodulator and LDPC decoder. The chain runs in burst
 // order from the front end to the DMA, every unit handling one burst at a
-// time, with control and the register file on the side. All units share one
-// clock; the receive path (fe through out) also takes the receive soft reset.
+// time, with control and the register file on the side. Two antennas come in
+// through the combiner's delay line, each to its own front end, and the
+// combiner's back end hands one stream to the capture ring. All units share
+// one clock; the receive path (combiner through out) also takes the receive
+// soft reset.
 module bdg_top
   import bdg_pkg::*;
 #(
     parameter int RING_SAMPLES = 131072,
+    parameter int LINE_SAMPLES = 16384,
     parameter int MAX_FFT = 1024,
     parameter int MAX_Z = 1024,
     parameter int MAX_ROWS = 24,
@@ -16,10 +20,15 @@ module bdg_top
     input logic clk,
     input logic rst_n,
 
-    // Samples from the DDC
+    // Samples from the DDCs of antennas A and B
     input  logic        s_axis_iq_tvalid,
     output logic        s_axis_iq_tready,
     input  logic [31:0] s_axis_iq_tdata,
+    input  logic        s_axis_iq_tuser,
+    input  logic        s_axis_iq_b_tvalid,
+    output logic        s_axis_iq_b_tready,
+    input  logic [31:0] s_axis_iq_b_tdata,
+    input  logic        s_axis_iq_b_tuser,
 
     // Time reference
     input logic pps,
@@ -75,10 +84,25 @@ module bdg_top
   localparam int SYMBOL_BITS = $bits(bdg_symbol_t);
 
   logic rx_rst_n;
+  logic [TIME_W-1:0] time_now;
+
+  // Combiner to the front ends
+  logic fe_valid;
+  logic [31:0] fe_a_data;
+  logic [31:0] fe_b_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The port readies come from the combiner, so the front ends' own are left unread
+  logic fe_a_ready;
+  logic fe_b_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Links
   bdg_fe_ctl_if fe_ctl ();
+  bdg_win_if win_a ();
+  bdg_win_if win_b ();
   bdg_win_if win ();
+  bdg_cmb_ctl_if cmb_ctl ();
+  bdg_cmb_rec_if cmb_rec ();
   bdg_desc_if win_desc ();
   bdg_acq_if acq_port ();
   bdg_link_if #(.DATA_W(SAMPLE_BITS)) replay ();
@@ -108,7 +132,8 @@ module bdg_top
 
   bdg_ctl #(
       .AXI_ADDR_WIDTH  (AXI_ADDR_WIDTH),
-      .CODE_TABLE_DEPTH(CODE_TABLE_DEPTH)
+      .CODE_TABLE_DEPTH(CODE_TABLE_DEPTH),
+      .CMB_LATENCY     (bdg_pkg::CMB_LATENCY)
   ) u_ctl (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -134,7 +159,9 @@ module bdg_top
       .pps           (pps),
       .irq           (irq),
       .rx_rst_n      (rx_rst_n),
+      .time_now      (time_now),
       .fe_ctl        (fe_ctl),
+      .cmb           (cmb_ctl),
       .win_desc      (win_desc),
       .cfg           (cfg_bus),
       .modcod_rd     (modcod_rd),
@@ -143,14 +170,51 @@ module bdg_top
       .evt           (evt)
   );
 
-  bdg_fe u_fe (
+  bdg_cmb #(
+      .LINE_SAMPLES(LINE_SAMPLES)
+  ) u_cmb (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rx_rst_n          (rx_rst_n),
+      .time_now          (time_now),
+      .s_axis_iq_tvalid  (s_axis_iq_tvalid),
+      .s_axis_iq_tready  (s_axis_iq_tready),
+      .s_axis_iq_tdata   (s_axis_iq_tdata),
+      .s_axis_iq_tuser   (s_axis_iq_tuser),
+      .s_axis_iq_b_tvalid(s_axis_iq_b_tvalid),
+      .s_axis_iq_b_tready(s_axis_iq_b_tready),
+      .s_axis_iq_b_tdata (s_axis_iq_b_tdata),
+      .s_axis_iq_b_tuser (s_axis_iq_b_tuser),
+      .fe_valid          (fe_valid),
+      .fe_a_data         (fe_a_data),
+      .fe_b_data         (fe_b_data),
+      .fe_ctl            (fe_ctl),
+      .win_a             (win_a),
+      .win_b             (win_b),
+      .win               (win),
+      .ctl               (cmb_ctl),
+      .rec               (cmb_rec)
+  );
+
+  // Both front ends run in lockstep on the combiner's one valid
+  bdg_fe u_fe_a (
       .clk             (clk),
       .rst_n           (rx_rst_n),
-      .s_axis_iq_tvalid(s_axis_iq_tvalid),
-      .s_axis_iq_tready(s_axis_iq_tready),
-      .s_axis_iq_tdata (s_axis_iq_tdata),
+      .s_axis_iq_tvalid(fe_valid),
+      .s_axis_iq_tready(fe_a_ready),
+      .s_axis_iq_tdata (fe_a_data),
       .ctl             (fe_ctl),
-      .win             (win)
+      .win             (win_a)
+  );
+
+  bdg_fe u_fe_b (
+      .clk             (clk),
+      .rst_n           (rx_rst_n),
+      .s_axis_iq_tvalid(fe_valid),
+      .s_axis_iq_tready(fe_b_ready),
+      .s_axis_iq_tdata (fe_b_data),
+      .ctl             (fe_ctl),
+      .win             (win_b)
   );
 
   bdg_cap #(
@@ -242,7 +306,8 @@ module bdg_top
       .release_bank(out_release),
       .rec         (rec),
       .cfg         (cfg_bus),
-      .evt         (evt)
+      .evt         (evt),
+      .cmb_rec     (cmb_rec)
   );
 
   bdg_dma #(
