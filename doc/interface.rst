@@ -127,7 +127,7 @@ the RAMs so that proofs and layout can run at reduced sizes:
    * - ``LINE_SAMPLES``
      - 16,384
      - combiner delay line depth per port in samples, a power of two, at
-       least 1,024
+       least 256
    * - ``MAX_FFT``
      - 1,024
      - largest acquisition FFT

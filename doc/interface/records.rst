@@ -400,9 +400,10 @@ which it makes when the window closes.
 
 The source, locked, fallback and aligned bits are decided once, at the
 window's open, and hold for the whole window. A window that used antenna B
-while B was not aligned (aligned clear, source 1) carried zero samples. The
-clock whose tau and theta the record gives, and the rules of the source
-decision, are those of the combiner's back end.
+while B was not aligned (aligned clear, source 1) carried the B front end's
+response to zero input. The clock whose tau and theta the record gives, and
+the rules of the source decision, are given in Combiner back end, section
+Window record.
 
 For example, a burst on a profile with source "combination", whose window
 opened while B was aligned but the combiner had not yet locked, has an
