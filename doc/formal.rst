@@ -71,7 +71,9 @@ load).
      - proved
    * - Frames leave in burst order with exact counts (``out_order``)
      - ``bdg_out``
-     - up to three CW tokens per burst, one to four information words
+     - up to three CW tokens per burst, one to four information words, one
+       combiner report per burst at most two bursts ahead, with or without
+       the combiner words, in a report queue of four
      - abc bmc3
      - 27 clocks
      - 481 s
@@ -480,6 +482,10 @@ the last column says otherwise.
      - descriptor fields other than id, kind and modcod, and the
        configuration, are zero
      - the unit only copies them into records
+   * - ``out_order``
+     - combiner report fields other than the burst id and ``enabled`` are
+       zero
+     - the unit only copies them into the record's combiner words
    * - ``cap_replay``
      - burst ids count up by one, and no ``sow`` comes without a waiting
        descriptor

@@ -32,7 +32,10 @@ module out_order_fv
   bdg_evt_if evt ();
   bdg_cmb_rec_if cmb_rec ();
 
-  bdg_out u_dut (
+  // Reports run at most two bursts ahead here, so a short queue holds them
+  bdg_out #(
+      .CMB_DEPTH(4)
+  ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .tok         (tok),
@@ -63,27 +66,6 @@ module out_order_fv
   } burst_t;
 
   burst_t table_q[4];
-
-  // Combiner reports: one per burst, in order, each free to have its words,
-  // and never more than two ahead of the burst being sent
-  logic [BURST_ID_W-1:0] report_burst;
-  logic report_words[4];
-
-  assign cmb_rec.valid = rst_n && report_offer && BURST_ID_W'(report_burst - out_burst) < 2'd2;
-  assign cmb_rec.burst_id = report_burst;
-  always_comb begin
-    cmb_rec.rec = '0;
-    cmb_rec.rec.enabled = report_enabled;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      report_burst <= '0;
-    end else if (cmb_rec.valid) begin
-      report_words[report_burst[1:0]] <= report_enabled;
-      report_burst <= report_burst + 1'b1;
-    end
-  end
 
   // Token source: START, src_tokens CW tokens, END
   typedef enum logic [1:0] {
@@ -241,6 +223,27 @@ module out_order_fv
         out_burst  <= out_burst + 1'b1;
         out_frames <= '0;
       end
+    end
+  end
+
+  // Combiner reports: one per burst, in order, each free to have its words,
+  // and never more than two ahead of the burst being sent
+  logic [BURST_ID_W-1:0] report_burst;
+  logic report_words[4];
+
+  assign cmb_rec.valid = rst_n && report_offer && BURST_ID_W'(report_burst - out_burst) < 2'd2;
+  assign cmb_rec.burst_id = report_burst;
+  always_comb begin
+    cmb_rec.rec = '0;
+    cmb_rec.rec.enabled = report_enabled;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_burst <= '0;
+    end else if (cmb_rec.valid) begin
+      report_words[report_burst[1:0]] <= report_enabled;
+      report_burst <= report_burst + 1'b1;
     end
   end
 

@@ -8,7 +8,9 @@
 // that fill them are issued.
 module bdg_out
   import bdg_pkg::*;
-(
+#(
+    parameter int CMB_DEPTH = 32
+) (
     input logic              clk,
     input logic              rst_n,
           bdg_tok_if.dst     tok,
@@ -31,7 +33,6 @@ module bdg_out
   localparam int STATUS_BEATS = STATUS_RECORD_BYTES / AXI_STRB_W;
   localparam int CMB_BEATS = STATUS_CMB_BYTES / AXI_STRB_W;
   localparam int BEAT_INDEX_W = $clog2(STATUS_BEATS + CMB_BEATS);
-  localparam int CMB_DEPTH = 32;
   localparam int WORD_BYTES_LOG2 = $clog2(WORD_W / 8);
   localparam int BEAT_BYTES_LOG2 = $clog2(AXI_STRB_W);
   localparam int COUNT_W = CW_INDEX_W;
