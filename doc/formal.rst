@@ -118,8 +118,9 @@ covers and the clock at which each was first reached:
        (16), two banks with the output unit and one with the decoder (23)
      - 13 s
    * - ``out_order``
-     - the status record of the second burst (14), a status record counting
-       one frame (21)
+     - a five-beat status record with the combiner words (10), the status
+       record of the second burst (14), a status record counting one frame
+       (21)
      - 86 s
    * - ``cap_replay``
      - an empty window ended in the clock of the next ``sow`` (3), a
