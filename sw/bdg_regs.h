@@ -360,6 +360,7 @@
 #define BDG_STATUS_REC_FRAMES_PARITY_OK_MASK  0x0FC00000u
 #define BDG_STATUS_REC_PM_QPSK         (1u << 28)
 #define BDG_STATUS_REC_CARRIER_PM      (1u << 29)
+#define BDG_STATUS_REC_CMB_WORDS       (1u << 30)
 #define BDG_STATUS_REC_SEQ_MARGIN       0x08u
 #define BDG_STATUS_REC_SEQUENCE_SHIFT   0
 #define BDG_STATUS_REC_SEQUENCE_MASK    0x0000FFFFu
@@ -388,5 +389,22 @@
 #define BDG_STATUS_REC_SNR              0x34u
 #define BDG_STATUS_REC_CARRIER_FREQ     0x38u
 #define BDG_STATUS_REC_TIMING_RATE      0x3Cu
+
+/* Status record combiner words, present when BDG_STATUS_REC_CMB_WORDS is set */
+#define BDG_STATUS_REC_BYTES            64u
+#define BDG_STATUS_REC_CMB_BYTES        80u
+#define BDG_STATUS_REC_CMB_FLAGS        0x40u
+#define BDG_STATUS_REC_CMB_SOURCE_SHIFT 0
+#define BDG_STATUS_REC_CMB_SOURCE_MASK  0x00000003u
+#define BDG_STATUS_REC_CMB_SOURCE_A     0u
+#define BDG_STATUS_REC_CMB_SOURCE_B     1u
+#define BDG_STATUS_REC_CMB_SOURCE_SUM   2u
+#define BDG_STATUS_REC_CMB_LOCKED       (1u << 2)
+#define BDG_STATUS_REC_CMB_FALLBACK     (1u << 3)
+#define BDG_STATUS_REC_CMB_ALIGN_ERROR  (1u << 4)
+#define BDG_STATUS_REC_CMB_DELAY_ERROR  (1u << 5)
+#define BDG_STATUS_REC_CMB_ALIGNED      (1u << 6)
+#define BDG_STATUS_REC_CMB_TAU          0x44u
+#define BDG_STATUS_REC_CMB_THETA        0x48u
 
 #endif
