@@ -71,6 +71,7 @@ module bdg_cmb_be
   end
 
   // Source decision at open
+  logic            locked;
   bdg_cmb_source_e source_used;
   logic            fallback;
 
@@ -239,7 +240,7 @@ module bdg_cmb_be
   logic        [     33:0] early_sum;
   logic signed [     34:0] coherent_i;
   logic signed [     34:0] coherent_q;
-  logic        [     15:0] trend_phase;
+  logic signed [     33:0] phase_total;
   logic        [     15:0] trend;
   logic signed [     32:0] plain_i;
   logic signed [     32:0] plain_q;
@@ -272,7 +273,7 @@ module bdg_cmb_be
       .early_sum  (early_sum),
       .coherent_i (coherent_i),
       .coherent_q (coherent_q),
-      .trend_phase(trend_phase),
+      .phase_total(phase_total),
       .trend      (trend),
       .plain_i    (plain_i),
       .plain_q    (plain_q),
@@ -285,7 +286,6 @@ module bdg_cmb_be
 
   logic lock_event;
   logic unlock_event;
-  logic locked;
   logic signed [31:0] status_r0_i;
   logic signed [31:0] status_r0_q;
   logic [31:0] status_power_a;
@@ -304,7 +304,7 @@ module bdg_cmb_be
       .early_sum     (early_sum),
       .coherent_i    (coherent_i),
       .coherent_q    (coherent_q),
-      .trend_phase   (trend_phase),
+      .phase_total   (phase_total),
       .trend         (trend),
       .plain_i       (plain_i),
       .plain_q       (plain_q),
