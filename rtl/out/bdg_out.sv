@@ -33,6 +33,7 @@ module bdg_out
   localparam int STATUS_BEATS = STATUS_RECORD_BYTES / AXI_STRB_W;
   localparam int CMB_BEATS = STATUS_CMB_BYTES / AXI_STRB_W;
   localparam int BEAT_INDEX_W = $clog2(STATUS_BEATS + CMB_BEATS);
+  localparam int BEAT_SLOTS = 1 << BEAT_INDEX_W;
   localparam int WORD_BYTES_LOG2 = $clog2(WORD_W / 8);
   localparam int BEAT_BYTES_LOG2 = $clog2(AXI_STRB_W);
   localparam int COUNT_W = CW_INDEX_W;
@@ -179,7 +180,7 @@ module bdg_out
   logic [HEADER_BEATS-1:0][AXI_DATA_W-1:0] header_beats;
   bdg_status_record_t status_rec;
   bdg_status_cmb_t status_cmb;
-  logic [STATUS_BEATS+CMB_BEATS-1:0][AXI_DATA_W-1:0] status_beats;
+  logic [BEAT_SLOTS-1:0][AXI_DATA_W-1:0] status_beats;
   logic [REC_WORD_W-1:0] status_arrival_low;
   logic status_page;
   logic [BEAT_INDEX_W-1:0] status_last;
@@ -582,7 +583,8 @@ module bdg_out
     end
   end
 
-  assign status_beats = {status_cmb, status_rec};
+  // Unused slots of the beat index read as zero
+  assign status_beats = (BEAT_SLOTS * AXI_DATA_W)'({status_cmb, status_rec});
 
   // Beats into the FIFO
   assign header_push = (state == S_HEADER) && (committed < FIFO_FULL);

@@ -98,6 +98,7 @@ module bdg_top
 
   // Links
   bdg_fe_ctl_if fe_ctl ();
+  bdg_fe_ctl_if fe_ctl_fe ();
   bdg_win_if win_a ();
   bdg_win_if win_b ();
   bdg_win_if win ();
@@ -132,8 +133,7 @@ module bdg_top
 
   bdg_ctl #(
       .AXI_ADDR_WIDTH  (AXI_ADDR_WIDTH),
-      .CODE_TABLE_DEPTH(CODE_TABLE_DEPTH),
-      .CMB_LATENCY     (bdg_pkg::CMB_LATENCY)
+      .CODE_TABLE_DEPTH(CODE_TABLE_DEPTH)
   ) u_ctl (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -189,6 +189,7 @@ module bdg_top
       .fe_a_data         (fe_a_data),
       .fe_b_data         (fe_b_data),
       .fe_ctl            (fe_ctl),
+      .fe_ctl_fe         (fe_ctl_fe),
       .win_a             (win_a),
       .win_b             (win_b),
       .win               (win),
@@ -196,14 +197,15 @@ module bdg_top
       .rec               (cmb_rec)
   );
 
-  // Both front ends run in lockstep on the combiner's one valid
+  // Both front ends run in lockstep on the combiner's one valid, and take
+  // their window events from the combiner, delayed by its line's latency
   bdg_fe u_fe_a (
       .clk             (clk),
       .rst_n           (rx_rst_n),
       .s_axis_iq_tvalid(fe_valid),
       .s_axis_iq_tready(fe_a_ready),
       .s_axis_iq_tdata (fe_a_data),
-      .ctl             (fe_ctl),
+      .ctl             (fe_ctl_fe),
       .win             (win_a)
   );
 
@@ -213,7 +215,7 @@ module bdg_top
       .s_axis_iq_tvalid(fe_valid),
       .s_axis_iq_tready(fe_b_ready),
       .s_axis_iq_tdata (fe_b_data),
-      .ctl             (fe_ctl),
+      .ctl             (fe_ctl_fe),
       .win             (win_b)
   );
 
