@@ -9,7 +9,7 @@ include $(ROOT)/tools/tools.mk
 
 TOP_F := rtl/bdg_top.f
 SIM_F := rtl/bdg_top_sim.f
-UNITS := ctl fe cap acq tim pll dmp llr ldp out dma
+UNITS := ctl cmb fe cap acq tim pll dmp llr ldp out dma
 
 # Reduced sizes used by the formal proofs and block layout
 SMALL_PARAMS := -GRING_SAMPLES=4096 -GLINE_SAMPLES=1024 -GMAX_FFT=64 -GMAX_Z=128 -GCODE_TABLE_DEPTH=256

@@ -71,7 +71,9 @@ load).
      - proved
    * - Frames leave in burst order with exact counts (``out_order``)
      - ``bdg_out``
-     - up to three CW tokens per burst, one to four information words
+     - up to three CW tokens per burst, one to four information words, one
+       combiner report per burst at most two bursts ahead, with or without
+       the combiner words, in a report queue of four
      - abc bmc3
      - 27 clocks
      - 481 s
@@ -116,8 +118,9 @@ covers and the clock at which each was first reached:
        (16), two banks with the output unit and one with the decoder (23)
      - 13 s
    * - ``out_order``
-     - the status record of the second burst (14), a status record counting
-       one frame (21)
+     - a five-beat status record with the combiner words (10), the status
+       record of the second burst (14), a status record counting one frame
+       (21)
      - 86 s
    * - ``cap_replay``
      - an empty window ended in the clock of the next ``sow`` (3), a
@@ -480,6 +483,10 @@ the last column says otherwise.
      - descriptor fields other than id, kind and modcod, and the
        configuration, are zero
      - the unit only copies them into records
+   * - ``out_order``
+     - combiner report fields other than the burst id and ``enabled`` are
+       zero
+     - the unit only copies them into the record's combiner words
    * - ``cap_replay``
      - burst ids count up by one, and no ``sow`` comes without a waiting
        descriptor
