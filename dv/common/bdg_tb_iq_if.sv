@@ -5,6 +5,7 @@ interface bdg_tb_iq_if (
   logic        tvalid;
   logic        tready;
   logic [31:0] tdata;
+  logic        tuser;
   logic        pps;
   logic        irq;
   logic        rst_n;

@@ -14,6 +14,8 @@ package bdg_tb_pkg;
   `include "bdg_tb_pm_burst.svh"
   `include "bdg_tb_pm_model.svh"
   `include "bdg_tb_pm_cover.svh"
+  `include "bdg_tb_cmb_channel.svh"
+  `include "bdg_tb_cmb_model.svh"
   `include "bdg_tb_cover.svh"
   `include "bdg_tb_host.svh"
 endpackage
