@@ -40,7 +40,7 @@ class bdg_cmb_channel;
     real own_db;
     bdg_pm_burst pm;
     own_db = $cast(pm, b) ? pm.es_total_db : b.esn0_db;
-    gain = $pow(10.0, (esn0_db - own_db) / 20.0) * port_noise_rms / air_noise_rms;
+    gain   = $pow(10.0, (esn0_db - own_db) / 20.0) * port_noise_rms / air_noise_rms;
   endfunction
 
   // Samples first .. first + count - 1 of the grid t0 + n ts, no noise
@@ -56,7 +56,8 @@ class bdg_cmb_channel;
     real c;
     real s;
     is_pm = $cast(pm, b);
-    if (is_pm && !$cast(pm_gen, gen)) $fatal(1, "channel: PM burst %0d needs the PM generator", b.burst_id);
+    if (is_pm && !$cast(pm_gen, gen))
+      $fatal(1, "channel: PM burst %0d needs the PM generator", b.burst_id);
     re = new[count];
     im = new[count];
     for (int n = 0; n < count; n++) begin
@@ -217,8 +218,12 @@ class bdg_cmb_driver;
     end else begin
       chan_a.extent(gen, b, a.t0, air.clocks_per_sample, first, count);
       if (first < a.next_sample)
-        $error("burst %0d starts on A at sample %0d, already sent up to %0d", b.burst_id, first,
-               a.next_sample);
+        $error(
+            "burst %0d starts on A at sample %0d, already sent up to %0d",
+            b.burst_id,
+            first,
+            a.next_sample
+        );
       chan_a.view(gen, b, a.t0, air.clocks_per_sample, first, count, re, im);
       a.bursts.push_back(b);
       a.span_first.push_back(first);
@@ -229,8 +234,9 @@ class bdg_cmb_driver;
 
     chan_b.extent(gen, b, t0, air.clocks_per_sample, first, count);
     if (first < b_next)
-      $error("burst %0d starts on B at sample %0d, already sent up to %0d", b.burst_id, first,
-             b_next);
+      $error(
+          "burst %0d starts on B at sample %0d, already sent up to %0d", b.burst_id, first, b_next
+      );
     chan_b.view(gen, b, t0, air.clocks_per_sample, first, count, re, im);
     bursts.push_back(b);
     span_first.push_back(first);

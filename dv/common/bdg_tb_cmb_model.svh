@@ -72,9 +72,9 @@ class bdg_cmb_fixed;
       CMB_SOURCE_A: out = a;
       CMB_SOURCE_B: out = b;
       default: begin
-        sum = longint'(w_a) * longint'(a.i) + longint'(w_b) * longint'(b.i);
+        sum   = longint'(w_a) * longint'(a.i) + longint'(w_b) * longint'(b.i);
         out.i = SAMPLE_W'(sat(round_shift(sum, 15), SAMPLE_W));
-        sum = longint'(w_a) * longint'(a.q) + longint'(w_b) * longint'(b.q);
+        sum   = longint'(w_a) * longint'(a.q) + longint'(w_b) * longint'(b.q);
         out.q = SAMPLE_W'(sat(round_shift(sum, 15), SAMPLE_W));
       end
     endcase
@@ -198,21 +198,21 @@ class bdg_cmb_in_model;
 
   // Receive reset: line, alignment and loop corrections; the models keep running
   function void rx_reset();
-    line_a = new[line_samples];
-    tag_a = new[line_samples];
-    line_b = new[line_samples];
-    tag_b = new[line_samples];
+    line_a  = new[line_samples];
+    tag_a   = new[line_samples];
+    line_b  = new[line_samples];
+    tag_b   = new[line_samples];
     epoch_b = new[line_samples];
     clock_b = new[line_samples];
     foreach (tag_a[k]) begin
-      tag_a[k] = -1;
-      tag_b[k] = -1;
+      tag_a[k]   = -1;
+      tag_b[k]   = -1;
       epoch_b[k] = -1;
     end
     a_index = 0;
     b_index = 0;
-    b_beat = 0;
-    epoch = 0;
+    b_beat  = 0;
+    epoch   = 0;
     aligned = 0;
     clear_marks();
     tau_corr = 0;
@@ -324,7 +324,7 @@ class bdg_cmb_in_model;
     epoch++;
     aligned = 1;
     alignments++;
-    start = mark_a_index[0];
+    start   = mark_a_index[0];
     b_index = start;
     foreach (held_b[k]) begin
       write_b(b_index, held_b[k], held_clock[k]);
@@ -513,11 +513,11 @@ class bdg_cmb_in_model;
     p.b_im = 0.0;
     if (p.b_ok) begin
       interpolate(base, mu, re, im);
-      turn = -2.0 * bdg_dsp::pi() * real'(p.theta) / 4294967296.0;
+      turn   = -2.0 * bdg_dsp::pi() * real'(p.theta) / 4294967296.0;
       p.b_re = re * $cos(turn) - im * $sin(turn);
       p.b_im = re * $sin(turn) + im * $cos(turn);
     end
-    last_tau = p.tau;
+    last_tau   = p.tau;
     last_theta = p.theta;
     if (keep_pairs) pairs.push_back(p);
   endfunction
@@ -536,7 +536,7 @@ endclass
 
 // Result of one block of the back end
 class bdg_cmb_block;
-  int number;
+  int  number;
   real r0_re;
   real r0_im;
   real coherent_re;
@@ -550,10 +550,10 @@ class bdg_cmb_block;
   real phase;
   real freq_det;
   real delay_det;
-  bit good;
-  bit locked;
-  bit lock_event;
-  bit unlock_event;
+  bit  good;
+  bit  locked;
+  bit  lock_event;
+  bit  unlock_event;
   real theta_step;
   real freq_step;
   real tau_step;
@@ -687,7 +687,7 @@ class bdg_cmb_be_model;
     done = null;
     if (!in_win) begin
       if (have_last) done = accumulate(b_re, b_im);
-      have_last = 0;
+      have_last   = 0;
       have_before = 0;
       return done;
     end
@@ -756,8 +756,8 @@ class bdg_cmb_be_model;
       cross_im += sub_im[k] * sub_re[k-1] - sub_re[k] * sub_im[k-1];
     end
     step = (sub_re.size() > 1) ? $atan2(cross_im, cross_re) : 0.0;
-    cr = 0.0;
-    ci = 0.0;
+    cr   = 0.0;
+    ci   = 0.0;
     foreach (sub_re[k]) begin
       turn = -step * (real'(k) - 0.5 * real'(sub_re.size() - 1));
       cr += sub_re[k] * $cos(turn) - sub_im[k] * $sin(turn);
@@ -772,7 +772,8 @@ class bdg_cmb_be_model;
     r.late = block_late;
     r.power_a = block_pa;
     r.power_b = block_pb;
-    r.noise_ref = block_pa * block_pb / real'(ks);
+    // With noise alone, the mean of the non-coherent sum is Pa Pb / (K_s K_b)
+    r.noise_ref = block_pa * block_pb / (real'(ks) * real'(kb));
     r.phase = $atan2(ci, cr) / (2.0 * bdg_dsp::pi());
     r.freq_det = freq_sum;
     r.delay_det = (block_early + block_late > 0.0) ?
@@ -810,14 +811,14 @@ class bdg_cmb_be_model;
   function void update_loops(bdg_cmb_block r);
     real error;
     r.theta_step = 0.0;
-    r.freq_step = 0.0;
-    r.tau_step = 0.0;
+    r.freq_step  = 0.0;
+    r.tau_step   = 0.0;
     if (!r.good) return;
     error = -r.phase;
     integ += ki * error;
     r.theta_step = kp * error;
-    r.freq_step = (ki * error + freq_k * r.freq_det) * freq_scale;
-    r.tau_step = delay_k * r.delay_det * real'(decim);
+    r.freq_step  = (ki * error + freq_k * r.freq_det) * freq_scale;
+    r.tau_step   = delay_k * r.delay_det * real'(decim);
   endfunction
 
 endclass
@@ -838,8 +839,8 @@ class bdg_cmb_window;
 
   // Profile source A -> A, B -> B, combination -> combination only when enabled, aligned
   // and locked, else A with fallback. Disabled, every source gives A, flagged unless A asked.
-  function void open(logic [BURST_ID_W-1:0] id, bdg_cmb_source_e source, bit enable,
-                     bit is_aligned, bit is_locked);
+  function void open(logic [BURST_ID_W-1:0] id, bdg_cmb_source_e source, bit enable, bit is_aligned,
+                     bit is_locked);
     burst_id = id;
     asked = source;
     enabled = enable;
@@ -858,7 +859,7 @@ class bdg_cmb_window;
   endfunction
 
   function void close(logic signed [31:0] tau_close, logic [31:0] theta_close);
-    tau = tau_close;
+    tau   = tau_close;
     theta = theta_close;
   endfunction
 
