@@ -97,32 +97,75 @@ module tb_cmb_model;
   // -------------------------------------------------------------------------
 
   task automatic arithmetic();
-    real value;
+    int y;
+    int c;
+    int s;
+    logic [31:0] word;
     bdg_sample_t a;
     bdg_sample_t b;
     bdg_sample_t out;
 
-    // Lagrange weights at mu = 1/2 are -1/16, 9/16, 9/16, -1/16
-    value = bdg_cmb_fixed::lagrange(0.0, 0.0, 1.0, 0.0, 0.5);
-    check(near(value, 0.5625, 1e-12), $sformatf(
-          "cubic at 1/2 on a unit tap x(1): %f, expected 0.5625", value));
-    value = bdg_cmb_fixed::lagrange(1.0, 0.0, 0.0, 0.0, 0.5);
-    check(near(value, -0.0625, 1e-12), $sformatf(
-          "cubic at 1/2 on x(-1): %f, expected -0.0625", value));
+    // Farrow by the recipe, worked by hand: x(1) = 1000 at mu = 1/2 gives k = (-3000, 3000,
+    // 6000), h = (1500, 6750, 3375) and y = floor((3375 x 10923 + 2^15) / 2^16) = 563
+    y = bdg_cmb_fixed::farrow(0, 0, 1000, 0, 32768);
+    check(y == 563, $sformatf("Farrow at 1/2 on x(1) = 1000: %0d, expected 563", y));
 
-    // mu = 1/4 on x(2): (mu + 1) mu (mu - 1) / 6 = -0.0390625
-    value = bdg_cmb_fixed::lagrange(0.0, 0.0, 0.0, 1.0, 0.25);
-    check(near(value, -0.0390625, 1e-12), $sformatf(
-          "cubic at 1/4 on x(2): %f, expected -0.0390625", value));
-    value = bdg_cmb_fixed::lagrange(3.0, 7.0, -2.0, 5.0, 0.0);
-    check(near(value, 7.0, 1e-12), $sformatf("cubic at 0 gives x(0): %f", value));
+    // x(2) = 1000 at mu = 1/4: h = (250, -938, -235), y = -39
+    y = bdg_cmb_fixed::farrow(0, 0, 0, 1000, 16384);
+    check(y == -39, $sformatf("Farrow at 1/4 on x(2) = 1000: %0d, expected -39", y));
+    y = bdg_cmb_fixed::farrow(-7, 1234, 99, -32768, 0);
+    check(y == 1234, $sformatf("Farrow at mu = 0 gives x(0): %0d", y));
 
-    // A cubic polynomial is exact: p(t) = t^3 - 2 t + 1 at t = 0.3
-    value = bdg_cmb_fixed::lagrange(2.0, 1.0, 0.0, 5.0, 0.3);
-    check(near(value, 0.027 - 0.6 + 1.0, 1e-12), $sformatf(
-          "cubic on t^3 - 2t + 1 at 0.3: %f, expected 0.427", value));
+    // Within a unit of the real cubic over many fractions and taps
+    for (int k = 0; k < 200; k++) begin
+      int  taps  [4];
+      int  mu;
+      real exact;
+      foreach (taps[i]) taps[i] = ((k * 7919 + i * 104729) % 20000) - 10000;
+      mu = (k * 331) % 65536;
+      y = bdg_cmb_fixed::farrow(taps[0], taps[1], taps[2], taps[3], mu);
+      exact = bdg_cmb_fixed::lagrange(taps[0], taps[1], taps[2], taps[3], real'(mu) / 65536.0);
+      check(bdg_dsp::abs_real(real'(y) - exact) <= 1.5 + 1e-4 * bdg_dsp::abs_real(exact), $sformatf(
+            "Farrow %0d at mu %0d: %0d against the cubic's %.2f", k, mu, y, exact));
+    end
 
-    // Output sums with 1.0 = 32768, rounded half up
+    // Rotator: P = 0 gives (32767, 0), a quarter turn takes (1000, 0) to (0, -1000), an
+    // eighth to (707, -707) with S(128) = 23170
+    bdg_cmb_fixed::cos_sin(32'h0, c, s);
+    check(c == 32767 && s == 0, $sformatf("rotator at P = 0: c %0d s %0d", c, s));
+    word = bdg_cmb_fixed::rotate(1000, 0, 32'h4000_0000);
+    check(word == {16'hFC18, 16'h0000}, $sformatf(
+          "(1000, 0) turned by -1/4: %08h, expected FC180000", word));
+    word = bdg_cmb_fixed::rotate(1000, 0, 32'h2000_0000);
+    check(word == {-16'sd707, 16'sd707}, $sformatf("(1000, 0) turned by -1/8: %08h", word));
+
+    // Rotation by -theta within 4 LSB of the ideal at any phase
+    for (int k = 0; k < 200; k++) begin
+      logic [31:0] phase;
+      real turn;
+      real er;
+      real ei;
+      phase = 32'(k) * 32'h0147_AE15;
+      word  = bdg_cmb_fixed::rotate(20000, -9000, phase);
+      turn  = -2.0 * bdg_dsp::pi() * real'(phase) / 4294967296.0;
+      er    = 20000.0 * $cos(turn) + 9000.0 * $sin(turn);
+      ei    = 20000.0 * $sin(turn) - 9000.0 * $cos(turn);
+      check(near(real'(bdg_cmb_fixed::iq_re(word)), er, 4.0) && near(
+            real'(bdg_cmb_fixed::iq_im(word)), ei, 4.0), $sformatf(
+            "rotator at %08h: (%0d, %0d), ideal (%.1f, %.1f)",
+            phase,
+            bdg_cmb_fixed::iq_re(
+                word
+            ),
+            bdg_cmb_fixed::iq_im(
+                word
+            ),
+            er,
+            ei
+            ));
+    end
+
+    // Output sum with 1.0 = 32768
     a.i = 12'sd100;
     a.q = -12'sd100;
     b.i = 12'sd100;
@@ -145,6 +188,13 @@ module tb_cmb_model;
     check(out.i == 12'sd5, $sformatf("B-only passes B at any weight: %0d", out.i));
     out = bdg_cmb_fixed::combine(a, b, CMB_SOURCE_A, 16'd0, 16'd0);
     check(out.i == 12'sd2047, $sformatf("A-only passes A at any weight: %0d", out.i));
+
+    // freq_scale: 200 Msps at decim 2 is e = 2, m = 3855; 20 ksps of fe output e = 14, m = 3158
+    word = 32'(bdg_cmb_fixed::freq_scale_word(200.0e6 / 425.0e6 / 2.0));
+    check(word == 32'h2F0F, $sformatf("freq_scale of 200 Msps at decim 2: %04h, expected 2F0F", word
+          ));
+    word = 32'(bdg_cmb_fixed::freq_scale_word(20.0e3 / 425.0e6));
+    check(word == 32'hEC56, $sformatf("freq_scale of 20 ksps: %04h, expected EC56", word));
   endtask
 
   // -------------------------------------------------------------------------
@@ -157,19 +207,22 @@ module tb_cmb_model;
     bdg_cmb_source_e expect_used;
     bit expect_fallback;
     w = new();
-    for (int source = 0; source < 3; source++)
+
+    // The page's table, row by row
+    for (int source = 0; source < 4; source++)
       for (int enable = 0; enable < 2; enable++)
         for (int aligned = 0; aligned < 2; aligned++)
           for (int locked = 0; locked < 2; locked++) begin
             w.open(8'd7, bdg_cmb_source_e'(source), enable, aligned, locked);
-            if (!enable) begin
-              expect_used = CMB_SOURCE_A;
-              expect_fallback = (source != 0);
-            end else if (source == 2) begin
-              expect_used = (aligned && locked) ? CMB_SOURCE_SUM : CMB_SOURCE_A;
-              expect_fallback = !(aligned && locked);
-            end else begin
-              expect_used = bdg_cmb_source_e'(source);
+            expect_used = CMB_SOURCE_A;
+            expect_fallback = 0;
+            if (source == 1 || source == 2) expect_fallback = 1;
+            if (enable && source == 1) begin
+              expect_used = CMB_SOURCE_B;
+              expect_fallback = 0;
+            end
+            if (enable && source == 2 && aligned && locked) begin
+              expect_used = CMB_SOURCE_SUM;
               expect_fallback = 0;
             end
             check(w.used == expect_used && w.fallback == expect_fallback, $sformatf(
@@ -183,66 +236,339 @@ module tb_cmb_model;
                   ));
           end
 
-    // The example of the record page: combination, aligned, not locked reads 0x48
+    // The record page's example: combination, aligned, not locked reads 0x48
     w.open(8'd3, CMB_SOURCE_SUM, 1'b1, 1'b1, 1'b0);
+    w.note(1'b0, 1'b1);
     w.close(32'sh0002_8000, 32'h4000_0000);
     w.words(words);
     check(
-        words[0] == 32'h48 && words[1] == 32'h0002_8000 && words[2] == 32'h4000_0000 &&
+        words[0] == 32'h68 && words[1] == 32'h0002_8000 && words[2] == 32'h4000_0000 &&
               words[3] == 0,
         $sformatf("record words %08h %08h %08h %08h", words[0], words[1], words[2], words[3]));
   endtask
 
   // -------------------------------------------------------------------------
-  // Lock rule on hand-made pairs
+  // Back end on hand-made pairs
   // -------------------------------------------------------------------------
 
-  task automatic lock_rule();
+  function automatic bdg_sample_t sample (int re, int im);
+    bdg_sample_t x;
+    x.i = SAMPLE_W'(re);
+    x.q = SAMPLE_W'(im);
+    return x;
+  endfunction
+
+  task automatic back_end();
     bdg_cmb_be_model be;
     bdg_cmb_cfg_t cfg;
+    bdg_cmb_prof_t prof;
     bdg_cmb_block blk;
-    int good_blocks;
+    bdg_cmb_block blocks[$];
+    bdg_rng rng;
     int locked_at;
     int unlocked_at;
-    real a_re;
-    real a_im;
-    real turn;
+    int good_blocks;
+    int value;
+    int last_value;
 
     cfg = '0;
     cfg.ks_log2 = 4;
     cfg.kb_log2 = 2;
-    cfg.lock_mag = 16'd8;
-    cfg.lock_phase = 16'd2048;  // 1/32 cycle
+    cfg.lock_mag = 16'd4096;
+    cfg.lock_phase = 16'd2048;
     cfg.lock_count = 8'd3;
     cfg.unlock_count = 8'd2;
+    cfg.phase_kp = '{mant: 16'd1, shift: 6'd0};
+    cfg.phase_ki = '{mant: 16'd1, shift: 6'd20};
+    prof = '0;
+    prof.decim = 13'd4;
+    prof.freq_scale = 16'h0800;
     be = new();
     be.set_cfg(cfg);
+    be.set_profile(prof);
+
+    // A = B = (100, 0): r0 = 10000, N = 4 x 10^8, nc = 10^8, power 10000, nref = 6.25 x 10^6,
+    // so 256 nc = 4096 nref exactly and the block carries signal at lock_mag 4096
+    for (int n = 0; n < 64; n++) begin
+      blk = be.take(sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b1);
+      if (n < 63) check(blk == null, "no block before its 64th pair");
+    end
+    check(
+        blk != null && blk.n_sum == 64'd400000000 && blk.nc == 64'd100000000 &&
+              blk.power_a == 10000 && blk.nref == 64'd6250000 && blk.signal && blk.good,
+        "block of A = B = 100: sums and lock test as worked by hand");
+    check(blk.p_q16 == 0 && blk.theta_step == 0 && blk.freq_step == 0,
+          "block of A = B: no phase error and no steps");
+
+    // One more lock_mag step fails the magnitude test, and then nothing moves
+    cfg.lock_mag = 16'd4097;
+    be.set_cfg(cfg);
+    for (int n = 0; n < 64; n++) blk = be.take(sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b1);
+    check(!blk.signal && !blk.good && blk.theta_step == 0, "lock_mag 4097: no signal, no step");
+    cfg.lock_mag = 16'd4096;
+    be.set_cfg(cfg);
+
+    // B = j A: R0 = -j 10^4 per pair, p = -1/4 cycle. The block has signal but fails the
+    // phase test; kp = 1 makes theta_step a quarter turn, 2^30. ki = 2^-20 per block of 64
+    // samples at F = 1/2 sample per clock: 2^-20 x 2^-2 x 2^-6 x 2^-1 x 2^48 = 2^19.
+    be.reset();
+    for (int n = 0; n < 64; n++) blk = be.take(sample (100, 0), sample (0, 100), 1'b1, 1'b1, 1'b1);
+    check(blk.p_q16 == -16384 && blk.signal && !blk.good, $sformatf(
+          "B = j A: p %0d, expected -16384, signal and not good", blk.p_q16));
+    check(blk.theta_step == 64'sd1073741824 && blk.freq_step == 64'sd524288, $sformatf(
+          "B = j A: theta_step %0d, freq_step %0d, expected 2^30 and 2^19",
+          blk.theta_step,
+          blk.freq_step
+          ));
+
+    // Lock after the third good block, unlock after the second bad one
+    be.reset();
     locked_at   = -1;
     unlocked_at = -1;
     good_blocks = 0;
-
-    // B = A for 5 blocks, then B = j A for 3 blocks, where R0 = sum A conj(j A) = -j sum |A|^2
-    for (int n = 0; n < 8 * 64 + 1; n++) begin
-      turn = 2.0 * bdg_dsp::pi() * real'((n * 7) % 16) / 16.0;
-      a_re = $cos(turn);
-      a_im = $sin(turn);
-      if (n < 5 * 64) blk = be.pair(a_re, a_im, a_re, a_im, 1'b1);
-      else blk = be.pair(a_re, a_im, -a_im, a_re, 1'b1);
+    for (int n = 0; n < 8 * 64; n++) begin
+      if (n < 5 * 64) blk = be.take(sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b1);
+      else blk = be.take(sample (100, 0), sample (0, 100), 1'b1, 1'b1, 1'b1);
       if (blk == null) continue;
       if (blk.good) good_blocks++;
       if (blk.lock_event) locked_at = blk.number;
       if (blk.unlock_event) unlocked_at = blk.number;
-      if (blk.number == 0)
-        check(near(blk.phase, 0.0, 1e-9) && near(blk.r0_re, 16.0, 1e-9), $sformatf(
-              "B = A: phase %f cycles, R0 %f, expected 0 and 16", blk.phase, blk.r0_re));
-      if (blk.number == 6)
-        check(near(blk.phase, -0.25, 1e-9), $sformatf(
-              "B = j A: phase %f cycles, expected -0.25", blk.phase));
     end
-    check(good_blocks == 5, $sformatf("%0d good blocks, expected 5", good_blocks));
-    check(locked_at == 2, $sformatf("locked after block %0d, expected 2 (third good)", locked_at));
-    check(unlocked_at == 6, $sformatf(
-          "unlocked after block %0d, expected 6 (second bad)", unlocked_at));
+    check(good_blocks == 5 && locked_at == 2 && unlocked_at == 6, $sformatf(
+          "good %0d, locked at block %0d, unlocked at %0d; expected 5, 2, 6",
+          good_blocks,
+          locked_at,
+          unlocked_at
+          ));
+
+    // Uncorrelated B (alternating sign in every sub-block): R0 = 0, no signal
+    be.reset();
+    for (int n = 0; n < 64; n++)
+      blk = be.take(sample (100, 0), sample ((n % 2) ? 100 : -100, 0), 1'b1, 1'b1, 1'b1);
+    check(blk.n_sum == 0 && !blk.signal, "B alternating against constant A: no signal");
+
+    // B one sample late, B(n) = A(n - 1), on A = (300, 300, 300, 300, -300, ...), worked by
+    // hand: sub-block 0 has rp = 15 x 90000 / 16 = 84375 and rm = 90000 / 16 = 5625 (the pair
+    // before it is zero), the others rp = 90000 and rm = 0. Mp = 354375, Mm = 5625, so
+    // d = floor(32768 x 348750 / 360000) = 31744 and tau_step = 31744 x decim 4 x 2 = 253952.
+    cfg.delay_k  = '{mant: 16'd1, shift: 6'd0};
+    cfg.lock_mag = 16'd256;
+    be.set_cfg(cfg);
+    be.reset();
+    last_value = -300;
+    for (int n = 0; n < 64; n++) begin
+      value = (n % 8 < 4) ? 300 : -300;
+      blk = be.take(sample (value, 0), sample (last_value, 0), 1'b1, 1'b1, 1'b1);
+      last_value = value;
+    end
+    check(blk.signal && blk.d_q15 == 31744 && blk.tau_step == 253952, $sformatf(
+          "B late by one sample: signal %0d, d %0d, tau_step %0d, expected 31744 and 253952",
+          blk.signal,
+          blk.d_q15,
+          blk.tau_step
+          ));
+    cfg.lock_mag = 16'd4096;
+    be.set_cfg(cfg);
+
+    // An in-window pair that does not count discards the block
+    be.reset();
+    for (int n = 0; n < 63; n++) void'(be.take(sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b1));
+    blk = be.take(sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b0);
+    check(blk == null && be.sub == 0 && be.in_sub == 0,
+          "a pair with B unaligned discards the block");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Input side, clock by clock, on hand-made beats
+  // -------------------------------------------------------------------------
+
+  // Drive the model for a clock with an A beat every a_every clocks and a B beat of sample
+  // n - b_lag every clock where the A grid had sample n b_lag clocks... kept simple: both
+  // ports carry index-coded samples so a read shows which sample it took.
+  function automatic logic [31:0] coded(longint n);
+    return bdg_cmb_fixed::pack_iq(n % 30000, -(n % 20000));
+  endfunction
+
+  task automatic input_side();
+    bdg_cmb_in_model m;
+    bdg_cmb_model_t set;
+    bdg_cmb_pair pr;
+    longint t;
+    longint a_n;
+    longint b_n;
+    int pulses;
+    int pulse_clock;
+    int pulses_delay;
+    longint b_lag;
+    bit found;
+
+    // D = 100, tau = 20.25 samples, marks on sample 37 of both ports with B 10 clocks late:
+    // beat 1000 reads taps 919 to 922 with mu = 16384 (the page's example)
+    m = new(1024);
+    m.enable = 1;
+    m.d_ref_reg = 16'd100;
+    set = '0;
+    set.tau0 = 32'sd1327104;
+    m.model_in = set;
+    m.model_load = 1;
+    m.step(64'd0, 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
+    m.model_load = 0;
+    b_lag = 10;
+    found = 0;
+    for (t = 1; t < 1200; t++) begin
+      a_n = t - 1;
+      b_n = t - 1 - b_lag;
+      m.step(64'(t), 1'b1, coded(a_n), a_n == 37, b_n >= 0, coded(b_n), b_n == 37);
+      if (t == 1) check(m.pairs[$].a_zero && m.pairs[$].a_data == 0, "A zero while j < D");
+      if (a_n == 1000) begin
+        pr = m.pairs[$];
+        found = 1;
+        check(pr.p == 920 && pr.mu == 16384 && !pr.b_zero, $sformatf(
+              "beat 1000 at D 100, tau 20.25: %s", pr.sprint()));
+        check(pr.a_data == coded(900), $sformatf("beat 1000 reads A sample 900: %08h", pr.a_data));
+      end
+    end
+    check(found && m.alignments == 1 && m.align_errors == 0 && m.off == 0, $sformatf(
+          "aligned once with offset %0d and %0d errors", m.off, m.align_errors));
+
+    // B marked one sample off at 437: the pair is checked in the clock of the later mark
+    // and the pulse comes in the next clock; B realigns at the marks of 837
+    m = new(1024);
+    m.enable = 1;
+    pulses = 0;
+    pulse_clock = -1;
+    for (t = 0; t < 1000; t++) begin
+      a_n = t;
+      b_n = t - 20;
+      m.step(64'(t), 1'b1, coded(a_n), a_n % 400 == 37, b_n >= 0, coded(b_n),
+             b_n == 37 || b_n == 438 || b_n == 837);
+      if (m.align_err_out) begin
+        pulses++;
+        pulse_clock = int'(t);
+      end
+    end
+    check(pulses == 1 && pulse_clock == 459, $sformatf(
+          "bad mark: %0d pulses, at clock %0d, expected 1 at 459 (B mark at 458 + 1)",
+          pulses,
+          pulse_clock
+          ));
+    check(m.aligned && m.alignments == 2, $sformatf("realigned: alignments %0d", m.alignments));
+
+    // A mark with no B mark: error at m + 64, pulse in m + 65
+    m = new(1024);
+    m.enable = 1;
+    pulses = 0;
+    for (t = 0; t < 700; t++) begin
+      m.step(64'(t), 1'b1, coded(t), t == 37 || t == 437, 1'b1, coded(t), t == 37);
+      if (m.align_err_out) begin
+        pulses++;
+        pulse_clock = int'(t);
+      end
+    end
+    check(pulses == 1 && pulse_clock == 437 + 65, $sformatf(
+          "lone A mark: %0d pulses at %0d, expected one at %0d", pulses, pulse_clock, 437 + 65));
+
+    // B carrying its samples 64 clocks after A, marks on samples 37 and 437: the B mark
+    // comes in the last clock A's mark is pending, so B aligns with offset -64 and the second
+    // pair checks. At 65 clocks every mark expires unpaired and B never aligns.
+    for (int late = 64; late <= 65; late++) begin
+      m = new(1024);
+      m.enable = 1;
+      for (t = 0; t < 700; t++)
+      m.step(64'(t), 1'b1, coded(t), t == 37 || t == 437, 1'b1, coded(t - late),
+             t - late == 37 || t - late == 437);
+      if (late == 64)
+        check(m.alignments == 1 && m.align_errors == 0 && m.off == -64 && m.aligned, $sformatf(
+              "B 64 clocks late: alignments %0d, errors %0d, offset %0d",
+              m.alignments,
+              m.align_errors,
+              m.off
+              ));
+      else
+        check(m.alignments == 0 && m.align_errors == 0 && !m.aligned, $sformatf(
+              "B 65 clocks late: alignments %0d, errors %0d", m.alignments, m.align_errors));
+    end
+
+    // B drops beats until its index is 65 behind A's: error
+    m = new(1024);
+    m.enable = 1;
+    b_n = 0;
+    for (t = 0; t < 300; t++) begin
+      m.step(64'(t), 1'b1, coded(t), t == 10, t < 100 || t >= 166, coded(b_n), b_n == 10);
+      if (t < 100 || t >= 166) b_n++;
+    end
+    check(m.align_errors == 1 && m.last_error.substr(0, 6) == "B index", $sformatf(
+          "B 65 beats behind: %0d errors, last '%s'", m.align_errors, m.last_error));
+
+    // Disable: unaligned from the next clock, no error
+    m = new(1024);
+    m.enable = 1;
+    for (t = 0; t < 100; t++) m.step(64'(t), 1'b1, coded(t), t == 10, 1'b1, coded(t), t == 10);
+    check(m.aligned, "aligned before the disable");
+    m.enable = 0;
+    m.step(64'd100, 1'b1, coded(100), 1'b0, 1'b1, coded(100), 1'b0);
+    check(m.aligned_out && !m.aligned, "still aligned in the clock of enable 0, not after");
+    m.step(64'd101, 1'b1, coded(101), 1'b0, 1'b1, coded(101), 1'b0);
+    check(!m.aligned_out && m.align_errors == 0 && m.pairs[$].b_zero, "disable: no error, B zero");
+
+    // Clamp: tau of 120 samples at D = 100 is held at (D - 2) x 2^16 + 65535
+    m = new(1024);
+    m.enable = 1;
+    m.d_ref_reg = 16'd100;
+    set = '0;
+    set.tau0 = 32'sd7864320;
+    m.model_in = set;
+    m.model_load = 1;
+    m.step(64'd0, 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
+    m.model_load = 0;
+    pulses_delay = 0;
+    for (t = 1; t < 40; t++) begin
+      m.step(64'(t), 1'b1, coded(t), 1'b0, 1'b1, coded(t), 1'b0);
+      if (m.delay_err_out) pulses_delay++;
+    end
+    check(m.pairs[$].tau == 32'sd6488063 && pulses_delay == 32, $sformatf(
+          "clamped tau %0d (expected 6488063), %0d delay pulses (expected 32: beats of clocks 7 to 38, pulses in 8 to 39)",
+          m.pairs[$].tau,
+          pulses_delay
+          ));
+
+    // Model load in clock 50: beats of clock 56 still use the old set, those of 57 the new
+    m.model_in.tau0 = 32'sd65536;
+    for (t = 40; t < 60; t++) begin
+      m.model_load = (t == 50);
+      m.step(64'(t), 1'b1, coded(t), 1'b0, 1'b1, coded(t), 1'b0);
+      if (t == 56) check(m.pairs[$].tau == 32'sd6488063, "beat of c_L + 6 uses the old model");
+      if (t == 57) check(m.pairs[$].tau == 32'sd65536, "beat of c_L + 7 uses the new model");
+    end
+
+    // Corrections: freq_step of 2^32 adds 2^-16 cycles per clock to theta, after the update
+    m = new(1024);
+    m.update = 1;
+    m.freq_step = 32'sh0100_0000;
+    m.theta_step = 32'sh0000_1000;
+    m.step(64'd0, 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
+    m.update = 0;
+    for (t = 1; t < 20; t++) m.step(64'(t), 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
+    // theta(c) = 2^12 + (c - 1) x 2^24 / 2^16 for c >= 1; theta_out in clock 19 is theta(12)
+    check(m.theta_out == 32'h1000 + 11 * 256 && m.freq_corr_out == 32'sh0100_0000, $sformatf(
+          "theta_out %08h (expected %08h), freq_corr %08h",
+          m.theta_out,
+          32'h1000 + 11 * 256,
+          m.freq_corr_out
+          ));
+
+    // D change by two samples between windows: A gives zero for 8 beats
+    m = new(1024);
+    m.d_ref_reg = 16'd10;
+    for (t = 0; t < 50; t++) m.step(64'(t), 1'b1, coded(t), 1'b0, 1'b0, '0, 1'b0);
+    m.d_ref_reg = 16'd12;
+    found = 1;
+    for (t = 50; t < 70; t++) begin
+      m.step(64'(t), 1'b1, coded(t), 1'b0, 1'b0, '0, 1'b0);
+      if (t >= 51 && t < 59) found &= m.pairs[$].a_zero;
+      if (t >= 59) found &= !m.pairs[$].a_zero && m.pairs[$].a_data == coded(t - 12);
+    end
+    check(found, "A jump of two samples: 8 zero beats, then A sample j - 12");
   endtask
 
   // -------------------------------------------------------------------------
@@ -296,12 +622,15 @@ module tb_cmb_model;
     drv.add_burst(b);
 
     line = new(4096);
-    line.set_enable(1);
-    line.set_d_ref(100);
+    line.enable = 1;
+    line.d_ref_reg = 16'd100;
     m = '0;
     m.tau0 = 32'($rtoi(tau * 65536.0));
     m.theta0 = 32'($rtoi(theta * 4294967296.0));
-    line.load(m);
+    line.model_in = m;
+    line.model_load = 1;
+    line.step(64'd0, 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
+    line.model_load = 0;
 
     fork
       iq.run();
@@ -310,7 +639,7 @@ module tb_cmb_model;
     repeat (6000) begin
       @(posedge clk);
       #0.5;
-      line.step(iq_a.time_now, iq_a.tvalid, iq_a.tdata, iq_a.tuser, iq_b.tvalid, iq_b.tdata,
+      line.step(iq_a.time_now + 1, iq_a.tvalid, iq_a.tdata, iq_a.tuser, iq_b.tvalid, iq_b.tdata,
                 iq_b.tuser);
       if (iq_a.tvalid && iq_a.tuser) a_marks++;
       if (iq_b.tvalid && iq_b.tuser) b_marks++;
@@ -330,10 +659,17 @@ module tb_cmb_model;
     worst = 0.0;
     level = 0.0;
     foreach (line.pairs[k]) begin
-      if (!line.pairs[k].b_ok) continue;
-      level += real'(line.pairs[k].a_re) ** 2 + real'(line.pairs[k].a_im) ** 2;
-      err = $sqrt((line.pairs[k].b_re - real'(line.pairs[k].a_re)) ** 2 +
-                  (line.pairs[k].b_im - real'(line.pairs[k].a_im)) ** 2);
+      int ar;
+      int ai;
+      int br;
+      int bi;
+      if (line.pairs[k].b_zero || line.pairs[k].a_zero) continue;
+      ar = bdg_cmb_fixed::iq_re(line.pairs[k].a_data);
+      ai = bdg_cmb_fixed::iq_im(line.pairs[k].a_data);
+      br = bdg_cmb_fixed::iq_re(line.pairs[k].b_data);
+      bi = bdg_cmb_fixed::iq_im(line.pairs[k].b_data);
+      level += real'(ar) ** 2 + real'(ai) ** 2;
+      err = $sqrt(real'(br - ar) ** 2 + real'(bi - ai) ** 2);
       if (err > worst) worst = err;
       compared++;
     end
@@ -357,7 +693,8 @@ module tb_cmb_model;
       models();
       arithmetic();
       decisions();
-      lock_rule();
+      back_end();
+      input_side();
     end
     if (scenario == "all" || scenario == "channel") channel();
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);

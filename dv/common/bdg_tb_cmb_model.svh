@@ -3,6 +3,9 @@
 // Integer arithmetic the specification gives exactly
 class bdg_cmb_fixed;
 
+  static bit table_ready = 0;
+  static int sine_table[257];
+
   // T - t0 as a signed 40-bit value
   static function logic signed [39:0] elapsed(logic [63:0] t, logic [63:0] t0);
     logic [63:0] diff;
@@ -10,7 +13,7 @@ class bdg_cmb_fixed;
     return $signed(diff[39:0]);
   endfunction
 
-  // tau0 + (tau_rate x (T - t0)) >> 32, input samples x 2^16, arithmetic shift
+  // tau0 + floor(tau_rate x (T - t0) / 2^32), input samples x 2^16
   static function logic signed [31:0] tau_model(bdg_cmb_model_t m, logic [63:0] t);
     logic signed [127:0] rate;
     logic signed [127:0] dt;
@@ -21,7 +24,7 @@ class bdg_cmb_fixed;
     return $signed(m.tau0) + $signed(product[31:0]);
   endfunction
 
-  // theta0 + (fringe x (T - t0)) >> 16 mod 2^32, cycles x 2^32
+  // theta0 + floor(fringe x (T - t0) / 2^16) mod 2^32, cycles x 2^32
   static function logic [31:0] theta_model(bdg_cmb_model_t m, logic [63:0] t);
     logic signed [127:0] rate;
     logic signed [127:0] dt;
@@ -36,22 +39,24 @@ class bdg_cmb_fixed;
     return real'(g.mant) / $pow(2.0, real'(g.shift));
   endfunction
 
-  static function int sat(longint value, int bits);
+  static function longint sat(longint value, int bits);
     longint high;
     high = (longint'(1) << (bits - 1)) - 1;
-    if (value > high) return int'(high);
-    if (value < -high - 1) return int'(-high - 1);
-    return int'(value);
+    if (value > high) return high;
+    if (value < -high - 1) return -high - 1;
+    return value;
   endfunction
 
-  // floor((v + 2^(s-1)) / 2^s)
-  static function longint round_shift(longint value, int s);
-    if (s == 0) return value;
-    return (value + (longint'(1) << (s - 1))) >>> s;
+  static function longint clamp(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
   endfunction
 
-  static function logic [31:0] pack_iq(int re, int im);
-    return {16'(im), 16'(re)};
+  // floor(v / 2^s), and floor(v x 2^-s) for a negative s
+  static function longint shift(longint value, int s);
+    if (s >= 0) return value >>> s;
+    return value <<< (-s);
   endfunction
 
   static function int iq_re(logic [31:0] word);
@@ -62,28 +67,124 @@ class bdg_cmb_fixed;
     return int'($signed(word[31:16]));
   endfunction
 
-  // Output to the capture ring for the window's source: A or B passes exactly, the sum is
-  // round(w_a A + w_b B) with weights of 1.0 = 32768, saturated to the sample width
+  static function logic [31:0] pack_iq(longint re, longint im);
+    return {16'(im), 16'(re)};
+  endfunction
+
+  // Cubic Lagrange in Horner form on six times the Farrow coefficients, mu in 2^-16
+  static function int farrow(int xm1, int x0, int x1, int x2, int mu);
+    longint k3;
+    longint k2;
+    longint k1;
+    longint h2;
+    longint h1;
+    longint h0;
+    k3 = -xm1 + 3 * x0 - 3 * x1 + x2;
+    k2 = 3 * xm1 - 6 * x0 + 3 * x1;
+    k1 = -2 * xm1 - 3 * x0 + 6 * x1 - x2;
+    h2 = k2 + ((k3 * mu) >>> 16);
+    h1 = k1 + ((h2 * mu) >>> 16);
+    h0 = (h1 * mu) >>> 16;
+    return int'(sat(x0 + ((h0 * 10923 + 32768) >>> 16), 16));
+  endfunction
+
+  // Real cubic Lagrange through x(-1), x(0), x(1), x(2) at mu in [0, 1)
+  static function real lagrange(real xm1, real x0, real x1, real x2, real mu);
+    return bdg_tb_timing_loop::cubic(xm1, x0, x1, x2, mu);
+  endfunction
+
+  // Quarter-wave table of the front end's NCO
+  static function int sine_at(int k);
+    if (!table_ready) begin
+      for (int i = 0; i <= 256; i++)
+      sine_table[i] = int'(32767.0 * $sin(2.0 * bdg_dsp::pi() * real'(i) / 1024.0));
+      table_ready = 1;
+    end
+    return sine_table[k];
+  endfunction
+
+  // Cosine and sine of 2 pi P / 2^32 at amplitude 32,767, first-order corrected
+  static function void cos_sin(logic [31:0] p, output int c, output int s);
+    int d;
+    int e;
+    longint s0;
+    longint c0;
+    longint a;
+    d = sine_at(int'(p[29:22]));
+    e = sine_at(256 - int'(p[29:22]));
+    case (p[31:30])
+      2'd0: begin
+        s0 = d;
+        c0 = e;
+      end
+      2'd1: begin
+        s0 = e;
+        c0 = -d;
+      end
+      2'd2: begin
+        s0 = -d;
+        c0 = -e;
+      end
+      default: begin
+        s0 = -e;
+        c0 = d;
+      end
+    endcase
+    a = (longint'(p[21:9]) * 51472) >>> 16;
+    s = int'(clamp((s0 * 1048576 + 524288 + c0 * a) >>> 20, -32767, 32767));
+    c = int'(clamp((c0 * 1048576 + 524288 - 1 - s0 * a) >>> 20, -32767, 32767));
+  endfunction
+
+  // y x exp(-j 2 pi P / 2^32)
+  static function logic [31:0] rotate(int yi, int yq, logic [31:0] p);
+    int c;
+    int s;
+    longint bi;
+    longint bq;
+    cos_sin(p, c, s);
+    bi = sat((longint'(yi) * c + longint'(yq) * s + 16384) >>> 15, 16);
+    bq = sat((longint'(yq) * c - longint'(yi) * s + 16384) >>> 15, 16);
+    return pack_iq(bi, bq);
+  endfunction
+
+  // Output to the capture ring for the window's source: A or B pass unchanged, the sum is
+  // sat12(floor((w_a a + w_b b + 2^14) / 2^15)) per rail
   static function bdg_sample_t combine(bdg_sample_t a, bdg_sample_t b, bdg_cmb_source_e source,
                                        logic [15:0] w_a, logic [15:0] w_b);
     bdg_sample_t out;
     longint sum;
     case (source)
-      CMB_SOURCE_A: out = a;
       CMB_SOURCE_B: out = b;
-      default: begin
+      CMB_SOURCE_SUM: begin
         sum   = longint'(w_a) * longint'(a.i) + longint'(w_b) * longint'(b.i);
-        out.i = SAMPLE_W'(sat(round_shift(sum, 15), SAMPLE_W));
+        out.i = SAMPLE_W'(sat((sum + 16384) >>> 15, SAMPLE_W));
         sum   = longint'(w_a) * longint'(a.q) + longint'(w_b) * longint'(b.q);
-        out.q = SAMPLE_W'(sat(round_shift(sum, 15), SAMPLE_W));
+        out.q = SAMPLE_W'(sat((sum + 16384) >>> 15, SAMPLE_W));
       end
+      default: out = a;
     endcase
     return out;
   endfunction
 
-  // Cubic Lagrange through x(-1), x(0), x(1), x(2), at mu in [0, 1)
-  static function real lagrange(real xm1, real x0, real x1, real x2, real mu);
-    return bdg_tb_timing_loop::cubic(xm1, x0, x1, x2, mu);
+  // freq_scale as fe output samples per clock, m x 2^-(12 + e)
+  static function real freq_scale_value(logic [15:0] scale);
+    return real'(scale[11:0]) / $pow(2.0, real'(12 + scale[15:12]));
+  endfunction
+
+  // The smallest exponent that keeps the mantissa of rate (fe samples per clock) below 4,096
+  static function logic [15:0] freq_scale_word(real rate);
+    int e;
+    int m;
+    e = 0;
+    m = int'(rate * 4096.0);
+    while (e < 15 && int'(rate * $pow(
+        2.0, real'(13 + e)
+    )) < 4096) begin
+      e++;
+      m = int'(rate * $pow(2.0, real'(12 + e)));
+    end
+    if (m > 4095) m = 4095;
+    return {4'(e), 12'(m)};
   endfunction
 
 endclass
@@ -93,212 +194,157 @@ class bdg_cmb_pair;
   longint index;
   longint unsigned clock;
   longint unsigned out_clock;
-  int a_re;
-  int a_im;
-  real b_re;
-  real b_im;
-  bit b_ok;
-  bit clamped;
-  real b_pos;
+  logic [31:0] a_data;
+  logic [31:0] b_data;
+  bit a_zero;
+  bit b_zero;
   logic signed [31:0] tau;
   logic [31:0] theta;
+  longint p;
+  int mu;
+
+  function string sprint();
+    return $sformatf(
+        "beat %0d (clock %0d, out %0d): A %08h B %08h tau %08h theta %08h p %0d mu %0d",
+        index,
+        clock,
+        out_clock,
+        a_data,
+        b_data,
+        tau,
+        theta,
+        p,
+        mu
+    );
+  endfunction
 endclass
 
-// Alignment or delay event
-class bdg_cmb_event;
-  longint unsigned clock;
-  bit align_err;
-  bit delay_err;
-  string reason;
-endclass
-
-// Input side: the two lines written by their own beat counts, B aligned to A at the marks,
-// A read at D_ref and B at D_ref - tau through the cubic interpolator, B turned by -theta.
-// step() takes one clock of both ports while the receive reset is high; settings changed
-// before a step take effect in that clock.
+// Input side, clock by clock, as the combiner's input side page gives it: the lines written by
+// their own beat counts, B aligned at the marks, A read at D and B at j - D + tau_c through the
+// Farrow and the rotator, with the models, corrections, clamp and error pulses. The caller sets
+// the clock's inputs in the fields below, calls step() with the clock's beats, and then finds
+// the loop link's expected outputs of that clock in the *_out fields. Pairs wait in pairs[$]
+// for the clock they leave in.
 class bdg_cmb_in_model;
 
-  int line_samples = 16384;
+  int line_samples;
+  int d_max;
   int latency = CMB_LATENCY;
-  int mark_window = 64;
-  int index_window = 64;
+  localparam int MarkWindow = 64;
+  localparam int ModelLag = 6;
+  localparam int RefillBeats = 8;
 
-  // A beat in clock c uses T(c) - time_lag for both models
-  int time_lag = 0;
+  // Inputs of the clock
+  bit rst_n = 1;
+  bit rx_rst_n = 1;
+  bit enable = 0;
+  logic [15:0] d_ref_reg = '0;
+  bit model_load = 0;
+  bdg_cmb_model_t model_in = '0;
+  bit fe_open = 0;
+  bit fe_close = 0;
+  bit fe_cut = 0;
+  bit update = 0;
+  logic signed [31:0] tau_step = '0;
+  logic signed [31:0] theta_step = '0;
+  logic signed [31:0] freq_step = '0;
 
-  // A B sample written in clock c can be read by an A beat from clock c + b_lag on
-  int b_lag = 0;
+  // Expected loop link outputs of the clock
+  bit aligned_out;
+  bit align_err_out;
+  bit delay_err_out;
+  logic signed [31:0] tau_out;
+  logic [31:0] theta_out;
+  logic signed [31:0] freq_corr_out;
 
-  // B's delay D_ref - tau must stay within these bounds, in input samples; a beat whose tau
-  // falls outside is clamped to the nearest end and raises a delay error
-  real delay_low = 2.0;
-  real delay_high = 16384.0 - 2.0 - 64.0;
-
-  // Use an ideal interpolator for B instead of the cubic; see interpolate()
-  bit ideal = 0;
-
-  // Settings
-  bit enable;
-  int d_ref;
-  int d_ref_pending;
-  bit d_ref_waiting;
-  bit window_open;
+  // Models and corrections
   bdg_cmb_model_t model;
+  logic signed [31:0] tau_corr;
+  logic signed [31:0] freq_corr;
+  logic [47:0] phase_corr;
+  logic signed [31:0] tau_history[$];
+  logic [31:0] theta_history[$];
+  logic signed [31:0] tau_c_last;
+  logic [31:0] theta_used_last;
 
-  // Loop corrections: tau in input samples x 2^16, theta in cycles x 2^48, frequency in cycles
-  // per clock x 2^48
-  longint tau_corr;
-  longint theta_corr;
-  longint freq_corr;
-
-  // Line state
+  // Lines, counts and alignment
   logic [31:0] line_a[];
-  longint tag_a[];
   logic [31:0] line_b[];
-  longint tag_b[];
-  int epoch_b[];
-  longint unsigned clock_b[];
-  longint a_index;
-  longint b_index;
+  longint wa;
+  longint nb;
+  longint off;
   bit aligned;
-  int epoch;
+  int d;
+  bit window_open;
 
-  // Pending marks: clock and index (B's index is its beat count while unaligned)
-  longint unsigned mark_a_clock[$];
-  longint mark_a_index[$];
-  longint unsigned mark_b_clock[$];
-  longint mark_b_beat[$];
+  // Pending marks, one per port
+  bit pend_a;
+  longint pend_a_clock;
+  longint pend_a_index;
+  bit pend_b;
+  longint pend_b_clock;
+  longint pend_b_index;
 
-  // B beats held from an unaligned B mark until A's matching mark
-  logic [31:0] held_b[$];
-  longint unsigned held_clock[$];
-  longint b_beat;
+  // Refill after jumps
+  bit have_beat;
+  int d_last;
+  longint p_last;
+  bit b_gap;
+  int a_zero_left;
+  int b_zero_left;
+
+  // Pulses found in this clock, seen on the link in the next
+  bit align_err_next;
+  bit delay_err_next;
 
   // Results
   bdg_cmb_pair pairs[$];
-  bdg_cmb_event events[$];
-  bit keep_pairs = 1;
   int align_errors;
   int delay_errors;
   int alignments;
-  longint unsigned now_clock;
-  logic signed [31:0] last_tau;
-  logic [31:0] last_theta;
+  int beats_zero_b;
+  longint unsigned now;
+  string last_error;
 
   function new(int line_samples = 16384);
     this.line_samples = line_samples;
-    delay_high = real'(line_samples) - 2.0 - real'(index_window);
-    enable = 0;
-    d_ref = 0;
-    d_ref_waiting = 0;
-    window_open = 0;
-    model = '0;
-    rx_reset();
+    d_max = line_samples - 128;
+    line_a = new[line_samples];
+    line_b = new[line_samples];
+    full_reset();
   endfunction
 
-  // Receive reset: line, alignment and loop corrections; the models keep running
-  function void rx_reset();
-    line_a  = new[line_samples];
-    tag_a   = new[line_samples];
-    line_b  = new[line_samples];
-    tag_b   = new[line_samples];
-    epoch_b = new[line_samples];
-    clock_b = new[line_samples];
-    foreach (tag_a[k]) begin
-      tag_a[k]   = -1;
-      tag_b[k]   = -1;
-      epoch_b[k] = -1;
-    end
-    a_index = 0;
-    b_index = 0;
-    b_beat  = 0;
-    epoch   = 0;
-    aligned = 0;
-    clear_marks();
-    tau_corr = 0;
-    theta_corr = 0;
-    freq_corr = 0;
-    window_open = 0;
-  endfunction
-
-  // Full reset also clears the model set and the settings
   function void full_reset();
     model = '0;
-    enable = 0;
-    d_ref = 0;
-    d_ref_waiting = 0;
-    rx_reset();
-  endfunction
-
-  function void clear_marks();
-    mark_a_clock.delete();
-    mark_a_index.delete();
-    mark_b_clock.delete();
-    mark_b_beat.delete();
-    held_b.delete();
-    held_clock.delete();
-  endfunction
-
-  function void set_enable(bit value);
-    if (value != enable) begin
-      aligned = 0;
-      clear_marks();
+    rx_clear();
+    tau_history.delete();
+    theta_history.delete();
+    repeat (ModelLag) begin
+      tau_history.push_back('0);
+      theta_history.push_back('0);
     end
-    enable = value;
+    tau_c_last = '0;
+    theta_used_last = '0;
+    d = 0;
   endfunction
 
-  // A new D_ref waits for the open window to close
-  function void set_d_ref(int value);
-    if (window_open) begin
-      d_ref_pending = value;
-      d_ref_waiting = 1;
-    end else d_ref = value;
-  endfunction
-
-  function void open_window();
-    window_open = 1;
-  endfunction
-
-  function void close_window();
-    window_open = 0;
-    if (d_ref_waiting) d_ref = d_ref_pending;
-    d_ref_waiting = 0;
-  endfunction
-
-  // The model set takes effect and the loop corrections restart from zero
-  function void load(bdg_cmb_model_t m);
-    model = m;
-    tau_corr = 0;
-    theta_corr = 0;
-    freq_corr = 0;
-  endfunction
-
-  // A good block's loop step
-  function void apply(longint tau_step, longint theta_step, longint freq_step);
-    tau_corr += tau_step;
-    theta_corr += theta_step;
-    freq_corr += freq_step;
-  endfunction
-
-  function logic signed [31:0] tau_at(logic [63:0] t);
-    return bdg_cmb_fixed::tau_model(model, t) + 32'(tau_corr);
-  endfunction
-
-  function logic [31:0] theta_at(logic [63:0] t);
-    return bdg_cmb_fixed::theta_model(model, t) + 32'(theta_corr >>> 16);
-  endfunction
-
-  function void error(string reason);
-    bdg_cmb_event e;
-    e = new();
-    e.clock = now_clock;
-    e.align_err = 1;
-    e.reason = reason;
-    events.push_back(e);
-    align_errors++;
+  function void rx_clear();
+    wa = 0;
+    nb = 0;
+    off = 0;
     aligned = 0;
-    epoch++;
-    clear_marks();
+    window_open = 0;
+    pend_a = 0;
+    pend_b = 0;
+    have_beat = 0;
+    b_gap = 1;
+    a_zero_left = 0;
+    b_zero_left = 0;
+    align_err_next = 0;
+    delay_err_next = 0;
+    tau_corr = '0;
+    freq_corr = '0;
+    phase_corr = '0;
   endfunction
 
   function int slot_of(longint index);
@@ -307,518 +353,551 @@ class bdg_cmb_in_model;
     return int'(index & mask);
   endfunction
 
-  function void write_b(longint index, logic [31:0] data, longint unsigned clock);
-    int slot;
-    slot = slot_of(index);
-    line_b[slot] = data;
-    tag_b[slot] = index;
-    epoch_b[slot] = epoch;
-    clock_b[slot] = clock;
+  // B sample of A index i is in the line for a read in this clock
+  function bit in_line(longint i);
+    longint wb;
+    wb = nb + off;
+    return i - off >= 0 && i < wb && i >= wb - longint'(line_samples - 32);
   endfunction
 
-  // The first B mark and an A mark within the mark window align B
-  function void try_align();
-    longint start;
-    if (aligned || !enable) return;
-    if (mark_a_clock.size() == 0 || mark_b_clock.size() == 0) return;
-    epoch++;
-    aligned = 1;
-    alignments++;
-    start   = mark_a_index[0];
-    b_index = start;
-    foreach (held_b[k]) begin
-      write_b(b_index, held_b[k], held_clock[k]);
-      b_index++;
-    end
-    clear_marks();
+  function int tap(longint i, bit imag);
+    logic [31:0] word;
+    word = line_b[slot_of(i-off)];
+    return imag ? bdg_cmb_fixed::iq_im(word) : bdg_cmb_fixed::iq_re(word);
   endfunction
 
-  function void expire_marks();
-    while (mark_a_clock.size() > 0 && now_clock - mark_a_clock[0] > longint'(mark_window)) begin
-      if (aligned) begin
-        error("A mark without a B mark");
-        return;
+  function void found_error(string reason);
+    align_err_next = 1;
+    last_error = reason;
+  endfunction
+
+  // One pair of marks: aligns an unaligned B, else must agree with the offset
+  function void pair_marks(longint ja, longint n, inout bit align_now, inout longint off_new);
+    if (!aligned) begin
+      if (!align_now) begin
+        align_now = 1;
+        off_new   = ja - n;
       end
-      void'(mark_a_clock.pop_front());
-      void'(mark_a_index.pop_front());
-    end
-    while (mark_b_clock.size() > 0 && now_clock - mark_b_clock[0] > longint'(mark_window)) begin
-      if (aligned) begin
-        error("B mark without an A mark");
-        return;
-      end
-      void'(mark_b_clock.pop_front());
-      void'(mark_b_beat.pop_front());
-      held_b.delete();
-      held_clock.delete();
-    end
+    end else if (ja != n + off)
+      found_error($sformatf("marks on A %0d and B %0d (A index %0d)", ja, n, n + off));
   endfunction
 
-  // One clock of both ports, with T the time counter of the clock
   function void step(logic [63:0] t, bit a_valid, logic [31:0] a_data, bit a_user, bit b_valid,
                      logic [31:0] b_data, bit b_user);
-    now_clock = t;
-    theta_corr += freq_corr;
-    expire_marks();
+    logic signed [31:0] tau_now;
+    logic [31:0] theta_now;
+    logic signed [31:0] tau_lag;
+    logic [31:0] theta_lag;
+    logic signed [31:0] tau_c;
+    longint low;
+    longint high;
+    longint j;
+    longint n;
+    longint q;
+    bdg_cmb_pair pr;
+    bit a_mark;
+    bit b_mark;
+    bit align_now;
+    longint off_new;
+    int xm1;
+    int x0;
+    int x1;
+    int x2;
+    int yi;
+    int yq;
 
-    // Port A
-    if (a_valid) begin
-      line_a[slot_of(a_index)] = a_data;
-      tag_a[slot_of(a_index)]  = a_index;
-      if (a_user && enable) begin
-        if (aligned && mark_b_clock.size() > 0) begin
-          if (mark_b_beat[0] != a_index) error("marks on different indices");
-          else begin
-            void'(mark_b_clock.pop_front());
-            void'(mark_b_beat.pop_front());
-          end
-        end else begin
-          mark_a_clock.push_back(t);
-          mark_a_index.push_back(a_index);
-        end
-      end
-    end
+    now = t;
+    if (!rst_n) model = '0;
 
-    // Port B
-    if (b_valid && enable) begin
-      if (aligned) begin
-        if (b_user) begin
-          if (mark_a_clock.size() > 0) begin
-            if (mark_a_index[0] != b_index) error("marks on different indices");
-            else begin
-              void'(mark_a_clock.pop_front());
-              void'(mark_a_index.pop_front());
-            end
-          end else begin
-            mark_b_clock.push_back(t);
-            mark_b_beat.push_back(b_index);
-          end
-        end
-        if (aligned) begin
-          write_b(b_index, b_data, t);
-          b_index++;
-        end
-      end else begin
-        if (b_user) begin
-          mark_b_clock.delete();
-          mark_b_beat.delete();
-          held_b.delete();
-          held_clock.delete();
-          mark_b_clock.push_back(t);
-          mark_b_beat.push_back(b_beat);
-        end
-        if (mark_b_clock.size() > 0) begin
-          held_b.push_back(b_data);
-          held_clock.push_back(t);
-        end
-      end
-      b_beat++;
-    end
-    if (!aligned) try_align();
+    // Link outputs from the state the last clock left
+    aligned_out = aligned && rx_rst_n;
+    align_err_out = align_err_next && rx_rst_n;
+    delay_err_out = delay_err_next && rx_rst_n;
+    align_err_next = 0;
+    delay_err_next = 0;
+    tau_out = tau_c_last;
+    theta_out = theta_used_last;
+    freq_corr_out = freq_corr;
 
-    if (a_valid) read(t);
-    if (a_valid) a_index++;
+    // Effective values of this clock and those of six clocks back
+    tau_now = bdg_cmb_fixed::tau_model(model, t) + tau_corr;
+    theta_now = bdg_cmb_fixed::theta_model(model, t) + 32'(phase_corr >> 16);
+    tau_history.push_back(tau_now);
+    theta_history.push_back(theta_now);
+    tau_lag = tau_history.pop_front();
+    theta_lag = theta_history.pop_front();
+    low = (longint'(d) - longint'(d_max)) * 65536;
+    high = (longint'(d) - 2) * 65536 + 65535;
+    tau_c = 32'(bdg_cmb_fixed::clamp(longint'(tau_lag), low, high));
+    tau_c_last = tau_c;
+    theta_used_last = theta_lag;
 
-    // B's write index against A's
-    if (aligned && (b_index - a_index > longint'(index_window) ||
-                    a_index - b_index > longint'(index_window)))
-      error("B index out of reach of A's");
-  endfunction
-
-  function bit b_readable(longint index, longint unsigned clock);
-    int slot;
-    if (index < 0) return 0;
-    slot = slot_of(index);
-    return tag_b[slot] == index && epoch_b[slot] == epoch && clock_b[slot] + b_lag <= clock;
-  endfunction
-
-  function real b_part(longint index, bit imag);
-    int slot;
-    slot = slot_of(index);
-    return real'(imag ? bdg_cmb_fixed::iq_im(line_b[slot]) : bdg_cmb_fixed::iq_re(line_b[slot]));
-  endfunction
-
-  // Value of B between samples: the cubic, or a windowed sinc over the line when ideal is set
-  function void interpolate(longint base, real mu, output real re, output real im);
-    real w;
-    real x;
-    if (!ideal) begin
-      re = bdg_cmb_fixed::lagrange(b_part(base - 1, 0), b_part(base, 0), b_part(base + 1, 0),
-                                   b_part(base + 2, 0), mu);
-      im = bdg_cmb_fixed::lagrange(b_part(base - 1, 1), b_part(base, 1), b_part(base + 1, 1),
-                                   b_part(base + 2, 1), mu);
+    if (!rx_rst_n) begin
+      while (pairs.size() > 0 && pairs[$].out_clock >= t) void'(pairs.pop_back());
+      rx_clear();
+      if (model_load) model = model_in;
+      d = (int'(d_ref_reg) < d_max) ? int'(d_ref_reg) : d_max;
       return;
     end
-    re = 0.0;
-    im = 0.0;
-    for (int k = -15; k <= 16; k++) begin
-      if (!b_readable(base + k, now_clock)) continue;
-      x = real'(k) - mu;
-      w = (x == 0.0) ? 1.0 : $sin(bdg_dsp::pi() * x) / (bdg_dsp::pi() * x);
-      w *= 0.5 + 0.5 * $cos(bdg_dsp::pi() * x / 17.0);
-      re += w * b_part(base + k, 0);
-      im += w * b_part(base + k, 1);
+
+    // Writes, B's beat counting as written for this clock's read
+    j = wa;
+    n = nb;
+    if (a_valid) begin
+      line_a[slot_of(wa)] = a_data;
+      wa++;
     end
-  endfunction
+    if (b_valid) begin
+      line_b[slot_of(nb)] = b_data;
+      nb++;
+    end
+    if (!aligned) b_gap = 1;
 
-  function void read(logic [63:0] t);
-    bdg_cmb_pair p;
-    longint at;
-    longint base;
-    real tau_samples;
-    real delay;
-    real mu;
-    real re;
-    real im;
-    real turn;
-    logic [63:0] t_model;
-    int slot;
+    // Read for A beat j
+    if (a_valid) begin
+      pr = new();
+      pr.index = j;
+      pr.clock = t;
+      pr.out_clock = t + 64'(latency);
+      pr.tau = tau_c;
+      pr.theta = theta_lag;
 
-    p = new();
-    p.index = a_index;
-    p.clock = t;
-    p.out_clock = t + 64'(latency);
-    t_model = t - 64'(time_lag);
+      if (have_beat && (d - d_last > 1 || d - d_last < -1)) a_zero_left = RefillBeats;
+      pr.a_zero = (j < d) || a_zero_left > 0;
+      if (a_zero_left > 0) a_zero_left--;
+      pr.a_data = pr.a_zero ? 32'h0 : line_a[slot_of(j-d)];
 
-    // A at D_ref
-    at = a_index - longint'(d_ref);
-    p.a_re = 0;
-    p.a_im = 0;
-    if (at >= 0) begin
-      slot = slot_of(at);
-      if (tag_a[slot] == at) begin
-        p.a_re = bdg_cmb_fixed::iq_re(line_a[slot]);
-        p.a_im = bdg_cmb_fixed::iq_im(line_a[slot]);
+      if (tau_c != tau_lag && enable) begin
+        delay_err_next = 1;
+        delay_errors++;
+      end
+      q = (j - longint'(d)) * 65536 + longint'(tau_c);
+      pr.p = q >>> 16;
+      pr.mu = int'(q & 64'hFFFF);
+      if (aligned && (!have_beat || b_gap || pr.p - p_last < 0 || pr.p - p_last > 2))
+        b_zero_left = RefillBeats;
+      pr.b_zero = !aligned || b_zero_left > 0 || !in_line(pr.p - 1) || !in_line(pr.p) ||
+          !in_line(pr.p + 1) || !in_line(pr.p + 2);
+      if (b_zero_left > 0) b_zero_left--;
+      if (pr.b_zero) begin
+        pr.b_data = 32'h0;
+        beats_zero_b++;
+      end else begin
+        yi = bdg_cmb_fixed::farrow(tap(pr.p - 1, 0), tap(pr.p, 0), tap(pr.p + 1, 0),
+                                   tap(pr.p + 2, 0), pr.mu);
+        yq = bdg_cmb_fixed::farrow(tap(pr.p - 1, 1), tap(pr.p, 1), tap(pr.p + 1, 1),
+                                   tap(pr.p + 2, 1), pr.mu);
+        pr.b_data = bdg_cmb_fixed::rotate(yi, yq, theta_lag);
+      end
+      pairs.push_back(pr);
+      have_beat = 1;
+      d_last = d;
+      p_last = pr.p;
+      b_gap = !aligned;
+    end
+
+    // Marks: pairs with pending marks first, then with each other, then pending
+    align_now = 0;
+    off_new = 0;
+    a_mark = a_valid && a_user && enable;
+    b_mark = b_valid && b_user && enable;
+    if (!enable) begin
+      pend_a = 0;
+      pend_b = 0;
+    end
+    if (b_mark && pend_a) begin
+      pair_marks(pend_a_index, n, align_now, off_new);
+      pend_a = 0;
+      b_mark = 0;
+    end
+    if (a_mark && pend_b) begin
+      pair_marks(j, pend_b_index, align_now, off_new);
+      pend_b = 0;
+      a_mark = 0;
+    end
+    if (a_mark && b_mark) begin
+      pair_marks(j, n, align_now, off_new);
+      a_mark = 0;
+      b_mark = 0;
+    end
+
+    // A mark left while its port has one pending is ignored, or an error while aligned
+    if (a_mark && pend_a) begin
+      if (aligned) found_error("second A mark pending");
+      a_mark = 0;
+    end
+    if (b_mark && pend_b) begin
+      if (aligned) found_error("second B mark pending");
+      b_mark = 0;
+    end
+
+    // A mark of clock m is pending up to clock m + 64
+    if (pend_a && pend_a_clock + MarkWindow <= longint'(t)) begin
+      if (aligned) found_error("A mark unpaired");
+      pend_a = 0;
+    end
+    if (pend_b && pend_b_clock + MarkWindow <= longint'(t)) begin
+      if (aligned) found_error("B mark unpaired");
+      pend_b = 0;
+    end
+    if (aligned && (nb + off - wa > MarkWindow || nb + off - wa < -MarkWindow))
+      found_error($sformatf("B index %0d against A's %0d", nb + off, wa));
+
+    if (a_mark) begin
+      pend_a = 1;
+      pend_a_clock = t;
+      pend_a_index = j;
+    end
+    if (b_mark) begin
+      pend_b = 1;
+      pend_b_clock = t;
+      pend_b_index = n;
+    end
+    if (align_err_next) begin
+      align_errors++;
+      aligned = 0;
+      pend_a  = 0;
+      pend_b  = 0;
+    end else if (align_now) begin
+      aligned = 1;
+      off = off_new;
+      alignments++;
+    end
+    if (!enable) aligned = 0;
+
+    // End of the clock: corrections, model set, D and the window state
+    if (model_load) begin
+      tau_corr = '0;
+      freq_corr = '0;
+      phase_corr = '0;
+      model = model_in;
+    end else begin
+      phase_corr = phase_corr + 48'($signed(freq_corr)) +
+          (update ? 48'($signed(theta_step)) << 16 : 48'h0);
+      if (update) begin
+        tau_corr  = tau_corr + tau_step;
+        freq_corr = freq_corr + freq_step;
       end
     end
-
-    // B at D_ref - tau, clamped to what the line serves
-    p.tau = tau_at(t_model);
-    p.theta = theta_at(t_model);
-    tau_samples = real'(p.tau) / 65536.0;
-    delay = real'(d_ref) - tau_samples;
-    p.clamped = 0;
-    if (delay < delay_low || delay > delay_high) begin
-      p.clamped = 1;
-      delay = (delay < delay_low) ? delay_low : delay_high;
-      p.tau = 32'($rtoi((real'(d_ref) - delay) * 65536.0));
-      event_delay();
-    end
-    p.b_pos = real'(at) + real'(p.tau) / 65536.0;
-    base = longint'($floor(p.b_pos));
-    mu = p.b_pos - real'(base);
-    p.b_ok = enable && aligned && b_readable(base - 1, t) && b_readable(base, t) &&
-        b_readable(base + 1, t) && b_readable(base + 2, t);
-    p.b_re = 0.0;
-    p.b_im = 0.0;
-    if (p.b_ok) begin
-      interpolate(base, mu, re, im);
-      turn   = -2.0 * bdg_dsp::pi() * real'(p.theta) / 4294967296.0;
-      p.b_re = re * $cos(turn) - im * $sin(turn);
-      p.b_im = re * $sin(turn) + im * $cos(turn);
-    end
-    last_tau   = p.tau;
-    last_theta = p.theta;
-    if (keep_pairs) pairs.push_back(p);
+    if (!window_open || fe_close || fe_cut) d = (int'(d_ref_reg) < d_max) ? int'(d_ref_reg) : d_max;
+    if (fe_open) window_open = 1;
+    else if (fe_close || fe_cut) window_open = 0;
   endfunction
 
-  function void event_delay();
-    bdg_cmb_event e;
-    e = new();
-    e.clock = now_clock;
-    e.delay_err = 1;
-    e.reason = "tau outside the line";
-    events.push_back(e);
-    delay_errors++;
+  // The next pair due in clock t, or null
+  function bdg_cmb_pair pop_due(longint unsigned t);
+    if (pairs.size() == 0 || pairs[0].out_clock != t) return null;
+    return pairs.pop_front();
   endfunction
 
 endclass
 
 // Result of one block of the back end
 class bdg_cmb_block;
-  int  number;
-  real r0_re;
-  real r0_im;
-  real coherent_re;
-  real coherent_im;
-  real noncoherent;
-  real early;
-  real late;
-  real power_a;
-  real power_b;
-  real noise_ref;
-  real phase;
-  real freq_det;
-  real delay_det;
-  bit  good;
-  bit  locked;
-  bit  lock_event;
-  bit  unlock_event;
-  real theta_step;
-  real freq_step;
-  real tau_step;
+  int number;
+  longint n_sum;
+  longint s_re;
+  longint s_im;
+  longint pa;
+  longint pb;
+  longint power_a;
+  longint power_b;
+  longint nc;
+  longint nref;
+  real p;
+  real f;
+  real d;
+  int p_q16;
+  int f_q16;
+  int d_q15;
+  bit signal;
+  bit good;
+  bit locked;
+  bit lock_event;
+  bit unlock_event;
+  longint theta_step;
+  longint freq_step;
+  longint tau_step;
 endclass
 
-// Back end in floating point: sub-block and block sums over in-window pairs, the detectors,
-// the loops, the lock test and the weights. pair() takes one fe output pair and returns the
-// block it completes, or null.
+// Back end as its page gives it: exact sums over the counted pairs, then the CORDIC results in
+// floating point (the page bounds the CORDIC within 2^-13 cycles, so p, f, d and the steps
+// derived from them carry that tolerance), the lock test, the loop steps, and the lock state.
 class bdg_cmb_be_model;
 
-  // Settings
-  int ks = 256;
-  int kb = 64;
-  real kp;
-  real ki;
-  real delay_k;
-  real freq_k;
-  real lock_mag;
-  real lock_phase;
+  int ks_log2 = 8;
+  int kb_log2 = 4;
+  bdg_gain_t kp;
+  bdg_gain_t ki;
+  bdg_gain_t fk;
+  bdg_gain_t dk;
+  int lock_mag;
+  int lock_phase;
   int lock_count;
   int unlock_count;
   int decim = 1;
-  real freq_scale = 1.0;
+  logic [15:0] freq_scale = 16'h1000;
 
-  // Sub-block sums and the pair before the current one
-  real r0_re;
-  real r0_im;
-  real rm_re;
-  real rm_im;
-  real rp_re;
-  real rp_im;
-  real pa;
-  real pb;
+  // Sums of the sub-block and the block
+  longint r0_re;
+  longint r0_im;
+  longint rp_re;
+  longint rp_im;
+  longint rm_re;
+  longint rm_im;
   int in_sub;
-  bit have_last;
-  real last_a_re;
-  real last_a_im;
-  real last_b_re;
-  real last_b_im;
-  real before_b_re;
-  real before_b_im;
-  bit have_before;
+  int sub;
+  longint prev_a_re;
+  longint prev_a_im;
+  longint prev_b_re;
+  longint prev_b_im;
+  longint sum_pa;
+  longint sum_pb;
+  longint sum_n;
+  longint sum_s_re;
+  longint sum_s_im;
+  real mp;
+  real mm;
+  longint x_re;
+  longint x_im;
+  longint last_r0_re;
+  longint last_r0_im;
+  real phi;
+  real delta;
+  real c_re;
+  real c_im;
 
-  // Block sums
-  real sub_re[$];
-  real sub_im[$];
-  real block_s;
-  real block_early;
-  real block_late;
-  real block_pa;
-  real block_pb;
-  real freq_sum;
-  bit have_prev_sub;
-  real prev_re;
-  real prev_im;
-
-  // Loop and lock state
-  real integ;
+  // Lock state
   bit locked;
   int good_run;
   int bad_run;
   int blocks;
-  bdg_cmb_block results[$];
+  int discards;
+  bdg_cmb_block last;
 
   function new();
     reset();
   endfunction
 
   function void set_cfg(bdg_cmb_cfg_t cfg);
-    ks = 1 << cfg.ks_log2;
-    kb = 1 << cfg.kb_log2;
-    kp = bdg_cmb_fixed::gain_value(cfg.phase_kp);
-    ki = bdg_cmb_fixed::gain_value(cfg.phase_ki);
-    delay_k = bdg_cmb_fixed::gain_value(cfg.delay_k);
-    freq_k = bdg_cmb_fixed::gain_value(cfg.freq_k);
-    lock_mag = real'(cfg.lock_mag);
-    lock_phase = real'(cfg.lock_phase) / 65536.0;
+    ks_log2 = cfg.ks_log2;
+    kb_log2 = cfg.kb_log2;
+    kp = cfg.phase_kp;
+    ki = cfg.phase_ki;
+    fk = cfg.freq_k;
+    dk = cfg.delay_k;
+    lock_mag = cfg.lock_mag;
+    lock_phase = cfg.lock_phase;
     lock_count = cfg.lock_count;
     unlock_count = cfg.unlock_count;
   endfunction
 
-  function void reset();
-    clear_sub();
-    clear_block();
-    have_last = 0;
-    have_before = 0;
-    have_prev_sub = 0;
-    integ = 0.0;
-    locked = 0;
-    good_run = 0;
-    bad_run = 0;
-    blocks = 0;
+  function void set_profile(bdg_cmb_prof_t prof);
+    decim = prof.decim;
+    freq_scale = prof.freq_scale;
   endfunction
 
-  function void clear_sub();
-    r0_re = 0.0;
-    r0_im = 0.0;
-    rm_re = 0.0;
-    rm_im = 0.0;
-    rp_re = 0.0;
-    rp_im = 0.0;
-    pa = 0.0;
-    pb = 0.0;
-    in_sub = 0;
+  // Receive reset
+  function void reset();
+    discard();
+    locked   = 0;
+    good_run = 0;
+    bad_run  = 0;
+    blocks   = 0;
+    discards = 0;
+  endfunction
+
+  // The block in progress and its sums are dropped, and the previous pair is zero
+  function void discard();
+    clear_block();
+    prev_a_re = 0;
+    prev_a_im = 0;
+    prev_b_re = 0;
+    prev_b_im = 0;
+    discards++;
   endfunction
 
   function void clear_block();
-    sub_re.delete();
-    sub_im.delete();
-    block_s = 0.0;
-    block_early = 0.0;
-    block_late = 0.0;
-    block_pa = 0.0;
-    block_pb = 0.0;
-    freq_sum = 0.0;
-  endfunction
-
-  // A partial block is dropped at window close
-  function void close_window();
     clear_sub();
-    clear_block();
-    have_last = 0;
-    have_before = 0;
-    have_prev_sub = 0;
+    sub = 0;
+    sum_pa = 0;
+    sum_pb = 0;
+    sum_n = 0;
+    sum_s_re = 0;
+    sum_s_im = 0;
+    mp = 0.0;
+    mm = 0.0;
+    x_re = 0;
+    x_im = 0;
+    phi = 0.0;
+    delta = 0.0;
+    c_re = 0.0;
+    c_im = 0.0;
   endfunction
 
-  // R0 = sum A conj(B), R-1 with B one sample early, R+1 with B one sample late. The pair is
-  // summed one pair late so that its late neighbour is known.
-  function bdg_cmb_block pair(real a_re, real a_im, real b_re, real b_im, bit in_win);
-    bdg_cmb_block done;
-    done = null;
-    if (!in_win) begin
-      if (have_last) done = accumulate(b_re, b_im);
-      have_last   = 0;
-      have_before = 0;
-      return done;
-    end
-    if (have_last) done = accumulate(b_re, b_im);
-    if (have_last) begin
-      before_b_re = last_b_re;
-      before_b_im = last_b_im;
-      have_before = 1;
-    end
-    last_a_re = a_re;
-    last_a_im = a_im;
-    last_b_re = b_re;
-    last_b_im = b_im;
-    have_last = 1;
-    return done;
+  function void clear_sub();
+    r0_re  = 0;
+    r0_im  = 0;
+    rp_re  = 0;
+    rp_im  = 0;
+    rm_re  = 0;
+    rm_im  = 0;
+    in_sub = 0;
   endfunction
 
-  function bdg_cmb_block accumulate(real next_re, real next_im);
-    r0_re += last_a_re * last_b_re + last_a_im * last_b_im;
-    r0_im += last_a_im * last_b_re - last_a_re * last_b_im;
-    if (have_before) begin
-      rm_re += last_a_re * before_b_re + last_a_im * before_b_im;
-      rm_im += last_a_im * before_b_re - last_a_re * before_b_im;
+  // Model load or enable low: lock state and runs cleared; returns 1 for an unlock event
+  function bit clear_lock();
+    bit was;
+    was = locked;
+    locked = 0;
+    good_run = 0;
+    bad_run = 0;
+    return was;
+  endfunction
+
+  // A pair of the clock: only in-window pairs count, and only with the combiner enabled and
+  // B aligned in that clock; an in-window pair that does not count discards the block
+  function bdg_cmb_block take(bdg_sample_t a, bdg_sample_t b, bit in_win, bit enable, bit aligned);
+    if (!in_win) return null;
+    if (!enable || !aligned) begin
+      discard();
+      return null;
     end
-    rp_re += last_a_re * next_re + last_a_im * next_im;
-    rp_im += last_a_im * next_re - last_a_re * next_im;
-    pa += last_a_re * last_a_re + last_a_im * last_a_im;
-    pb += last_b_re * last_b_re + last_b_im * last_b_im;
+    return pair(a, b);
+  endfunction
+
+  // A counted pair; returns the block it finishes, or null
+  function bdg_cmb_block pair(bdg_sample_t a, bdg_sample_t b);
+    longint ar;
+    longint ai;
+    longint br;
+    longint bi;
+    ar = a.i;
+    ai = a.q;
+    br = b.i;
+    bi = b.q;
+    r0_re += ar * br + ai * bi;
+    r0_im += ai * br - ar * bi;
+    rp_re += prev_a_re * br + prev_a_im * bi;
+    rp_im += prev_a_im * br - prev_a_re * bi;
+    rm_re += ar * prev_b_re + ai * prev_b_im;
+    rm_im += ai * prev_b_re - ar * prev_b_im;
+    sum_pa += ar * ar + ai * ai;
+    sum_pb += br * br + bi * bi;
+    prev_a_re = ar;
+    prev_a_im = ai;
+    prev_b_re = br;
+    prev_b_im = bi;
     in_sub++;
-    if (in_sub < ks) return null;
+    if (in_sub < (1 << ks_log2)) return null;
     return end_sub();
   endfunction
 
   function bdg_cmb_block end_sub();
-    if (have_prev_sub) freq_sum += r0_im * prev_re - r0_re * prev_im;
-    prev_re = r0_re;
-    prev_im = r0_im;
-    have_prev_sub = 1;
-    sub_re.push_back(r0_re);
-    sub_im.push_back(r0_im);
-    block_s += r0_re * r0_re + r0_im * r0_im;
-    block_early += $sqrt(rm_re * rm_re + rm_im * rm_im);
-    block_late += $sqrt(rp_re * rp_re + rp_im * rp_im);
-    block_pa += pa;
-    block_pb += pb;
+    longint sr;
+    longint si;
+    longint pr;
+    longint pi_;
+    longint mr;
+    longint mi;
+    real turn;
+    sr  = r0_re >>> ks_log2;
+    si  = r0_im >>> ks_log2;
+    pr  = rp_re >>> ks_log2;
+    pi_ = rp_im >>> ks_log2;
+    mr  = rm_re >>> ks_log2;
+    mi  = rm_im >>> ks_log2;
+    sum_n += sr * sr + si * si;
+    mp += $sqrt(real'(pr) * real'(pr) + real'(pi_) * real'(pi_));
+    mm += $sqrt(real'(mr) * real'(mr) + real'(mi) * real'(mi));
+    sum_s_re += sr;
+    sum_s_im += si;
+    if (sub > 0) begin
+      x_re += sr * last_r0_re + si * last_r0_im;
+      x_im += si * last_r0_re - sr * last_r0_im;
+      delta = $atan2(real'(x_im), real'(x_re)) / (2.0 * bdg_dsp::pi());
+      phi   = bdg_dsp::wrap_cycles(phi + delta);
+    end
+    turn = -2.0 * bdg_dsp::pi() * phi;
+    c_re += real'(sr) * $cos(turn) - real'(si) * $sin(turn);
+    c_im += real'(sr) * $sin(turn) + real'(si) * $cos(turn);
+    last_r0_re = sr;
+    last_r0_im = si;
     clear_sub();
-    if (sub_re.size() < kb) return null;
+    sub++;
+    if (sub < (1 << kb_log2)) return null;
     return end_block();
   endfunction
 
-  // Coherent sum after taking out the block's mean phase step between sub-blocks
   function bdg_cmb_block end_block();
     bdg_cmb_block r;
-    real step;
-    real cr;
-    real ci;
-    real turn;
-    real cross_re;
-    real cross_im;
+    real scale;
+    longint m;
+    int e;
+    longint ep;
+    longint ef;
     r = new();
     r.number = blocks;
-    cross_re = 0.0;
-    cross_im = 0.0;
-    for (int k = 1; k < sub_re.size(); k++) begin
-      cross_re += sub_re[k] * sub_re[k-1] + sub_im[k] * sub_im[k-1];
-      cross_im += sub_im[k] * sub_re[k-1] - sub_re[k] * sub_im[k-1];
-    end
-    step = (sub_re.size() > 1) ? $atan2(cross_im, cross_re) : 0.0;
-    cr   = 0.0;
-    ci   = 0.0;
-    foreach (sub_re[k]) begin
-      turn = -step * (real'(k) - 0.5 * real'(sub_re.size() - 1));
-      cr += sub_re[k] * $cos(turn) - sub_im[k] * $sin(turn);
-      ci += sub_re[k] * $sin(turn) + sub_im[k] * $cos(turn);
-    end
-    r.r0_re = sub_re[sub_re.size()-1];
-    r.r0_im = sub_im[sub_im.size()-1];
-    r.coherent_re = cr;
-    r.coherent_im = ci;
-    r.noncoherent = block_s;
-    r.early = block_early;
-    r.late = block_late;
-    r.power_a = block_pa;
-    r.power_b = block_pb;
-    // With noise alone, the mean of the non-coherent sum is Pa Pb / (K_s K_b)
-    r.noise_ref = block_pa * block_pb / (real'(ks) * real'(kb));
-    r.phase = $atan2(ci, cr) / (2.0 * bdg_dsp::pi());
-    r.freq_det = freq_sum;
-    r.delay_det = (block_early + block_late > 0.0) ?
-        (block_late - block_early) / (block_late + block_early) : 0.0;
-    r.good = block_s >= lock_mag * r.noise_ref && bdg_dsp::abs_real(r.phase) <= lock_phase;
-    update_lock(r);
-    update_loops(r);
-    blocks++;
-    results.push_back(r);
-    clear_block();
-    return r;
-  endfunction
+    r.n_sum = sum_n;
+    r.s_re = sum_s_re;
+    r.s_im = sum_s_im;
+    r.pa = sum_pa;
+    r.pb = sum_pb;
+    r.power_a = sum_pa >>> (ks_log2 + kb_log2);
+    r.power_b = sum_pb >>> (ks_log2 + kb_log2);
+    r.nc = sum_n >>> kb_log2;
+    r.nref = (r.power_a * r.power_b) >>> ks_log2;
+    r.p = bdg_dsp::wrap_cycles($atan2(c_im, c_re) / (2.0 * bdg_dsp::pi()) + phi);
+    r.f = (kb_log2 > 0) ? delta : 0.0;
+    r.d = (mp + mm > 0.0) ? (mp - mm) / (mp + mm) : 0.0;
+    r.p_q16 = int'(bdg_cmb_fixed::clamp(longint'($floor(r.p * 65536.0 + 0.5)), -32768, 32767));
+    r.f_q16 = int'(bdg_cmb_fixed::clamp(longint'($floor(r.f * 65536.0 + 0.5)), -32768, 32767));
+    r.d_q15 = int'(bdg_cmb_fixed::clamp(longint'($floor(r.d * 32768.0)), -32767, 32767));
+    if (r.d < 0.0)
+      r.d_q15 = -int'(bdg_cmb_fixed::clamp(longint'($floor(-r.d * 32768.0)), -32767, 32767));
 
-  function void update_lock(bdg_cmb_block r);
+    // Lock test
+    r.signal = 256 * r.nc >= longint'(lock_mag) * r.nref;
+    r.good   = r.signal && (r.p_q16 <= lock_phase && -r.p_q16 <= lock_phase);
     if (r.good) begin
       good_run++;
       bad_run = 0;
-      if (!locked && good_run >= lock_count) begin
+      if (!locked && good_run >= ((lock_count == 0) ? 1 : lock_count)) begin
         locked = 1;
         r.lock_event = 1;
       end
     end else begin
       bad_run++;
       good_run = 0;
-      if (locked && bad_run >= unlock_count) begin
+      if (locked && bad_run >= ((unlock_count == 0) ? 1 : unlock_count)) begin
         locked = 0;
         r.unlock_event = 1;
       end
     end
     r.locked = locked;
-  endfunction
 
-  // Steps in the input side's units: theta in cycles, frequency in cycles per clock and tau in
-  // input samples. The residual phase of B shows as -arg(R0), so theta moves by +phase error.
-  function void update_loops(bdg_cmb_block r);
-    real error;
-    r.theta_step = 0.0;
-    r.freq_step  = 0.0;
-    r.tau_step   = 0.0;
-    if (!r.good) return;
-    error = -r.phase;
-    integ += ki * error;
-    r.theta_step = kp * error;
-    r.freq_step  = (ki * error + freq_k * r.freq_det) * freq_scale;
-    r.tau_step   = delay_k * r.delay_det * real'(decim);
+    // Loop steps of a block with signal
+    if (r.signal) begin
+      m = freq_scale[11:0];
+      e = freq_scale[15:12];
+      ep = -r.p_q16;
+      ef = -r.f_q16;
+      r.theta_step = bdg_cmb_fixed::sat(bdg_cmb_fixed::shift(ep * kp.mant, kp.shift - 16), 32);
+      r.freq_step = bdg_cmb_fixed::sat(
+          bdg_cmb_fixed::shift(
+              ep * ki.mant * m, e + ks_log2 + kb_log2 + ki.shift - 20
+          ) + bdg_cmb_fixed::shift(
+              ef * fk.mant * m, e + ks_log2 + fk.shift - 20
+          ),
+          32
+      );
+      r.tau_step = bdg_cmb_fixed::sat(
+          bdg_cmb_fixed::shift(longint'(r.d_q15) * decim * dk.mant, dk.shift - 1), 32);
+    end
+    blocks++;
+    last = r;
+    clear_block();
+    return r;
   endfunction
 
 endclass
@@ -837,8 +916,9 @@ class bdg_cmb_window;
   logic signed [31:0] tau;
   logic [31:0] theta;
 
-  // Profile source A -> A, B -> B, combination -> combination only when enabled, aligned
-  // and locked, else A with fallback. Disabled, every source gives A, flagged unless A asked.
+  // Disabled, every source gives A, with fallback unless A was asked. Enabled, A and B are
+  // used as asked and the sum only while B is aligned and the combiner locked, else A with
+  // fallback. Source value 3 is A without fallback.
   function void open(logic [BURST_ID_W-1:0] id, bdg_cmb_source_e source, bit enable, bit is_aligned,
                      bit is_locked);
     burst_id = id;
@@ -849,32 +929,24 @@ class bdg_cmb_window;
     align_err = 0;
     delay_err = 0;
     fallback = 0;
-    if (!enable) begin
-      used = CMB_SOURCE_A;
-      fallback = (source != CMB_SOURCE_A);
-    end else if (source == CMB_SOURCE_SUM) begin
-      used = (is_aligned && is_locked) ? CMB_SOURCE_SUM : CMB_SOURCE_A;
-      fallback = !(is_aligned && is_locked);
-    end else used = source;
+    used = CMB_SOURCE_A;
+    if (source == CMB_SOURCE_B || source == CMB_SOURCE_SUM) begin
+      if (!enable) fallback = 1;
+      else if (source == CMB_SOURCE_B) used = CMB_SOURCE_B;
+      else if (is_aligned && is_locked) used = CMB_SOURCE_SUM;
+      else fallback = 1;
+    end
+  endfunction
+
+  // Loop pulses from the clock after the open to the clock of the close
+  function void note(bit align_pulse, bit delay_pulse);
+    align_err |= align_pulse;
+    delay_err |= delay_pulse;
   endfunction
 
   function void close(logic signed [31:0] tau_close, logic [31:0] theta_close);
     tau   = tau_close;
     theta = theta_close;
-  endfunction
-
-  function bdg_cmb_rec_t rec();
-    bdg_cmb_rec_t r;
-    r = '0;
-    r.enabled = enabled;
-    r.source = used;
-    r.locked = locked;
-    r.fallback = fallback;
-    r.align_err = align_err;
-    r.delay_err = delay_err;
-    r.tau = tau;
-    r.theta = theta;
-    return r;
   endfunction
 
   // Words 0x40 to 0x4C of the status record
@@ -885,12 +957,9 @@ class bdg_cmb_window;
     w[3] = '0;
   endfunction
 
-  // Output sample of this window's source from the two front ends' samples
+  // Sample to the capture ring for one in-window pair of this window
   function bdg_sample_t output_sample(bdg_sample_t a, bdg_sample_t b, logic [15:0] w_a,
                                       logic [15:0] w_b);
-    bdg_sample_t zero;
-    zero = '0;
-    if (used == CMB_SOURCE_B && !aligned) return zero;
     return bdg_cmb_fixed::combine(a, b, used, w_a, w_b);
   endfunction
 endclass
