@@ -1,20 +1,34 @@
 #!/usr/bin/env python3
-"""Combiner phase loop: linear prediction of theta's RMS error and a Monte Carlo check of it.
+"""Combiner phase loop: prediction of theta's RMS error and a Monte Carlo check of it.
 
-The block's coherent sum C of Ks Kb pairs has a signal part Ks Kb sqrt(Sa Sb) and a noise power of
-Ks Kb (Sa Nb + Sb Na + Na Nb), so its SNR is N / (1/ra + 1/rb + 1/(ra rb)) with ra, rb the
-branches' SNR per pair and N = Ks Kb. The phase detector's noise is then 1 / (2 SNR) rad^2. The
-loop sees it through its closed-loop response from detector noise to theta, whose squared sum is
-computed from the update equations below, so theta's error variance is the product.
+A sub-block's mean r0 of Ks pairs has a signal part sqrt(Sa Sb) and a noise power of
+(Sa Nb + Sb Na + Na Nb) / Ks, so its SNR is s = Ks / (1/ra + 1/rb + 1/(ra rb)) with ra and rb
+the branches' SNR per pair; the block's SNR is Kb s. Written as r0(i) = 1 + n(i) with
+E|n|^2 = 1/s, sub-block i has the phase noise Im n(i), of variance 1 / (2 s) rad^2, and each
+cross product r0(l) conj(r0(l-1)) adds q(l) = Im(n(l) conj(n(l-1))), of variance 1 / (2 s^2).
+The back end measures the phase p of a block at its last sub-block, by the coherent sum
+derotated by the trend it tracks through the block, and the trend f from the last running
+cross sum. To first order in each noise term, with K = Kb:
 
-The prediction holds where the SNR of one sub-block's R0 is about 10 or more. Below that, the
-phase trend the block takes out is estimated from the same noisy sums, and a few blocks lose
-their coherent sum: at Kb = 16 the Monte Carlo's RMS error is 1.25 times the prediction at a
-sub-block SNR of 1.5 and 1.7 times at 0.76, with 9% and 37% bad blocks.
+    p = sum of c(i) Im n(i) + sum of (K - l) / K q(l),  c(0) = 2/K - 1,  c(i > 0) = 2/K
+    f = (Im n(K-1) - Im n(0) + sum of q(l)) / (K - 1)
 
-Without arguments the script checks itself: the prediction against a Monte Carlo of the loop on
-synthetic sub-block sums R0, at three operating points. With --measured FILE it checks a run's
-theta errors against the prediction (within 20%), for the combiner's loop jitter target.
+The linear terms of p alone have the variance of one sub-block, whatever Kb: moving the phase
+to the block's end with a trend taken from the same block costs the coherent gain. The q terms
+add about Kb / (3 s) of that. The loop, as the back end page gives it, per block with signal,
+theta at block ends and F in cycles per block:
+
+    ep = -p, ef = -f
+    theta += kp ep,  F += ki ep + fk Kb ef,  and theta then runs on at F for the next block
+
+The prediction is the sum, over every noise term, of its variance times the squared response
+of theta to it. It is a linear prediction of the loop from the cross-correlation's SNR, and it
+holds where a sub-block's SNR is about 10 or more and at least about Kb / 2. theta's errors are
+taken at block ends. The loop update's latency (at most 200 clocks) is left out.
+
+Without arguments the script checks itself against a Monte Carlo of the page's detector and
+loop on synthetic sub-block sums. With --measured FILE it checks a run's theta errors against
+the prediction (within 20%), for the combiner's loop jitter target.
 """
 
 import argparse
@@ -26,99 +40,145 @@ import numpy as np
 LIMIT = 0.20
 
 
-def block_snr(ks, kb, snr_a, snr_b):
-    """SNR of the block's coherent R0, from the branches' SNR per pair (linear)."""
-    return ks * kb / (1.0 / snr_a + 1.0 / snr_b + 1.0 / (snr_a * snr_b))
+def sub_snr(ks, snr_a, snr_b):
+    """SNR of one sub-block's mean r0, from the branches' SNR per pair (linear)."""
+    return 2 ** ks / (1.0 / snr_a + 1.0 / snr_b + 1.0 / (snr_a * snr_b))
 
 
-def detector_variance(snr):
-    """Phase detector noise in cycles^2 for a coherent sum of this SNR."""
-    return 1.0 / (2.0 * snr) / (2.0 * math.pi) ** 2
+def weights(kb):
+    """Coefficients in p and in f of each sub-block's phase noise Im n(i) and of each cross
+    product's noise q(l), l = 1 .. Kb - 1."""
+    count = 2 ** kb
+    if count == 1:
+        return np.array([1.0]), np.array([0.0]), np.zeros(0), np.zeros(0)
+    c = np.full(count, 2.0 / count)
+    c[0] -= 1.0
+    g = np.zeros(count)
+    g[0] = -1.0 / (count - 1)
+    g[-1] = 1.0 / (count - 1)
+    l = np.arange(1, count, dtype=float)
+    return c, g, (count - l) / count, np.full(count - 1, 1.0 / (count - 1))
 
 
-def loop_step(state, error, kp, ki):
-    """One good block. state = [theta at the block centre, frequency in cycles per block].
-
-    The block's error moves theta by kp error at the block's end and the frequency by ki error;
-    the frequency turns theta continuously, so the next centre is one block of the old frequency
-    and half a block of the new frequency's change further on.
-    """
+def loop_step(state, ep, ef, kb, kp, ki, fk):
+    """One block with signal. state = [theta at the block's end, F in cycles per block]."""
     theta, freq = state
-    state[0] = theta + freq + kp * error + 0.5 * ki * error
-    state[1] = freq + ki * error
+    freq = freq + ki * ep + fk * (2 ** kb) * ef
+    state[0] = theta + kp * ep + freq
+    state[1] = freq
 
 
-def noise_gain(kp, ki, count=200000):
-    """Sum of the squared response of theta to a unit detector impulse."""
+def response(kb, kp, ki, fk, which, count=100000):
+    """theta at block ends after a unit of phase noise (which = 0) or trend noise (1) in block 0."""
     state = [0.0, 0.0]
-    total = 0.0
+    out = np.zeros(count)
     for k in range(count):
-        error = (1.0 if k == 0 else 0.0) - state[0]
-        loop_step(state, error, kp, ki)
-        total += state[0] ** 2
-        if k > 1000 and state[0] ** 2 < 1e-30 and abs(state[1]) < 1e-30:
-            break
-    return total
+        # With no noise the block sees the residual of its last sub-block's centre, half a
+        # sub-block before the end, and the trend -F / Kb
+        ep = -(state[0] - state[1] / 2 ** (kb + 1))
+        ef = -state[1] / 2 ** kb
+        if k == 0:
+            if which == 0:
+                ep -= 1.0
+            else:
+                ef -= 1.0
+        loop_step(state, ep, ef, kb, kp, ki, fk)
+        out[k] = state[0]
+        if k > 2000 and abs(state[0]) < 1e-18 and abs(state[1]) < 1e-18:
+            return out[:k + 1]
+    return out
 
 
-def stable(kp, ki):
-    """Roots of the characteristic polynomial inside the unit circle."""
-    # theta_c(k+1) = theta_c(k) + F(k) - (kp + ki/2) theta_c(k); F(k+1) = F(k) - ki theta_c(k)
-    a = np.array([[1.0 - kp - 0.5 * ki, 1.0], [-ki, 1.0]])
+def responses(kb, kp, ki, fk):
+    """theta's responses to a unit of p noise and of f noise, padded to one length."""
+    hp = response(kb, kp, ki, fk, 0)
+    hf = response(kb, kp, ki, fk, 1)
+    size = max(len(hp), len(hf))
+    return np.pad(hp, (0, size - len(hp))), np.pad(hf, (0, size - len(hf)))
+
+
+def noise_gain(kb, kp, ki, fk, snr=float("inf")):
+    """theta's error variance per unit of one sub-block's phase noise variance 1 / (2 s)."""
+    hp, hf = responses(kb, kp, ki, fk)
+    c, g, cq, gq = weights(kb)
+    linear = sum(np.sum((ci * hp + gi * hf) ** 2) for ci, gi in zip(c, g))
+    product = sum(np.sum((ci * hp + gi * hf) ** 2) for ci, gi in zip(cq, gq))
+    return float(linear + product / snr)
+
+
+def stable(kb, kp, ki, fk):
+    """Eigenvalues of the noiseless loop inside the unit circle."""
+    # With ep = -theta + F / (2 Kb): F' = F + ki ep - fk F and theta' = theta + kp ep + F'
+    half = 1.0 / 2 ** (kb + 1)
+    a = np.array([[1.0 - kp - ki, 1.0 - fk + (kp + ki) * half], [-ki, 1.0 - fk + ki * half]])
     return bool(np.all(np.abs(np.linalg.eigvals(a)) < 1.0))
 
 
-def predict_rms(ks, kb, snr_a, snr_b, kp, ki):
-    """Predicted RMS error of theta in cycles."""
-    return math.sqrt(detector_variance(block_snr(ks, kb, snr_a, snr_b)) * noise_gain(kp, ki))
+def predict_rms(ks, kb, snr_a, snr_b, kp, ki, fk):
+    """Predicted RMS error of theta at block ends, in cycles."""
+    snr = sub_snr(ks, snr_a, snr_b)
+    variance = 1.0 / (2.0 * snr) / (2.0 * math.pi) ** 2
+    return math.sqrt(variance * noise_gain(kb, kp, ki, fk, snr))
 
 
-def monte_carlo(ks, kb, snr_a, snr_b, kp, ki, blocks, seed, settle=200, fringe=0.0,
-                lock_phase=0.0625):
-    """The loop on synthetic sub-block sums: Kb sums of Ks pairs per block, each with its true
-    residual phase, derotated by the block's phase trend as the back end does, then the phase of
-    the coherent sum. Unit signal on both branches; fringe is a residual rate in cycles per
-    sub-block that the loop's frequency integrator must take out. Only good blocks, whose phase
-    is within lock_phase cycles, update the loop. Returns theta's error at each block centre
-    after the settling blocks, in cycles, and the share of bad blocks."""
+def monte_carlo(ks, kb, snr_a, snr_b, kp, ki, fk, blocks, seed, settle=300, fringe=0.0,
+                lock_mag=512):
+    """The page's detector and loop on synthetic sub-block means r0, unit signal per branch.
+
+    fringe is a residual rate of B in cycles per sub-block. theta runs on at the loop's rate
+    within the block. Only blocks that carry signal (256 nc >= lock_mag nref) update the loop.
+    Returns theta's error at each block end after the settling blocks (cycles) and the share
+    of blocks without signal.
+    """
     rng = np.random.default_rng(seed)
+    count = 2 ** kb
     na = 1.0 / snr_a
     nb = 1.0 / snr_b
-    sigma = math.sqrt(ks * (na + nb + na * nb) / 2.0)
+    sigma = math.sqrt((na + nb + na * nb) / 2 ** ks / 2.0)
+    nref = (1.0 + na) * (1.0 + nb) / 2 ** ks
+    sub = np.arange(count, dtype=float)
     theta = 0.0
     freq = 0.0
     errors = []
-    bad = 0
-    centre = 0.5 * (kb - 1)
-    sub = np.arange(kb, dtype=float)
+    quiet = 0
     for block in range(blocks):
-        truth = fringe * (block * kb + sub)
-        estimate = theta + freq * (sub - centre) / kb
-        residual = truth - estimate
-        r0 = ks * np.exp(-2j * math.pi * residual)
-        r0 += sigma * (rng.standard_normal(kb) + 1j * rng.standard_normal(kb))
-        cross = np.sum(r0[1:] * np.conj(r0[:-1])) if kb > 1 else 1.0
-        step = math.atan2(cross.imag, cross.real) if kb > 1 else 0.0
-        coherent = np.sum(r0 * np.exp(-1j * step * (sub - centre)))
-        error = -math.atan2(coherent.imag, coherent.real) / (2.0 * math.pi)
+        # Residual of B at each sub-block (its centre), theta ramping at F through the block
+        truth = fringe * (block * count + sub + 0.5)
+        estimate = theta + freq * (sub + 0.5) / count
+        r0 = np.exp(-2j * math.pi * (truth - estimate))
+        r0 += sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+
+        # X, delta, phi, C, p and f as the page gives them
+        phi = 0.0
+        delta = 0.0
+        x = 0j
+        c = r0[0]
+        for k in range(1, count):
+            x += r0[k] * np.conj(r0[k - 1])
+            delta = math.atan2(x.imag, x.real) / (2.0 * math.pi)
+            phi = (phi + delta + 0.5) % 1.0 - 0.5
+            c += r0[k] * np.exp(-2j * math.pi * phi)
+        p = (math.atan2(c.imag, c.real) / (2.0 * math.pi) + phi + 0.5) % 1.0 - 0.5
+        f = delta if count > 1 else 0.0
+        nc = float(np.mean(np.abs(r0) ** 2))
+
+        # theta at the block's end; the steps land there and the new F runs from there
+        theta += freq
         if block >= settle:
-            wrapped = (fringe * (block * kb + centre) - theta + 0.5) % 1.0 - 0.5
-            errors.append(wrapped)
-        if abs(error) > lock_phase:
-            bad += 1
-            theta += freq
+            errors.append((fringe * (block + 1) * count - theta + 0.5) % 1.0 - 0.5)
+        if 256.0 * nc < lock_mag * nref:
+            quiet += 1
             continue
-        state = [theta, freq]
-        loop_step(state, error, kp, ki)
-        theta, freq = state
-    return np.array(errors), bad / blocks
+        freq += ki * -p + fk * count * -f
+        theta += kp * -p
+    return np.array(errors), quiet / blocks
 
 
-def gains_for(bn):
-    """Second-order gains for a noise bandwidth bn per block, damping 0.707."""
+def gains_for(bn, kb, fk=0.0):
+    """Second-order phase gains for a noise bandwidth bn per block, damping 0.707."""
     zeta = 0.7071
     wn = 8.0 * zeta * bn / (4.0 * zeta * zeta + 1.0)
-    return 2.0 * zeta * wn, wn * wn
+    return 2.0 * zeta * wn, wn * wn, fk
 
 
 def read_measured(path):
@@ -140,15 +200,16 @@ def read_measured(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--measured", help="theta errors of a run, with ks kb snr_a snr_b kp ki in its header")
+    parser.add_argument("--measured", help="theta errors (cycles) at block ends of a run, with "
+                        "ks kb snr_a snr_b kp ki fk in its header")
     parser.add_argument("--predict", action="store_true", help="print the prediction for the arguments below")
-    parser.add_argument("--ks", type=int, default=256)
-    parser.add_argument("--kb", type=int, default=16)
-    parser.add_argument("--snr-a", type=float, default=0.5, help="branch A SNR per pair, linear")
-    parser.add_argument("--snr-b", type=float, default=0.5, help="branch B SNR per pair, linear")
-    parser.add_argument("--kp", type=float, default=None)
-    parser.add_argument("--ki", type=float, default=None)
-    parser.add_argument("--bn", type=float, default=0.02, help="noise bandwidth per block when kp, ki are not given")
+    parser.add_argument("--ks", type=int, default=8, help="ks_log2")
+    parser.add_argument("--kb", type=int, default=4, help="kb_log2")
+    parser.add_argument("--snr-a", type=float, default=0.25, help="branch A SNR per pair, linear")
+    parser.add_argument("--snr-b", type=float, default=0.25, help="branch B SNR per pair, linear")
+    parser.add_argument("--kp", type=float, default=0.05)
+    parser.add_argument("--ki", type=float, default=0.0013)
+    parser.add_argument("--fk", type=float, default=0.0)
     args = parser.parse_args()
 
     passed = failed = 0
@@ -163,14 +224,14 @@ def main():
 
     if args.measured:
         keys, errors = read_measured(args.measured)
-        needed = ("ks", "kb", "snr_a", "snr_b", "kp", "ki")
+        needed = ("ks", "kb", "snr_a", "snr_b", "kp", "ki", "fk")
         missing = [key for key in needed if key not in keys]
         if missing or len(errors) < 100:
             print(f"{args.measured}: missing {', '.join(missing) or 'nothing'}, {len(errors)} errors")
             print("0 passed, 1 failed")
             return 1
         predicted = predict_rms(int(keys["ks"]), int(keys["kb"]), keys["snr_a"], keys["snr_b"],
-                                keys["kp"], keys["ki"])
+                                keys["kp"], keys["ki"], keys["fk"])
         measured = float(np.sqrt(np.mean(errors ** 2)))
         check(abs(measured / predicted - 1.0) <= LIMIT,
               f"{args.measured}: RMS theta error {measured:.5f} cycles over {len(errors)} blocks, "
@@ -179,36 +240,71 @@ def main():
         return 1 if failed else 0
 
     if args.predict:
-        kp, ki = (args.kp, args.ki) if args.kp is not None else gains_for(args.bn)
-        print(f"block SNR {block_snr(args.ks, args.kb, args.snr_a, args.snr_b):.2f}, "
-              f"noise gain {noise_gain(kp, ki):.5f}, stable {stable(kp, ki)}, "
-              f"RMS theta error {predict_rms(args.ks, args.kb, args.snr_a, args.snr_b, kp, ki):.5f} cycles")
+        print(f"sub-block SNR {sub_snr(args.ks, args.snr_a, args.snr_b):.2f}, noise gain "
+              f"{noise_gain(args.kb, args.kp, args.ki, args.fk):.5f}, stable "
+              f"{stable(args.kb, args.kp, args.ki, args.fk)}, RMS theta error "
+              f"{predict_rms(args.ks, args.kb, args.snr_a, args.snr_b, args.kp, args.ki, args.fk):.5f} cycles")
         return 0
 
-    # The noise gain of a first-order loop (ki = 0) is kp / (2 - kp) in closed form
+    # Phase detector weights: p has the variance of one sub-block for any Kb, f none at Kb = 1
+    for kb in (0, 1, 4, 8):
+        c, g, _, _ = weights(kb)
+        check(abs(float(np.sum(c ** 2)) - 1.0) < 1e-12 and abs(float(np.sum(c)) - 1.0) < 1e-12,
+              f"Kb = {2 ** kb}: p's weights sum to 1 with squares summing to 1")
+
+    # Detector alone against the first-order forms, at a high and a moderate sub-block SNR
+    rng = np.random.default_rng(7)
+    for snr, kb in ((1000.0, 4), (10.0, 4), (40.0, 6)):
+        count = 2 ** kb
+        ps = []
+        fs = []
+        sigma = math.sqrt(0.5 / snr)
+        for _ in range(4000):
+            r0 = 1.0 + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+            phi = 0.0
+            x = 0j
+            c = r0[0]
+            for k in range(1, count):
+                x += r0[k] * np.conj(r0[k - 1])
+                phi += math.atan2(x.imag, x.real)
+                c += r0[k] * np.exp(-1j * phi)
+            ps.append(math.atan2(c.imag, c.real) + phi)
+            fs.append(math.atan2(x.imag, x.real))
+        c, g, cq, gq = weights(kb)
+        var_p = (np.sum(c ** 2) + np.sum(cq ** 2) / snr) / (2.0 * snr)
+        var_f = (np.sum(g ** 2) + np.sum(gq ** 2) / snr) / (2.0 * snr)
+        ratio_p = float(np.var(ps)) / var_p
+        ratio_f = float(np.var(fs)) / var_f
+        check(abs(ratio_p - 1.0) < 0.1 and abs(ratio_f - 1.0) < 0.1,
+              f"detector at sub-block SNR {snr}, Kb {count}: variance of p {ratio_p:.3f} and of f "
+              f"{ratio_f:.3f} times the first-order forms")
+
+    # A first-order loop (ki = fk = 0) has the noise gain kp / (2 - kp)
     for kp in (0.05, 0.3):
-        gain = noise_gain(kp, 0.0)
+        gain = noise_gain(0, kp, 0.0, 0.0)
         exact = kp / (2.0 - kp)
         check(abs(gain / exact - 1.0) < 1e-6,
               f"first-order loop kp {kp}: noise gain {gain:.6f}, closed form {exact:.6f}")
 
-    # Monte Carlo of the loop on synthetic R0 against the prediction. Es/N0 -3 dB per branch at
-    # 2 pairs per symbol is an SNR of 0.25 per pair; 6 dB apart gives 0.25 and 0.0625.
+    # Monte Carlo of the page's detector and loop against the prediction. Es/N0 -3 dB per
+    # branch at 2 pairs per symbol is an SNR of 0.25 per pair; 6 dB apart gives 0.25 and 0.0625.
     points = [
-        ("equal branches, Bn 0.02", 256, 16, 0.25, 0.25, 0.02, 0.0, 11),
-        ("branches 6 dB apart, Bn 0.05", 1024, 16, 0.25, 0.0625, 0.05, 0.0, 12),
-        ("equal branches, Bn 0.01, residual fringe", 256, 16, 0.25, 0.25, 0.01, 2e-5, 13),
+        ("equal branches, Kb 16, Bn 0.02", 8, 4, 0.25, 0.25, 0.02, 0.0, 0.0, 11),
+        ("branches 6 dB apart, Kb 16, Bn 0.05", 10, 4, 0.25, 0.0625, 0.05, 0.0, 0.0, 12),
+        ("equal branches, Kb 1, Bn 0.01", 10, 0, 0.25, 0.25, 0.01, 0.0, 0.0, 13),
+        ("equal branches, Kb 16, Bn 0.01, frequency detector 0.005, residual fringe", 8, 4, 0.25,
+         0.25, 0.01, 0.005, 2e-5, 14),
     ]
-    for name, ks, kb, snr_a, snr_b, bn, fringe, seed in points:
-        kp, ki = gains_for(bn)
-        check(stable(kp, ki), f"{name}: kp {kp:.5f} ki {ki:.6f} give a stable loop")
-        predicted = predict_rms(ks, kb, snr_a, snr_b, kp, ki)
-        errors, bad = monte_carlo(ks, kb, snr_a, snr_b, kp, ki, 20000, seed, fringe=fringe)
+    for name, ks, kb, snr_a, snr_b, bn, fk, fringe, seed in points:
+        kp, ki, fk = gains_for(bn, kb, fk)
+        check(stable(kb, kp, ki, fk), f"{name}: kp {kp:.5f} ki {ki:.6f} fk {fk} give a stable loop")
+        predicted = predict_rms(ks, kb, snr_a, snr_b, kp, ki, fk)
+        errors, quiet = monte_carlo(ks, kb, snr_a, snr_b, kp, ki, fk, 12000, seed, fringe=fringe)
         measured = float(np.sqrt(np.mean(errors ** 2)))
         check(abs(measured / predicted - 1.0) <= LIMIT,
-              f"{name}: block SNR {block_snr(ks, kb, snr_a, snr_b):.1f}, Monte Carlo RMS "
+              f"{name}: sub-block SNR {sub_snr(ks, snr_a, snr_b):.1f}, Monte Carlo RMS "
               f"{measured:.5f} cycles, prediction {predicted:.5f}, ratio {measured / predicted:.3f}, "
-              f"{100.0 * bad:.2f}% bad blocks")
+              f"{100.0 * quiet:.2f}% blocks without signal")
         check(abs(float(np.mean(errors))) < 0.2 * predicted,
               f"{name}: mean theta error {float(np.mean(errors)):.6f} cycles under a fifth of the RMS")
 
