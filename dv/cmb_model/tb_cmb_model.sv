@@ -575,68 +575,72 @@ module tb_cmb_model;
   // Generator and input side together: B late by tau with fringe phase theta, lined up
   // -------------------------------------------------------------------------
 
-  task automatic channel();
-    bdg_air_cfg air;
-    bdg_burst_gen gen;
-    bdg_iq_driver iq;
-    bdg_cmb_driver drv;
-    bdg_cmb_in_model line;
-    bdg_burst b;
-    bdg_cmb_model_t m;
-    real tau;
-    real theta;
-    int compared;
-    real err;
-    real worst;
-    real level;
-    int a_marks;
-    int b_marks;
-    int skew;
-    bdg_tb_code code;
+  bdg_air_cfg air;
+  bdg_burst_gen gen;
+  bdg_pm_burst_gen pm_gen;
+  bdg_iq_driver iq;
+  bdg_cmb_driver drv;
+  bdg_cmb_in_model line;
+  int a_marks;
+  int b_marks;
 
-    void'($value$plusargs("skew=%d", skew));
-    tau = 37.3125;
-    theta = 0.15;
-    air = new();
-    air.noise_on = 0;
-    gen = new(air, 11);
+  function automatic bdg_tb_code tiny_code();
+    bdg_tb_code code;
     code = new("tiny");
     code.codewords = 0;
-    gen.add_code(code, 0);
+    return code;
+  endfunction
+
+  real t_start;
+
+  // Fresh sources on both ports, marks every 400 samples from sample 37, no noise on either.
+  // The grids start just after the present clock, so scenarios can follow one another.
+  function automatic void setup(bit pm);
+    t_start = real'(iq_a.time_now) + 10.0;
+    air = new();
+    air.noise_on = 0;
+    pm_gen = new(air, 11);
+    if (pm) gen = pm_gen;
+    else gen = new(air, 11);
+    gen.add_code(tiny_code(), 0);
     iq = new(iq_a, air, gen, 5);
     drv = new(iq_a, iq_b, air, gen, iq, 9);
     drv.b_noise_on = 0;
-    drv.skew = skew;
     drv.jitter_max = 2;
     iq.jitter_max = 2;
     drv.mark_period = 400;
     drv.mark_first = 37;
-    drv.chan_b.delay = tau;
-    drv.chan_b.phase = theta;
+    line = new(4096);
+    line.debug = $test$plusargs("debug");
+    line.enable = 1;
+    line.d_ref_reg = 16'd100;
+    drv.chan_a.epoch = t_start;
+    drv.chan_b.epoch = t_start;
+  endfunction
+
+  function automatic bdg_burst psk_burst(real at);
+    bdg_burst b;
     b = new();
     b.code_pick = 0;
     b.esn0_centi_db = 2000;
     gen.build(b);
-    drv.start(10.0);
-    gen.place(b, 600, 20000, 0.0);
-    drv.add_burst(b);
+    gen.place(b, longint'(t_start + at), 20000, 0.0);
+    return b;
+  endfunction
 
-    line = new(4096);
-    line.enable = 1;
-    line.d_ref_reg = 16'd100;
-    m = '0;
-    m.tau0 = 32'($rtoi(tau * 65536.0));
-    m.theta0 = 32'($rtoi(theta * 4294967296.0));
-    line.model_in = m;
+  // Load the channels' model set in clock 0, then run both ports into the line model
+  task automatic run_line(int clocks);
+    line.model_in   = drv.model_set(64'd0);
     line.model_load = 1;
     line.step(64'd0, 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
     line.model_load = 0;
-
+    a_marks = 0;
+    b_marks = 0;
     fork
       iq.run();
       drv.run();
     join_none
-    repeat (6000) begin
+    repeat (clocks) begin
       @(posedge clk);
       #0.5;
       line.step(iq_a.time_now + 1, iq_a.tvalid, iq_a.tdata, iq_a.tuser, iq_b.tvalid, iq_b.tdata,
@@ -645,6 +649,66 @@ module tb_cmb_model;
       if (iq_b.tvalid && iq_b.tuser) b_marks++;
     end
     disable fork;
+  endtask
+
+  // Largest error of B against A over the pairs with both, its rms level, and the real part
+  // of their correlation coefficient, which a wrong theta would lower
+  function automatic void compare(output int compared, output real worst, output real level,
+                                  output real rho);
+    real pa;
+    real pb;
+    real cr;
+    real ci;
+    real err;
+    int  ar;
+    int  ai;
+    int  br;
+    int  bi;
+    compared = 0;
+    worst = 0.0;
+    pa = 0.0;
+    pb = 0.0;
+    cr = 0.0;
+    ci = 0.0;
+    foreach (line.pairs[k]) begin
+      if (line.pairs[k].b_zero || line.pairs[k].a_zero) continue;
+      ar = bdg_cmb_fixed::iq_re(line.pairs[k].a_data);
+      ai = bdg_cmb_fixed::iq_im(line.pairs[k].a_data);
+      br = bdg_cmb_fixed::iq_re(line.pairs[k].b_data);
+      bi = bdg_cmb_fixed::iq_im(line.pairs[k].b_data);
+      pa += real'(ar) ** 2 + real'(ai) ** 2;
+      pb += real'(br) ** 2 + real'(bi) ** 2;
+      cr += real'(ar) * real'(br) + real'(ai) * real'(bi);
+      ci += real'(ai) * real'(br) - real'(ar) * real'(bi);
+      err = $sqrt(real'(br - ar) ** 2 + real'(bi - ai) ** 2);
+      if (err > worst) worst = err;
+      compared++;
+    end
+    level = $sqrt(pa / real'((compared > 0) ? compared : 1));
+    rho   = (pa > 0.0 && pb > 0.0) ? $sqrt(cr * cr + ci * ci) / $sqrt(pa * pb) : 0.0;
+  endfunction
+
+  task automatic channel();
+    bdg_cmb_model_t m;
+    int skew;
+    int compared;
+    real worst;
+    real level;
+    real rho;
+
+    void'($value$plusargs("skew=%d", skew));
+    setup(0);
+    drv.skew = skew;
+    drv.chan_b.delay = 37.3125;
+    drv.chan_b.phase = 0.15;
+    drv.start(t_start);
+    drv.add_burst(psk_burst(600));
+
+    // 37.3125 x 2^16 = 2445312 and 0.15 x 2^32 = 644245094.4
+    m = drv.model_set(longint'(t_start));
+    check(m.tau0 == 32'sd2445312 && m.theta0 == 32'd644245094 && m.tau_rate == 0 && m.fringe == 0,
+          $sformatf("model set from the channel: tau0 %0d theta0 %0d", m.tau0, m.theta0));
+    run_line(6000);
 
     check(a_marks >= 3 && a_marks == b_marks, $sformatf("marks seen: A %0d, B %0d", a_marks, b_marks
           ));
@@ -653,32 +717,156 @@ module tb_cmb_model;
         "alignments %0d, alignment errors %0d, expected 1 and 0", line.alignments, line.align_errors
         ));
 
-    // Once aligned, B turned back by theta and read tau late matches A within the cubic's
+    // Once aligned, B read tau late and turned back by theta matches A within the cubic's
     // error on a signal of 4 samples per symbol
-    compared = 0;
-    worst = 0.0;
-    level = 0.0;
-    foreach (line.pairs[k]) begin
-      int ar;
-      int ai;
-      int br;
-      int bi;
-      if (line.pairs[k].b_zero || line.pairs[k].a_zero) continue;
-      ar = bdg_cmb_fixed::iq_re(line.pairs[k].a_data);
-      ai = bdg_cmb_fixed::iq_im(line.pairs[k].a_data);
-      br = bdg_cmb_fixed::iq_re(line.pairs[k].b_data);
-      bi = bdg_cmb_fixed::iq_im(line.pairs[k].b_data);
-      level += real'(ar) ** 2 + real'(ai) ** 2;
-      err = $sqrt(real'(br - ar) ** 2 + real'(bi - ai) ** 2);
-      if (err > worst) worst = err;
-      compared++;
-    end
-    level = $sqrt(level / real'(compared > 0 ? compared : 1));
+    compare(compared, worst, level, rho);
     check(compared > 1000, $sformatf("%0d pairs with B", compared));
     check(worst < 0.05 * level, $sformatf(
           "largest B - A error %.2f against an rms of %.1f", worst, level));
-    $display("channel: skew %0d, %0d pairs, largest error %.2f, rms level %.1f", skew, compared,
-             worst, level);
+    check(rho > 0.999, $sformatf("correlation of B with A %.5f", rho));
+    $display("channel: skew %0d, %0d pairs, largest error %.2f, rms level %.1f, correlation %.5f",
+             skew, compared, worst, level, rho);
+  endtask
+
+  // A PM burst, B late by 5.5 samples and drifting later at 7 x 10^-6 samples per clock, with
+  // a fringe of 5 x 10^-6 cycles per clock, near the top of the registers' range
+  task automatic channel_pm();
+    bdg_pm_burst b;
+    int compared;
+    real worst;
+    real level;
+    real rho;
+    setup(1);
+    drv.skew = -30;
+    drv.chan_b.delay = 5.5;
+    drv.chan_b.delay_rate = 7e-6;
+    drv.chan_b.fringe = 5e-6;
+    drv.chan_b.phase = 0.7;
+    void'($value$plusargs("pm_delay=%f", drv.chan_b.delay));
+    void'($value$plusargs("pm_rate=%f", drv.chan_b.delay_rate));
+    void'($value$plusargs("pm_fringe=%f", drv.chan_b.fringe));
+    b = new();
+    b.code_pick = 0;
+    b.esn0_centi_db = 2000;
+    b.sc_cycles = 4;
+    b.mod_milli_rad = 1000;
+    pm_gen.build_pm(b);
+    pm_gen.place(b, longint'(t_start) + 600, 20000, 0.0);
+    drv.start(t_start);
+    drv.add_burst(b);
+    run_line(6000);
+    compare(compared, worst, level, rho);
+    check(line.alignments == 1 && line.align_errors == 0 && compared > 1000, $sformatf(
+          "PM: alignments %0d, errors %0d, %0d pairs", line.alignments, line.align_errors, compared
+          ));
+    // The line's tau follows the channel's (beats use tau six clocks old)
+    check(bdg_dsp::abs_real(
+          real'(line.pairs[$].tau) / 65536.0 - drv.tau_truth(real'(line.pairs[$].clock) - 6.0)
+          ) < 1e-4, $sformatf(
+          "PM: tau at the end %.5f, channel %.5f",
+          real'(line.pairs[$].tau) / 65536.0,
+          drv.tau_truth(
+              real'(line.pairs[$].clock) - 6.0
+          )
+          ));
+
+    // The chip edges reach 0.45 of the sample rate, where the cubic is poor, so the check is
+    // on the correlation: the subcarrier's third harmonic carries a tenth of the power
+    check(rho > 0.97, $sformatf(
+          "PM: correlation of B with A %.4f, largest error %.1f of %.1f rms", rho, worst, level));
+    $display(
+        "channel_pm: %0d pairs, correlation %.4f, largest error %.2f, rms level %.1f, tau at the end %.4f",
+        compared, rho, worst, level, real'(line.pairs[$].tau) / 65536.0);
+  endtask
+
+  // The generator's faults, each seen by the line model as the page says
+  task automatic faults();
+    int  compared;
+    real worst;
+    real level;
+    real rho;
+
+    // Port B idle: never aligned, B zero, no error
+    setup(0);
+    drv.b_on = 0;
+    drv.start(t_start);
+    drv.add_burst(psk_burst(600));
+    run_line(3000);
+    check(line.alignments == 0 && line.align_errors == 0 && line.beats_zero_b == line.wa, $sformatf(
+          "B idle: alignments %0d, errors %0d, zero B beats %0d of %0d",
+          line.alignments,
+          line.align_errors,
+          line.beats_zero_b,
+          line.wa
+          ));
+
+    // Noise alone on B: aligned, uncorrelated with A
+    setup(0);
+    drv.chan_b.signal_on = 0;
+    drv.b_noise_on = 1;
+    drv.chan_b.delay = 3.0;
+    drv.start(t_start);
+    drv.add_burst(psk_burst(600));
+    run_line(6000);
+    compare(compared, worst, level, rho);
+    check(
+        line.alignments == 1 && compared > 1000 && rho < 0.1, $sformatf(
+        "B noise only: alignments %0d, %0d pairs, correlation %.3f", line.alignments, compared, rho
+        ));
+
+    // B's mark on sample 437 moved to 438: one error, then B realigns at 837
+    setup(0);
+    drv.skew = 20;
+    drv.b_mark_move_at.push_back(437);
+    drv.b_mark_move_by.push_back(1);
+    drv.start(t_start);
+    drv.add_burst(psk_burst(600));
+    run_line(4000);
+    check(line.align_errors == 1 && line.alignments == 2 && line.aligned, $sformatf(
+          "bad B mark: errors %0d (%s), alignments %0d",
+          line.align_errors,
+          line.last_error,
+          line.alignments
+          ));
+
+    // B sends sample 600 twice: the marks of 837 disagree, B realigns at 1237
+    setup(0);
+    drv.add_slip(600, 1);
+    drv.start(t_start);
+    drv.add_burst(psk_burst(600));
+    run_line(5600);
+    check(line.align_errors == 1 && line.alignments == 2 && line.aligned, $sformatf(
+          "B repeats a sample: errors %0d (%s), alignments %0d",
+          line.align_errors,
+          line.last_error,
+          line.alignments
+          ));
+
+    // A's mark on 437 dropped: B's is left unpaired
+    setup(0);
+    drv.skew = -40;
+    drv.a_mark_drop.push_back(437);
+    drv.start(t_start);
+    drv.add_burst(psk_burst(600));
+    run_line(4000);
+    check(line.align_errors == 1 && line.last_error == "B mark unpaired" && line.alignments == 2,
+          $sformatf(
+          "A mark dropped: errors %0d (%s), alignments %0d",
+          line.align_errors,
+          line.last_error,
+          line.alignments
+          ));
+
+    // B 70 clocks behind A: the marks never pair
+    setup(0);
+    drv.skew = 70;
+    drv.jitter_max = 0;
+    iq.jitter_max = 0;
+    drv.start(t_start);
+    drv.add_burst(psk_burst(600));
+    run_line(4000);
+    check(line.alignments == 0 && line.align_errors == 0, $sformatf(
+          "B 70 clocks late: alignments %0d, errors %0d", line.alignments, line.align_errors));
   endtask
 
   initial begin
@@ -697,6 +885,8 @@ module tb_cmb_model;
       input_side();
     end
     if (scenario == "all" || scenario == "channel") channel();
+    if (scenario == "all" || scenario == "channel_pm") channel_pm();
+    if (scenario == "all" || scenario == "faults") faults();
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;

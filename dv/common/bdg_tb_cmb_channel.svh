@@ -276,6 +276,46 @@ class bdg_cmb_driver;
     end
   endfunction
 
+  // The combiner's tau (input samples) and theta (cycles) that line B up with A at clock t:
+  // B's delay and phase less A's
+  function real tau_truth(real t);
+    return chan_b.delay_at(t) - chan_a.delay_at(t);
+  endfunction
+
+  function real theta_truth(real t);
+    return chan_b.phase_at(t) - chan_a.phase_at(t);
+  endfunction
+
+  // Model registers for an epoch t0 (a clock), from the channels: tau0, theta0 at t0, their
+  // rates per clock x 2^48. The fringe rate's second order is left to the loops. The rates'
+  // registers reach 2^-17 per clock (3.2 kHz of fringe at 425 MHz).
+  function bdg_cmb_model_t model_set(longint unsigned t0);
+    bdg_cmb_model_t m;
+    real rate;
+    real turn;
+    m.t0 = t0;
+    m.tau0 = 32'(longint'($floor(tau_truth(real'(t0)) * 65536.0 + 0.5)));
+    rate = (chan_b.delay_rate - chan_a.delay_rate) * 281474976710656.0;
+    m.tau_rate = 32'(longint'($floor(rate + 0.5)));
+    turn = theta_truth(real'(t0));
+    turn = turn - $floor(turn);
+    m.theta0 = 32'(longint'($floor(turn * 4294967296.0 + 0.5)));
+    rate = (chan_b.fringe - chan_a.fringe + (chan_b.fringe_rate - chan_a.fringe_rate) *
+                (real'(t0) - chan_b.epoch)) * 281474976710656.0;
+    m.fringe = 32'(longint'($floor(rate + 0.5)));
+    if (bdg_dsp::abs_real(
+            rate
+        ) >= 2147483648.0 || bdg_dsp::abs_real(
+            (chan_b.delay_rate - chan_a.delay_rate) * 281474976710656.0
+        ) >= 2147483648.0)
+      $error(
+          "channel: delay rate %g or fringe %g per clock is outside the model registers",
+          chan_b.delay_rate - chan_a.delay_rate,
+          rate / 281474976710656.0
+      );
+    return m;
+  endfunction
+
   // B's view of the burst alone on the grid, unquantized, for the model's signal references
   function void b_clean(bdg_burst b, longint first, int count, bdg_cvec x);
     chan_b.view(gen, b, t0, air.clocks_per_sample, first, count, x.re, x.im);

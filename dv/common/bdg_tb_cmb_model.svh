@@ -305,6 +305,7 @@ class bdg_cmb_in_model;
   int beats_zero_b;
   longint unsigned now;
   string last_error;
+  bit debug = 0;
 
   function new(int line_samples = 16384);
     this.line_samples = line_samples;
@@ -369,6 +370,7 @@ class bdg_cmb_in_model;
   function void found_error(string reason);
     align_err_next = 1;
     last_error = reason;
+    if (debug) $display("line model: alignment error in clock %0d: %s", now, reason);
   endfunction
 
   // One pair of marks: aligns an unaligned B, else must agree with the offset
@@ -443,6 +445,8 @@ class bdg_cmb_in_model;
     // Writes, B's beat counting as written for this clock's read
     j = wa;
     n = nb;
+    if (debug && a_valid && a_user) $display("line model: A mark in clock %0d on A %0d", t, wa);
+    if (debug && b_valid && b_user) $display("line model: B mark in clock %0d on B %0d", t, nb);
     if (a_valid) begin
       line_a[slot_of(wa)] = a_data;
       wa++;
@@ -562,6 +566,7 @@ class bdg_cmb_in_model;
       aligned = 1;
       off = off_new;
       alignments++;
+      if (debug) $display("line model: B aligned in clock %0d with offset %0d", t, off);
     end
     if (!enable) aligned = 0;
 
