@@ -379,6 +379,110 @@ module tb_cmb_model;
   endtask
 
   // -------------------------------------------------------------------------
+  // Windows of the back end: source, link, fallback event and records
+  // -------------------------------------------------------------------------
+
+  task automatic windows();
+    bdg_cmb_win_model w;
+    bdg_cmb_cfg_t cfg;
+    bdg_cmb_prof_t prof;
+    bdg_cmb_link in;
+    bdg_sample_t b;
+    bit start;
+    bit open;
+    bit close;
+    bit locked;
+    bit align_pulse;
+    logic [BURST_ID_W-1:0] id;
+    int fallbacks;
+    logic [31:0] words[4];
+
+    w = new();
+    cfg = '0;
+    cfg.enable = 1;
+    cfg.w_a = 16'd16384;
+    cfg.w_b = 16'd16384;
+    prof = '0;
+    fallbacks = 0;
+
+    // Clock 10: start and open of window 5 on a SUM profile, B aligned, not locked: A with
+    // fallback. Clock 30: B profile, window 6, locked. Clock 40: window 7 (SUM, locked)
+    // opens on the open window 6 and ends it. Clock 50: window 7 closes.
+    for (int t = 0; t < 60; t++) begin
+      start = (t == 10 || t == 30 || t == 40);
+      open = start;
+      close = (t == 21 || t == 50);
+      id = (t < 30) ? 8'd5 : (t < 40) ? 8'd6 : 8'd7;
+      prof.source = (t == 30) ? CMB_SOURCE_B : CMB_SOURCE_SUM;
+      locked = (t >= 25);
+      align_pulse = (t == 10 || t == 15);
+      in = new();
+      in.valid = 1;
+      in.in_win = (t >= 11 && t <= 21) || (t >= 31);
+      in.burst_id = id;
+      in.sample.i = 12'sd100;
+      in.sample.q = 12'sd0;
+      b.i = 12'sd0;
+      b.q = 12'sd60;
+      w.step(64'(t), start, prof, open, id, close, 1'b0, cfg, 1'b1, locked, align_pulse, 1'b0,
+             32'(t * 16), 32'(t * 256), in, b);
+      if (w.fallback_out) begin
+        fallbacks++;
+        check(t == 11, $sformatf("fallback event in clock %0d, expected 11", t));
+      end
+    end
+    check(fallbacks == 1, $sformatf("%0d fallback events, expected 1", fallbacks));
+    check(w.records.size() == 3, $sformatf("%0d records, expected 3", w.records.size()));
+    if (w.records.size() == 3) begin
+      w.records[0].words(words);
+      check(
+          w.records[0].burst_id == 5 && words[0] == 32'h58 && words[1] == 21 * 16 &&
+                words[2] == 21 * 256,
+          $sformatf(
+          "window 5: id %0d words %08h %08h %08h",
+          w.records[0].burst_id,
+          words[0],
+          words[1],
+          words[2]
+          ));
+      w.records[1].words(words);
+      check(w.records[1].burst_id == 6 && words[0] == 32'h45 && words[1] == 40 * 16, $sformatf(
+            "window 6 (ended by the open of 7): words %08h %08h", words[0], words[1]));
+      w.records[2].words(words);
+      check(w.records[2].burst_id == 7 && words[0] == 32'h46 && words[1] == 50 * 16, $sformatf(
+            "window 7: words %08h %08h", words[0], words[1]));
+    end
+
+    // Link: 3 clocks late; A in window 5, B from clock 31, the half-and-half sum
+    // (100 x 16384 + 2^14) / 2^15 = 50 and (60 x 16384 + 2^14) / 2^15 = 30 from clock 41
+    foreach (w.links[k]) begin
+      bdg_cmb_link l;
+      int want_i;
+      int want_q;
+      l = w.links[k];
+      check(l.clock == k + 3, $sformatf("link of clock %0d leaves in %0d", k, l.clock));
+      want_i = 100;
+      want_q = 0;
+      if (l.in_win && k >= 31 && k <= 40) begin
+        want_i = 0;
+        want_q = 60;
+      end
+      if (l.in_win && k >= 41) begin
+        want_i = 50;
+        want_q = 30;
+      end
+      check(l.sample.i == want_i && l.sample.q == want_q, $sformatf(
+            "link sample of clock %0d: (%0d, %0d), expected (%0d, %0d)",
+            k,
+            l.sample.i,
+            l.sample.q,
+            want_i,
+            want_q
+            ));
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
   // Input side, clock by clock, on hand-made beats
   // -------------------------------------------------------------------------
 
@@ -882,6 +986,7 @@ module tb_cmb_model;
       arithmetic();
       decisions();
       back_end();
+      windows();
       input_side();
     end
     if (scenario == "all" || scenario == "channel") channel();

@@ -968,3 +968,93 @@ class bdg_cmb_window;
     return bdg_cmb_fixed::combine(a, b, used, w_a, w_b);
   endfunction
 endclass
+
+// One clock of the back end's output link, as win carries it CMB_BE_LATENCY clocks later
+class bdg_cmb_link;
+  longint unsigned clock;
+  bit valid;
+  bdg_sample_t sample;
+  bit sow;
+  bit in_win;
+  logic [BURST_ID_W-1:0] burst_id;
+  bit eow;
+  bit cut;
+endclass
+
+// Windows of the back end, clock by clock: the source decided at fe_ctl.open from the profile
+// source latched at the latest fe_ctl.start, the sample sent on for each clock of win_a, the
+// fallback event, and one record per open, finished at the window's end. The caller gives
+// every clock's fe_ctl events, win_a and fe_b's sample, the settings, and the input side's
+// loop outputs and the lock state of that clock.
+class bdg_cmb_win_model;
+
+  int be_latency = 3;
+
+  bdg_cmb_source_e prof_source;
+  bdg_cmb_window current;
+  bit window_open;
+  bit fallback_next;
+
+  // Expected outputs: the link (in order, each with the clock it leaves in), the records in
+  // push order, and the fallback event of this clock
+  bdg_cmb_link links[$];
+  bdg_cmb_window records[$];
+  bit fallback_out;
+
+  function new();
+    reset();
+  endfunction
+
+  // Receive reset: the open window is forgotten and gets no record
+  function void reset();
+    prof_source = CMB_SOURCE_A;
+    current = null;
+    window_open = 0;
+    fallback_next = 0;
+    links.delete();
+  endfunction
+
+  function void step(longint unsigned t, bit start, bdg_cmb_prof_t cmb_prof, bit open,
+                     logic [BURST_ID_W-1:0] open_id, bit close, bit close_cut, bdg_cmb_cfg_t cfg,
+                     bit aligned, bit locked, bit align_pulse, bit delay_pulse,
+                     logic signed [31:0] tau, logic [31:0] theta, bdg_cmb_link win_a,
+                     bdg_sample_t b_sample);
+    bdg_cmb_link l;
+
+    fallback_out = fallback_next;
+    fallback_next = 0;
+
+    // The link: win_a's fields, in-window samples by the source of the window opened last
+    // (before this clock: an open takes effect from the next clock)
+    l = new();
+    l.clock = t + 64'(be_latency);
+    l.valid = win_a.valid;
+    l.sow = win_a.sow;
+    l.in_win = win_a.in_win;
+    l.burst_id = win_a.burst_id;
+    l.eow = win_a.eow;
+    l.cut = win_a.cut;
+    l.sample = win_a.sample;
+    if (win_a.valid && win_a.in_win && current != null)
+      l.sample = current.output_sample(win_a.sample, b_sample, cfg.w_a, cfg.w_b);
+    links.push_back(l);
+
+    // Errors count from the clock after the open to the clock of the close
+    if (window_open) current.note(align_pulse, delay_pulse);
+    if (start) prof_source = cmb_prof.source;
+
+    // A close, or an open on an open window, ends the window with this clock's tau and theta
+    if (window_open && (close || close_cut || open)) begin
+      current.close(tau, theta);
+      records.push_back(current);
+      window_open = 0;
+    end
+    if (open) begin
+      current = new();
+      current.open(open_id, prof_source, cfg.enable, aligned, locked);
+      window_open   = 1;
+      fallback_next = current.fallback;
+    end
+  endfunction
+
+endclass
