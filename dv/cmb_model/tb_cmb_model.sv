@@ -505,6 +505,7 @@ module tb_cmb_model;
     int pulses_delay;
     longint b_lag;
     bit found;
+    longint j_beat;
 
     // D = 100, tau = 20.25 samples, marks on sample 37 of both ports with B 10 clocks late:
     // beat 1000 reads taps 919 to 922 with mu = 16384 (the page's example)
@@ -673,6 +674,52 @@ module tb_cmb_model;
       if (t >= 59) found &= !m.pairs[$].a_zero && m.pairs[$].a_data == coded(t - 12);
     end
     check(found, "A jump of two samples: 8 zero beats, then A sample j - 12");
+
+    // D = 0 and tau = -10: B is read 10 samples back. Marks on beat 5 of both ports align B
+    // from clock 6, a B jump, so beats 6 to 13 give zero B; from 14 B is sample j - 10 (the
+    // rotator at P = 0 keeps values under 2^14 exactly)
+    m = new(1024);
+    m.enable = 1;
+    set = '0;
+    set.tau0 = -32'sd655360;
+    m.model_in = set;
+    m.model_load = 1;
+    m.step(64'd0, 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
+    m.model_load = 0;
+    found = 1;
+    for (t = 1; t < 40; t++) begin
+      m.step(64'(t), 1'b1, coded(t - 1), t == 6, 1'b1, coded(t - 1), t == 6);
+      j_beat = t - 1;
+      if (j_beat >= 6 && j_beat <= 13) found &= m.pairs[$].b_zero;
+      if (j_beat >= 14) found &= !m.pairs[$].b_zero && m.pairs[$].b_data == coded(j_beat - 10);
+    end
+    check(found && m.off == 0, "B jump at alignment: 8 zero beats, then B sample j - 10");
+
+    // A receive reset drops the pairs still in the pipeline and restarts the beat count
+    for (t = 40; t < 43; t++) begin
+      m.rx_rst_n = (t != 41);
+      m.step(64'(t), t != 41, coded(t), 1'b0, t != 41, coded(t), 1'b0);
+    end
+    check(
+        m.pairs.size() > 0 && m.pairs[$].index == 0 && m.pairs[$ - 1].out_clock < 41 &&
+              !m.aligned && m.wa == 1,
+        $sformatf("receive reset: last pairs %s / %s", m.pairs[$-1].sprint(), m.pairs[$].sprint()));
+
+    // A D_ref write while a window is open waits for its close: open in clock 10, write in
+    // 20, close in 30, beats from clock 31 read j - 5 after the 8 beats of the jump (the
+    // first D of 2, taken at the end of clock 0, is a jump from 0 too)
+    m = new(1024);
+    m.d_ref_reg = 16'd2;
+    found = 1;
+    for (t = 0; t < 40; t++) begin
+      m.fe_open  = (t == 10);
+      m.fe_close = (t == 30);
+      if (t == 20) m.d_ref_reg = 16'd5;
+      m.step(64'(t), 1'b1, coded(t), 1'b0, 1'b0, '0, 1'b0);
+      if (t >= 10 && t <= 30) found &= m.pairs[$].a_data == coded(t - 2);
+      if (t >= 31 + 8) found &= m.pairs[$].a_data == coded(t - 5);
+    end
+    check(found, "D_ref written in an open window takes effect after its close");
   endtask
 
   // -------------------------------------------------------------------------
