@@ -779,11 +779,12 @@ module tb_cmb_model;
     return b;
   endfunction
 
-  // Load the channels' model set in clock 0, then run both ports into the line model
+  // Load the channels' model set for the line's D_ref at the start, then run both ports into
+  // the line model
   task automatic run_line(int clocks);
-    line.model_in   = drv.model_set(64'd0);
+    line.model_in   = drv.model_set(longint'(t_start), int'(line.d_ref_reg));
     line.model_load = 1;
-    line.step(64'd0, 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
+    line.step(iq_a.time_now, 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
     line.model_load = 0;
     a_marks = 0;
     b_marks = 0;
@@ -833,10 +834,11 @@ module tb_cmb_model;
       ci += real'(ai) * real'(br) - real'(ar) * real'(bi);
       err = $sqrt(real'(br - ar) ** 2 + real'(bi - ai) ** 2);
       if (err > worst) worst = err;
+      if (line.debug && err > 1000.0) $display("large error %.1f: %s", err, line.pairs[k].sprint());
       compared++;
     end
     level = $sqrt(pa / real'((compared > 0) ? compared : 1));
-    rho   = (pa > 0.0 && pb > 0.0) ? $sqrt(cr * cr + ci * ci) / $sqrt(pa * pb) : 0.0;
+    rho   = (pa > 0.0 && pb > 0.0) ? cr / $sqrt(pa * pb) : 0.0;
   endfunction
 
   task automatic channel();
@@ -856,7 +858,7 @@ module tb_cmb_model;
     drv.add_burst(psk_burst(600));
 
     // 37.3125 x 2^16 = 2445312 and 0.15 x 2^32 = 644245094.4
-    m = drv.model_set(longint'(t_start));
+    m = drv.model_set(longint'(t_start), 100);
     check(m.tau0 == 32'sd2445312 && m.theta0 == 32'd644245094 && m.tau_rate == 0 && m.fringe == 0,
           $sformatf("model set from the channel: tau0 %0d theta0 %0d", m.tau0, m.theta0));
     run_line(6000);
@@ -910,9 +912,11 @@ module tb_cmb_model;
     check(line.alignments == 1 && line.align_errors == 0 && compared > 1000, $sformatf(
           "PM: alignments %0d, errors %0d, %0d pairs", line.alignments, line.align_errors, compared
           ));
-    // The line's tau follows the channel's (beats use tau six clocks old)
+    // The line's tau follows the channel's for the A sample read, taken D_ref samples before
+    // the beat (beats use tau six clocks old)
     check(bdg_dsp::abs_real(
-          real'(line.pairs[$].tau) / 65536.0 - drv.tau_truth(real'(line.pairs[$].clock) - 6.0)
+          real'(line.pairs[$].tau) / 65536.0 - drv.tau_truth(
+              real'(line.pairs[$].clock) - 6.0 - 100.0 * air.clocks_per_sample)
           ) < 1e-4, $sformatf(
           "PM: tau at the end %.5f, channel %.5f",
           real'(line.pairs[$].tau) / 65536.0,
@@ -928,6 +932,43 @@ module tb_cmb_model;
     $display(
         "channel_pm: %0d pairs, correlation %.4f, largest error %.2f, rms level %.1f, tau at the end %.4f",
         compared, rho, worst, level, real'(line.pairs[$].tau) / 65536.0);
+  endtask
+
+  // B 3000.4 samples late at D_ref 3500, drifting at 5 x 10^-6 samples per clock, with a fringe
+  // of 7 x 10^-6 cycles per clock: B's phase at its own sampling instant is 0.05 cycles on from
+  // A's, and the models serve beats that read samples taken 8750 clocks earlier (0.06 cycles of
+  // fringe), both of which the channel's model set must carry for the pair to line up in phase
+  task automatic channel_far();
+    int  compared;
+    real worst;
+    real level;
+    real rho;
+    setup(0);
+    air.clocks_per_sample = 2.5;
+    line = new(4096);
+    line.debug = $test$plusargs("debug");
+    line.enable = 1;
+    line.d_ref_reg = 16'd3500;
+    drv.chan_b.delay = 3000.4;
+    drv.chan_b.delay_rate = 5e-6;
+    drv.chan_b.fringe = 7e-6;
+    drv.chan_b.phase = 0.3;
+    void'($value$plusargs("far_delay=%f", drv.chan_b.delay));
+    void'($value$plusargs("far_rate=%f", drv.chan_b.delay_rate));
+    void'($value$plusargs("far_fringe=%f", drv.chan_b.fringe));
+    drv.start(t_start);
+    drv.add_burst(psk_burst(500));
+    run_line(14000);
+    compare(compared, worst, level, rho);
+    check(
+        line.alignments == 1 && line.align_errors == 0 && line.delay_errors == 0 && compared > 1000,
+        $sformatf(
+        "far: alignments %0d, errors %0d, %0d pairs", line.alignments, line.align_errors, compared
+        ));
+    check(rho > 0.999 && worst < 0.05 * level, $sformatf(
+          "far: correlation %.5f, largest error %.1f of %.1f rms", rho, worst, level));
+    $display("channel_far: %0d pairs, correlation %.5f, largest error %.2f, rms level %.1f",
+             compared, rho, worst, level);
   endtask
 
   // The generator's faults, each seen by the line model as the page says
@@ -1038,6 +1079,7 @@ module tb_cmb_model;
     end
     if (scenario == "all" || scenario == "channel") channel();
     if (scenario == "all" || scenario == "channel_pm") channel_pm();
+    if (scenario == "all" || scenario == "channel_far") channel_far();
     if (scenario == "all" || scenario == "faults") faults();
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);

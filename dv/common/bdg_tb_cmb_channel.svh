@@ -276,42 +276,55 @@ class bdg_cmb_driver;
     end
   endfunction
 
-  // The combiner's tau (input samples) and theta (cycles) that line B up with A at clock t:
-  // B's delay and phase less A's
+  // The combiner's tau (input samples) and theta (cycles) that line B up with A's sample taken
+  // at clock t. B's sample n + tau was taken tau samples later than A's sample n, so tau solves
+  // tau = delay_b(t + tau Ts) - delay_a(t), and theta is B's phase at that later instant less
+  // A's. With a delay or fringe rate this differs from the values at t by the rate times
+  // tau Ts, which reaches a quarter sample or cycle at the largest rates and delays.
   function real tau_truth(real t);
-    return chan_b.delay_at(t) - chan_a.delay_at(t);
+    real tau;
+    tau = chan_b.delay_at(t) - chan_a.delay_at(t);
+    repeat (4) tau = chan_b.delay_at(t + tau * air.clocks_per_sample) - chan_a.delay_at(t);
+    return tau;
   endfunction
 
   function real theta_truth(real t);
-    return chan_b.phase_at(t) - chan_a.phase_at(t);
+    return chan_b.phase_at(t + tau_truth(t) * air.clocks_per_sample) - chan_a.phase_at(t);
   endfunction
 
-  // Model registers for an epoch t0 (a clock), from the channels: tau0, theta0 at t0, their
-  // rates per clock x 2^48. The fringe rate's second order is left to the loops. The rates'
-  // registers reach 2^-17 per clock (3.2 kHz of fringe at 425 MHz).
-  function bdg_cmb_model_t model_set(longint unsigned t0);
+  // Model registers for an epoch t0 (a clock) and the D_ref in use: tau0 and theta0 at t0, and
+  // their rates per clock x 2^48 over the next 2^20 clocks. The models are evaluated at the
+  // clock of the beat that reads A's sample, which was taken D_ref samples earlier, so the set
+  // describes the channel D_ref Ts clocks before its own clock. The few clocks between a
+  // sample's instant and its beat's model clock are left out, and so is the fringe rate's
+  // second order. The rates' registers reach 2^-17 per clock (3.2 kHz of fringe at 425 MHz).
+  function bdg_cmb_model_t model_set(longint unsigned t0, int d_ref = 0);
     bdg_cmb_model_t m;
-    real rate;
+    real at;
+    real span;
+    real tau_rate;
+    real fringe;
     real turn;
+    span = 1048576.0;
+    at = real'(t0) - real'(d_ref) * air.clocks_per_sample;
     m.t0 = t0;
-    m.tau0 = 32'(longint'($floor(tau_truth(real'(t0)) * 65536.0 + 0.5)));
-    rate = (chan_b.delay_rate - chan_a.delay_rate) * 281474976710656.0;
-    m.tau_rate = 32'(longint'($floor(rate + 0.5)));
-    turn = theta_truth(real'(t0));
+    m.tau0 = 32'(longint'($floor(tau_truth(at) * 65536.0 + 0.5)));
+    tau_rate = (tau_truth(at + span) - tau_truth(at)) / span;
+    m.tau_rate = 32'(longint'($floor(tau_rate * 281474976710656.0 + 0.5)));
+    turn = theta_truth(at);
     turn = turn - $floor(turn);
     m.theta0 = 32'(longint'($floor(turn * 4294967296.0 + 0.5)));
-    rate = (chan_b.fringe - chan_a.fringe + (chan_b.fringe_rate - chan_a.fringe_rate) *
-                (real'(t0) - chan_b.epoch)) * 281474976710656.0;
-    m.fringe = 32'(longint'($floor(rate + 0.5)));
+    fringe = (theta_truth(at + span) - theta_truth(at)) / span;
+    m.fringe = 32'(longint'($floor(fringe * 281474976710656.0 + 0.5)));
     if (bdg_dsp::abs_real(
-            rate
-        ) >= 2147483648.0 || bdg_dsp::abs_real(
-            (chan_b.delay_rate - chan_a.delay_rate) * 281474976710656.0
-        ) >= 2147483648.0)
+            tau_rate
+        ) >= 2147483648.0 / 281474976710656.0 || bdg_dsp::abs_real(
+            fringe
+        ) >= 2147483648.0 / 281474976710656.0)
       $error(
           "channel: delay rate %g or fringe %g per clock is outside the model registers",
-          chan_b.delay_rate - chan_a.delay_rate,
-          rate / 281474976710656.0
+          tau_rate,
+          fringe
       );
     return m;
   endfunction
