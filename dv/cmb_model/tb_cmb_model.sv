@@ -1061,6 +1061,202 @@ module tb_cmb_model;
           "B 70 clocks late: alignments %0d, errors %0d", line.alignments, line.align_errors));
   endtask
 
+  // -------------------------------------------------------------------------
+  // Closed loop through the line and back end models: the page's signs pull tau and theta in
+  // -------------------------------------------------------------------------
+
+  // Sum of 64 tones of scattered frequencies within a fifth of the sample rate, at time x in
+  // samples. Many tones keep their beats from biasing a sub-block's phase trend.
+  function automatic void tones(real x, output real re, output real im);
+    real turn;
+    real freq;
+    re = 0.0;
+    im = 0.0;
+    for (int k = 0; k < 64; k++) begin
+      freq = 0.2 * (2.0 * bdg_dsp::wrap_cycles(0.618034 * real'(k * k + 3 * k + 1)));
+      turn = 2.0 * bdg_dsp::pi() * (freq * x + 0.37 * real'(k * k));
+      re += 400.0 * $cos(turn);
+      im += 400.0 * $sin(turn);
+    end
+  endfunction
+
+  // With a fringe, B's phase runs at that many cycles per clock and the model has none, so the
+  // frequency terms (ki and the trend detector) must find it
+  task automatic closed_loop(real fringe);
+    bdg_cmb_in_model m;
+    bdg_cmb_be_model be;
+    bdg_cmb_cfg_t cfg;
+    bdg_cmb_prof_t prof;
+    bdg_cmb_model_t set;
+    bdg_cmb_pair pr;
+    bdg_cmb_block blk;
+    bdg_sample_t fa;
+    bdg_sample_t fb;
+    bdg_rng rng;
+    real tau_true;
+    real theta_true;
+    real re;
+    real im;
+    real br;
+    real bi;
+    real c;
+    real s;
+    real acc_a_re;
+    real acc_a_im;
+    real acc_b_re;
+    real acc_b_im;
+    int half;
+    int blocks;
+    int update_at;
+    real tau_err;
+    real theta_err;
+    real first_tau_err;
+    real first_theta_err;
+    real mean_tau;
+    real mean_theta;
+    int tail;
+
+    rng = new(17);
+    tau_true = 12.3;
+    theta_true = 0.62;
+    m = new(1024);
+    m.enable = 1;
+    m.d_ref_reg = 16'd40;
+    set = '0;
+    set.tau0 = 32'(longint'((tau_true - 0.35) * 65536.0));
+    set.theta0 = 32'(longint'((theta_true + 0.08) * 4294967296.0));
+    m.model_in = set;
+    m.model_load = 1;
+    m.step(64'd0, 1'b0, '0, 1'b0, 1'b0, '0, 1'b0);
+    m.model_load = 0;
+
+    cfg = '0;
+    cfg.enable = 1;
+    cfg.ks_log2 = 4'd7;
+    cfg.kb_log2 = 4'd2;
+    cfg.lock_mag = 16'd512;
+    cfg.lock_phase = 16'd2048;
+    cfg.lock_count = 8'd2;
+    cfg.unlock_count = 8'd2;
+    cfg.phase_kp = '{mant: 16'd16384, shift: 6'd16};
+    cfg.delay_k = '{mant: 16'd16384, shift: 6'd16};
+    if (fringe != 0.0) begin
+      cfg.phase_ki = '{mant: 16'd20972, shift: 6'd20};
+      cfg.freq_k   = '{mant: 16'd26214, shift: 6'd18};
+    end
+    prof = '0;
+    prof.decim = 13'd2;
+    prof.freq_scale = bdg_cmb_fixed::freq_scale_word(0.5);
+    be = new();
+    be.set_cfg(cfg);
+    be.set_profile(prof);
+
+    // Both ports carry one sample per clock, B = s(n - tau) exp(j 2 pi theta) plus noise; the
+    // front ends are stood in for by a mean over two samples scaled to 12 bits
+    half = 0;
+    blocks = 0;
+    update_at = -1;
+    first_tau_err = 0.0;
+    first_theta_err = 0.0;
+    mean_tau = 0.0;
+    mean_theta = 0.0;
+    tail = 0;
+    for (int t = 1; t < 180000; t++) begin
+      logic [31:0] a_word;
+      logic [31:0] b_word;
+      tones(real'(t - 1), re, im);
+      a_word = bdg_cmb_fixed::pack_iq(longint'(re + 300.0 * rng.gauss()),
+                                      longint'(im + 300.0 * rng.gauss()));
+      tones(real'(t - 1) - tau_true, br, bi);
+      c = $cos(2.0 * bdg_dsp::pi() * (theta_true + fringe * real'(t - 1)));
+      s = $sin(2.0 * bdg_dsp::pi() * (theta_true + fringe * real'(t - 1)));
+      b_word = bdg_cmb_fixed::pack_iq(
+          longint'(br * c - bi * s + 300.0 * rng.gauss()),
+          longint'(br * s + bi * c + 300.0 * rng.gauss())
+      );
+      m.update = (t == update_at);
+      m.step(64'(t), 1'b1, a_word, t == 20, 1'b1, b_word, t == 20);
+      pr = m.pairs.pop_back();
+      if (pr.a_zero || pr.b_zero) begin
+        half = 0;
+        continue;
+      end
+      acc_a_re = (half == 0) ? 0.0 : acc_a_re;
+      acc_a_im = (half == 0) ? 0.0 : acc_a_im;
+      acc_b_re = (half == 0) ? 0.0 : acc_b_re;
+      acc_b_im = (half == 0) ? 0.0 : acc_b_im;
+      acc_a_re += real'(bdg_cmb_fixed::iq_re(pr.a_data));
+      acc_a_im += real'(bdg_cmb_fixed::iq_im(pr.a_data));
+      acc_b_re += real'(bdg_cmb_fixed::iq_re(pr.b_data));
+      acc_b_im += real'(bdg_cmb_fixed::iq_im(pr.b_data));
+      half++;
+      if (half < 2) continue;
+      half = 0;
+      fa.i = 12'(bdg_cmb_fixed::sat(longint'(acc_a_re / 16.0), 12));
+      fa.q = 12'(bdg_cmb_fixed::sat(longint'(acc_a_im / 16.0), 12));
+      fb.i = 12'(bdg_cmb_fixed::sat(longint'(acc_b_re / 16.0), 12));
+      fb.q = 12'(bdg_cmb_fixed::sat(longint'(acc_b_im / 16.0), 12));
+      blk  = be.take(fa, fb, 1'b1, 1'b1, 1'b1);
+      if (blk == null) continue;
+      blocks++;
+      if (blk.signal) begin
+        update_at = t + 50;
+        m.tau_step = 32'(blk.tau_step);
+        m.theta_step = 32'(blk.theta_step);
+        m.freq_step = 32'(blk.freq_step);
+      end
+      tau_err = real'(m.tau_out) / 65536.0 - tau_true;
+      // theta_out of clock t belongs to the beats of clock t - 1, which read samples D earlier
+      theta_err = bdg_dsp::wrap_cycles(
+          real'(m.theta_out) / 4294967296.0 - theta_true - fringe * real'(t - 2 - 40));
+      if ($test$plusargs("debug") && blocks % 10 == 0)
+        $display(
+            "block %0d: signal %0d p %.5f f %.6f d %.4f steps %0d %0d %0d freq_corr %g theta error %.5f",
+            blocks,
+            blk.signal,
+            blk.p,
+            blk.f,
+            blk.d,
+            blk.theta_step,
+            blk.freq_step,
+            blk.tau_step,
+            real'(m.freq_corr_out) / 281474976710656.0,
+            theta_err
+        );
+      if (blocks > 135) begin
+        mean_tau += tau_err;
+        mean_theta += theta_err;
+        tail++;
+      end
+      if (blocks == 1) begin
+        first_tau_err   = tau_err;
+        first_theta_err = theta_err;
+      end
+    end
+    mean_tau /= real'((tail > 0) ? tail : 1);
+    mean_theta /= real'((tail > 0) ? tail : 1);
+    $display(
+        "closed loop, fringe %g: %0d blocks, tau error %.4f samples (from %.4f), mean after block 135 %.4f, theta error %.5f cycles (from %.5f), mean %.5f, frequency correction %g",
+        fringe, blocks, tau_err, first_tau_err, mean_tau, theta_err, first_theta_err, mean_theta,
+        real'(m.freq_corr_out) / 281474976710656.0);
+    check(blocks > 136 && be.locked, $sformatf(
+          "closed loop: %0d blocks, locked %0d", blocks, be.locked));
+    check(bdg_dsp::abs_real(mean_tau) < 0.02 && bdg_dsp::abs_real(mean_theta) < 0.003, $sformatf(
+          "closed loop: mean errors after block 135: tau %.4f samples (from %.4f), theta %.5f cycles (from %.5f)",
+          mean_tau,
+          first_tau_err,
+          mean_theta,
+          first_theta_err
+          ));
+    if (fringe != 0.0)
+      check(bdg_dsp::abs_real(real'(m.freq_corr_out) / 281474976710656.0 / fringe - 1.0) < 0.1,
+            $sformatf(
+            "closed loop: frequency correction %g cycles per clock, fringe %g",
+            real'(m.freq_corr_out) / 281474976710656.0,
+            fringe
+            ));
+  endtask
+
   initial begin
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
     checks = 0;
@@ -1081,6 +1277,10 @@ module tb_cmb_model;
     if (scenario == "all" || scenario == "channel_pm") channel_pm();
     if (scenario == "all" || scenario == "channel_far") channel_far();
     if (scenario == "all" || scenario == "faults") faults();
+    if (scenario == "all" || scenario == "loop") begin
+      closed_loop(0.0);
+      closed_loop(4e-6);
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;
