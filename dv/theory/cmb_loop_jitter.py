@@ -21,6 +21,8 @@ theta at block ends and F in cycles per block:
     ep = -p, ef = -f
     theta += kp ep,  F += ki ep + fk Kb ef,  and theta then runs on at F for the next block
 
+where the steps land a given share of a block (lag) after the block's end, at most 200 clocks.
+
 The prediction is the sum, over every noise term, of its variance times the squared response
 of theta to it. It is a linear prediction of the loop from the cross-correlation's SNR, and it
 holds where a sub-block's SNR is about 10 or more and at least about Kb / 2. theta's errors are
@@ -60,75 +62,100 @@ def weights(kb):
     return c, g, (count - l) / count, np.full(count - 1, 1.0 / (count - 1))
 
 
-def loop_step(state, ep, ef, kb, kp, ki, fk):
-    """One block with signal. state = [theta at the block's end, F in cycles per block]."""
-    theta, freq = state
-    freq = freq + ki * ep + fk * (2 ** kb) * ef
-    state[0] = theta + kp * ep + freq
-    state[1] = freq
+class Loop:
+    """The loop's state through one block, as the back end page gives it. A block's steps land
+    lag blocks after its end, inside the next block: theta jumps by kp ep there and F, in
+    cycles per block, changes by ki ep + fk Kb ef. theta runs on at F in between."""
+
+    def __init__(self, kb, kp, ki, fk, lag=0.0):
+        self.kb, self.kp, self.ki, self.fk, self.lag = kb, kp, ki, fk, lag
+        self.theta = 0.0   # at the block's start
+        self.freq_old = 0.0
+        self.freq = 0.0
+        self.jump = 0.0
+
+    def estimate(self, x):
+        """theta at x blocks into the current block."""
+        if x < self.lag:
+            return self.theta + self.freq_old * x
+        return self.theta + self.freq_old * self.lag + self.jump + self.freq * (x - self.lag)
+
+    def seen(self):
+        """The residual's phase at the last sub-block's centre and its trend per sub-block,
+        for a B whose true phase stays at zero, as the noiseless detector sees them."""
+        count = 2 ** self.kb
+        trend = (self.freq_old * self.lag + self.freq * (1.0 - self.lag)) / count
+        return -self.estimate(1.0 - 0.5 / count), -trend
+
+    def finish(self, ep, ef, signal=True):
+        """End of the block: theta at its end, and the steps that land in the next."""
+        end = self.estimate(1.0)
+        self.theta = end
+        self.freq_old = self.freq
+        if signal:
+            self.jump = self.kp * ep
+            self.freq = self.freq + self.ki * ep + self.fk * (2 ** self.kb) * ef
+        else:
+            self.jump = 0.0
+        return end
 
 
-def response(kb, kp, ki, fk, which, count=100000):
-    """theta at block ends after a unit of phase noise (which = 0) or trend noise (1) in block 0."""
-    state = [0.0, 0.0]
+def response(kb, kp, ki, fk, which, lag=0.0, count=100000):
+    """theta at block ends after a unit of phase noise (which = 0) or trend noise (1) in block 0.
+    The detector reads p = theta's estimate + noise, so ep = -p, and likewise ef = -f."""
+    loop = Loop(kb, kp, ki, fk, lag)
     out = np.zeros(count)
     for k in range(count):
-        # With no noise the block sees the residual of its last sub-block's centre, half a
-        # sub-block before the end, and the trend -F / Kb
-        ep = -(state[0] - state[1] / 2 ** (kb + 1))
-        ef = -state[1] / 2 ** kb
+        ep, ef = loop.seen()
         if k == 0:
             if which == 0:
                 ep -= 1.0
             else:
                 ef -= 1.0
-        loop_step(state, ep, ef, kb, kp, ki, fk)
-        out[k] = state[0]
-        if k > 2000 and abs(state[0]) < 1e-18 and abs(state[1]) < 1e-18:
+        out[k] = loop.finish(ep, ef)
+        if k > 2000 and abs(out[k]) < 1e-18 and abs(loop.freq) < 1e-18:
             return out[:k + 1]
     return out
 
 
-def responses(kb, kp, ki, fk):
+def responses(kb, kp, ki, fk, lag=0.0):
     """theta's responses to a unit of p noise and of f noise, padded to one length."""
-    hp = response(kb, kp, ki, fk, 0)
-    hf = response(kb, kp, ki, fk, 1)
+    hp = response(kb, kp, ki, fk, 0, lag)
+    hf = response(kb, kp, ki, fk, 1, lag)
     size = max(len(hp), len(hf))
     return np.pad(hp, (0, size - len(hp))), np.pad(hf, (0, size - len(hf)))
 
 
-def noise_gain(kb, kp, ki, fk, snr=float("inf")):
+def noise_gain(kb, kp, ki, fk, snr=float("inf"), lag=0.0):
     """theta's error variance per unit of one sub-block's phase noise variance 1 / (2 s)."""
-    hp, hf = responses(kb, kp, ki, fk)
+    hp, hf = responses(kb, kp, ki, fk, lag)
     c, g, cq, gq = weights(kb)
     linear = sum(np.sum((ci * hp + gi * hf) ** 2) for ci, gi in zip(c, g))
     product = sum(np.sum((ci * hp + gi * hf) ** 2) for ci, gi in zip(cq, gq))
     return float(linear + product / snr)
 
 
-def stable(kb, kp, ki, fk):
-    """Eigenvalues of the noiseless loop inside the unit circle."""
-    # With ep = -theta + F / (2 Kb): F' = F + ki ep - fk F and theta' = theta + kp ep + F'
-    half = 1.0 / 2 ** (kb + 1)
-    a = np.array([[1.0 - kp - ki, 1.0 - fk + (kp + ki) * half], [-ki, 1.0 - fk + ki * half]])
-    return bool(np.all(np.abs(np.linalg.eigvals(a)) < 1.0))
+def stable(kb, kp, ki, fk, lag=0.0):
+    """The noiseless loop's response to an impulse dies away."""
+    h = response(kb, kp, ki, fk, 0, lag, count=20000)
+    return len(h) < 20000 or float(np.max(np.abs(h[-1000:]))) < 1e-9
 
 
-def predict_rms(ks, kb, snr_a, snr_b, kp, ki, fk):
+def predict_rms(ks, kb, snr_a, snr_b, kp, ki, fk, lag=0.0):
     """Predicted RMS error of theta at block ends, in cycles."""
     snr = sub_snr(ks, snr_a, snr_b)
     variance = 1.0 / (2.0 * snr) / (2.0 * math.pi) ** 2
-    return math.sqrt(variance * noise_gain(kb, kp, ki, fk, snr))
+    return math.sqrt(variance * noise_gain(kb, kp, ki, fk, snr, lag))
 
 
 def monte_carlo(ks, kb, snr_a, snr_b, kp, ki, fk, blocks, seed, settle=300, fringe=0.0,
-                lock_mag=512):
+                lock_mag=512, lag=0.0):
     """The page's detector and loop on synthetic sub-block means r0, unit signal per branch.
 
     fringe is a residual rate of B in cycles per sub-block. theta runs on at the loop's rate
-    within the block. Only blocks that carry signal (256 nc >= lock_mag nref) update the loop.
-    Returns theta's error at each block end after the settling blocks (cycles) and the share
-    of blocks without signal.
+    within the block, and each block's steps land lag blocks after its end. Only blocks that
+    carry signal (256 nc >= lock_mag nref) update the loop. Returns theta's error at each
+    block end after the settling blocks (cycles) and the share of blocks without signal.
     """
     rng = np.random.default_rng(seed)
     count = 2 ** kb
@@ -136,15 +163,13 @@ def monte_carlo(ks, kb, snr_a, snr_b, kp, ki, fk, blocks, seed, settle=300, frin
     nb = 1.0 / snr_b
     sigma = math.sqrt((na + nb + na * nb) / 2 ** ks / 2.0)
     nref = (1.0 + na) * (1.0 + nb) / 2 ** ks
-    sub = np.arange(count, dtype=float)
-    theta = 0.0
-    freq = 0.0
+    loop = Loop(kb, kp, ki, fk, lag)
     errors = []
     quiet = 0
     for block in range(blocks):
-        # Residual of B at each sub-block (its centre), theta ramping at F through the block
-        truth = fringe * (block * count + sub + 0.5)
-        estimate = theta + freq * (sub + 0.5) / count
+        # Residual of B at each sub-block's centre
+        truth = fringe * (block * count + np.arange(count) + 0.5)
+        estimate = np.array([loop.estimate((i + 0.5) / count) for i in range(count)])
         r0 = np.exp(-2j * math.pi * (truth - estimate))
         r0 += sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
 
@@ -161,16 +186,11 @@ def monte_carlo(ks, kb, snr_a, snr_b, kp, ki, fk, blocks, seed, settle=300, frin
         p = (math.atan2(c.imag, c.real) / (2.0 * math.pi) + phi + 0.5) % 1.0 - 0.5
         f = delta if count > 1 else 0.0
         nc = float(np.mean(np.abs(r0) ** 2))
-
-        # theta at the block's end; the steps land there and the new F runs from there
-        theta += freq
+        signal = 256.0 * nc >= lock_mag * nref
+        quiet += 0 if signal else 1
+        end = loop.finish(-p, -f, signal)
         if block >= settle:
-            errors.append((fringe * (block + 1) * count - theta + 0.5) % 1.0 - 0.5)
-        if 256.0 * nc < lock_mag * nref:
-            quiet += 1
-            continue
-        freq += ki * -p + fk * count * -f
-        theta += kp * -p
+            errors.append((fringe * (block + 1) * count - end + 0.5) % 1.0 - 0.5)
     return np.array(errors), quiet / blocks
 
 
@@ -210,6 +230,8 @@ def main():
     parser.add_argument("--kp", type=float, default=0.05)
     parser.add_argument("--ki", type=float, default=0.0013)
     parser.add_argument("--fk", type=float, default=0.0)
+    parser.add_argument("--lag", type=float, default=0.0,
+                        help="blocks from a block's end to its loop update, under one")
     args = parser.parse_args()
 
     passed = failed = 0
@@ -231,7 +253,7 @@ def main():
             print("0 passed, 1 failed")
             return 1
         predicted = predict_rms(int(keys["ks"]), int(keys["kb"]), keys["snr_a"], keys["snr_b"],
-                                keys["kp"], keys["ki"], keys["fk"])
+                                keys["kp"], keys["ki"], keys["fk"], keys.get("lag", 0.0))
         measured = float(np.sqrt(np.mean(errors ** 2)))
         check(abs(measured / predicted - 1.0) <= LIMIT,
               f"{args.measured}: RMS theta error {measured:.5f} cycles over {len(errors)} blocks, "
@@ -241,9 +263,9 @@ def main():
 
     if args.predict:
         print(f"sub-block SNR {sub_snr(args.ks, args.snr_a, args.snr_b):.2f}, noise gain "
-              f"{noise_gain(args.kb, args.kp, args.ki, args.fk):.5f}, stable "
-              f"{stable(args.kb, args.kp, args.ki, args.fk)}, RMS theta error "
-              f"{predict_rms(args.ks, args.kb, args.snr_a, args.snr_b, args.kp, args.ki, args.fk):.5f} cycles")
+              f"{noise_gain(args.kb, args.kp, args.ki, args.fk, lag=args.lag):.5f}, stable "
+              f"{stable(args.kb, args.kp, args.ki, args.fk, args.lag)}, RMS theta error "
+              f"{predict_rms(args.ks, args.kb, args.snr_a, args.snr_b, args.kp, args.ki, args.fk, args.lag):.5f} cycles")
         return 0
 
     # Phase detector weights: p has the variance of one sub-block for any Kb, f none at Kb = 1
@@ -289,17 +311,20 @@ def main():
     # Monte Carlo of the page's detector and loop against the prediction. Es/N0 -3 dB per
     # branch at 2 pairs per symbol is an SNR of 0.25 per pair; 6 dB apart gives 0.25 and 0.0625.
     points = [
-        ("equal branches, Kb 16, Bn 0.02", 8, 4, 0.25, 0.25, 0.02, 0.0, 0.0, 11),
-        ("branches 6 dB apart, Kb 16, Bn 0.05", 10, 4, 0.25, 0.0625, 0.05, 0.0, 0.0, 12),
-        ("equal branches, Kb 1, Bn 0.01", 10, 0, 0.25, 0.25, 0.01, 0.0, 0.0, 13),
+        ("equal branches, Kb 16, Bn 0.02", 8, 4, 0.25, 0.25, 0.02, 0.0, 0.0, 0.0, 11),
+        ("branches 6 dB apart, Kb 16, Bn 0.05", 10, 4, 0.25, 0.0625, 0.05, 0.0, 0.0, 0.0, 12),
+        ("equal branches, Kb 1, Bn 0.01", 10, 0, 0.25, 0.25, 0.01, 0.0, 0.0, 0.0, 13),
         ("equal branches, Kb 16, Bn 0.01, frequency detector 0.005, residual fringe", 8, 4, 0.25,
-         0.25, 0.01, 0.005, 2e-5, 14),
+         0.25, 0.01, 0.005, 2e-5, 0.0, 14),
+        ("equal branches, Kb 2, Bn 0.1, frequency detector 0.05, update 0.2 blocks late", 8, 1,
+         0.25, 0.25, 0.1, 0.05, 0.0, 0.2, 15),
     ]
-    for name, ks, kb, snr_a, snr_b, bn, fk, fringe, seed in points:
+    for name, ks, kb, snr_a, snr_b, bn, fk, fringe, lag, seed in points:
         kp, ki, fk = gains_for(bn, kb, fk)
-        check(stable(kb, kp, ki, fk), f"{name}: kp {kp:.5f} ki {ki:.6f} fk {fk} give a stable loop")
-        predicted = predict_rms(ks, kb, snr_a, snr_b, kp, ki, fk)
-        errors, quiet = monte_carlo(ks, kb, snr_a, snr_b, kp, ki, fk, 12000, seed, fringe=fringe)
+        check(stable(kb, kp, ki, fk, lag), f"{name}: kp {kp:.5f} ki {ki:.6f} fk {fk} give a stable loop")
+        predicted = predict_rms(ks, kb, snr_a, snr_b, kp, ki, fk, lag)
+        errors, quiet = monte_carlo(ks, kb, snr_a, snr_b, kp, ki, fk, 12000, seed, fringe=fringe,
+                                    lag=lag)
         measured = float(np.sqrt(np.mean(errors ** 2)))
         check(abs(measured / predicted - 1.0) <= LIMIT,
               f"{name}: sub-block SNR {sub_snr(ks, snr_a, snr_b):.1f}, Monte Carlo RMS "
