@@ -1100,9 +1100,38 @@ what it writes under ``build/theory``. They are listed in
        8-symbol loop delay and the gains the loop harness loads. A
        third-order loop follows a ramp of 1e-7 cycles per symbol squared for
        1e6 symbols without a cycle slip.
+   * - ``cmb_loop_jitter.py``
+     - The combiner's phase loop as its back end specifies it, in NumPy. Its
+       prediction of theta's RMS error at block ends comes from the SNR of a
+       sub-block's R0 and the loop's impulse responses, with the detector's
+       noise to first order in each term. Because the block's phase is moved
+       to its last sub-block with a trend taken from the same block, that
+       noise is the noise of one sub-block, whatever the block length, plus
+       the cross products' share. A Monte Carlo of the specified detector and
+       loop on synthetic sub-block sums agrees within 20% at five operating
+       points (sub-block SNR 10.7 to 43, K_b 1 to 16, frequency detector on
+       and off, update lag up to 0.2 blocks). With ``--measured FILE`` the
+       script checks a run's theta errors against the prediction, which the
+       combiner's loop jitter target uses.
 
 These are checks of the model. The targets on the design are measured by the
 unit testbenches and the loop harness.
+
+The combiner's reference classes (``bdg_tb_cmb_model.svh``, with the
+two-antenna channel and port B source in ``bdg_tb_cmb_channel.svh``) follow
+the combiner pages in their exact arithmetic: the delay and fringe models,
+the lines, marks and alignment clock by clock, the Farrow and rotator
+recipes, the back end's sums, lock test and loop steps, and the window
+records. Their angles and magnitudes are exact where the back end's CORDIC
+is specified to a tolerance. The testbench in ``dv/cmb_model`` checks them
+against cases worked by hand (model products and wraps, Farrow at known
+fractions, the rotator's quarter and eighth turns, the source table, the lock
+and delay detectors on chosen pairs, the mark pairing rules and every
+alignment error), then runs the channel through the line model with B late
+by up to 3,000 samples with delay and fringe rates, in PSK and PM, with each
+fault the channel can make, and closes the loop through the line and back
+end models to check that the specified signs pull tau, theta and the fringe
+rate in.
 
 Continuous integration
 ----------------------
