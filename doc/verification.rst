@@ -1104,15 +1104,14 @@ what it writes under ``build/theory``. They are listed in
      - The combiner's phase loop as its back end specifies it, in NumPy. Its
        prediction of theta's RMS error at block ends comes from the SNR of a
        sub-block's R0 and the loop's impulse responses, with the detector's
-       noise to first order in each term. Because the block's phase is moved
-       to its last sub-block with a trend taken from the same block, that
-       noise is the noise of one sub-block, whatever the block length, plus
-       the cross products' share. A Monte Carlo of the specified detector and
-       loop on synthetic sub-block sums agrees within 20% at five operating
-       points (sub-block SNR 10.7 to 43, K_b 1 to 16, frequency detector on
-       and off, update lag up to 0.2 blocks). With ``--measured FILE`` the
-       script checks a run's theta errors against the prediction, which the
-       combiner's loop jitter target uses.
+       noise to first order in each term. The block's phase, referred to its
+       centre, has the noise of the whole block, and the trend detector adds
+       its own, cross products included. A Monte Carlo of the specified
+       detector and loop on synthetic sub-block sums agrees within 20% at
+       five operating points (sub-block SNR 10.7 to 43, K_b 1 to 16,
+       frequency detector on and off, update lag up to 0.2 blocks). With
+       ``--measured FILE`` the script checks a run's theta errors against
+       the prediction, which the combiner's loop jitter target uses.
 
 These are checks of the model. The targets on the design are measured by the
 unit testbenches and the loop harness.

@@ -88,6 +88,13 @@ class bdg_cmb_fixed;
     return int'(sat(x0 + ((h0 * 10923 + 32768) >>> 16), 16));
   endfunction
 
+  // Angle of (re, im) in cycles x 2^16, rounded, as a signed 16-bit value
+  static function longint angle_q16(real re, real im);
+    longint q;
+    q = longint'($floor($atan2(im, re) / (2.0 * bdg_dsp::pi()) * 65536.0 + 0.5));
+    return longint'($signed(16'(q)));
+  endfunction
+
   // Real cubic Lagrange through x(-1), x(0), x(1), x(2) at mu in [0, 1)
   static function real lagrange(real xm1, real x0, real x1, real x2, real mu);
     return bdg_tb_timing_loop::cubic(xm1, x0, x1, x2, mu);
@@ -667,8 +674,9 @@ class bdg_cmb_be_model;
   longint x_im;
   longint last_r0_re;
   longint last_r0_im;
-  real phi;
-  real delta;
+  longint phi;
+  longint delta;
+  longint phi_sum;
   real c_re;
   real c_im;
 
@@ -734,8 +742,9 @@ class bdg_cmb_be_model;
     mm = 0.0;
     x_re = 0;
     x_im = 0;
-    phi = 0.0;
-    delta = 0.0;
+    phi = 0;
+    delta = 0;
+    phi_sum = 0;
     c_re = 0.0;
     c_im = 0.0;
   endfunction
@@ -820,10 +829,12 @@ class bdg_cmb_be_model;
     if (sub > 0) begin
       x_re += sr * last_r0_re + si * last_r0_im;
       x_im += si * last_r0_re - sr * last_r0_im;
-      delta = $atan2(real'(x_im), real'(x_re)) / (2.0 * bdg_dsp::pi());
-      phi   = bdg_dsp::wrap_cycles(phi + delta);
+      delta = bdg_cmb_fixed::angle_q16(real'(x_re), real'(x_im));
+      phi   = phi + delta;
     end
-    turn = -2.0 * bdg_dsp::pi() * phi;
+    // The trend stays unwrapped, in 2^-16 cycles, and its sum refers p to the block's centre
+    phi_sum += phi;
+    turn = -2.0 * bdg_dsp::pi() * real'(phi) / 65536.0;
     c_re += real'(sr) * $cos(turn) - real'(si) * $sin(turn);
     c_im += real'(sr) * $sin(turn) + real'(si) * $cos(turn);
     last_r0_re = sr;
@@ -852,17 +863,17 @@ class bdg_cmb_be_model;
     r.power_b = sum_pb >>> (ks_log2 + kb_log2);
     r.nc = sum_n >>> kb_log2;
     r.nref = (r.power_a * r.power_b) >>> ks_log2;
-    r.p = bdg_dsp::wrap_cycles($atan2(c_im, c_re) / (2.0 * bdg_dsp::pi()) + phi);
-    r.f = (kb_log2 > 0) ? delta : 0.0;
+    r.p_q16 = int'($signed(16'(bdg_cmb_fixed::angle_q16(c_re, c_im) + (phi_sum >>> kb_log2))));
+    r.p = real'(r.p_q16) / 65536.0;
+    r.f_q16 = (kb_log2 > 0) ? int'(delta) : 0;
+    r.f = real'(r.f_q16) / 65536.0;
     r.d = (mp + mm > 0.0) ? (mp - mm) / (mp + mm) : 0.0;
-    r.p_q16 = int'(bdg_cmb_fixed::clamp(longint'($floor(r.p * 65536.0 + 0.5)), -32768, 32767));
-    r.f_q16 = int'(bdg_cmb_fixed::clamp(longint'($floor(r.f * 65536.0 + 0.5)), -32768, 32767));
     r.d_q15 = int'(bdg_cmb_fixed::clamp(longint'($floor(r.d * 32768.0)), -32767, 32767));
     if (r.d < 0.0)
       r.d_q15 = -int'(bdg_cmb_fixed::clamp(longint'($floor(-r.d * 32768.0)), -32767, 32767));
 
     // Lock test
-    r.signal = 256 * r.nc >= longint'(lock_mag) * r.nref;
+    r.signal = 256 * r.nc >= longint'(lock_mag) * r.nref && r.nref > 0;
     r.good   = r.signal && (r.p_q16 <= lock_phase && -r.p_q16 <= lock_phase);
     if (r.good) begin
       good_run++;

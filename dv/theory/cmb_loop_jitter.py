@@ -6,27 +6,26 @@ A sub-block's mean r0 of Ks pairs has a signal part sqrt(Sa Sb) and a noise powe
 the branches' SNR per pair; the block's SNR is Kb s. Written as r0(i) = 1 + n(i) with
 E|n|^2 = 1/s, sub-block i has the phase noise Im n(i), of variance 1 / (2 s) rad^2, and each
 cross product r0(l) conj(r0(l-1)) adds q(l) = Im(n(l) conj(n(l-1))), of variance 1 / (2 s^2).
-The back end measures the phase p of a block at its last sub-block, by the coherent sum
-derotated by the trend it tracks through the block, and the trend f from the last running
-cross sum. To first order in each noise term, with K = Kb:
+The back end measures the phase p of a block at its centre, by the coherent sum derotated by
+the trend it tracks through the block plus the mean of that trend, and the trend f from the
+last running cross sum. To first order in each noise term, with K = Kb:
 
-    p = sum of c(i) Im n(i) + sum of (K - l) / K q(l),  c(0) = 2/K - 1,  c(i > 0) = 2/K
+    p = sum of Im n(i) / K        (the trend's noise cancels)
     f = (Im n(K-1) - Im n(0) + sum of q(l)) / (K - 1)
 
-The linear terms of p alone have the variance of one sub-block, whatever Kb: moving the phase
-to the block's end with a trend taken from the same block costs the coherent gain. The q terms
-add about Kb / (3 s) of that. The loop, as the back end page gives it, per block with signal,
-theta at block ends and F in cycles per block:
+so p has the noise of the whole block, 1 / (2 K s) rad^2. The loop, as the back end page gives
+it, per block with signal, theta at the block's centre for p and at block ends for the errors,
+F in cycles per block:
 
     ep = -p, ef = -f
     theta += kp ep,  F += ki ep + fk Kb ef,  and theta then runs on at F for the next block
 
-where the steps land a given share of a block (lag) after the block's end, at most 200 clocks.
+where the steps land a given share of a block (lag) after the block's end, at most 221 clocks.
 
 The prediction is the sum, over every noise term, of its variance times the squared response
 of theta to it. It is a linear prediction of the loop from the cross-correlation's SNR, and it
 holds where a sub-block's SNR is about 10 or more and at least about Kb / 2. theta's errors are
-taken at block ends. The loop update's latency (at most 200 clocks) is left out.
+taken at block ends.
 
 Without arguments the script checks itself against a Monte Carlo of the page's detector and
 loop on synthetic sub-block sums. With --measured FILE it checks a run's theta errors against
@@ -51,15 +50,13 @@ def weights(kb):
     """Coefficients in p and in f of each sub-block's phase noise Im n(i) and of each cross
     product's noise q(l), l = 1 .. Kb - 1."""
     count = 2 ** kb
+    c = np.full(count, 1.0 / count)
     if count == 1:
-        return np.array([1.0]), np.array([0.0]), np.zeros(0), np.zeros(0)
-    c = np.full(count, 2.0 / count)
-    c[0] -= 1.0
+        return c, np.array([0.0]), np.zeros(0), np.zeros(0)
     g = np.zeros(count)
     g[0] = -1.0 / (count - 1)
     g[-1] = 1.0 / (count - 1)
-    l = np.arange(1, count, dtype=float)
-    return c, g, (count - l) / count, np.full(count - 1, 1.0 / (count - 1))
+    return c, g, np.zeros(count - 1), np.full(count - 1, 1.0 / (count - 1))
 
 
 class Loop:
@@ -81,11 +78,11 @@ class Loop:
         return self.theta + self.freq_old * self.lag + self.jump + self.freq * (x - self.lag)
 
     def seen(self):
-        """The residual's phase at the last sub-block's centre and its trend per sub-block,
-        for a B whose true phase stays at zero, as the noiseless detector sees them."""
+        """ep and ef of the noiseless detector for a B whose true phase stays at zero: the
+        estimate's phase at the block's centre and its trend per sub-block, negated."""
         count = 2 ** self.kb
         trend = (self.freq_old * self.lag + self.freq * (1.0 - self.lag)) / count
-        return -self.estimate(1.0 - 0.5 / count), -trend
+        return -self.estimate(0.5), -trend
 
     def finish(self, ep, ef, signal=True):
         """End of the block: theta at its end, and the steps that land in the next."""
@@ -173,17 +170,19 @@ def monte_carlo(ks, kb, snr_a, snr_b, kp, ki, fk, blocks, seed, settle=300, frin
         r0 = np.exp(-2j * math.pi * (truth - estimate))
         r0 += sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
 
-        # X, delta, phi, C, p and f as the page gives them
+        # X, delta, phi (unwrapped), C, p and f as the page gives them
         phi = 0.0
+        phi_sum = 0.0
         delta = 0.0
         x = 0j
         c = r0[0]
         for k in range(1, count):
             x += r0[k] * np.conj(r0[k - 1])
             delta = math.atan2(x.imag, x.real) / (2.0 * math.pi)
-            phi = (phi + delta + 0.5) % 1.0 - 0.5
+            phi += delta
+            phi_sum += phi
             c += r0[k] * np.exp(-2j * math.pi * phi)
-        p = (math.atan2(c.imag, c.real) / (2.0 * math.pi) + phi + 0.5) % 1.0 - 0.5
+        p = (math.atan2(c.imag, c.real) / (2.0 * math.pi) + phi_sum / count + 0.5) % 1.0 - 0.5
         f = delta if count > 1 else 0.0
         nc = float(np.mean(np.abs(r0) ** 2))
         signal = 256.0 * nc >= lock_mag * nref
@@ -268,11 +267,11 @@ def main():
               f"{predict_rms(args.ks, args.kb, args.snr_a, args.snr_b, args.kp, args.ki, args.fk, args.lag):.5f} cycles")
         return 0
 
-    # Phase detector weights: p has the variance of one sub-block for any Kb, f none at Kb = 1
+    # Phase detector weights: p has the variance of the whole block
     for kb in (0, 1, 4, 8):
         c, g, _, _ = weights(kb)
-        check(abs(float(np.sum(c ** 2)) - 1.0) < 1e-12 and abs(float(np.sum(c)) - 1.0) < 1e-12,
-              f"Kb = {2 ** kb}: p's weights sum to 1 with squares summing to 1")
+        check(abs(float(np.sum(c ** 2)) * 2 ** kb - 1.0) < 1e-12 and abs(float(np.sum(c)) - 1.0) < 1e-12,
+              f"Kb = {2 ** kb}: p's weights sum to 1 with squares summing to 1 / Kb")
 
     # Detector alone against the first-order forms, at a high and a moderate sub-block SNR
     rng = np.random.default_rng(7)
@@ -284,13 +283,15 @@ def main():
         for _ in range(4000):
             r0 = 1.0 + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
             phi = 0.0
+            phi_sum = 0.0
             x = 0j
             c = r0[0]
             for k in range(1, count):
                 x += r0[k] * np.conj(r0[k - 1])
                 phi += math.atan2(x.imag, x.real)
+                phi_sum += phi
                 c += r0[k] * np.exp(-1j * phi)
-            ps.append(math.atan2(c.imag, c.real) + phi)
+            ps.append(math.atan2(c.imag, c.real) + phi_sum / count)
             fs.append(math.atan2(x.imag, x.real))
         c, g, cq, gq = weights(kb)
         var_p = (np.sum(c ** 2) + np.sum(cq ** 2) / snr) / (2.0 * snr)
