@@ -524,7 +524,7 @@ module tb_cmb_model;
       a_n = t - 1;
       b_n = t - 1 - b_lag;
       m.step(64'(t), 1'b1, coded(a_n), a_n == 37, b_n >= 0, coded(b_n), b_n == 37);
-      if (t == 1) check(m.pairs[$].a_zero && m.pairs[$].a_data == 0, "A zero while j < D");
+      if (t == 2) check(m.pairs[$].a_zero && m.pairs[$].a_data == 0, "A zero while j < D");
       if (a_n == 1000) begin
         pr = m.pairs[$];
         found = 1;
@@ -616,7 +616,8 @@ module tb_cmb_model;
     m.step(64'd101, 1'b1, coded(101), 1'b0, 1'b1, coded(101), 1'b0);
     check(!m.aligned_out && m.align_errors == 0 && m.pairs[$].b_zero, "disable: no error, B zero");
 
-    // Clamp: tau of 120 samples at D = 100 is held at (D - 2) x 2^16 + 65535
+    // Clamp: tau of 120 samples at D = 100 is held at (D - 2) x 2^16 + 65535. D takes CMB_DREF
+    // at the end of clock 1 (registered in clock 0), so beats start in clock 2.
     m = new(1024);
     m.enable = 1;
     m.d_ref_reg = 16'd100;
@@ -628,7 +629,7 @@ module tb_cmb_model;
     m.model_load = 0;
     pulses_delay = 0;
     for (t = 1; t < 40; t++) begin
-      m.step(64'(t), 1'b1, coded(t), 1'b0, 1'b1, coded(t), 1'b0);
+      m.step(64'(t), t >= 2, coded(t), 1'b0, t >= 2, coded(t), 1'b0);
       if (m.delay_err_out) pulses_delay++;
     end
     check(m.pairs[$].tau == 32'sd6488063 && pulses_delay == 32, $sformatf(
@@ -662,7 +663,8 @@ module tb_cmb_model;
           m.freq_corr_out
           ));
 
-    // D change by two samples between windows: A gives zero for 8 beats
+    // D change by two samples between windows, written for clock 50 and taken at the end of
+    // clock 51: A gives zero for the 8 beats from clock 52
     m = new(1024);
     m.d_ref_reg = 16'd10;
     for (t = 0; t < 50; t++) m.step(64'(t), 1'b1, coded(t), 1'b0, 1'b0, '0, 1'b0);
@@ -670,8 +672,9 @@ module tb_cmb_model;
     found = 1;
     for (t = 50; t < 70; t++) begin
       m.step(64'(t), 1'b1, coded(t), 1'b0, 1'b0, '0, 1'b0);
-      if (t >= 51 && t < 59) found &= m.pairs[$].a_zero;
-      if (t >= 59) found &= !m.pairs[$].a_zero && m.pairs[$].a_data == coded(t - 12);
+      if (t == 51) found &= !m.pairs[$].a_zero && m.pairs[$].a_data == coded(t - 10);
+      if (t >= 52 && t < 60) found &= m.pairs[$].a_zero;
+      if (t >= 60) found &= !m.pairs[$].a_zero && m.pairs[$].a_data == coded(t - 12);
     end
     check(found, "A jump of two samples: 8 zero beats, then A sample j - 12");
 
@@ -720,6 +723,32 @@ module tb_cmb_model;
       if (t >= 31 + 8) found &= m.pairs[$].a_data == coded(t - 5);
     end
     check(found, "D_ref written in an open window takes effect after its close");
+
+    // Between windows CMB_DREF is registered first: written for clock 10, D changes at the end
+    // of clock 11, so the beat of clock 11 still reads j and that of clock 12 starts a jump
+    m = new(1024);
+    for (t = 0; t < 20; t++) begin
+      m.d_ref_reg = (t >= 10) ? 16'd4 : 16'd0;
+      m.step(64'(t), 1'b1, coded(t), 1'b0, 1'b0, '0, 1'b0);
+      if (t == 11)
+        check(m.pairs[$].a_data == coded(11), $sformatf(
+              "D unchanged in the clock after the write: %s, D %0d", m.pairs[$].sprint(), m.d));
+      if (t == 12) check(m.pairs[$].a_zero, "D changed two clocks after the write, an A jump");
+    end
+
+    // A B index out of reach in a clock with enable low is no error
+    m = new(1024);
+    m.enable = 1;
+    for (t = 0; t < 100; t++) m.step(64'(t), 1'b1, coded(t), t == 10, t < 20, coded(t), t == 10);
+    check(m.align_errors == 1, $sformatf("B stopped: %0d errors, expected 1", m.align_errors));
+    m = new(1024);
+    m.enable = 1;
+    for (t = 0; t < 100; t++) begin
+      m.enable = (t < 30);
+      m.step(64'(t), 1'b1, coded(t), t == 10, t < 20, coded(t), t == 10);
+    end
+    check(m.align_errors == 0, $sformatf(
+          "B stopped, disabled before its index ran out: %0d errors", m.align_errors));
   endtask
 
   // -------------------------------------------------------------------------

@@ -231,7 +231,8 @@ endclass
 // Farrow and the rotator, with the models, corrections, clamp and error pulses. The caller sets
 // the clock's inputs in the fields below, calls step() with the clock's beats, and then finds
 // the loop link's expected outputs of that clock in the *_out fields. Pairs wait in pairs[$]
-// for the clock they leave in.
+// for the clock they leave in. The window events are those the front ends see, control's
+// delayed by CMB_LATENCY.
 class bdg_cmb_in_model;
 
   int line_samples;
@@ -282,6 +283,7 @@ class bdg_cmb_in_model;
   longint off;
   bit aligned;
   int d;
+  int r_reg;
   bit window_open;
 
   // Pending marks, one per port
@@ -334,6 +336,7 @@ class bdg_cmb_in_model;
     tau_c_last = '0;
     theta_used_last = '0;
     d = 0;
+    r_reg = 0;
   endfunction
 
   function void rx_clear();
@@ -445,7 +448,12 @@ class bdg_cmb_in_model;
       while (pairs.size() > 0 && pairs[$].out_clock >= t) void'(pairs.pop_back());
       rx_clear();
       if (model_load) model = model_in;
-      d = (int'(d_ref_reg) < d_max) ? int'(d_ref_reg) : d_max;
+      d = r_reg;
+      r_reg = (int'(d_ref_reg) < d_max) ? int'(d_ref_reg) : d_max;
+      if (!rst_n) begin
+        d = 0;
+        r_reg = 0;
+      end
       return;
     end
 
@@ -551,7 +559,7 @@ class bdg_cmb_in_model;
       if (aligned) found_error("B mark unpaired");
       pend_b = 0;
     end
-    if (aligned && (nb + off - wa > MarkWindow || nb + off - wa < -MarkWindow))
+    if (enable && aligned && (nb + off - wa > MarkWindow || nb + off - wa < -MarkWindow))
       found_error($sformatf("B index %0d against A's %0d", nb + off, wa));
 
     if (a_mark) begin
@@ -591,7 +599,9 @@ class bdg_cmb_in_model;
         freq_corr = freq_corr + freq_step;
       end
     end
-    if (!window_open || fe_close || fe_cut) d = (int'(d_ref_reg) < d_max) ? int'(d_ref_reg) : d_max;
+    // D takes R, CMB_DREF registered a clock earlier, between windows and at a close
+    if (!window_open || fe_close || fe_cut) d = r_reg;
+    r_reg = (int'(d_ref_reg) < d_max) ? int'(d_ref_reg) : d_max;
     if (fe_open) window_open = 1;
     else if (fe_close || fe_cut) window_open = 0;
   endfunction
