@@ -376,6 +376,43 @@ module tb_cmb_model;
     blk = be.take(sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b0);
     check(blk == null && be.sub == 0 && be.in_sub == 0,
           "a pair with B unaligned discards the block");
+
+    // Timed: pairs in every clock from clock 0 enter at 1, 5, 9, ..., 41 (pairs 0 to 10);
+    // pair 11 finds 8 waiting (entered at 13 to 41) and is lost
+    be = new();
+    be.set_cfg(cfg);
+    for (int n = 0; n < 12; n++)
+      void'(be.take_at(n, sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b1));
+    check(be.lost == 1 && be.last_q == 41 && be.in_sub == 0, $sformatf(
+          "pairs every clock: %0d lost, last entry %0d, %0d in the sub-block",
+          be.lost,
+          be.last_q,
+          be.in_sub
+          ));
+
+    // Pairs every 4 clocks, blocks of 16 (kb 0): the block ending at entry 61 updates in 268;
+    // those ending at 125 and 189 come under 162 clocks after it and are dropped; the one at
+    // 253 updates in 460 unless a model load comes between
+    cfg.ks_log2 = 4'd4;
+    cfg.kb_log2 = 4'd0;
+    cfg.enable = 1'b1;
+    be = new();
+    be.set_cfg(cfg);
+    for (int c = 0; c < 500; c++) begin
+      blk = be.tick(c, cfg, c == 300);
+      if (blk != null)
+        check(c == 268, $sformatf("block update in clock %0d, expected only 268", c));
+      if (c % 4 == 0 && c < 256)
+        void'(be.take_at(c, sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b1));
+    end
+    check(be.dropped == 2 && be.blocks == 1, $sformatf(
+          "timed blocks: %0d dropped, %0d finished; expected 2 and 1 (the last cancelled)",
+          be.dropped,
+          be.blocks
+          ));
+    cfg.ks_log2 = 4'd4;
+    cfg.kb_log2 = 4'd2;
+    cfg.enable  = 1'b0;
   endtask
 
   // -------------------------------------------------------------------------

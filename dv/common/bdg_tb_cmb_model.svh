@@ -640,6 +640,17 @@ class bdg_cmb_block;
   longint theta_step;
   longint freq_step;
   longint tau_step;
+
+  // Timed use
+  int ks_log2;
+  int kb_log2;
+  longint last_q;
+  longint update_clock;
+  bit cancelled;
+  bit have_cfg;
+  bdg_cmb_cfg_t cfg;
+  int lock_count_at;
+  int unlock_count_at;
 endclass
 
 // Back end as its page gives it: exact sums over the counted pairs, then the CORDIC results in
@@ -697,6 +708,18 @@ class bdg_cmb_be_model;
   int blocks;
   int discards;
   bdg_cmb_block last;
+
+  // Timed use: clocks the last pairs entered the multipliers, blocks waiting for their update
+  bit timed = 0;
+  longint entered[$];
+  longint last_q;
+  bit have_entered;
+  longint block_q;
+  bit have_block_q;
+  int lost;
+  int dropped;
+  bdg_cmb_block pending[$];
+  bit unlock_out;
 
   function new();
     reset();
@@ -855,15 +878,10 @@ class bdg_cmb_be_model;
     return end_block();
   endfunction
 
+  // Results of the sums; the lock test and the steps follow in judge()
   function bdg_cmb_block end_block();
     bdg_cmb_block r;
-    real scale;
-    longint m;
-    int e;
-    longint ep;
-    longint ef;
     r = new();
-    r.number = blocks;
     r.n_sum = sum_n;
     r.s_re = sum_s_re;
     r.s_im = sum_s_im;
@@ -881,8 +899,20 @@ class bdg_cmb_be_model;
     r.d_q15 = int'(bdg_cmb_fixed::clamp(longint'($floor(r.d * 32768.0)), -32767, 32767));
     if (r.d < 0.0)
       r.d_q15 = -int'(bdg_cmb_fixed::clamp(longint'($floor(-r.d * 32768.0)), -32767, 32767));
+    clear_block();
+    r.ks_log2 = ks_log2;
+    r.kb_log2 = kb_log2;
+    if (timed) return r;
+    return judge(r);
+  endfunction
 
-    // Lock test
+  // Lock test, lock state and loop steps of a block, with the settings now in the model
+  function bdg_cmb_block judge(bdg_cmb_block r);
+    longint m;
+    int e;
+    longint ep;
+    longint ef;
+    r.number = blocks;
     r.signal = 256 * r.nc >= longint'(lock_mag) * r.nref && r.nref > 0;
     r.good   = r.signal && (r.p_q16 <= lock_phase && -r.p_q16 <= lock_phase);
     if (r.good) begin
@@ -911,9 +941,9 @@ class bdg_cmb_be_model;
       r.theta_step = bdg_cmb_fixed::sat(bdg_cmb_fixed::shift(ep * kp.mant, kp.shift - 16), 32);
       r.freq_step = bdg_cmb_fixed::sat(
           bdg_cmb_fixed::shift(
-              ep * ki.mant * m, e + ks_log2 + kb_log2 + ki.shift - 20
+              ep * ki.mant * m, e + r.ks_log2 + r.kb_log2 + ki.shift - 20
           ) + bdg_cmb_fixed::shift(
-              ef * fk.mant * m, e + ks_log2 + fk.shift - 20
+              ef * fk.mant * m, e + r.ks_log2 + fk.shift - 20
           ),
           32
       );
@@ -922,7 +952,95 @@ class bdg_cmb_be_model;
     end
     blocks++;
     last = r;
-    clear_block();
+    return r;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Timed use: the pair queue, block drops, the update clock and cancels, clock by clock
+  // -------------------------------------------------------------------------
+
+  // A pair of clock t; returns 1 when it was counted. Finished blocks wait in pending[$].
+  function bit take_at(longint t, bdg_sample_t a, bdg_sample_t b, bit in_win, bit enable,
+                       bit aligned);
+    bdg_cmb_block r;
+    int waiting;
+    longint q;
+    timed = 1;
+    if (!in_win) return 0;
+    if (!enable || !aligned) begin
+      discard();
+      return 0;
+    end
+
+    // Enters the multipliers 4 clocks after the last, or is lost behind 8 waiting pairs
+    waiting = 0;
+    foreach (entered[k]) if (entered[k] >= t) waiting++;
+    if (waiting >= 8) begin
+      lost++;
+      discard();
+      return 0;
+    end
+    q = (have_entered && last_q + 4 > t + 1) ? last_q + 4 : t + 1;
+    last_q = q;
+    have_entered = 1;
+    entered.push_back(q);
+    while (entered.size() > 8) void'(entered.pop_front());
+
+    r = pair(a, b);
+    if (r != null) begin
+      if (have_block_q && q - block_q < 162) begin
+        dropped++;
+        return 1;
+      end
+      block_q = q;
+      have_block_q = 1;
+      r.last_q = q;
+      r.update_clock = q + ((kb_log2 == 0) ? 207 : 221);
+      pending.push_back(r);
+    end
+    return 1;
+  endfunction
+
+  // Clock t, with the settings of that clock and the model load pulse of that clock, called
+  // before take_at() of the same clock. Returns the block whose update comes in clock t, or
+  // null; a cancelled block is dropped silently. unlock_out is the unlock event of a model load
+  // or a disable that clears a lock.
+  function bdg_cmb_block tick(longint t, bdg_cmb_cfg_t cfg_now, bit model_load_now);
+    bdg_cmb_block r;
+    r = null;
+    unlock_out = 0;
+
+    // A model load after a block's last pair and before its update cancels it
+    if (model_load_now) begin
+      foreach (pending[k]) if (pending[k].update_clock > t) pending[k].cancelled = 1;
+      discard();
+    end
+    if (model_load_now || !cfg_now.enable) unlock_out = clear_lock();
+
+    // Results take the settings of 162 clocks before the update
+    foreach (pending[k])
+    if (pending[k].update_clock - 162 == t) begin
+      pending[k].cfg = cfg_now;
+      pending[k].have_cfg = 1;
+    end
+
+    // Counts and enable of the clock before the update
+    foreach (pending[k])
+    if (pending[k].update_clock - 1 == t) begin
+      pending[k].lock_count_at   = cfg_now.lock_count;
+      pending[k].unlock_count_at = cfg_now.unlock_count;
+      if (!cfg_now.enable || model_load_now) pending[k].cancelled = 1;
+    end
+
+    if (pending.size() > 0 && pending[0].update_clock == t) begin
+      r = pending.pop_front();
+      if (r.cancelled) return null;
+      if (r.have_cfg) set_cfg(r.cfg);
+      lock_count = r.lock_count_at;
+      unlock_count = r.unlock_count_at;
+      r = judge(r);
+      r.update_clock = t;
+    end
     return r;
   endfunction
 
