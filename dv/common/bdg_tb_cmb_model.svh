@@ -726,8 +726,9 @@ class bdg_cmb_be_model;
   endfunction
 
   function void set_cfg(bdg_cmb_cfg_t cfg);
-    ks_log2 = cfg.ks_log2;
-    kb_log2 = cfg.kb_log2;
+    // ks_log2 acts as 4 to 12 and kb_log2 as at most 8
+    ks_log2 = (cfg.ks_log2 < 4) ? 4 : (cfg.ks_log2 > 12) ? 12 : int'(cfg.ks_log2);
+    kb_log2 = (cfg.kb_log2 > 8) ? 8 : int'(cfg.kb_log2);
     kp = cfg.phase_kp;
     ki = cfg.phase_ki;
     fk = cfg.freq_k;
