@@ -60,21 +60,33 @@ class bdg_cmb_channel;
       $fatal(1, "channel: PM burst %0d needs the PM generator", b.burst_id);
     re = new[count];
     im = new[count];
+
+    // A fixed delay shifts the whole grid at once; a drifting one is taken sample by sample
+    if (delay_rate == 0.0 && signal_on) begin
+      if (is_pm) pm_gen.waveform_pm(pm, t0 - delay * ts, ts, first, count, one_re, one_im);
+      else gen.waveform(b, t0 - delay * ts, ts, first, count, one_re, one_im);
+    end
     for (int n = 0; n < count; n++) begin
+      real sr;
+      real si;
       re[n] = 0.0;
       im[n] = 0.0;
       if (!signal_on) continue;
       t = t0 + real'(first + n) * ts;
-
-      // The burst's sample at t - delay: first sample of a grid shifted by the delay
-      if (is_pm) pm_gen.waveform_pm(pm, t0 - delay_at(t) * ts, ts, first + n, 1, one_re, one_im);
-      else gen.waveform(b, t0 - delay_at(t) * ts, ts, first + n, 1, one_re, one_im);
-
+      if (delay_rate == 0.0) begin
+        sr = one_re[n];
+        si = one_im[n];
+      end else begin
+        if (is_pm) pm_gen.waveform_pm(pm, t0 - delay_at(t) * ts, ts, first + n, 1, one_re, one_im);
+        else gen.waveform(b, t0 - delay_at(t) * ts, ts, first + n, 1, one_re, one_im);
+        sr = one_re[0];
+        si = one_im[0];
+      end
       turn = 2.0 * bdg_dsp::pi() * phase_at(t);
       c = $cos(turn);
       s = $sin(turn);
-      re[n] = gain * (one_re[0] * c - one_im[0] * s);
-      im[n] = gain * (one_re[0] * s + one_im[0] * c);
+      re[n] = gain * (sr * c - si * s);
+      im[n] = gain * (sr * s + si * c);
     end
   endfunction
 
