@@ -1145,13 +1145,14 @@ class bdg_cmb_win_model;
     reset();
   endfunction
 
-  // Receive reset: the open window is forgotten and gets no record
-  function void reset();
+  // Receive reset in clock t: the open window is forgotten and gets no record, and of the link
+  // only what leaves in the reset's first clock still leaves, so call it from that clock on
+  function void reset(longint t = -1);
     prof_source = CMB_SOURCE_A;
     current = null;
     window_open = 0;
     fallback_next = 0;
-    links.delete();
+    while (links.size() > 0 && longint'(links[$].clock) > t) void'(links.pop_back());
   endfunction
 
   function void step(longint unsigned t, bit start, bdg_cmb_prof_t cmb_prof, bit open,
