@@ -390,9 +390,9 @@ module tb_cmb_model;
           be.in_sub
           ));
 
-    // Pairs every 4 clocks, blocks of 16 (kb 0): the block ending at entry 61 updates in 268;
-    // those ending at 125 and 189 come under 162 clocks after it and are dropped; the one at
-    // 253 updates in 460 unless a model load comes between
+    // Pairs every 4 clocks, blocks of 16 (kb 0): the block ending at entry 61 updates in 269;
+    // those ending at 125 and 189 come under 163 clocks after it and are dropped; the one at
+    // 253 would update in 461, but a model load comes between: no update, yet it counts
     cfg.ks_log2 = 4'd4;
     cfg.kb_log2 = 4'd0;
     cfg.enable = 1'b1;
@@ -401,12 +401,12 @@ module tb_cmb_model;
     for (int c = 0; c < 500; c++) begin
       blk = be.tick(c, cfg, c == 300);
       if (blk != null)
-        check(c == 268, $sformatf("block update in clock %0d, expected only 268", c));
+        check(c == 269, $sformatf("block update in clock %0d, expected only 269", c));
       if (c % 4 == 0 && c < 256)
         void'(be.take_at(c, sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b1));
     end
-    check(be.dropped == 2 && be.blocks == 1, $sformatf(
-          "timed blocks: %0d dropped, %0d finished; expected 2 and 1 (the last cancelled)",
+    check(be.dropped == 2 && be.blocks == 2, $sformatf(
+          "timed blocks: %0d dropped, %0d finished; expected 2 and 2 (the last cancelled but counted)",
           be.dropped,
           be.blocks
           ));

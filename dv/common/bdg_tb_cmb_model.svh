@@ -709,6 +709,12 @@ class bdg_cmb_be_model;
   int discards;
   bdg_cmb_block last;
 
+  // Timed use: clocks from a block's last pair entering the multipliers to its update (kb
+  // above 0 and kb = 0), and clocks the block stage takes it before the update
+  localparam int UpdateLag = 223;
+  localparam int UpdateLagShort = 208;
+  localparam int StageClocks = 163;
+
   // Timed use: clocks the last pairs entered the multipliers, blocks waiting for their update
   bit timed = 0;
   longint entered[$];
@@ -989,14 +995,14 @@ class bdg_cmb_be_model;
 
     r = pair(a, b);
     if (r != null) begin
-      if (have_block_q && q - block_q < 162) begin
+      if (have_block_q && q - block_q < StageClocks) begin
         dropped++;
         return 1;
       end
       block_q = q;
       have_block_q = 1;
       r.last_q = q;
-      r.update_clock = q + ((kb_log2 == 0) ? 207 : 221);
+      r.update_clock = q + ((kb_log2 == 0) ? UpdateLagShort : UpdateLag);
       pending.push_back(r);
     end
     return 1;
@@ -1018,9 +1024,9 @@ class bdg_cmb_be_model;
     end
     if (model_load_now || !cfg_now.enable) unlock_out = clear_lock();
 
-    // Results take the settings of 162 clocks before the update
+    // Results take the settings of the clock the block stage takes the block in
     foreach (pending[k])
-    if (pending[k].update_clock - 162 == t) begin
+    if (pending[k].update_clock - StageClocks == t) begin
       pending[k].cfg = cfg_now;
       pending[k].have_cfg = 1;
     end
@@ -1033,9 +1039,16 @@ class bdg_cmb_be_model;
       if (!cfg_now.enable || model_load_now) pending[k].cancelled = 1;
     end
 
+    // A cancelled block gives no update and no lock count, but counts in blocks and in the
+    // status fields
     if (pending.size() > 0 && pending[0].update_clock == t) begin
       r = pending.pop_front();
-      if (r.cancelled) return null;
+      if (r.cancelled) begin
+        r.number = blocks;
+        blocks++;
+        last = r;
+        return null;
+      end
       if (r.have_cfg) set_cfg(r.cfg);
       lock_count = r.lock_count_at;
       unlock_count = r.unlock_count_at;
