@@ -3,7 +3,10 @@
 
 A sub-block's mean r0 of Ks pairs has a signal part sqrt(Sa Sb) and a noise power of
 (Sa Nb + Sb Na + Na Nb) / Ks, so its SNR is s = Ks / (1/ra + 1/rb + 1/(ra rb)) with ra and rb
-the branches' SNR per pair; the block's SNR is Kb s. Written as r0(i) = 1 + n(i) with
+the branches' SNR per pair, for white samples; the block's SNR is Kb s. The front ends' noise
+at two samples per symbol is not white, which lowers s by the factor c of the back end page
+(1.83 for root-raised-cosine filters at a roll-off of 0.35), so a run should give the SNR it
+measured on its sub-blocks. Written as r0(i) = 1 + n(i) with
 E|n|^2 = 1/s, sub-block i has the phase noise Im n(i), of variance 1 / (2 s) rad^2, and each
 cross product r0(l) conj(r0(l-1)) adds q(l) = Im(n(l) conj(n(l-1))), of variance 1 / (2 s^2).
 The back end measures the phase p of a block at its centre, by the coherent sum derotated by
