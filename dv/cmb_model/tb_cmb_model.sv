@@ -270,6 +270,7 @@ module tb_cmb_model;
     int good_blocks;
     int value;
     int last_value;
+    int found_ends[$];
 
     cfg = '0;
     cfg.ks_log2 = 4;
@@ -376,6 +377,26 @@ module tb_cmb_model;
     blk = be.take(sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b0);
     check(blk == null && be.sub == 0 && be.in_sub == 0,
           "a pair with B unaligned discards the block");
+
+    // A block keeps the ks and kb of its first pair: ks changed from 4 to 5 after 8 pairs ends
+    // the first block at 16 pairs and the next at 16 + 32
+    cfg.ks_log2 = 4'd4;
+    cfg.kb_log2 = 4'd0;
+    be = new();
+    be.set_cfg(cfg);
+    found_ends.delete();
+    for (int n = 1; n <= 60; n++) begin
+      if (n == 9) begin
+        cfg.ks_log2 = 4'd5;
+        be.set_cfg(cfg);
+      end
+      if (be.take(sample (100, 0), sample (100, 0), 1'b1, 1'b1, 1'b1) != null)
+        found_ends.push_back(n);
+    end
+    check(found_ends.size() == 2 && found_ends[0] == 16 && found_ends[1] == 48, $sformatf(
+          "block ends with ks changed mid-block: %p, expected 16 and 48", found_ends));
+    cfg.ks_log2 = 4'd4;
+    cfg.kb_log2 = 4'd2;
 
     // Timed: pairs in every clock from clock 0 enter at 1, 5, 9, ..., 41 (pairs 0 to 10);
     // pair 11 finds 8 waiting (entered at 13 to 41) and is lost

@@ -660,6 +660,8 @@ class bdg_cmb_be_model;
 
   int ks_log2 = 8;
   int kb_log2 = 4;
+  int cfg_ks = 8;
+  int cfg_kb = 4;
   bdg_gain_t kp;
   bdg_gain_t ki;
   bdg_gain_t fk;
@@ -732,9 +734,18 @@ class bdg_cmb_be_model;
   endfunction
 
   function void set_cfg(bdg_cmb_cfg_t cfg);
-    // ks_log2 acts as 4 to 12 and kb_log2 as at most 8
-    ks_log2 = (cfg.ks_log2 < 4) ? 4 : (cfg.ks_log2 > 12) ? 12 : int'(cfg.ks_log2);
-    kb_log2 = (cfg.kb_log2 > 8) ? 8 : int'(cfg.kb_log2);
+    // ks_log2 acts as 4 to 12 and kb_log2 as at most 8; a block takes them at its first pair
+    cfg_ks = (cfg.ks_log2 < 4) ? 4 : (cfg.ks_log2 > 12) ? 12 : int'(cfg.ks_log2);
+    cfg_kb = (cfg.kb_log2 > 8) ? 8 : int'(cfg.kb_log2);
+    if (in_sub == 0 && sub == 0) begin
+      ks_log2 = cfg_ks;
+      kb_log2 = cfg_kb;
+    end
+    set_gains(cfg);
+  endfunction
+
+  // Gains and lock settings alone, which a block reads when the block stage takes it
+  function void set_gains(bdg_cmb_cfg_t cfg);
     kp = cfg.phase_kp;
     ki = cfg.phase_ki;
     fk = cfg.freq_k;
@@ -826,6 +837,10 @@ class bdg_cmb_be_model;
     longint ai;
     longint br;
     longint bi;
+    if (in_sub == 0 && sub == 0) begin
+      ks_log2 = cfg_ks;
+      kb_log2 = cfg_kb;
+    end
     ar = a.i;
     ai = a.q;
     br = b.i;
@@ -995,11 +1010,12 @@ class bdg_cmb_be_model;
 
     r = pair(a, b);
     if (r != null) begin
-      if (have_block_q && q - block_q < StageClocks) begin
+      // The block stage takes it 60 clocks after its last pair entered (45 with kb 0)
+      if (have_block_q && q + ((kb_log2 == 0) ? 45 : 60) - block_q < StageClocks) begin
         dropped++;
         return 1;
       end
-      block_q = q;
+      block_q = q + ((kb_log2 == 0) ? 45 : 60);
       have_block_q = 1;
       r.last_q = q;
       r.update_clock = q + ((kb_log2 == 0) ? UpdateLagShort : UpdateLag);
@@ -1049,7 +1065,7 @@ class bdg_cmb_be_model;
         last = r;
         return null;
       end
-      if (r.have_cfg) set_cfg(r.cfg);
+      if (r.have_cfg) set_gains(r.cfg);
       lock_count = r.lock_count_at;
       unlock_count = r.unlock_count_at;
       r = judge(r);
