@@ -322,6 +322,14 @@ module tb_cmb_model;
           blk.freq_step
           ));
 
+    // The same block with freq_corr 100 below its top: the step is cut to 99
+    be.reset();
+    be.freq_corr_now = 64'sd2147483548;
+    for (int n = 0; n < 64; n++) blk = be.take(sample (100, 0), sample (0, 100), 1'b1, 1'b1, 1'b1);
+    check(blk.freq_step == 99, $sformatf(
+          "freq_step cut at the top of freq_corr: %0d, expected 99", blk.freq_step));
+    be.freq_corr_now = 0;
+
     // Lock after the third good block, unlock after the second bad one
     be.reset();
     locked_at   = -1;
@@ -1283,7 +1291,8 @@ module tb_cmb_model;
       fa.q = 12'(bdg_cmb_fixed::sat(longint'(acc_a_im / 16.0), 12));
       fb.i = 12'(bdg_cmb_fixed::sat(longint'(acc_b_re / 16.0), 12));
       fb.q = 12'(bdg_cmb_fixed::sat(longint'(acc_b_im / 16.0), 12));
-      blk  = be.take(fa, fb, 1'b1, 1'b1, 1'b1);
+      be.freq_corr_now = m.freq_corr_out;
+      blk = be.take(fa, fb, 1'b1, 1'b1, 1'b1);
       if (blk == null) continue;
       blocks++;
       if (blk.signal) begin

@@ -673,6 +673,10 @@ class bdg_cmb_be_model;
   int decim = 1;
   logic [15:0] freq_scale = 16'h1000;
 
+  // The input side's loop.freq_corr, which the frequency step is cut against; the caller keeps
+  // it current (it only changes at this model's own updates)
+  longint freq_corr_now = 0;
+
   // Sums of the sub-block and the block
   longint r0_re;
   longint r0_im;
@@ -969,6 +973,9 @@ class bdg_cmb_be_model;
           ),
           32
       );
+      // Cut so that freq_corr stops at the ends of its 32 bits
+      r.freq_step = bdg_cmb_fixed::clamp(r.freq_step, -64'sd2147483648 - freq_corr_now,
+                                         64'sd2147483647 - freq_corr_now);
       r.tau_step = bdg_cmb_fixed::sat(
           bdg_cmb_fixed::shift(longint'(r.d_q15) * decim * dk.mant, dk.shift - 1), 32);
     end
