@@ -197,74 +197,94 @@ module bdg_cmb_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // A path: one pair per A beat, CMB_LATENCY clocks later, A read at D_ref
+  // Pairs to the front ends against the input side's model
   // ---------------------------------------------------------------------------
 
-  typedef struct {
-    longint      due;
-    logic [31:0] data;
-    longint      index;
-  } fe_expect_t;
-
-  logic [31:0] a_written[$];
+  bdg_cmb_in_model in_model;
+  bdg_cmb_pair pending[$];
   longint a_instant[$];
-  fe_expect_t fe_expect[$];
-  int dref_used = 0;
-  int dref_pending = -1;
-  bit cmb_window = 0;
-  int a_path_errors = 0;
+  int a_errors = 0;
+  int b_errors = 0;
+  int b_zero_errors = 0;
   longint pairs = 0;
+  longint b_pairs = 0;
+  real b_worst = 0.0;
+  real b_tolerance = 2.0;
+  bit check_b = 1;
 
-  function automatic void check_a_path();
+  function automatic real distance(int seen, real wanted);
+    real d = real'(seen) - wanted;
+    return d < 0.0 ? -d : d;
+  endfunction
+
+  function automatic void check_pair(bdg_cmb_pair wanted);
+    int  a_i = rail_i(fe_a_data);
+    int  a_q = rail_q(fe_a_data);
+    int  b_i = rail_i(fe_b_data);
+    int  b_q = rail_q(fe_b_data);
+    real error;
+    check(wanted.out_clock == time_now, $sformatf(
+          "pair of A beat %0d at T %0d, expected %0d", wanted.index, time_now, wanted.out_clock));
+    if (a_i != wanted.a_re || a_q != wanted.a_im) begin
+      a_errors++;
+      check(
+          0, $sformatf(
+          "A beat %0d: A %0d,%0d expected %0d,%0d", wanted.index, a_i, a_q, wanted.a_re, wanted.a_im
+          ));
+    end else checks++;
+    if (!check_b) return;
+    if (!wanted.b_ok) begin
+      if (fe_b_data != '0) begin
+        b_zero_errors++;
+        check(0, $sformatf("A beat %0d: B %0d,%0d where B has no samples", wanted.index, b_i, b_q));
+      end else checks++;
+      return;
+    end
+    b_pairs++;
+    error = distance(b_i, wanted.b_re);
+    if (distance(b_q, wanted.b_im) > error) error = distance(b_q, wanted.b_im);
+    if (error > b_worst) b_worst = error;
+    if (error > b_tolerance) begin
+      b_errors++;
+      check(0, $sformatf(
+            "A beat %0d: B %0d,%0d expected %0.2f,%0.2f (tau %0d theta %0d)",
+            wanted.index,
+            b_i,
+            b_q,
+            wanted.b_re,
+            wanted.b_im,
+            wanted.tau,
+            wanted.theta
+            ));
+    end else checks++;
+  endfunction
+
+  function automatic void check_pairs();
+    while (in_model.pairs.size() > 0) pending.push_back(in_model.pairs.pop_front());
     if (fe_valid) begin
       pairs++;
-      if (fe_expect.size() == 0) begin
-        check(0, "fe_valid without an A beat");
-      end else begin
-        fe_expect_t wanted = fe_expect.pop_front();
-        check(wanted.due == cycle, $sformatf(
-              "pair of A beat %0d in clock %0d, expected %0d", wanted.index, cycle, wanted.due));
-        if (fe_a_data != wanted.data) begin
-          a_path_errors++;
-          check(0, $sformatf(
-                "A beat %0d: fe_a_data %08h, expected %08h", wanted.index, fe_a_data, wanted.data));
-        end else begin
-          checks++;
-        end
-      end
-    end else if (fe_expect.size() > 0 && fe_expect[0].due <= cycle) begin
-      check(0, $sformatf("no pair for A beat %0d", fe_expect[0].index));
-      void'(fe_expect.pop_front());
+      if (pending.size() == 0) check(0, "fe_valid without an A beat");
+      else check_pair(pending.pop_front());
+    end else if (pending.size() > 0 && pending[0].out_clock <= time_now) begin
+      check(0, $sformatf("no pair for A beat %0d", pending[0].index));
+      void'(pending.pop_front());
     end
   endfunction
 
-  function automatic void take_a_beat();
-    longint j = a_written.size();
-    fe_expect_t wanted;
-    a_written.push_back(s_axis_iq_tdata);
-    a_instant.push_back(a_port_instant);
-    wanted.due   = cycle + CMB_LATENCY;
-    wanted.index = j;
-    wanted.data  = j >= dref_used ? a_written[j-dref_used] : 32'd0;
-    fe_expect.push_back(wanted);
+  // Settings and window events reach the model in the clock the combiner sees them
+  logic [CMB_DREF_W-1:0] d_ref_seen = '0;
+
+  function automatic void follow_settings();
+    in_model.set_enable(cmb_ctl.cfg.enable);
+    if (cmb_ctl.cfg.d_ref != d_ref_seen) in_model.set_d_ref(int'(cmb_ctl.cfg.d_ref));
+    d_ref_seen = cmb_ctl.cfg.d_ref;
+    if (in_model.window_open && (fe_ctl.close || fe_ctl.open)) in_model.close_window();
+    if (fe_ctl.open) in_model.open_window();
+    if (cmb_ctl.model_load) in_model.load(cmb_ctl.model);
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Window state as the combiner sees it on fe_ctl
-  // ---------------------------------------------------------------------------
-
-  function automatic void follow_windows();
-    bit closing = cmb_window && (fe_ctl.close || fe_ctl.open);
-    if (closing || !cmb_window) begin
-      if (dref_pending >= 0) dref_used = dref_pending;
-      dref_pending = -1;
-    end
-    if (fe_ctl.close) cmb_window = 0;
-    if (fe_ctl.open) cmb_window = 1;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Clocked harness: time counter, ports, A path and monitors, in this order
+  // Clocked harness: ports, model and pair checks, then the next inputs
   // ---------------------------------------------------------------------------
 
   logic   rst_n_last = 1'b0;
@@ -272,22 +292,32 @@ module bdg_cmb_tb;
   longint first_clock_beats = 0;
 
   always @(posedge clk) begin
+    bit a_take;
+    bit b_take;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "cmb tb: watchdog after %0d clocks", cycle);
     check(s_axis_iq_tready === rx_rst_n && s_axis_iq_b_tready === rx_rst_n,
           "tready differs from rx_rst_n");
+    if (!rst_n) begin
+      in_model.full_reset();
+      d_ref_seen = '0;
+    end
     if (!rx_rst_n) begin
-      a_written.delete();
+      in_model.rx_reset();
+      pending.delete();
       a_instant.delete();
-      fe_expect.delete();
       check(fe_valid !== 1'b1, "fe_valid in receive reset");
     end else begin
-      check_a_path();
-      if (s_axis_iq_tvalid && s_axis_iq_tready) begin
-        take_a_beat();
+      check_pairs();
+      follow_settings();
+      a_take = s_axis_iq_tvalid && s_axis_iq_tready;
+      b_take = s_axis_iq_b_tvalid && s_axis_iq_b_tready;
+      in_model.step(time_now, a_take, s_axis_iq_tdata, s_axis_iq_tuser, b_take, s_axis_iq_b_tdata,
+                    s_axis_iq_b_tuser);
+      if (a_take) begin
+        a_instant.push_back(a_port_instant);
         if (!rx_rst_n_last) first_clock_beats++;
       end
     end
-    follow_windows();
     if (traffic && int'(rng.range(0, 99)) < rate_percent) new_instant();
     drive_ports();
     rst_n_last <= rst_n;
@@ -301,39 +331,73 @@ module bdg_cmb_tb;
   // ---------------------------------------------------------------------------
 
   typedef struct {
-    int           id;
-    int           profile_source;
-    bit           enabled;
-    longint       open_cycle;
-    bdg_sample_t  out[$];
-    bdg_sample_t  a[$];
-    bdg_sample_t  b[$];
-    bit           have_record;
-    bdg_cmb_rec_t record;
+    int              id;
+    bdg_cmb_source_e profile_source;
+    bit              enabled;
+    bit              aligned;
+    bit              locked;
+    bdg_cmb_cfg_t    cfg;
+    longint          open_cycle;
+    longint          close_cycle;
+    bit              reset;
+    bdg_sample_t     out[$];
+    bdg_sample_t     a[$];
+    bdg_sample_t     b[$];
   } window_t;
 
   window_t windows[$];
   bdg_cmb_rec_t records[$];
   int record_ids[$];
+  longint record_at[$];
+  bdg_cmb_source_e run_source = CMB_SOURCE_A;
+  int last_window = -1;
+
+  function automatic int window_of(logic [BURST_ID_W-1:0] id);
+    for (int w = windows.size() - 1; w >= 0; w--) if (windows[w].id == int'(id)) return w;
+    return -1;
+  endfunction
 
   always @(posedge clk) begin
+    int w;
     if (rst_n && rx_rst_n) begin
       if (win_a.valid && win_a.in_win) begin
-        foreach (windows[w])
-        if (windows[w].id == int'(win_a.burst_id)) windows[w].a.push_back(win_a.sample);
-      end
-      if (win_b.valid && win_a.in_win) begin
-        foreach (windows[w])
-        if (windows[w].id == int'(win_a.burst_id)) windows[w].b.push_back(win_b.sample);
+        w = window_of(win_a.burst_id);
+        if (w >= 0) begin
+          windows[w].a.push_back(win_a.sample);
+          windows[w].b.push_back(win_b.sample);
+        end
       end
       if (win.valid && win.in_win) begin
-        foreach (windows[w])
-        if (windows[w].id == int'(win.burst_id)) windows[w].out.push_back(win.sample);
+        w = window_of(win.burst_id);
+        if (w >= 0) windows[w].out.push_back(win.sample);
       end
       if (rec.valid) begin
         records.push_back(rec.rec);
         record_ids.push_back(int'(rec.burst_id));
+        record_at.push_back(cycle);
       end
+      if (fe_ctl.start) run_source = fe_ctl.cmb_prof.source;
+      if ((fe_ctl.close || fe_ctl.open) && last_window >= 0) begin
+        windows[last_window].close_cycle = cycle;
+        last_window = -1;
+      end
+      if (fe_ctl.open) begin
+        window_t window;
+        window.id = int'(fe_ctl.open_id);
+        window.profile_source = run_source;
+        window.enabled = cmb_ctl.cfg.enable;
+        window.aligned = cmb_ctl.status.aligned;
+        window.locked = cmb_ctl.status.locked;
+        window.cfg = cmb_ctl.cfg;
+        window.open_cycle = cycle;
+        window.close_cycle = -1;
+        window.reset = 0;
+        windows.push_back(window);
+        last_window = windows.size() - 1;
+      end
+    end else if (last_window >= 0) begin
+      windows[last_window].reset = 1;
+      last_window = -1;
     end
   end
 
@@ -421,14 +485,7 @@ module bdg_cmb_tb;
 
   int next_id = 1;
 
-  task automatic open_window(bdg_cmb_source_e use_source);
-    window_t window;
-    window.id = next_id;
-    window.profile_source = int'(use_source);
-    window.enabled = cmb_ctl.cfg.enable;
-    window.open_cycle = cycle;
-    window.have_record = 0;
-    windows.push_back(window);
+  task automatic open_window();
     fe_ctl.open <= 1'b1;
     fe_ctl.open_id <= 8'(next_id);
     @(posedge clk);
@@ -448,7 +505,7 @@ module bdg_cmb_tb;
   task automatic run_window(bdg_cmb_source_e use_source, int length);
     start_run(use_source);
     wait_clocks(80);
-    open_window(use_source);
+    open_window();
     wait_clocks(length);
     close_window(0);
   endtask
@@ -458,11 +515,9 @@ module bdg_cmb_tb;
     @(posedge clk);
   endtask
 
-  // D_ref as ctl passes it on: taken at once between windows, else at the close
   task automatic write_dref(int value);
     cmb_ctl.cfg.d_ref <= 16'(value);
     @(posedge clk);
-    dref_pending = value;
   endtask
 
   task automatic rx_reset(int clocks);
@@ -519,6 +574,93 @@ module bdg_cmb_tb;
     return wrong == 0;
   endfunction
 
+  // Output of a combined window
+  function automatic bdg_sample_t combine(bdg_sample_t a, bdg_sample_t b, bdg_cmb_cfg_t cfg);
+    bdg_sample_t sum;
+    longint wa = longint'(cfg.w_a);
+    longint wb = longint'(cfg.w_b);
+    sum.i = SAMPLE_W'(sat((wa * a.i + wb * b.i + 16384) >>> 15, SAMPLE_W));
+    sum.q = SAMPLE_W'(sat((wa * a.q + wb * b.q + 16384) >>> 15, SAMPLE_W));
+    return sum;
+  endfunction
+
+  // Source a window must use, from its profile and the state at its open
+  function automatic bdg_cmb_source_e window_source(window_t window, output bit fallback);
+    fallback = 0;
+    if (!window.enabled) begin
+      fallback = window.profile_source != CMB_SOURCE_A;
+      return CMB_SOURCE_A;
+    end
+    if (window.profile_source == CMB_SOURCE_SUM && !(window.aligned && window.locked)) begin
+      fallback = 1;
+      return CMB_SOURCE_A;
+    end
+    return window.profile_source;
+  endfunction
+
+  function automatic bit event_between(longint at[$], longint first, longint last);
+    foreach (at[k]) if (at[k] >= first && at[k] <= last) return 1;
+    return 0;
+  endfunction
+
+  int source_count[3] = '{0, 0, 0};
+  int fallback_count = 0;
+
+  // Every window that closed: its output from the source it must use, and its record
+  function automatic void check_windows();
+    int next_record = 0;
+    int fallbacks = 0;
+    foreach (windows[w]) begin
+      bit fallback;
+      bdg_cmb_source_e used = window_source(windows[w], fallback);
+      string name = $sformatf("window %0d", windows[w].id);
+      bdg_cmb_rec_t record;
+      if (windows[w].reset) continue;
+      fallbacks += int'(fallback);
+      source_count[int'(used)]++;
+      if (next_record >= records.size()) begin
+        check(0, $sformatf("%s has no record", name));
+        continue;
+      end
+      record = records[next_record];
+      check(record_ids[next_record] == windows[w].id, $sformatf(
+            "record %0d has burst id %0d, expected %0d",
+            next_record,
+            record_ids[next_record],
+            windows[w].id
+            ));
+      next_record++;
+      check(record.enabled == windows[w].enabled, $sformatf("%s record: enabled", name));
+      check(record.source == used, $sformatf(
+            "%s record: source %0d, expected %0d", name, record.source, used));
+      check(record.locked == windows[w].locked, $sformatf("%s record: locked", name));
+      check(record.fallback == fallback, $sformatf(
+            "%s record: fallback %0d, expected %0d", name, record.fallback, fallback));
+      check(record.align_err == event_between(
+            align_err_at, windows[w].open_cycle, windows[w].close_cycle), $sformatf(
+            "%s record: alignment error %0d", name, record.align_err));
+      check(record.delay_err == event_between(
+            delay_err_at, windows[w].open_cycle, windows[w].close_cycle), $sformatf(
+            "%s record: delay error %0d", name, record.delay_err));
+      check(windows[w].out.size() > 0, $sformatf("%s has no output", name));
+      case (used)
+        CMB_SOURCE_A: void'(same_samples(windows[w].out, windows[w].a, {name, " from A"}));
+        CMB_SOURCE_B: void'(same_samples(windows[w].out, windows[w].b, {name, " from B"}));
+        default: begin
+          bdg_sample_t sum[$];
+          foreach (windows[w].a[n])
+          sum.push_back(combine(windows[w].a[n], windows[w].b[n], windows[w].cfg));
+          void'(same_samples(windows[w].out, sum, {name, " combined"}));
+        end
+      endcase
+    end
+    check(next_record == records.size(), $sformatf(
+          "%0d records for %0d windows", records.size(), next_record));
+    check(fallback_at.size() == fallbacks, $sformatf(
+          "%0d fallback events, expected %0d", fallback_at.size(), fallbacks));
+    fallback_count += fallbacks;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -535,7 +677,7 @@ module bdg_cmb_tb;
     run_window(CMB_SOURCE_A, 400);
     start_run(CMB_SOURCE_A);
     wait_clocks(80);
-    open_window(CMB_SOURCE_A);
+    open_window();
     wait_clocks(150);
     write_dref(500);
     wait_clocks(150);
@@ -546,11 +688,8 @@ module bdg_cmb_tb;
     run_window(CMB_SOURCE_A, 600);
     traffic = 0;
     wait_clocks(300);
-    foreach (windows[w]) begin
-      check(windows[w].out.size() > 0, $sformatf("window %0d has no output", windows[w].id));
-      void'(same_samples(windows[w].out, windows[w].a, $sformatf("window %0d A", windows[w].id)));
-    end
-    check(a_path_errors == 0, $sformatf("%0d A samples differ", a_path_errors));
+    check_windows();
+    check(a_errors == 0, $sformatf("%0d A samples differ", a_errors));
     check(pairs > 1000, $sformatf("only %0d pairs", pairs));
   endtask
 
@@ -563,6 +702,7 @@ module bdg_cmb_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(longint'(seed));
     source = new(rng);
+    in_model = new(LINE_SAMPLES);
     fe_prof = unity_profile();
     cmb_prof = '{source: CMB_SOURCE_A, decim: 13'd1, freq_scale: 16'd0};
     idle_fe_ctl();

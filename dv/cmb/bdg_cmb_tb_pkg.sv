@@ -3,6 +3,8 @@ package bdg_cmb_tb_pkg;
   import bdg_pkg::*;
 
   `include "bdg_tb_util.svh"
+  `include "bdg_tb_timing_loop.svh"
+  `include "bdg_tb_cmb_model.svh"
 
   localparam real TWO_PI = 6.283185307179586;
 
@@ -43,6 +45,7 @@ package bdg_cmb_tb_pkg;
     function new(bdg_rng rng);
       this.rng = rng;
       random_data = 1;
+      gain_b = 1.0;
       noise_seed = rng.next();
       tones = 0;
     endfunction
