@@ -129,6 +129,7 @@ module bdg_cmb_tb;
   bit b_on = 1;
   int b_skip = 0;
   int b_extra = 0;
+  longint b_mark_moved[$];
   beat_t queue_a[$];
   beat_t queue_b[$];
 
@@ -151,6 +152,10 @@ module bdg_cmb_tb;
       beat.due  = cycle + delay_b;
       beat.data = source.sample_b(instant, true_tau, turn - $floor(turn));
       beat.mark = b_marks && (instant - b_mark_shift) % mark_period == 0;
+      foreach (b_mark_moved[k]) begin
+        if (b_mark_moved[k] == instant) beat.mark = 0;
+        if (b_mark_moved[k] + 1 == instant) beat.mark = 1;
+      end
       queue_b.push_back(beat);
       while (b_extra > 0) begin
         b_extra--;
@@ -280,7 +285,6 @@ module bdg_cmb_tb;
     d_ref_seen = cmb_ctl.cfg.d_ref;
     if (in_model.window_open && (fe_ctl.close || fe_ctl.open)) in_model.close_window();
     if (fe_ctl.open) in_model.open_window();
-    if (cmb_ctl.model_load) in_model.load(cmb_ctl.model);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -301,8 +305,9 @@ module bdg_cmb_tb;
       in_model.full_reset();
       d_ref_seen = '0;
     end
+    if (!rx_rst_n) in_model.rx_reset();
+    if (rst_n && cmb_ctl.model_load) in_model.load(cmb_ctl.model);
     if (!rx_rst_n) begin
-      in_model.rx_reset();
       pending.delete();
       a_instant.delete();
       check(fe_valid !== 1'b1, "fe_valid in receive reset");
@@ -313,6 +318,7 @@ module bdg_cmb_tb;
       b_take = s_axis_iq_b_tvalid && s_axis_iq_b_tready;
       in_model.step(time_now, a_take, s_axis_iq_tdata, s_axis_iq_tuser, b_take, s_axis_iq_b_tdata,
                     s_axis_iq_b_tuser);
+      follow_model_events();
       if (a_take) begin
         a_instant.push_back(a_port_instant);
         if (!rx_rst_n_last) first_clock_beats++;
@@ -430,7 +436,57 @@ module bdg_cmb_tb;
     if (rx_rst_n && s_axis_iq_tvalid && s_axis_iq_tuser) a_mark_at.push_back(cycle);
   end
 
+  // Model events and B's alignment, in clocks of this testbench
+  longint model_align_err_at[$];
+  longint model_delay_err_at[$];
+  longint model_aligned_at[$];
+  longint model_unaligned_at[$];
+  longint aligned_at[$];
+  longint unaligned_at[$];
+  bit model_aligned_last = 0;
+  bit aligned_last = 0;
+
+  function automatic void follow_model_events();
+    while (in_model.events.size() > 0) begin
+      bdg_cmb_event event_seen = in_model.events.pop_front();
+      longint at = cycle - longint'(time_now - event_seen.clock);
+      if (event_seen.align_err) model_align_err_at.push_back(at);
+      if (event_seen.delay_err) model_delay_err_at.push_back(at);
+    end
+    if (in_model.aligned != model_aligned_last) begin
+      if (in_model.aligned) model_aligned_at.push_back(cycle);
+      else model_unaligned_at.push_back(cycle);
+    end
+    model_aligned_last = in_model.aligned;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cmb_ctl.status.aligned !== aligned_last) begin
+      if (cmb_ctl.status.aligned) aligned_at.push_back(cycle);
+      else unaligned_at.push_back(cycle);
+      aligned_last = cmb_ctl.status.aligned;
+    end
+  end
+
+  // Each event of the model seen from the design between low and high clocks later
+  function automatic void match_times(longint wanted[$], longint seen[$], int low, int high,
+                                      string what);
+    check(seen.size() == wanted.size(), $sformatf(
+          "%0d %s, expected %0d", seen.size(), what, wanted.size()));
+    foreach (wanted[k]) begin
+      if (k >= seen.size()) break;
+      check(seen[k] - wanted[k] >= low && seen[k] - wanted[k] <= high, $sformatf(
+            "%s %0d at clock %0d, expected %0d", what, k, seen[k], wanted[k]));
+    end
+  endfunction
+
   function automatic void clear_events();
+    model_align_err_at.delete();
+    model_delay_err_at.delete();
+    model_aligned_at.delete();
+    model_unaligned_at.delete();
+    aligned_at.delete();
+    unaligned_at.delete();
     align_err_at.delete();
     delay_err_at.delete();
     lock_at.delete();
@@ -526,11 +582,16 @@ module bdg_cmb_tb;
     rx_rst_n <= 1'b1;
   endtask
 
+  // ctl's registers return to zero, and rx_rst_n stays low one clock after rst_n
   task automatic full_reset(int clocks);
     rst_n <= 1'b0;
     rx_rst_n <= 1'b0;
+    cmb_ctl.cfg <= '0;
+    cmb_ctl.model <= '0;
+    cmb_ctl.model_load <= 1'b0;
     wait_clocks(clocks);
     rst_n <= 1'b1;
+    @(posedge clk);
     rx_rst_n <= 1'b1;
   endtask
 
@@ -693,6 +754,272 @@ module bdg_cmb_tb;
     check(pairs > 1000, $sformatf("only %0d pairs", pairs));
   endtask
 
+  // Instant of the next mark at least ahead instants on
+  function automatic longint next_mark(longint ahead);
+    longint n = instant + ahead;
+    return n + (mark_period - n % mark_period) % mark_period;
+  endfunction
+
+  task automatic wait_instants(longint count);
+    longint last = instant + count;
+    while (instant < last) @(posedge clk);
+  endtask
+
+  task automatic test_align();
+    source.random_data = 1;
+    traffic = 1;
+    rate_percent = 40;
+    mark_period = 100;
+    delay_a = 0;
+    delay_b = 30;
+    hold_b = 25;
+    wait_instants(150);
+    set_enable(1);
+    // B behind A by about 30 clocks aligns at the first mark pair
+    wait_instants(250);
+    check(cmb_ctl.status.aligned === 1'b1, "B not aligned after two mark pairs");
+    run_window(CMB_SOURCE_B, 500);
+    // A B mark one sample late
+    b_mark_moved.push_back(next_mark(20));
+    wait_instants(250);
+    check(cmb_ctl.status.aligned === 1'b1, "B not realigned after a bad mark");
+    // B drops three samples, so its next mark lands on another index
+    b_skip = 3;
+    wait_instants(250);
+    // B sends 70 extra beats and runs out of reach of A
+    b_extra = 70;
+    wait_instants(250);
+    // B stops for 100 samples
+    b_on = 0;
+    wait_instants(100);
+    b_on = 1;
+    wait_instants(250);
+    check(cmb_ctl.status.aligned === 1'b1, "B not realigned after a pause");
+    // B ahead of A, realigned after a disable and enable in mid-window
+    delay_a = 45;
+    delay_b = 0;
+    start_run(CMB_SOURCE_B);
+    wait_clocks(80);
+    open_window();
+    wait_clocks(100);
+    set_enable(0);
+    wait_clocks(100);
+    set_enable(1);
+    wait_clocks(200);
+    close_window(0);
+    wait_instants(250);
+    check(cmb_ctl.status.aligned === 1'b1, "B not aligned ahead of A");
+    run_window(CMB_SOURCE_B, 500);
+    traffic = 0;
+    wait_clocks(300);
+    check_windows();
+    check(in_model.align_errors == 4, $sformatf(
+          "the stimulus made %0d alignment errors, expected 4", in_model.align_errors));
+    match_times(model_align_err_at, align_err_at, 0, 4, "alignment errors");
+    match_times(model_aligned_at, aligned_at, 0, 4, "alignments");
+    match_times(model_unaligned_at, unaligned_at, 0, 4, "losses of alignment");
+    check(b_pairs > 2000, $sformatf("only %0d pairs with B", b_pairs));
+    $display("cmb align: %0d pairs, %0d with B, worst B error %0.2f", pairs, b_pairs, b_worst);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Delay and fringe models
+  // ---------------------------------------------------------------------------
+
+  // A model set from tau in input samples, its rate per clock, theta in cycles and the
+  // fringe in cycles per clock, with its epoch at the present time
+  function automatic bdg_cmb_model_t make_model(real tau, real tau_rate, real theta, real fringe);
+    bdg_cmb_model_t model;
+    model.tau0 = CMB_TAU_W'($rtoi($floor(tau * 65536.0 + 0.5)));
+    model.tau_rate = CMB_RATE_W'($rtoi($floor(tau_rate * 281474976710656.0 + 0.5)));
+    model.theta0 = CMB_THETA_W'(longint'($floor((theta - $floor(theta)) * 4294967296.0)));
+    model.fringe = CMB_RATE_W'($rtoi($floor(fringe * 281474976710656.0 + 0.5)));
+    model.t0 = time_now;
+    return model;
+  endfunction
+
+  // As ctl does it: the pulse at once between windows, else in the clock of the close
+  task automatic load_model(bdg_cmb_model_t model);
+    while (in_model.window_open && !(fe_ctl.close || fe_ctl.open)) @(posedge clk);
+    cmb_ctl.model <= model;
+    cmb_ctl.model_load <= 1'b1;
+    @(posedge clk);
+    cmb_ctl.model_load <= 1'b0;
+  endtask
+
+  // Effective tau and theta on the status port against the model with frozen loops
+  int status_errors = 0;
+  bit check_status = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rx_rst_n && check_status) begin
+      logic signed [31:0] tau = in_model.tau_at(time_now);
+      logic [31:0] theta = in_model.theta_at(time_now);
+      if (cmb_ctl.status.tau !== tau || cmb_ctl.status.theta !== theta) begin
+        status_errors++;
+        check(0, $sformatf(
+              "status tau %0d theta %0d, model %0d %0d",
+              cmb_ctl.status.tau,
+              cmb_ctl.status.theta,
+              tau,
+              theta
+              ));
+      end else checks++;
+    end
+  end
+
+  task automatic test_model();
+    bdg_cmb_model_t model;
+    source.random_data = 1;
+    traffic = 1;
+    rate_percent = 40;
+    mark_period = 100;
+    delay_b = 20;
+    write_dref(200);
+    set_enable(1);
+    wait_instants(250);
+    check_status = 1;
+    // Models read back each clock, loaded between windows and while one is open
+    load_model(make_model(3.25, 2.0e-6, 0.3, 3.0e-6));
+    run_window(CMB_SOURCE_B, 400);
+    load_model(make_model(-7.5, -1.5e-6, 0.9, -4.0e-6));
+    wait_clocks(200);
+    start_run(CMB_SOURCE_B);
+    wait_clocks(80);
+    open_window();
+    wait_clocks(100);
+    // Registers written while the window is open reach the pulse at its close
+    fork
+      load_model(make_model(11.0, 0.0, 0.5, 0.0));
+      begin
+        wait_clocks(150);
+        close_window(0);
+      end
+    join
+    wait_clocks(300);
+    // tau beyond both ends of the line
+    load_model(make_model(250.0, 0.0, 0.1, 0.0));
+    run_window(CMB_SOURCE_B, 200);
+    load_model(make_model(-real'(LINE_SAMPLES), 0.0, 0.7, 0.0));
+    run_window(CMB_SOURCE_B, 200);
+    load_model(make_model(0.0, 0.0, 0.0, 0.0));
+    wait_clocks(200);
+    traffic = 0;
+    wait_clocks(300);
+    check_windows();
+    check(in_model.delay_errors > 0, "the stimulus made no delay error");
+    match_times(model_delay_err_at, delay_err_at, 0, 4, "delay errors");
+    check(status_errors == 0, $sformatf("%0d status mismatches", status_errors));
+    $display("cmb model: %0d pairs, %0d with B, worst B error %0.2f, %0d delay errors", pairs,
+             b_pairs, b_worst, in_model.delay_errors);
+  endtask
+
+  // Farrow and rotator: random B, fractional delays and phases over several model sets
+  task automatic test_farrow();
+    source.random_data = 1;
+    traffic = 1;
+    rate_percent = 45;
+    mark_period = 100;
+    delay_b = 10;
+    write_dref(40);
+    set_enable(1);
+    wait_instants(250);
+    for (int k = 0; k < 8; k++) begin
+      real tau = rng.uniform_range(-30.0, 30.0);
+      load_model(
+          make_model(
+          tau, rng.uniform_range(-7.0e-6, 7.0e-6), rng.uniform(), rng.uniform_range(-7.0e-6, 7.0e-6)
+          ));
+      wait_clocks(400);
+    end
+    traffic = 0;
+    wait_clocks(100);
+    check(b_pairs > 1000, $sformatf("only %0d pairs with B", b_pairs));
+    check(in_model.delay_errors == 0, "delay error inside the line");
+    $display("cmb farrow: %0d pairs, %0d with B, worst B error %0.2f", pairs, b_pairs, b_worst);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+
+  // Beats on both ports in every clock around a release
+  int rate_saved;
+
+  task automatic dense_traffic(bit on);
+    if (on) begin
+      rate_saved   = rate_percent;
+      rate_percent = 100;
+      hold_a       = 0;
+      wait_clocks(2);
+    end else begin
+      wait_clocks(2);
+      rate_percent = rate_saved;
+    end
+  endtask
+
+  task automatic test_reset();
+    bdg_cmb_cfg_t cfg;
+    longint beats_before;
+    source.random_data = 1;
+    traffic = 1;
+    rate_percent = 40;
+    mark_period = 100;
+    delay_b = 25;
+    write_dref(30);
+    set_enable(1);
+    wait_instants(250);
+    load_model(make_model(2.5, 1.0e-6, 0.25, 2.0e-6));
+    check_status = 1;
+
+    // Receive reset in a window, released with beats in its first clock
+    start_run(CMB_SOURCE_B);
+    wait_clocks(80);
+    open_window();
+    wait_clocks(200);
+    beats_before = first_clock_beats;
+    rx_rst_n <= 1'b0;
+    wait_clocks(RX_RESET_CYCLES - 2);
+    dense_traffic(1);
+    rx_rst_n <= 1'b1;
+    dense_traffic(0);
+    check(first_clock_beats == beats_before + 1,
+          "no A beat taken in the first clock after rx_rst_n");
+    check(cmb_ctl.status.aligned === 1'b0, "B aligned after a receive reset");
+    wait_instants(250);
+    check(cmb_ctl.status.aligned === 1'b1, "B not realigned after a receive reset");
+    run_window(CMB_SOURCE_B, 300);
+
+    // Full reset in mid-traffic, with settings and a model load in the first clock after it
+    cfg = cmb_ctl.cfg;
+    rst_n <= 1'b0;
+    rx_rst_n <= 1'b0;
+    cmb_ctl.cfg <= '0;
+    cmb_ctl.model <= '0;
+    check_status = 0;
+    wait_clocks(2);
+    dense_traffic(1);
+    beats_before = first_clock_beats;
+    rst_n <= 1'b1;
+    cmb_ctl.cfg <= cfg;
+    cmb_ctl.model <= make_model(-1.75, 0.0, 0.6, -1.0e-6);
+    cmb_ctl.model_load <= 1'b1;
+    @(posedge clk);
+    cmb_ctl.model_load <= 1'b0;
+    rx_rst_n <= 1'b1;
+    check_status = 1;
+    dense_traffic(0);
+    check(first_clock_beats == beats_before + 1, "no A beat taken in the first clock after reset");
+    wait_instants(250);
+    check(cmb_ctl.status.aligned === 1'b1, "B not aligned after a full reset");
+    run_window(CMB_SOURCE_B, 300);
+    traffic = 0;
+    wait_clocks(300);
+    check_windows();
+    check(status_errors == 0, $sformatf("%0d status mismatches", status_errors));
+    $display("cmb reset: %0d pairs, %0d with B, worst B error %0.2f", pairs, b_pairs, b_worst);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -724,6 +1051,10 @@ module bdg_cmb_tb;
 
     case (test)
       "cmb_a_path": test_a_path();
+      "cmb_align": test_align();
+      "cmb_model": test_model();
+      "cmb_farrow": test_farrow();
+      "cmb_reset": test_reset();
       default: $fatal(1, "cmb tb: unknown test %s", test);
     endcase
 
