@@ -202,93 +202,319 @@ module bdg_cmb_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Pairs to the front ends against the input side's model
+  // Input side against its exact reference, clock by clock
   // ---------------------------------------------------------------------------
 
-  bdg_cmb_in_model in_model;
-  bdg_cmb_pair pending[$];
-  longint a_instant[$];
+  cmb_in_exact ref_in;
   int a_errors = 0;
   int b_errors = 0;
-  int b_zero_errors = 0;
   longint pairs = 0;
   longint b_pairs = 0;
-  real b_worst = 0.0;
-  real b_tolerance = 2.0;
+  longint clamped_pairs = 0;
   bit check_b = 1;
+  bit check_status = 1;
+  bit loops_frozen = 1;
+  int status_errors = 0;
+  int align_err_count = 0;
+  int delay_err_count = 0;
 
-  function automatic real distance(int seen, real wanted);
-    real d = real'(seen) - wanted;
-    return d < 0.0 ? -d : d;
-  endfunction
-
-  function automatic void check_pair(bdg_cmb_pair wanted);
-    int  a_i = rail_i(fe_a_data);
-    int  a_q = rail_q(fe_a_data);
-    int  b_i = rail_i(fe_b_data);
-    int  b_q = rail_q(fe_b_data);
-    real error;
-    check(wanted.out_clock == time_now, $sformatf(
-          "pair of A beat %0d at T %0d, expected %0d", wanted.index, time_now, wanted.out_clock));
-    if (a_i != wanted.a_re || a_q != wanted.a_im) begin
+  function automatic void check_pair();
+    logic [31:0] a_want = ref_in.pair_a.pop_front();
+    logic [31:0] b_want = ref_in.pair_b.pop_front();
+    longint index = ref_in.pair_index.pop_front();
+    bit clamped = ref_in.pair_clamped.pop_front();
+    void'(ref_in.pair_due.pop_front());
+    pairs++;
+    if (fe_a_data !== a_want) begin
       a_errors++;
-      check(
-          0, $sformatf(
-          "A beat %0d: A %0d,%0d expected %0d,%0d", wanted.index, a_i, a_q, wanted.a_re, wanted.a_im
-          ));
+      check(0, $sformatf(
+            "A beat %0d: A %0d,%0d expected %0d,%0d",
+            index,
+            rail_i(
+                fe_a_data
+            ),
+            rail_q(
+                fe_a_data
+            ),
+            rail_i(
+                a_want
+            ),
+            rail_q(
+                a_want
+            )
+            ));
     end else checks++;
     if (!check_b) return;
-    if (!wanted.b_ok) begin
-      if (fe_b_data != '0) begin
-        b_zero_errors++;
-        check(0, $sformatf("A beat %0d: B %0d,%0d where B has no samples", wanted.index, b_i, b_q));
-      end else checks++;
-      return;
-    end
-    b_pairs++;
-    error = distance(b_i, wanted.b_re);
-    if (distance(b_q, wanted.b_im) > error) error = distance(b_q, wanted.b_im);
-    if (error > b_worst) b_worst = error;
-    if (error > b_tolerance) begin
+    if (b_want != '0) b_pairs++;
+    if (clamped) clamped_pairs++;
+    if (fe_b_data !== b_want) begin
       b_errors++;
       check(0, $sformatf(
-            "A beat %0d: B %0d,%0d expected %0.2f,%0.2f (tau %0d theta %0d)",
-            wanted.index,
-            b_i,
-            b_q,
-            wanted.b_re,
-            wanted.b_im,
-            wanted.tau,
-            wanted.theta
+            "A beat %0d: B %0d,%0d expected %0d,%0d",
+            index,
+            rail_i(
+                fe_b_data
+            ),
+            rail_q(
+                fe_b_data
+            ),
+            rail_i(
+                b_want
+            ),
+            rail_q(
+                b_want
+            )
             ));
     end else checks++;
   endfunction
 
   function automatic void check_pairs();
-    while (in_model.pairs.size() > 0) pending.push_back(in_model.pairs.pop_front());
     if (fe_valid) begin
-      pairs++;
-      if (pending.size() == 0) check(0, "fe_valid without an A beat");
-      else check_pair(pending.pop_front());
-    end else if (pending.size() > 0 && pending[0].out_clock <= time_now) begin
-      check(0, $sformatf("no pair for A beat %0d", pending[0].index));
-      void'(pending.pop_front());
+      if (ref_in.pair_due.size() == 0) check(0, "fe_valid without an A beat");
+      else begin
+        check(ref_in.pair_due[0] == longint'(time_now), $sformatf(
+              "pair of A beat %0d at T %0d, expected %0d",
+              ref_in.pair_index[0],
+              time_now,
+              ref_in.pair_due[0]
+              ));
+        check_pair();
+      end
+    end else if (ref_in.pair_due.size() > 0 && ref_in.pair_due[0] <= longint'(time_now)) begin
+      check(0, $sformatf("no pair for A beat %0d", ref_in.pair_index[0]));
+      check_pair();
     end
   endfunction
 
-  // Settings and window events reach the model in the clock the combiner sees them
-  logic [CMB_DREF_W-1:0] d_ref_seen = '0;
-
-  function automatic void follow_settings();
-    in_model.set_enable(cmb_ctl.cfg.enable);
-    if (cmb_ctl.cfg.d_ref != d_ref_seen) in_model.set_d_ref(int'(cmb_ctl.cfg.d_ref));
-    d_ref_seen = cmb_ctl.cfg.d_ref;
-    if (in_model.window_open && (fe_ctl.close || fe_ctl.open)) in_model.close_window();
-    if (fe_ctl.open) in_model.open_window();
+  // Pulses, alignment and effective values of the clock just stepped
+  function automatic void check_state();
+    align_err_count += int'(ref_in.align_err);
+    delay_err_count += int'(ref_in.delay_err);
+    check(cmb_ctl.evt.align_err === ref_in.align_err, $sformatf(
+          "evt.align_err %b, expected %b (%s)",
+          cmb_ctl.evt.align_err,
+          ref_in.align_err,
+          ref_in.last_error
+          ));
+    check(cmb_ctl.evt.delay_err === ref_in.delay_err, $sformatf(
+          "evt.delay_err %b, expected %b", cmb_ctl.evt.delay_err, ref_in.delay_err));
+    check(cmb_ctl.status.aligned === ref_in.aligned_now, $sformatf(
+          "status.aligned %b, expected %b", cmb_ctl.status.aligned, ref_in.aligned_now));
+    if (check_status && loops_frozen && rx_rst_n_last) begin
+      if (cmb_ctl.status.tau !== ref_in.loop_tau() || cmb_ctl.status.theta !== ref_in.loop_theta()
+          || cmb_ctl.status.freq_corr !== '0) begin
+        status_errors++;
+        check(0, $sformatf(
+              "status tau %0d theta %0d freq_corr %0d, expected %0d %0d 0",
+              cmb_ctl.status.tau,
+              cmb_ctl.status.theta,
+              cmb_ctl.status.freq_corr,
+              ref_in.loop_tau(),
+              ref_in.loop_theta()
+              ));
+      end else checks++;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Clocked harness: ports, model and pair checks, then the next inputs
+  // Back end: the output link, fallback pulses and records, clock by clock
+  // ---------------------------------------------------------------------------
+
+  localparam int BE_LATENCY = 3;
+
+  typedef struct {
+    logic                valid;
+    bdg_sample_t sample;
+    logic                sow;
+    logic                in_win;
+    logic [7:0]          burst_id;
+    logic                eow;
+    logic                cut;
+  } link_t;
+
+  typedef struct {
+    int              id;
+    bdg_cmb_source_e profile_source;
+    bdg_cmb_source_e used;
+    bit              fallback;
+    bit              enabled;
+    bit              aligned;
+    bit              locked;
+    longint          open_cycle;
+    longint          close_cycle;
+    bdg_cmb_rec_t    record;
+    int              samples;
+  } window_t;
+
+  window_t windows[$];
+  window_t open_windows[$];
+  window_t closed[$];
+  link_t link_wanted[$];
+  bdg_cmb_source_e run_source = CMB_SOURCE_A;
+  bdg_cmb_source_e link_source = CMB_SOURCE_A;
+  bit window_live = 0;
+  bit fallback_next = 0;
+  int link_errors = 0;
+  int record_errors = 0;
+  int source_count[3] = '{0, 0, 0};
+  int fallback_count = 0;
+  int records_seen = 0;
+
+  // Output of a combined pair
+  function automatic bdg_sample_t combine(bdg_sample_t a, bdg_sample_t b);
+    bdg_sample_t sum;
+    longint wa = longint'(cmb_ctl.cfg.w_a);
+    longint wb = longint'(cmb_ctl.cfg.w_b);
+    sum.i = SAMPLE_W'(sat((wa * a.i + wb * b.i + 16384) >>> 15, SAMPLE_W));
+    sum.q = SAMPLE_W'(sat((wa * a.q + wb * b.q + 16384) >>> 15, SAMPLE_W));
+    return sum;
+  endfunction
+
+  function automatic void decide(ref window_t window);
+    window.fallback = 0;
+    window.used = window.profile_source;
+    if (window.profile_source == bdg_cmb_source_e'(2'd3)) window.used = CMB_SOURCE_A;
+    else if (!window.enabled) begin
+      window.used = CMB_SOURCE_A;
+      window.fallback = window.profile_source != CMB_SOURCE_A;
+    end else if (window.profile_source == CMB_SOURCE_SUM && !(window.aligned && window.locked)) begin
+      window.used = CMB_SOURCE_A;
+      window.fallback = 1;
+    end
+  endfunction
+
+  function automatic void check_link();
+    link_t now;
+    link_t wanted;
+    now.valid = win_a.valid;
+    now.sample = win_a.sample;
+    now.sow = win_a.sow;
+    now.in_win = win_a.in_win;
+    now.burst_id = win_a.burst_id;
+    now.eow = win_a.eow;
+    now.cut = win_a.cut;
+    if (win_a.valid && win_a.in_win) begin
+      if (link_source == CMB_SOURCE_B) now.sample = win_b.sample;
+      if (link_source == CMB_SOURCE_SUM) now.sample = combine(win_a.sample, win_b.sample);
+      if (window_live) open_windows[0].samples++;
+    end
+    link_wanted.push_back(now);
+    if (link_wanted.size() <= BE_LATENCY) return;
+    wanted = link_wanted.pop_front();
+    if (win.valid !== wanted.valid || win.eow !== wanted.eow ||
+        (wanted.eow && win.cut !== wanted.cut) || (wanted.valid && (win.sample !== wanted.sample ||
+        win.sow !== wanted.sow || win.in_win !== wanted.in_win ||
+        (wanted.in_win && win.burst_id !== wanted.burst_id)))) begin
+      link_errors++;
+      check(0, $sformatf(
+            "win valid %b sample %0d,%0d sow %b in_win %b id %0d eow %b, expected %b %0d,%0d %b %b %0d %b",
+            win.valid,
+            win.sample.i,
+            win.sample.q,
+            win.sow,
+            win.in_win,
+            win.burst_id,
+            win.eow,
+            wanted.valid,
+            wanted.sample.i,
+            wanted.sample.q,
+            wanted.sow,
+            wanted.in_win,
+            wanted.burst_id,
+            wanted.eow
+            ));
+    end else checks++;
+  endfunction
+
+  function automatic void check_record();
+    window_t wanted;
+    if (!rec.valid) begin
+      if (closed.size() > 0 && closed[0].close_cycle + 1 < cycle) begin
+        check(0, $sformatf("no record for window %0d", closed[0].id));
+        void'(closed.pop_front());
+      end
+      return;
+    end
+    records_seen++;
+    if (closed.size() == 0) begin
+      check(0, $sformatf("record of burst %0d with no window closed", rec.burst_id));
+      return;
+    end
+    wanted = closed.pop_front();
+    check(
+        wanted.close_cycle + 1 == cycle, $sformatf(
+        "record of window %0d in clock %0d, expected %0d", wanted.id, cycle, wanted.close_cycle + 1
+        ));
+    if (rec.burst_id !== 8'(wanted.id) || rec.rec !== wanted.record) begin
+      record_errors++;
+      check(0, $sformatf(
+            "record of window %0d: id %0d %p, expected %p",
+            wanted.id,
+            rec.burst_id,
+            rec.rec,
+            wanted.record
+            ));
+    end else checks++;
+  endfunction
+
+  // Window events of this clock, after the link and record checks
+  function automatic void follow_windows();
+    bit ending = window_live && (fe_ctl.close || fe_ctl.open);
+    check(cmb_ctl.evt.fallback === fallback_next, $sformatf(
+          "evt.fallback %b, expected %b", cmb_ctl.evt.fallback, fallback_next));
+    fallback_next = 0;
+    if (window_live) begin
+      open_windows[0].record.align_err |= ref_in.align_err;
+      open_windows[0].record.delay_err |= ref_in.delay_err;
+    end
+    if (fe_ctl.start) run_source = fe_ctl.cmb_prof.source;
+    if (ending) begin
+      window_t window = open_windows.pop_front();
+      window.close_cycle  = cycle;
+      window.record.tau   = loops_frozen ? ref_in.loop_tau() : cmb_ctl.status.tau;
+      window.record.theta = loops_frozen ? ref_in.loop_theta() : cmb_ctl.status.theta;
+      closed.push_back(window);
+      windows.push_back(window);
+      window_live = 0;
+    end
+    if (fe_ctl.open) begin
+      window_t window;
+      window.id = int'(fe_ctl.open_id);
+      window.profile_source = run_source;
+      window.enabled = cmb_ctl.cfg.enable;
+      window.aligned = ref_in.aligned_now;
+      window.locked = cmb_ctl.status.locked;
+      window.open_cycle = cycle;
+      window.close_cycle = -1;
+      window.samples = 0;
+      decide(window);
+      window.record = '0;
+      window.record.enabled = window.enabled;
+      window.record.source = window.used;
+      window.record.locked = window.locked;
+      window.record.aligned = window.aligned;
+      window.record.fallback = window.fallback;
+      open_windows.push_back(window);
+      window_live   = 1;
+      link_source   = window.used;
+      fallback_next = window.fallback;
+      source_count[int'(window.used)]++;
+      fallback_count += int'(window.fallback);
+    end
+  endfunction
+
+  function automatic void reset_back_end();
+    open_windows.delete();
+    closed.delete();
+    link_wanted.delete();
+    window_live   = 0;
+    fallback_next = 0;
+    check(win.valid !== 1'b1 && win.eow !== 1'b1 && rec.valid !== 1'b1,
+          "win or rec valid in receive reset");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clocked harness: checks of this clock, the references' step, then the next inputs
   // ---------------------------------------------------------------------------
 
   logic   rst_n_last = 1'b0;
@@ -301,28 +527,26 @@ module bdg_cmb_tb;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "cmb tb: watchdog after %0d clocks", cycle);
     check(s_axis_iq_tready === rx_rst_n && s_axis_iq_b_tready === rx_rst_n,
           "tready differs from rx_rst_n");
-    if (!rst_n) begin
-      in_model.full_reset();
-      d_ref_seen = '0;
-    end
-    if (!rx_rst_n) in_model.rx_reset();
-    if (rst_n && cmb_ctl.model_load) in_model.load(cmb_ctl.model);
+    if (!rst_n) ref_in.full_reset();
     if (!rx_rst_n) begin
-      pending.delete();
-      a_instant.delete();
+      ref_in.idle(time_now);
+      if (rst_n && cmb_ctl.model_load) ref_in.model = cmb_ctl.model;
       check(fe_valid !== 1'b1, "fe_valid in receive reset");
+      check(cmb_ctl.evt.align_err !== 1'b1 && cmb_ctl.evt.delay_err !== 1'b1,
+            "alignment or delay error in receive reset");
+      reset_back_end();
     end else begin
       check_pairs();
-      follow_settings();
+      check_link();
+      check_record();
       a_take = s_axis_iq_tvalid && s_axis_iq_tready;
       b_take = s_axis_iq_b_tvalid && s_axis_iq_b_tready;
-      in_model.step(time_now, a_take, s_axis_iq_tdata, s_axis_iq_tuser, b_take, s_axis_iq_b_tdata,
-                    s_axis_iq_b_tuser);
-      follow_model_events();
-      if (a_take) begin
-        a_instant.push_back(a_port_instant);
-        if (!rx_rst_n_last) first_clock_beats++;
-      end
+      ref_in.step(time_now, cmb_ctl.cfg.enable, int'(cmb_ctl.cfg.d_ref), fe_ctl.open, fe_ctl.close,
+                  fe_ctl.close_cut, cmb_ctl.model_load, cmb_ctl.model, a_take, s_axis_iq_tdata,
+                  s_axis_iq_tuser, b_take, s_axis_iq_b_tdata, s_axis_iq_b_tuser);
+      check_state();
+      follow_windows();
+      if (a_take && !rx_rst_n_last) first_clock_beats++;
     end
     if (traffic && int'(rng.range(0, 99)) < rate_percent) new_instant();
     drive_ports();
@@ -331,168 +555,6 @@ module bdg_cmb_tb;
     time_now <= time_now + 1;
     cycle++;
   end
-
-  // ---------------------------------------------------------------------------
-  // Output and record monitors
-  // ---------------------------------------------------------------------------
-
-  typedef struct {
-    int              id;
-    bdg_cmb_source_e profile_source;
-    bit              enabled;
-    bit              aligned;
-    bit              locked;
-    bdg_cmb_cfg_t    cfg;
-    longint          open_cycle;
-    longint          close_cycle;
-    bit              reset;
-    bdg_sample_t     out[$];
-    bdg_sample_t     a[$];
-    bdg_sample_t     b[$];
-  } window_t;
-
-  window_t windows[$];
-  bdg_cmb_rec_t records[$];
-  int record_ids[$];
-  longint record_at[$];
-  bdg_cmb_source_e run_source = CMB_SOURCE_A;
-  int last_window = -1;
-
-  function automatic int window_of(logic [BURST_ID_W-1:0] id);
-    for (int w = windows.size() - 1; w >= 0; w--) if (windows[w].id == int'(id)) return w;
-    return -1;
-  endfunction
-
-  always @(posedge clk) begin
-    int w;
-    if (rst_n && rx_rst_n) begin
-      if (win_a.valid && win_a.in_win) begin
-        w = window_of(win_a.burst_id);
-        if (w >= 0) begin
-          windows[w].a.push_back(win_a.sample);
-          windows[w].b.push_back(win_b.sample);
-        end
-      end
-      if (win.valid && win.in_win) begin
-        w = window_of(win.burst_id);
-        if (w >= 0) windows[w].out.push_back(win.sample);
-      end
-      if (rec.valid) begin
-        records.push_back(rec.rec);
-        record_ids.push_back(int'(rec.burst_id));
-        record_at.push_back(cycle);
-      end
-      if (fe_ctl.start) run_source = fe_ctl.cmb_prof.source;
-      if ((fe_ctl.close || fe_ctl.open) && last_window >= 0) begin
-        windows[last_window].close_cycle = cycle;
-        last_window = -1;
-      end
-      if (fe_ctl.open) begin
-        window_t window;
-        window.id = int'(fe_ctl.open_id);
-        window.profile_source = run_source;
-        window.enabled = cmb_ctl.cfg.enable;
-        window.aligned = cmb_ctl.status.aligned;
-        window.locked = cmb_ctl.status.locked;
-        window.cfg = cmb_ctl.cfg;
-        window.open_cycle = cycle;
-        window.close_cycle = -1;
-        window.reset = 0;
-        windows.push_back(window);
-        last_window = windows.size() - 1;
-      end
-    end else if (last_window >= 0) begin
-      windows[last_window].reset = 1;
-      last_window = -1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Events, and B beats by instant
-  // ---------------------------------------------------------------------------
-
-  longint align_err_at[$];
-  longint delay_err_at[$];
-  longint lock_at[$];
-  longint unlock_at[$];
-  longint fallback_at[$];
-  logic [31:0] b_by_instant[longint];
-  longint a_mark_at[$];
-  longint b_mark_at[$];
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (cmb_ctl.evt.align_err) align_err_at.push_back(cycle);
-      if (cmb_ctl.evt.delay_err) delay_err_at.push_back(cycle);
-      if (cmb_ctl.evt.lock) lock_at.push_back(cycle);
-      if (cmb_ctl.evt.unlock) unlock_at.push_back(cycle);
-      if (cmb_ctl.evt.fallback) fallback_at.push_back(cycle);
-      check(!$isunknown(cmb_ctl.evt), "unknown event bits");
-    end
-    if (rx_rst_n && s_axis_iq_b_tvalid) begin
-      b_by_instant[b_port_instant] = s_axis_iq_b_tdata;
-      if (s_axis_iq_b_tuser) b_mark_at.push_back(cycle);
-    end
-    if (rx_rst_n && s_axis_iq_tvalid && s_axis_iq_tuser) a_mark_at.push_back(cycle);
-  end
-
-  // Model events and B's alignment, in clocks of this testbench
-  longint model_align_err_at[$];
-  longint model_delay_err_at[$];
-  longint model_aligned_at[$];
-  longint model_unaligned_at[$];
-  longint aligned_at[$];
-  longint unaligned_at[$];
-  bit model_aligned_last = 0;
-  bit aligned_last = 0;
-
-  function automatic void follow_model_events();
-    while (in_model.events.size() > 0) begin
-      bdg_cmb_event event_seen = in_model.events.pop_front();
-      longint at = cycle - longint'(time_now - event_seen.clock);
-      if (event_seen.align_err) model_align_err_at.push_back(at);
-      if (event_seen.delay_err) model_delay_err_at.push_back(at);
-    end
-    if (in_model.aligned != model_aligned_last) begin
-      if (in_model.aligned) model_aligned_at.push_back(cycle);
-      else model_unaligned_at.push_back(cycle);
-    end
-    model_aligned_last = in_model.aligned;
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n && cmb_ctl.status.aligned !== aligned_last) begin
-      if (cmb_ctl.status.aligned) aligned_at.push_back(cycle);
-      else unaligned_at.push_back(cycle);
-      aligned_last = cmb_ctl.status.aligned;
-    end
-  end
-
-  // Each event of the model seen from the design between low and high clocks later
-  function automatic void match_times(longint wanted[$], longint seen[$], int low, int high,
-                                      string what);
-    check(seen.size() == wanted.size(), $sformatf(
-          "%0d %s, expected %0d", seen.size(), what, wanted.size()));
-    foreach (wanted[k]) begin
-      if (k >= seen.size()) break;
-      check(seen[k] - wanted[k] >= low && seen[k] - wanted[k] <= high, $sformatf(
-            "%s %0d at clock %0d, expected %0d", what, k, seen[k], wanted[k]));
-    end
-  endfunction
-
-  function automatic void clear_events();
-    model_align_err_at.delete();
-    model_delay_err_at.delete();
-    model_aligned_at.delete();
-    model_unaligned_at.delete();
-    aligned_at.delete();
-    unaligned_at.delete();
-    align_err_at.delete();
-    delay_err_at.delete();
-    lock_at.delete();
-    unlock_at.delete();
-    fallback_at.delete();
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Stimulus tasks
@@ -607,119 +669,23 @@ module bdg_cmb_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // End-of-test checks on windows and records
+  // End-of-test checks
   // ---------------------------------------------------------------------------
 
-  function automatic bit same_samples(bdg_sample_t seen[$], bdg_sample_t expected[$], string what);
-    int wrong = 0;
-    if (seen.size() != expected.size()) begin
-      check(0, $sformatf("%s: %0d samples, expected %0d", what, seen.size(), expected.size()));
-      return 0;
-    end
-    foreach (seen[n]) begin
-      if (seen[n] !== expected[n]) begin
-        wrong++;
-        if (wrong <= 3)
-          check(0, $sformatf(
-                "%s sample %0d: %0d,%0d expected %0d,%0d",
-                what,
-                n,
-                seen[n].i,
-                seen[n].q,
-                expected[n].i,
-                expected[n].q
-                ));
-      end
-    end
-    check(wrong == 0, $sformatf("%s: %0d of %0d samples differ", what, wrong, seen.size()));
-    return wrong == 0;
-  endfunction
-
-  // Output of a combined window
-  function automatic bdg_sample_t combine(bdg_sample_t a, bdg_sample_t b, bdg_cmb_cfg_t cfg);
-    bdg_sample_t sum;
-    longint wa = longint'(cfg.w_a);
-    longint wb = longint'(cfg.w_b);
-    sum.i = SAMPLE_W'(sat((wa * a.i + wb * b.i + 16384) >>> 15, SAMPLE_W));
-    sum.q = SAMPLE_W'(sat((wa * a.q + wb * b.q + 16384) >>> 15, SAMPLE_W));
-    return sum;
-  endfunction
-
-  // Source a window must use, from its profile and the state at its open
-  function automatic bdg_cmb_source_e window_source(window_t window, output bit fallback);
-    fallback = 0;
-    if (!window.enabled) begin
-      fallback = window.profile_source != CMB_SOURCE_A;
-      return CMB_SOURCE_A;
-    end
-    if (window.profile_source == CMB_SOURCE_SUM && !(window.aligned && window.locked)) begin
-      fallback = 1;
-      return CMB_SOURCE_A;
-    end
-    return window.profile_source;
-  endfunction
-
-  function automatic bit event_between(longint at[$], longint first, longint last);
-    foreach (at[k]) if (at[k] >= first && at[k] <= last) return 1;
-    return 0;
-  endfunction
-
-  int source_count[3] = '{0, 0, 0};
-  int fallback_count = 0;
-
-  // Every window that closed: its output from the source it must use, and its record
   function automatic void check_windows();
-    int next_record = 0;
-    int fallbacks = 0;
-    foreach (windows[w]) begin
-      bit fallback;
-      bdg_cmb_source_e used = window_source(windows[w], fallback);
-      string name = $sformatf("window %0d", windows[w].id);
-      bdg_cmb_rec_t record;
-      if (windows[w].reset) continue;
-      fallbacks += int'(fallback);
-      source_count[int'(used)]++;
-      if (next_record >= records.size()) begin
-        check(0, $sformatf("%s has no record", name));
-        continue;
-      end
-      record = records[next_record];
-      check(record_ids[next_record] == windows[w].id, $sformatf(
-            "record %0d has burst id %0d, expected %0d",
-            next_record,
-            record_ids[next_record],
-            windows[w].id
-            ));
-      next_record++;
-      check(record.enabled == windows[w].enabled, $sformatf("%s record: enabled", name));
-      check(record.source == used, $sformatf(
-            "%s record: source %0d, expected %0d", name, record.source, used));
-      check(record.locked == windows[w].locked, $sformatf("%s record: locked", name));
-      check(record.fallback == fallback, $sformatf(
-            "%s record: fallback %0d, expected %0d", name, record.fallback, fallback));
-      check(record.align_err == event_between(
-            align_err_at, windows[w].open_cycle, windows[w].close_cycle), $sformatf(
-            "%s record: alignment error %0d", name, record.align_err));
-      check(record.delay_err == event_between(
-            delay_err_at, windows[w].open_cycle, windows[w].close_cycle), $sformatf(
-            "%s record: delay error %0d", name, record.delay_err));
-      check(windows[w].out.size() > 0, $sformatf("%s has no output", name));
-      case (used)
-        CMB_SOURCE_A: void'(same_samples(windows[w].out, windows[w].a, {name, " from A"}));
-        CMB_SOURCE_B: void'(same_samples(windows[w].out, windows[w].b, {name, " from B"}));
-        default: begin
-          bdg_sample_t sum[$];
-          foreach (windows[w].a[n])
-          sum.push_back(combine(windows[w].a[n], windows[w].b[n], windows[w].cfg));
-          void'(same_samples(windows[w].out, sum, {name, " combined"}));
-        end
-      endcase
-    end
-    check(next_record == records.size(), $sformatf(
-          "%0d records for %0d windows", records.size(), next_record));
-    check(fallback_at.size() == fallbacks, $sformatf(
-          "%0d fallback events, expected %0d", fallback_at.size(), fallbacks));
-    fallback_count += fallbacks;
+    check(closed.size() == 0, $sformatf("%0d windows without a record", closed.size()));
+    check(open_windows.size() == 0, "a window is still open at the end");
+    foreach (windows[w])
+    check(windows[w].samples > 0, $sformatf("window %0d has no samples", windows[w].id));
+    check(link_errors == 0 && record_errors == 0, $sformatf(
+          "%0d output and %0d record mismatches", link_errors, record_errors));
+  endfunction
+
+  function automatic void summary(string name);
+    $display(
+        "%s: %0d pairs, %0d with B, %0d clamped, %0d windows (A %0d, B %0d, SUM %0d, %0d fallbacks), %0d alignment and %0d delay errors",
+        name, pairs, b_pairs, clamped_pairs, windows.size(), source_count[0], source_count[1],
+        source_count[2], fallback_count, align_err_count, delay_err_count);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -813,13 +779,12 @@ module bdg_cmb_tb;
     traffic = 0;
     wait_clocks(300);
     check_windows();
-    check(in_model.align_errors == 4, $sformatf(
-          "the stimulus made %0d alignment errors, expected 4", in_model.align_errors));
-    match_times(model_align_err_at, align_err_at, 0, 4, "alignment errors");
-    match_times(model_aligned_at, aligned_at, 0, 4, "alignments");
-    match_times(model_unaligned_at, unaligned_at, 0, 4, "losses of alignment");
+    check(ref_in.align_errors >= 4, $sformatf(
+          "the stimulus made %0d alignment errors, expected 4 or more", ref_in.align_errors));
+    check(ref_in.alignments >= 6, $sformatf(
+          "the stimulus made %0d alignments, expected 6 or more", ref_in.alignments));
     check(b_pairs > 2000, $sformatf("only %0d pairs with B", b_pairs));
-    $display("cmb align: %0d pairs, %0d with B, worst B error %0.2f", pairs, b_pairs, b_worst);
+    summary("cmb align");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -840,33 +805,12 @@ module bdg_cmb_tb;
 
   // As ctl does it: the pulse at once between windows, else in the clock of the close
   task automatic load_model(bdg_cmb_model_t model);
-    while (in_model.window_open && !(fe_ctl.close || fe_ctl.open)) @(posedge clk);
+    while (window_live && !(fe_ctl.close || fe_ctl.open)) @(posedge clk);
     cmb_ctl.model <= model;
     cmb_ctl.model_load <= 1'b1;
     @(posedge clk);
     cmb_ctl.model_load <= 1'b0;
   endtask
-
-  // Effective tau and theta on the status port against the model with frozen loops
-  int status_errors = 0;
-  bit check_status = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && rx_rst_n && check_status) begin
-      logic signed [31:0] tau = in_model.tau_at(time_now);
-      logic [31:0] theta = in_model.theta_at(time_now);
-      if (cmb_ctl.status.tau !== tau || cmb_ctl.status.theta !== theta) begin
-        status_errors++;
-        check(0, $sformatf(
-              "status tau %0d theta %0d, model %0d %0d",
-              cmb_ctl.status.tau,
-              cmb_ctl.status.theta,
-              tau,
-              theta
-              ));
-      end else checks++;
-    end
-  end
 
   task automatic test_model();
     bdg_cmb_model_t model;
@@ -907,11 +851,9 @@ module bdg_cmb_tb;
     traffic = 0;
     wait_clocks(300);
     check_windows();
-    check(in_model.delay_errors > 0, "the stimulus made no delay error");
-    match_times(model_delay_err_at, delay_err_at, 0, 4, "delay errors");
+    check(ref_in.delay_errors > 0, "the stimulus made no delay error");
     check(status_errors == 0, $sformatf("%0d status mismatches", status_errors));
-    $display("cmb model: %0d pairs, %0d with B, worst B error %0.2f, %0d delay errors", pairs,
-             b_pairs, b_worst, in_model.delay_errors);
+    summary("cmb model");
   endtask
 
   // Farrow and rotator: random B, fractional delays and phases over several model sets
@@ -935,8 +877,8 @@ module bdg_cmb_tb;
     traffic = 0;
     wait_clocks(100);
     check(b_pairs > 1000, $sformatf("only %0d pairs with B", b_pairs));
-    check(in_model.delay_errors == 0, "delay error inside the line");
-    $display("cmb farrow: %0d pairs, %0d with B, worst B error %0.2f", pairs, b_pairs, b_worst);
+    check(ref_in.delay_errors == 0, "delay error inside the line");
+    summary("cmb farrow");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1017,7 +959,7 @@ module bdg_cmb_tb;
     wait_clocks(300);
     check_windows();
     check(status_errors == 0, $sformatf("%0d status mismatches", status_errors));
-    $display("cmb reset: %0d pairs, %0d with B, worst B error %0.2f", pairs, b_pairs, b_worst);
+    summary("cmb reset");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1029,7 +971,7 @@ module bdg_cmb_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(longint'(seed));
     source = new(rng);
-    in_model = new(LINE_SAMPLES);
+    ref_in = new(LINE_SAMPLES);
     fe_prof = unity_profile();
     cmb_prof = '{source: CMB_SOURCE_A, decim: 13'd1, freq_scale: 16'd0};
     idle_fe_ctl();
