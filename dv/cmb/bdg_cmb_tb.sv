@@ -89,6 +89,9 @@ module bdg_cmb_tb;
   int checks = 0;
   int errors = 0;
   longint cycle = 0;
+  logic rst_n_last = 1'b0;
+  logic rx_rst_n_last = 1'b0;
+  longint first_clock_beats = 0;
   bdg_rng rng;
   cmb_source source;
 
@@ -118,6 +121,7 @@ module bdg_cmb_tb;
   bit traffic = 0;
   longint instant = 0;
   int rate_percent = 40;
+  int instant_period = 0;
   int hold_a = 0;
   int hold_b = 25;
   int delay_a = 0;
@@ -514,12 +518,65 @@ module bdg_cmb_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Blocks and the lock state
+  // ---------------------------------------------------------------------------
+
+  localparam int BLOCK_CLOCKS = 200;
+
+  cmb_block_ref blocks;
+  bit check_lock = 0;
+  longint lock_due[$];
+  longint unlock_due[$];
+  int lock_errors = 0;
+
+  function automatic void expect_event(ref longint due[$], input longint first);
+    due.push_back(first);
+  endfunction
+
+  function automatic void match_event(bit seen, ref longint due[$], input string what);
+    if (seen) begin
+      if (due.size() == 0) begin
+        lock_errors++;
+        check(0, $sformatf("%s with no block or load to cause it", what));
+      end else begin
+        longint first = due.pop_front();
+        check(cycle >= first && cycle <= first + BLOCK_CLOCKS, $sformatf(
+              "%s in clock %0d, expected %0d to %0d", what, cycle, first, first + BLOCK_CLOCKS));
+      end
+    end else if (due.size() > 0 && due[0] + BLOCK_CLOCKS < cycle) begin
+      lock_errors++;
+      check(0, $sformatf("no %s within %0d clocks of clock %0d", what, BLOCK_CLOCKS, due[0]));
+      void'(due.pop_front());
+    end
+  endfunction
+
+  // Pairs of this clock into the reference blocks, after the input side's step
+  function automatic void follow_blocks();
+    bit counted = win_a.valid && win_a.in_win && cmb_ctl.cfg.enable && ref_in.aligned_now;
+    blocks.ks = int'(cmb_ctl.cfg.ks_log2);
+    blocks.kb = int'(cmb_ctl.cfg.kb_log2);
+    if (win_a.eow || cmb_ctl.model_load || (win_a.valid && win_a.in_win && !counted))
+      blocks.discard();
+    if ((cmb_ctl.model_load || !cmb_ctl.cfg.enable) && blocks.clear_lock())
+      expect_event(unlock_due, cycle);
+    if (counted) begin
+      blocks.pair(int'(win_a.sample.i), int'(win_a.sample.q), int'(win_b.sample.i),
+                  int'(win_b.sample.q), cmb_ctl.cfg, 64.0 / 65536.0);
+      if (blocks.block_done) begin
+        if (blocks.lock_now) expect_event(lock_due, cycle + 1);
+        if (blocks.unlock_now) expect_event(unlock_due, cycle + 1);
+      end
+    end
+    if (check_lock) begin
+      match_event(cmb_ctl.evt.lock, lock_due, "evt.lock");
+      match_event(cmb_ctl.evt.unlock, unlock_due, "evt.unlock");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Clocked harness: checks of this clock, the references' step, then the next inputs
   // ---------------------------------------------------------------------------
 
-  logic   rst_n_last = 1'b0;
-  logic   rx_rst_n_last = 1'b0;
-  longint first_clock_beats = 0;
 
   always @(posedge clk) begin
     bit a_take;
@@ -535,6 +592,9 @@ module bdg_cmb_tb;
       check(cmb_ctl.evt.align_err !== 1'b1 && cmb_ctl.evt.delay_err !== 1'b1,
             "alignment or delay error in receive reset");
       reset_back_end();
+      blocks.rx_reset();
+      lock_due.delete();
+      unlock_due.delete();
     end else begin
       check_pairs();
       check_link();
@@ -545,10 +605,14 @@ module bdg_cmb_tb;
                   fe_ctl.close_cut, cmb_ctl.model_load, cmb_ctl.model, a_take, s_axis_iq_tdata,
                   s_axis_iq_tuser, b_take, s_axis_iq_b_tdata, s_axis_iq_b_tuser);
       check_state();
+      follow_blocks();
       follow_windows();
       if (a_take && !rx_rst_n_last) first_clock_beats++;
     end
-    if (traffic && int'(rng.range(0, 99)) < rate_percent) new_instant();
+    if (traffic && (instant_period > 0 ? cycle % instant_period == 0 : int'(rng.range(
+            0, 99
+        )) < rate_percent))
+      new_instant();
     drive_ports();
     rst_n_last <= rst_n;
     rx_rst_n_last <= rx_rst_n;
@@ -963,6 +1027,206 @@ module bdg_cmb_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Loops, lock, weights and sources
+  // ---------------------------------------------------------------------------
+
+  function automatic bdg_gain_t gain(int mant, int shift);
+    bdg_gain_t value;
+    value.mant  = 16'(mant);
+    value.shift = 6'(shift);
+    return value;
+  endfunction
+
+  // One instant every 5 clocks, so the front ends give 0.2 pairs per clock
+  localparam int PAIR_PERIOD = 5;
+  localparam real TRUE_TAU = 3.4;
+
+  // A burst common to both antennas, B late by TRUE_TAU samples, turned by a phase that
+  // follows the fringe, both branches well above their noise
+  task automatic signal_setup();
+    bdg_cmb_cfg_t cfg = default_cfg();
+    source.set_tones(6, 0.2, 12000.0);
+    source.noise_a = 600.0;
+    source.noise_b = 600.0;
+    source.gain_b = 1.0;
+    true_tau = TRUE_TAU;
+    true_turn0 = 0.3;
+    true_fringe = 3.0e-6;
+    instant_period = PAIR_PERIOD;
+    mark_period = 100;
+    delay_b = 20;
+    hold_b = 25;
+    cmb_prof.decim = 13'd1;
+    // F = 0.2 fe samples per clock: e = 2, m = 0.2 x 2^14
+    cmb_prof.freq_scale = {4'd2, 12'd3277};
+    cfg.enable = 1'b1;
+    cfg.d_ref = 16'd24;
+    cfg.ks_log2 = 4'd4;
+    cfg.kb_log2 = 4'd2;
+    cfg.phase_kp = gain(1, 2);
+    cfg.phase_ki = gain(1, 5);
+    cfg.freq_k = gain(1, 2);
+    cfg.delay_k = gain(1, 1);
+    cfg.lock_mag = 16'd1024;
+    cfg.lock_phase = 16'd3277;
+    cfg.lock_count = 8'd3;
+    cfg.unlock_count = 8'd2;
+    cfg.w_a = 16'd23170;
+    cfg.w_b = 16'd23170;
+    cmb_ctl.cfg <= cfg;
+    traffic = 1;
+    loops_frozen = 0;
+    check_b = 0;
+    check_lock = 1;
+    wait_instants(250);
+  endtask
+
+  // Errors of the effective values against the truth, in samples and cycles
+  function automatic real tau_error();
+    return real'(cmb_ctl.status.tau) / 65536.0 - true_tau;
+  endfunction
+
+  function automatic real theta_error();
+    real truth = true_turn0 + true_fringe * real'(time_now);
+    return cmb_source::wrap(real'(cmb_ctl.status.theta) / 4294967296.0 - truth);
+  endfunction
+
+  function automatic real fringe_error();
+    real model = real'(cmb_ctl.model.fringe) / 281474976710656.0;
+    return model + real'(cmb_ctl.status.freq_corr) / 281474976710656.0 - true_fringe;
+  endfunction
+
+  task automatic long_window(bdg_cmb_source_e use_source, int clocks);
+    start_run(use_source);
+    wait_clocks(80);
+    open_window();
+    wait_clocks(clocks);
+    close_window(0);
+    wait_clocks(20);
+  endtask
+
+  task automatic test_loops();
+    real tau_start;
+    real theta_start;
+    logic signed [31:0] tau_held;
+    logic signed [31:0] freq_held;
+    signal_setup();
+    // Model off by 0.6 samples, 0.2 cycles and 2e-6 cycles per clock
+    load_model(
+        make_model(
+        TRUE_TAU - 0.6, 0.0, true_turn0 + true_fringe * real'(time_now) - 0.2, true_fringe - 2.0e-6
+        ));
+    wait_clocks(20);
+    tau_start   = tau_error();
+    theta_start = theta_error();
+    long_window(CMB_SOURCE_SUM, 40000);
+    $display(
+        "cmb loops: tau error %0.3f -> %0.3f samples, theta error %0.3f -> %0.3f cycles, fringe error %0.2e cycles per clock",
+        tau_start, tau_error(), theta_start, theta_error(), fringe_error());
+    check(tau_error() < 0.1 && tau_error() > -0.1, $sformatf(
+          "tau error %0.3f samples after pull-in", tau_error()));
+    check(theta_error() < 0.02 && theta_error() > -0.02, $sformatf(
+          "theta error %0.3f cycles after pull-in", theta_error()));
+    check(fringe_error() < 0.5e-6 && fringe_error() > -0.5e-6, $sformatf(
+          "fringe error %0.2e cycles per clock after pull-in", fringe_error()));
+    check(cmb_ctl.status.locked === 1'b1 && blocks.locked, "not locked after pull-in");
+
+    // Noise alone on B: no block carries signal, the corrections stay, the lock goes
+    source.gain_b = 0.0;
+    wait_clocks(200);
+    tau_held  = cmb_ctl.status.tau;
+    freq_held = cmb_ctl.status.freq_corr;
+    long_window(CMB_SOURCE_SUM, 6000);
+    check(cmb_ctl.status.tau === tau_held && cmb_ctl.status.freq_corr === freq_held,
+          "corrections moved on blocks without signal");
+    check(cmb_ctl.status.locked === 1'b0, "still locked on noise alone");
+
+    // The signal returns and the combiner locks again without a model load
+    source.gain_b = 1.0;
+    long_window(CMB_SOURCE_SUM, 8000);
+    check(cmb_ctl.status.locked === 1'b1, "not locked again after the signal returned");
+    traffic = 0;
+    wait_clocks(300);
+    check_blocks();
+    check_windows();
+    summary("cmb loops");
+  endtask
+
+  function automatic void check_blocks();
+    $display(
+        "blocks: %0d (%0d with signal, %0d good, %0d uncertain), %0d lock and %0d unlock events",
+        blocks.blocks, blocks.signal_blocks, blocks.good_blocks, blocks.uncertain,
+        blocks.lock_events, blocks.unlock_events);
+    check(blocks.uncertain == 0, "a block's phase too close to the lock limit to judge");
+    check(lock_errors == 0, $sformatf("%0d lock or unlock events wrong", lock_errors));
+    check(lock_due.size() == 0 && unlock_due.size() == 0, "lock or unlock events missing");
+    check(cmb_ctl.status.blocks == 32'(blocks.blocks), $sformatf(
+          "status.blocks %0d, expected %0d", cmb_ctl.status.blocks, blocks.blocks));
+    check(
+        cmb_ctl.status.r0_i == 32'(blocks.last_r0_i) && cmb_ctl.status.r0_q == 32'(
+          blocks.last_r0_q) && cmb_ctl.status.power_a == 32'(blocks.last_power_a) &&
+          cmb_ctl.status.power_b == 32'(blocks.last_power_b),
+        $sformatf(
+        "last block's status r0 %0d,%0d powers %0d %0d, expected %0d,%0d %0d %0d",
+        cmb_ctl.status.r0_i,
+        cmb_ctl.status.r0_q,
+        cmb_ctl.status.power_a,
+        cmb_ctl.status.power_b,
+        blocks.last_r0_i,
+        blocks.last_r0_q,
+        blocks.last_power_a,
+        blocks.last_power_b
+        ));
+  endfunction
+
+  // Sources, weights and fallback, on a combiner that is locked with its model right
+  task automatic test_source();
+    signal_setup();
+    load_model(make_model(TRUE_TAU, 0.0, true_turn0 + true_fringe * real'(time_now), true_fringe));
+    // Unlocked: the combination falls back to A, the other sources are used as asked
+    long_window(CMB_SOURCE_SUM, 300);
+    long_window(CMB_SOURCE_B, 300);
+    long_window(CMB_SOURCE_SUM, 3000);
+    check(cmb_ctl.status.locked === 1'b1, "not locked with the model right");
+    long_window(CMB_SOURCE_SUM, 600);
+    long_window(CMB_SOURCE_A, 300);
+    long_window(CMB_SOURCE_B, 300);
+
+    // Weights that saturate the sum, and weights with a zero
+    cmb_ctl.cfg.w_a <= 16'd65535;
+    cmb_ctl.cfg.w_b <= 16'd65535;
+    source.set_tones(6, 0.2, 60000.0);
+    long_window(CMB_SOURCE_SUM, 600);
+    cmb_ctl.cfg.w_a <= 16'd0;
+    cmb_ctl.cfg.w_b <= 16'd32768;
+    long_window(CMB_SOURCE_SUM, 300);
+    cmb_ctl.cfg.w_a <= 16'd23170;
+    cmb_ctl.cfg.w_b <= 16'd23170;
+
+    // Unaligned: B stops, so the combination falls back
+    b_on = 0;
+    wait_instants(100);
+    long_window(CMB_SOURCE_SUM, 300);
+    long_window(CMB_SOURCE_B, 300);
+    b_on = 1;
+    wait_instants(250);
+
+    // Disabled: every source gives A, B and SUM flagged
+    set_enable(0);
+    long_window(CMB_SOURCE_SUM, 300);
+    long_window(CMB_SOURCE_B, 300);
+    long_window(CMB_SOURCE_A, 300);
+    set_enable(1);
+    traffic = 0;
+    wait_clocks(300);
+    check_blocks();
+    check_windows();
+    check(source_count[0] > 0 && source_count[1] > 0 && source_count[2] > 0 && fallback_count >= 5,
+          "a source or fallback case was not reached");
+    summary("cmb source");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -972,6 +1236,7 @@ module bdg_cmb_tb;
     rng = new(longint'(seed));
     source = new(rng);
     ref_in = new(LINE_SAMPLES);
+    blocks = new();
     fe_prof = unity_profile();
     cmb_prof = '{source: CMB_SOURCE_A, decim: 13'd1, freq_scale: 16'd0};
     idle_fe_ctl();
@@ -997,6 +1262,8 @@ module bdg_cmb_tb;
       "cmb_model": test_model();
       "cmb_farrow": test_farrow();
       "cmb_reset": test_reset();
+      "cmb_loops": test_loops();
+      "cmb_source": test_source();
       default: $fatal(1, "cmb tb: unknown test %s", test);
     endcase
 

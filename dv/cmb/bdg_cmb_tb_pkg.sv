@@ -42,6 +42,10 @@ package bdg_cmb_tb_pkg;
     longint unsigned noise_seed;
     bit random_data;
 
+    static function real wrap(real cycles);
+      return cycles - $floor(cycles + 0.5);
+    endfunction
+
     function new(bdg_rng rng);
       this.rng = rng;
       random_data = 1;
@@ -499,6 +503,217 @@ package bdg_cmb_tb_pkg;
       pair_a.push_back(a_out);
       pair_b.push_back(b_out);
       pair_clamped.push_back(tau_c != longint'(tau));
+    endfunction
+  endclass
+
+  // Back end's blocks and lock state: the sums exactly, the angles in floating point. A block
+  // whose phase lies within margin of the lock limit is counted as uncertain.
+  class cmb_block_ref;
+    int ks;
+    int kb;
+    longint r0i;
+    longint r0q;
+    longint rpi;
+    longint rpq;
+    longint rmi;
+    longint rmq;
+    longint pa;
+    longint pb;
+    longint n_sum;
+    longint s_i;
+    longint s_q;
+    real mp;
+    real mm;
+    real x_re;
+    real x_im;
+    real c_re;
+    real c_im;
+    real phi;
+    real last_re;
+    real last_im;
+    int in_sub;
+    int subs;
+    int prev_ai;
+    int prev_aq;
+    int prev_bi;
+    int prev_bq;
+
+    bit locked;
+    int good_run;
+    int bad_run;
+    int blocks;
+    int signal_blocks;
+    int good_blocks;
+    int uncertain;
+    int lock_events;
+    int unlock_events;
+    longint last_r0_i;
+    longint last_r0_q;
+    longint last_power_a;
+    longint last_power_b;
+    real last_phase;
+    real last_ratio;
+    bit block_done;
+    bit lock_now;
+    bit unlock_now;
+    bit signal_now;
+
+    function new();
+      rx_reset();
+    endfunction
+
+    function void rx_reset();
+      locked   = 0;
+      good_run = 0;
+      bad_run  = 0;
+      blocks   = 0;
+      discard();
+    endfunction
+
+    function void discard();
+      r0i = 0;
+      r0q = 0;
+      rpi = 0;
+      rpq = 0;
+      rmi = 0;
+      rmq = 0;
+      pa = 0;
+      pb = 0;
+      n_sum = 0;
+      s_i = 0;
+      s_q = 0;
+      mp = 0.0;
+      mm = 0.0;
+      x_re = 0.0;
+      x_im = 0.0;
+      c_re = 0.0;
+      c_im = 0.0;
+      phi = 0.0;
+      in_sub = 0;
+      subs = 0;
+      prev_ai = 0;
+      prev_aq = 0;
+      prev_bi = 0;
+      prev_bq = 0;
+    endfunction
+
+    // Model load or a disable
+    function bit clear_lock();
+      bit was = locked;
+      locked   = 0;
+      good_run = 0;
+      bad_run  = 0;
+      unlock_events += int'(was);
+      return was;
+    endfunction
+
+    static function real wrap(real cycles);
+      return cycles - $floor(cycles + 0.5);
+    endfunction
+
+    // One counted pair; sets block_done with the lock events of a finished block
+    function void pair(int ai, int aq, int bi, int bq, bdg_cmb_cfg_t cfg, real margin);
+      block_done = 0;
+      lock_now   = 0;
+      unlock_now = 0;
+      r0i += longint'(ai) * bi + longint'(aq) * bq;
+      r0q += longint'(aq) * bi - longint'(ai) * bq;
+      rpi += longint'(prev_ai) * bi + longint'(prev_aq) * bq;
+      rpq += longint'(prev_aq) * bi - longint'(prev_ai) * bq;
+      rmi += longint'(ai) * prev_bi + longint'(aq) * prev_bq;
+      rmq += longint'(aq) * prev_bi - longint'(ai) * prev_bq;
+      pa += longint'(ai) * ai + longint'(aq) * aq;
+      pb += longint'(bi) * bi + longint'(bq) * bq;
+      prev_ai = ai;
+      prev_aq = aq;
+      prev_bi = bi;
+      prev_bq = bq;
+      in_sub++;
+      if (in_sub == (1 << ks)) end_sub(cfg, margin);
+    endfunction
+
+    function void end_sub(bdg_cmb_cfg_t cfg, real margin);
+      longint si = r0i >>> ks;
+      longint sq = r0q >>> ks;
+      real re = real'(si);
+      real im = real'(sq);
+      n_sum += si * si + sq * sq;
+      s_i += si;
+      s_q += sq;
+      mp += $sqrt(real'(rpi >>> ks) ** 2 + real'(rpq >>> ks) ** 2);
+      mm += $sqrt(real'(rmi >>> ks) ** 2 + real'(rmq >>> ks) ** 2);
+      if (subs > 0) begin
+        x_re += re * last_re + im * last_im;
+        x_im += im * last_re - re * last_im;
+        phi = wrap(phi + $atan2(x_im, x_re) / TWO_PI);
+      end
+      c_re += re * $cos(TWO_PI * phi) + im * $sin(TWO_PI * phi);
+      c_im += im * $cos(TWO_PI * phi) - re * $sin(TWO_PI * phi);
+      last_re = re;
+      last_im = im;
+      subs++;
+      r0i = 0;
+      r0q = 0;
+      rpi = 0;
+      rpq = 0;
+      rmi = 0;
+      rmq = 0;
+      in_sub = 0;
+      if (subs == (1 << kb)) end_block(cfg, margin);
+    endfunction
+
+    function void end_block(bdg_cmb_cfg_t cfg, real margin);
+      longint power_a = pa >>> (ks + kb);
+      longint power_b = pb >>> (ks + kb);
+      longint nc = n_sum >>> kb;
+      longint nref = (power_a * power_b) >>> ks;
+      real p = wrap($atan2(c_im, c_re) / TWO_PI + phi);
+      real limit = real'(cfg.lock_phase) / 65536.0;
+      real size = p < 0.0 ? -p : p;
+      bit good;
+      signal_now = 256 * nc >= longint'(cfg.lock_mag) * nref;
+      good = signal_now && size <= limit;
+      if (signal_now && (size - limit < margin && limit - size < margin)) uncertain++;
+      block_done = 1;
+      blocks++;
+      signal_blocks += int'(signal_now);
+      good_blocks += int'(good);
+      last_r0_i = s_i >>> kb;
+      last_r0_q = s_q >>> kb;
+      last_power_a = power_a;
+      last_power_b = power_b;
+      last_phase = p;
+      last_ratio = nref > 0 ? real'(nc) / real'(nref) : 0.0;
+      if (good) begin
+        good_run++;
+        bad_run = 0;
+        if (!locked && good_run >= (cfg.lock_count == 0 ? 1 : int'(cfg.lock_count))) begin
+          locked   = 1;
+          lock_now = 1;
+          lock_events++;
+        end
+      end else begin
+        bad_run++;
+        good_run = 0;
+        if (locked && bad_run >= (cfg.unlock_count == 0 ? 1 : int'(cfg.unlock_count))) begin
+          locked = 0;
+          unlock_now = 1;
+          unlock_events++;
+        end
+      end
+      pa = 0;
+      pb = 0;
+      n_sum = 0;
+      s_i = 0;
+      s_q = 0;
+      mp = 0.0;
+      mm = 0.0;
+      x_re = 0.0;
+      x_im = 0.0;
+      c_re = 0.0;
+      c_im = 0.0;
+      phi = 0.0;
+      subs = 0;
     endfunction
   endclass
 
