@@ -592,6 +592,7 @@ module bdg_cmb_tb;
       check(cmb_ctl.evt.align_err !== 1'b1 && cmb_ctl.evt.delay_err !== 1'b1,
             "alignment or delay error in receive reset");
       reset_back_end();
+      ctl_window = 0;
       blocks.rx_reset();
       lock_due.delete();
       unlock_due.delete();
@@ -667,20 +668,33 @@ module bdg_cmb_tb;
 
   int next_id = 1;
 
+  // ctl's view of the window, and a model load waiting for its close
+  bit ctl_window = 0;
+  bit load_pending = 0;
+  bdg_cmb_model_t load_set;
+
   task automatic open_window();
     fe_ctl.open <= 1'b1;
     fe_ctl.open_id <= 8'(next_id);
     @(posedge clk);
     fe_ctl.open <= 1'b0;
     next_id = (next_id + 1) % 256;
+    ctl_window = 1;
   endtask
 
   task automatic close_window(bit cut);
     fe_ctl.close <= 1'b1;
     fe_ctl.close_cut <= cut;
+    if (load_pending) begin
+      cmb_ctl.model <= load_set;
+      cmb_ctl.model_load <= 1'b1;
+    end
     @(posedge clk);
     fe_ctl.close <= 1'b0;
     fe_ctl.close_cut <= 1'b0;
+    cmb_ctl.model_load <= 1'b0;
+    load_pending = 0;
+    ctl_window   = 0;
   endtask
 
   // Start, open after the front end has filled, keep open, close
@@ -869,7 +883,11 @@ module bdg_cmb_tb;
 
   // As ctl does it: the pulse at once between windows, else in the clock of the close
   task automatic load_model(bdg_cmb_model_t model);
-    while (window_live && !(fe_ctl.close || fe_ctl.open)) @(posedge clk);
+    if (ctl_window) begin
+      load_pending = 1;
+      load_set = model;
+      return;
+    end
     cmb_ctl.model <= model;
     cmb_ctl.model_load <= 1'b1;
     @(posedge clk);
@@ -897,13 +915,9 @@ module bdg_cmb_tb;
     open_window();
     wait_clocks(100);
     // Registers written while the window is open reach the pulse at its close
-    fork
-      load_model(make_model(11.0, 0.0, 0.5, 0.0));
-      begin
-        wait_clocks(150);
-        close_window(0);
-      end
-    join
+    load_model(make_model(11.0, 0.0, 0.5, 0.0));
+    wait_clocks(150);
+    close_window(0);
     wait_clocks(300);
     // tau beyond both ends of the line
     load_model(make_model(250.0, 0.0, 0.1, 0.0));
