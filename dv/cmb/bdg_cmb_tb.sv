@@ -934,8 +934,45 @@ module bdg_cmb_tb;
     summary("cmb model");
   endtask
 
+  // The reference's fixed-point Farrow and rotator against floating point
+  function automatic void check_recipes();
+    real worst_farrow = 0.0;
+    real worst_rotator = 0.0;
+    for (int k = 0; k < 2000; k++) begin
+      int x[4];
+      longint mu = longint'(rng.range(0, 65535));
+      real ideal;
+      real error;
+      logic [31:0] turned;
+      logic [31:0] phase = 32'(rng.next());
+      real angle = -TWO_PI * real'(phase) / 4294967296.0;
+      foreach (x[n]) x[n] = int'(rng.range(0, 40000)) - 20000;
+      ideal = bdg_cmb_fixed::lagrange(x[0], x[1], x[2], x[3], real'(mu) / 65536.0);
+      error = real'(ref_in.farrow(x[0], x[1], x[2], x[3], mu)) - ideal;
+      if (error < 0.0) error = -error;
+      if (error > worst_farrow) worst_farrow = error;
+      check(ref_in.farrow(x[0], x[1], x[2], x[3], 0) == x[1], "Farrow at mu = 0");
+      turned = ref_in.rotate(x[0], x[1], phase);
+      ideal  = (x[0] * $cos(angle) - x[1] * $sin(angle)) * 32767.0 / 32768.0;
+      error  = real'(rail_i(turned)) - ideal;
+      if (error < 0.0) error = -error;
+      if (error > worst_rotator) worst_rotator = error;
+      check(ref_in.rotate(x[0], x[1], 0) == pack_iq(
+            sat(
+                (longint'(x[0]) * 32767 + 16384) >>> 15, 16
+            ),
+            sat(
+                (longint'(x[1]) * 32767 + 16384) >>> 15, 16)
+            ), "rotator at P = 0");
+    end
+    $display("reference Farrow within %0.2f LSB of the cubic, rotator within %0.2f LSB",
+             worst_farrow, worst_rotator);
+    check(worst_farrow < 2.0 && worst_rotator < 3.0, "the reference's recipes are off");
+  endfunction
+
   // Farrow and rotator: random B, fractional delays and phases over several model sets
   task automatic test_farrow();
+    check_recipes();
     source.random_data = 1;
     traffic = 1;
     rate_percent = 45;
