@@ -981,3 +981,51 @@ the FIR (7.8 dB down) and the halfband together pass noise at 1 cycle per
 chip about 14 dB down, and that noise folds onto the carrier when one sample
 per chip is taken, from both +1 and -1 cycle per chip, which adds about 4%
 to the RMS error.
+
+Combiner (dv/cmb)
+-----------------
+
+``bdg_cmb_tb`` places the combiner between two sample ports and two front
+ends, as the top does: ``fe_valid``, ``fe_a_data`` and ``fe_b_data`` feed two
+instances of ``bdg_fe`` on the same window events, and their ``win`` links
+come back as ``win_a`` and ``win_b``. The combiner's bound checkers are
+compiled in. The testbench plays control: it drives the time counter, the
+front-end events (start with the profile's combiner word, open, close and
+cut) and the combiner settings, and it raises ``model_load`` as control
+does, at once between windows and in the clock of the close while a window
+is open. The line is reduced to 1,024 samples per port.
+
+Both ports follow one grid of sample instants. Each port sends its sample of
+an instant after a delay of its own (0 to 45 clocks, so B runs up to 45
+clocks behind or ahead of A) and holds beats back at random by a few clocks,
+so the two valid patterns differ. Both ports mark the same instants. Faults
+are put on port B: a mark moved by one sample, dropped samples, extra beats
+and a pause. The loop and source tests send one instant every 5 clocks, so
+the front ends give 0.2 pairs per clock and the back end's queue never
+fills, and their samples are a sum of six tones within 0.2 cycles per sample,
+B late by 3.4 samples and turned by a phase that follows a fringe rate, with
+white noise on both ports. The other tests send random words.
+
+The checks run in every clock against two references written from the
+specification (Combiner input side and Combiner back end):
+
+* the input side's arithmetic, bit for bit: the line and B's alignment,
+  the reference delay in use, the six-clock model pipeline, the delay clamp,
+  the A and B jumps, the Farrow interpolator and the rotator. Every pair on
+  ``fe_valid`` is compared in its clock with ``CMB_LATENCY`` = 16, and so
+  are ``evt.align_err``, ``evt.delay_err``, ``status.aligned`` and, while
+  the loops are frozen, ``status.tau``, ``status.theta`` and
+  ``status.freq_corr``;
+* the output link, which must be ``win_a`` three clocks later with the
+  in-window samples of the window's source (A, B or the rounded and
+  saturated weighted sum), ``evt.fallback`` in the clock after each open,
+  and one record per window in the clock after its end with every field
+  exact;
+* in the loop and source tests, the blocks: which pairs count, the exact
+  sums, the lock test and the lock state, with the phase in floating point.
+  Each ``evt.lock`` and ``evt.unlock`` must come within 200 clocks of the
+  block or load that causes it, and at the end ``status.blocks`` and the
+  last block's ``r0`` and powers must match.
+
+The reference's Farrow and rotator are themselves checked against a
+floating-point cubic and rotation (within 1.74 and 1.17 LSB).
