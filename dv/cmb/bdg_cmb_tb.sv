@@ -1039,6 +1039,12 @@ module bdg_cmb_tb;
     wait_clocks(RX_RESET_CYCLES - 2);
     dense_traffic(1);
     rx_rst_n <= 1'b1;
+    // A new D_ref and a model load in the first clock after the receive reset
+    cmb_ctl.cfg.d_ref <= 16'd45;
+    cmb_ctl.model <= make_model(5.5, -2.0e-6, 0.1, 1.0e-6);
+    cmb_ctl.model_load <= 1'b1;
+    @(posedge clk);
+    cmb_ctl.model_load <= 1'b0;
     dense_traffic(0);
     check(first_clock_beats == beats_before + 1,
           "no A beat taken in the first clock after rx_rst_n");
