@@ -28,6 +28,7 @@ module bdg_cmb_tb;
   logic fe_b_ready;
 
   bdg_fe_ctl_if fe_ctl ();
+  bdg_fe_ctl_if fe_ctl_fe ();
   bdg_win_if win_a ();
   bdg_win_if win_b ();
   bdg_win_if win ();
@@ -53,6 +54,7 @@ module bdg_cmb_tb;
       .fe_a_data         (fe_a_data),
       .fe_b_data         (fe_b_data),
       .fe_ctl            (fe_ctl),
+      .fe_ctl_fe         (fe_ctl_fe),
       .win_a             (win_a),
       .win_b             (win_b),
       .win               (win),
@@ -66,7 +68,7 @@ module bdg_cmb_tb;
       .s_axis_iq_tvalid(fe_valid),
       .s_axis_iq_tready(fe_a_ready),
       .s_axis_iq_tdata (fe_a_data),
-      .ctl             (fe_ctl),
+      .ctl             (fe_ctl_fe),
       .win             (win_a)
   );
 
@@ -76,7 +78,7 @@ module bdg_cmb_tb;
       .s_axis_iq_tvalid(fe_valid),
       .s_axis_iq_tready(fe_b_ready),
       .s_axis_iq_tdata (fe_b_data),
-      .ctl             (fe_ctl),
+      .ctl             (fe_ctl_fe),
       .win             (win_b)
   );
 
@@ -203,6 +205,60 @@ module bdg_cmb_tb;
       s_axis_iq_b_tdata  <= 32'(rng.next());
       s_axis_iq_b_tuser  <= 1'(rng.next());
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Window events: the front ends get control's, CMB_LATENCY clocks later
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit            start;
+    bit            open;
+    logic [7:0]    open_id;
+    bit            close;
+    bit            close_cut;
+    bdg_fe_prof_t  prof;
+    bdg_cmb_prof_t cmb_prof;
+    logic [31:0]   doppler;
+    logic [31:0]   doppler_rate;
+  } fe_event_t;
+
+  fe_event_t event_pipe[$];
+  fe_event_t fe_now;
+  int event_errors = 0;
+
+  function automatic void delay_events();
+    fe_event_t incoming;
+    incoming.start = fe_ctl.start;
+    incoming.open = fe_ctl.open;
+    incoming.open_id = fe_ctl.open_id;
+    incoming.close = fe_ctl.close;
+    incoming.close_cut = fe_ctl.close_cut;
+    incoming.prof = fe_ctl.prof;
+    incoming.cmb_prof = fe_ctl.cmb_prof;
+    incoming.doppler = fe_ctl.doppler;
+    incoming.doppler_rate = fe_ctl.doppler_rate;
+    event_pipe.push_back(incoming);
+    fe_now = '{default: '0};
+    if (event_pipe.size() > CMB_LATENCY) fe_now = event_pipe.pop_front();
+    if (fe_ctl_fe.start !== fe_now.start || fe_ctl_fe.open !== fe_now.open ||
+        fe_ctl_fe.close !== fe_now.close || fe_ctl_fe.close_cut !== fe_now.close_cut ||
+        (fe_now.open && fe_ctl_fe.open_id !== fe_now.open_id) || (fe_now.start && (
+        fe_ctl_fe.prof !== fe_now.prof || fe_ctl_fe.cmb_prof !== fe_now.cmb_prof ||
+        fe_ctl_fe.doppler !== fe_now.doppler || fe_ctl_fe.doppler_rate !== fe_now.doppler_rate))) begin
+      event_errors++;
+      check(0, $sformatf(
+            "fe_ctl_fe start %b open %b close %b cut %b, expected %b %b %b %b (or its settings)",
+            fe_ctl_fe.start,
+            fe_ctl_fe.open,
+            fe_ctl_fe.close,
+            fe_ctl_fe.close_cut,
+            fe_now.start,
+            fe_now.open,
+            fe_now.close,
+            fe_now.close_cut
+            ));
+    end else checks++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -463,7 +519,7 @@ module bdg_cmb_tb;
 
   // Window events of this clock, after the link and record checks
   function automatic void follow_windows();
-    bit ending = window_live && (fe_ctl.close || fe_ctl.open);
+    bit ending = window_live && (fe_now.close || fe_now.open);
     check(cmb_ctl.evt.fallback === fallback_next, $sformatf(
           "evt.fallback %b, expected %b", cmb_ctl.evt.fallback, fallback_next));
     fallback_next = 0;
@@ -471,7 +527,7 @@ module bdg_cmb_tb;
       open_windows[0].record.align_err |= ref_in.align_err;
       open_windows[0].record.delay_err |= ref_in.delay_err;
     end
-    if (fe_ctl.start) run_source = fe_ctl.cmb_prof.source;
+    if (fe_now.start) run_source = fe_now.cmb_prof.source;
     if (ending) begin
       window_t window = open_windows.pop_front();
       window.close_cycle  = cycle;
@@ -481,9 +537,9 @@ module bdg_cmb_tb;
       windows.push_back(window);
       window_live = 0;
     end
-    if (fe_ctl.open) begin
+    if (fe_now.open) begin
       window_t window;
-      window.id = int'(fe_ctl.open_id);
+      window.id = int'(fe_now.open_id);
       window.profile_source = run_source;
       window.enabled = cmb_ctl.cfg.enable;
       window.aligned = ref_in.aligned_now;
@@ -592,18 +648,23 @@ module bdg_cmb_tb;
       check(cmb_ctl.evt.align_err !== 1'b1 && cmb_ctl.evt.delay_err !== 1'b1,
             "alignment or delay error in receive reset");
       reset_back_end();
+      event_pipe.delete();
+      fe_now = '{default: '0};
+      check(fe_ctl_fe.start !== 1'b1 && fe_ctl_fe.open !== 1'b1 && fe_ctl_fe.close !== 1'b1,
+            "front-end event in receive reset");
       ctl_window = 0;
       blocks.rx_reset();
       lock_due.delete();
       unlock_due.delete();
     end else begin
+      delay_events();
       check_pairs();
       check_link();
       check_record();
       a_take = s_axis_iq_tvalid && s_axis_iq_tready;
       b_take = s_axis_iq_b_tvalid && s_axis_iq_b_tready;
-      ref_in.step(time_now, cmb_ctl.cfg.enable, int'(cmb_ctl.cfg.d_ref), fe_ctl.open, fe_ctl.close,
-                  fe_ctl.close_cut, cmb_ctl.model_load, cmb_ctl.model, a_take, s_axis_iq_tdata,
+      ref_in.step(time_now, cmb_ctl.cfg.enable, int'(cmb_ctl.cfg.d_ref), fe_now.open, fe_now.close,
+                  fe_now.close_cut, cmb_ctl.model_load, cmb_ctl.model, a_take, s_axis_iq_tdata,
                   s_axis_iq_tuser, b_take, s_axis_iq_b_tdata, s_axis_iq_b_tuser);
       check_state();
       follow_blocks();
