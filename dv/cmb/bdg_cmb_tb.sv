@@ -90,6 +90,7 @@ module bdg_cmb_tb;
   int seed;
   int checks = 0;
   int errors = 0;
+  int error_limit = 40;
   longint cycle = 0;
   logic rst_n_last = 1'b0;
   logic rx_rst_n_last = 1'b0;
@@ -101,7 +102,7 @@ module bdg_cmb_tb;
     checks++;
     if (!ok) begin
       errors++;
-      if (errors <= 40) $error("cmb tb at clock %0d: %s", cycle, what);
+      if (errors <= error_limit) $error("cmb tb at clock %0d: %s", cycle, what);
     end
   endfunction
 
@@ -569,8 +570,6 @@ module bdg_cmb_tb;
     link_wanted.delete();
     window_live   = 0;
     fallback_next = 0;
-    check(win.valid !== 1'b1 && win.eow !== 1'b1 && rec.valid !== 1'b1,
-          "win or rec valid in receive reset");
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -607,6 +606,32 @@ module bdg_cmb_tb;
   endfunction
 
   // Pairs of this clock into the reference blocks, after the input side's step
+  longint block_end_at[$];
+  logic [31:0] blocks_seen = '0;
+
+  // status.blocks moves in the clock of the block's update, at most 200 clocks after its end
+  function automatic void follow_updates();
+    if (cmb_ctl.status.blocks === blocks_seen) begin
+      if (check_lock && block_end_at.size() > 0 && block_end_at[0] + BLOCK_CLOCKS < cycle) begin
+        lock_errors++;
+        check(0, $sformatf(
+              "no block finished within %0d clocks of clock %0d", BLOCK_CLOCKS, block_end_at[0]));
+        void'(block_end_at.pop_front());
+      end
+      return;
+    end
+    blocks_seen = cmb_ctl.status.blocks;
+    if (!check_lock) return;
+    if (block_end_at.size() == 0) begin
+      lock_errors++;
+      check(0, "status.blocks moved with no block finished");
+    end else begin
+      longint last = block_end_at.pop_front();
+      check(cycle - last <= BLOCK_CLOCKS, $sformatf(
+            "block ending in clock %0d finished %0d clocks later", last, cycle - last));
+    end
+  endfunction
+
   function automatic void follow_blocks();
     bit counted = win_a.valid && win_a.in_win && cmb_ctl.cfg.enable && ref_in.aligned_now;
     blocks.ks = int'(cmb_ctl.cfg.ks_log2);
@@ -619,10 +644,12 @@ module bdg_cmb_tb;
       blocks.pair(int'(win_a.sample.i), int'(win_a.sample.q), int'(win_b.sample.i),
                   int'(win_b.sample.q), cmb_ctl.cfg, 64.0 / 65536.0);
       if (blocks.block_done) begin
+        block_end_at.push_back(cycle);
         if (blocks.lock_now) expect_event(lock_due, cycle + 1);
         if (blocks.unlock_now) expect_event(unlock_due, cycle + 1);
       end
     end
+    follow_updates();
     if (check_lock) begin
       match_event(cmb_ctl.evt.lock, lock_due, "evt.lock");
       match_event(cmb_ctl.evt.unlock, unlock_due, "evt.unlock");
@@ -640,20 +667,32 @@ module bdg_cmb_tb;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "cmb tb: watchdog after %0d clocks", cycle);
     check(s_axis_iq_tready === rx_rst_n && s_axis_iq_b_tready === rx_rst_n,
           "tready differs from rx_rst_n");
-    if (!rst_n) ref_in.full_reset();
     if (!rx_rst_n) begin
-      ref_in.idle(time_now);
+      ref_in.idle(time_now, !rst_n);
       if (rst_n && cmb_ctl.model_load) ref_in.model = cmb_ctl.model;
-      check(fe_valid !== 1'b1, "fe_valid in receive reset");
-      check(cmb_ctl.evt.align_err !== 1'b1 && cmb_ctl.evt.delay_err !== 1'b1,
-            "alignment or delay error in receive reset");
+      // Nothing is defined before the first edge in reset
+      if (cycle > 0) begin
+        check(fe_valid !== 1'b1, "fe_valid in receive reset");
+        check(cmb_ctl.evt.align_err !== 1'b1 && cmb_ctl.evt.delay_err !== 1'b1,
+              "alignment or delay error in receive reset");
+        check(win.valid !== 1'b1 && win.eow !== 1'b1 && rec.valid !== 1'b1, $sformatf(
+              "win.valid %b eow %b rec.valid %b in receive reset (its clock %0d)",
+              win.valid,
+              win.eow,
+              rec.valid,
+              rx_rst_n_last ? 1 : 2
+              ));
+      end
+      if (cycle > 0 && !rx_rst_n_last)
+        check(fe_ctl_fe.start !== 1'b1 && fe_ctl_fe.open !== 1'b1 && fe_ctl_fe.close !== 1'b1,
+              "front-end event in receive reset");
       reset_back_end();
       event_pipe.delete();
       fe_now = '{default: '0};
-      check(fe_ctl_fe.start !== 1'b1 && fe_ctl_fe.open !== 1'b1 && fe_ctl_fe.close !== 1'b1,
-            "front-end event in receive reset");
       ctl_window = 0;
       blocks.rx_reset();
+      block_end_at.delete();
+      blocks_seen = '0;
       lock_due.delete();
       unlock_due.delete();
     end else begin
@@ -872,6 +911,7 @@ module bdg_cmb_tb;
 
   task automatic test_align();
     source.random_data = 1;
+    write_dref(40);
     traffic = 1;
     rate_percent = 40;
     mark_period = 100;
@@ -1351,6 +1391,7 @@ module bdg_cmb_tb;
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "cmb_a_path";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("error_limit=%d", error_limit));
     rng = new(longint'(seed));
     source = new(rng);
     ref_in = new(LINE_SAMPLES);
@@ -1372,7 +1413,8 @@ module bdg_cmb_tb;
     s_axis_iq_tuser <= 1'b0;
     s_axis_iq_b_tuser <= 1'b0;
     time_now <= 64'(rng.next() >> 20);
-    full_reset(4);
+    // Long enough for the model pipeline to settle from its unknown start
+    full_reset(RX_RESET_CYCLES);
 
     case (test)
       "cmb_a_path": test_a_path();

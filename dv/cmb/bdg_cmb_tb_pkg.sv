@@ -133,6 +133,7 @@ package bdg_cmb_tb_pkg;
 
     // Line, alignment and read state
     int d;
+    bit first_clock;
     bit window_open;
     bit enable_last;
     longint wa;
@@ -191,9 +192,10 @@ package bdg_cmb_tb_pkg;
     endfunction
 
     // A clock with rx_rst_n low
-    function void idle(logic [63:0] t);
-      rx_reset();
+    function void idle(logic [63:0] t, bit full);
       effective(t);
+      rx_reset();
+      if (full) model = '0;
       tau_c_hist.push_back(0);
       void'(tau_c_hist.pop_front());
     endfunction
@@ -204,6 +206,7 @@ package bdg_cmb_tb_pkg;
       freq_corr = 0;
       phase_corr = 0;
       d = 0;
+      first_clock = 1;
       window_open = 0;
       enable_last = 0;
       wa = 0;
@@ -358,9 +361,12 @@ package bdg_cmb_tb_pkg;
       longint nb;
       longint tau_c;
       effective(t);
-      align_err  = err_next;
-      delay_err  = delay_next;
-      err_next   = 0;
+      // The page's Resets section: D is min(CMB_DREF, d_max) in the first clock
+      if (first_clock) d = d_ref < d_max ? d_ref : d_max;
+      first_clock = 0;
+      align_err = err_next;
+      delay_err = delay_next;
+      err_next = 0;
       delay_next = 0;
       if (!enable_last) begin
         if (aligned) unaligned_since = 1;
