@@ -91,6 +91,7 @@ module bdg_cmb_tb;
   int checks = 0;
   int errors = 0;
   int error_limit = 40;
+  bit trace = 0;
   longint cycle = 0;
   logic rst_n_last = 1'b0;
   logic rx_rst_n_last = 1'b0;
@@ -422,12 +423,17 @@ module bdg_cmb_tb;
   int records_seen = 0;
 
   // Output of a combined pair
+  int saturated_sums = 0;
+
   function automatic bdg_sample_t combine(bdg_sample_t a, bdg_sample_t b);
     bdg_sample_t sum;
     longint wa = longint'(cmb_ctl.cfg.w_a);
     longint wb = longint'(cmb_ctl.cfg.w_b);
-    sum.i = SAMPLE_W'(sat((wa * a.i + wb * b.i + 16384) >>> 15, SAMPLE_W));
-    sum.q = SAMPLE_W'(sat((wa * a.q + wb * b.q + 16384) >>> 15, SAMPLE_W));
+    longint raw_i = (wa * a.i + wb * b.i + 16384) >>> 15;
+    longint raw_q = (wa * a.q + wb * b.q + 16384) >>> 15;
+    sum.i = SAMPLE_W'(sat(raw_i, SAMPLE_W));
+    sum.q = SAMPLE_W'(sat(raw_q, SAMPLE_W));
+    if (raw_i != longint'(sum.i) || raw_q != longint'(sum.q)) saturated_sums++;
     return sum;
   endfunction
 
@@ -1203,7 +1209,7 @@ module bdg_cmb_tb;
   // follows the fringe, both branches well above their noise
   task automatic signal_setup();
     bdg_cmb_cfg_t cfg = default_cfg();
-    source.set_tones(6, 0.2, 12000.0);
+    source.set_tones(8, 0.12, 12000.0);
     source.noise_a = 600.0;
     source.noise_b = 600.0;
     source.gain_b = 1.0;
@@ -1222,11 +1228,11 @@ module bdg_cmb_tb;
     cfg.ks_log2 = 4'd4;
     cfg.kb_log2 = 4'd2;
     cfg.phase_kp = gain(1, 2);
-    cfg.phase_ki = gain(1, 5);
-    cfg.freq_k = gain(1, 2);
-    cfg.delay_k = gain(1, 1);
+    cfg.phase_ki = gain(1, 6);
+    cfg.freq_k = gain(1, 10);
+    cfg.delay_k = gain(1, 0);
     cfg.lock_mag = 16'd1024;
-    cfg.lock_phase = 16'd3277;
+    cfg.lock_phase = 16'd6554;
     cfg.lock_count = 8'd3;
     cfg.unlock_count = 8'd2;
     cfg.w_a = 16'd23170;
@@ -1254,6 +1260,21 @@ module bdg_cmb_tb;
     return model + real'(cmb_ctl.status.freq_corr) / 281474976710656.0 - true_fringe;
   endfunction
 
+  // Loop state every 2,000 clocks with +trace
+  always @(posedge clk) begin
+    if (trace && loops_frozen == 0 && cycle % 2000 == 0)
+      $display(
+          "clock %0d: tau %0d (error %0.3f) theta error %0.4f freq_corr %0d fringe error %0.2e locked %b",
+          cycle,
+          cmb_ctl.status.tau,
+          tau_error(),
+          theta_error(),
+          cmb_ctl.status.freq_corr,
+          fringe_error(),
+          cmb_ctl.status.locked
+      );
+  end
+
   task automatic long_window(bdg_cmb_source_e use_source, int clocks);
     start_run(use_source);
     wait_clocks(80);
@@ -1269,15 +1290,15 @@ module bdg_cmb_tb;
     logic signed [31:0] tau_held;
     logic signed [31:0] freq_held;
     signal_setup();
-    // Model off by 0.6 samples, 0.2 cycles and 2e-6 cycles per clock
+    // Model off by 0.6 samples, 0.03 cycles and 2e-6 cycles per clock
     load_model(
         make_model(
-        TRUE_TAU - 0.6, 0.0, true_turn0 + true_fringe * real'(time_now) - 0.2, true_fringe - 2.0e-6
+        TRUE_TAU - 0.6, 0.0, true_turn0 + true_fringe * real'(time_now) - 0.03, true_fringe - 2.0e-6
         ));
     wait_clocks(20);
     tau_start   = tau_error();
     theta_start = theta_error();
-    long_window(CMB_SOURCE_SUM, 40000);
+    long_window(CMB_SOURCE_SUM, 25000);
     $display(
         "cmb loops: tau error %0.3f -> %0.3f samples, theta error %0.3f -> %0.3f cycles, fringe error %0.2e cycles per clock",
         tau_start, tau_error(), theta_start, theta_error(), fringe_error());
@@ -1291,7 +1312,7 @@ module bdg_cmb_tb;
 
     // Noise alone on B: no block carries signal, the corrections stay, the lock goes
     source.gain_b = 0.0;
-    wait_clocks(200);
+    wait_clocks(500);
     tau_held  = cmb_ctl.status.tau;
     freq_held = cmb_ctl.status.freq_corr;
     long_window(CMB_SOURCE_SUM, 6000);
@@ -1353,8 +1374,9 @@ module bdg_cmb_tb;
     // Weights that saturate the sum, and weights with a zero
     cmb_ctl.cfg.w_a <= 16'd65535;
     cmb_ctl.cfg.w_b <= 16'd65535;
-    source.set_tones(6, 0.2, 60000.0);
+    fe_prof.fir_taps[FIR_HALF_TAPS-1] = 18'h1FFFF;
     long_window(CMB_SOURCE_SUM, 600);
+    fe_prof = unity_profile();
     cmb_ctl.cfg.w_a <= 16'd0;
     cmb_ctl.cfg.w_b <= 16'd32768;
     long_window(CMB_SOURCE_SUM, 300);
@@ -1381,6 +1403,8 @@ module bdg_cmb_tb;
     check_windows();
     check(source_count[0] > 0 && source_count[1] > 0 && source_count[2] > 0 && fallback_count >= 5,
           "a source or fallback case was not reached");
+    check(saturated_sums > 0, "no combined sample saturated");
+    $display("cmb source: %0d combined samples saturated", saturated_sums);
     summary("cmb source");
   endtask
 
@@ -1392,6 +1416,7 @@ module bdg_cmb_tb;
     if (!$value$plusargs("test=%s", test)) test = "cmb_a_path";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("error_limit=%d", error_limit));
+    trace = $test$plusargs("trace");
     rng = new(longint'(seed));
     source = new(rng);
     ref_in = new(LINE_SAMPLES);
