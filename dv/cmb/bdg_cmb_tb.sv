@@ -582,83 +582,92 @@ module bdg_cmb_tb;
   // Blocks and the lock state
   // ---------------------------------------------------------------------------
 
-  localparam int BLOCK_CLOCKS = 200;
-
   cmb_block_ref blocks;
   bit check_lock = 0;
-  longint lock_due[$];
   longint unlock_due[$];
   int lock_errors = 0;
-
-  function automatic void expect_event(ref longint due[$], input longint first);
-    due.push_back(first);
-  endfunction
-
-  function automatic void match_event(bit seen, ref longint due[$], input string what);
-    if (seen) begin
-      if (due.size() == 0) begin
-        lock_errors++;
-        check(0, $sformatf("%s with no block or load to cause it", what));
-      end else begin
-        longint first = due.pop_front();
-        check(cycle >= first && cycle <= first + BLOCK_CLOCKS, $sformatf(
-              "%s in clock %0d, expected %0d to %0d", what, cycle, first, first + BLOCK_CLOCKS));
-      end
-    end else if (due.size() > 0 && due[0] + BLOCK_CLOCKS < cycle) begin
-      lock_errors++;
-      check(0, $sformatf("no %s within %0d clocks of clock %0d", what, BLOCK_CLOCKS, due[0]));
-      void'(due.pop_front());
-    end
-  endfunction
-
-  // Pairs of this clock into the reference blocks, after the input side's step
-  longint block_end_at[$];
+  int block_errors = 0;
   logic [31:0] blocks_seen = '0;
 
-  // status.blocks moves in the clock of the block's update, at most 200 clocks after its end
-  function automatic void follow_updates();
-    if (cmb_ctl.status.blocks === blocks_seen) begin
-      if (check_lock && block_end_at.size() > 0 && block_end_at[0] + BLOCK_CLOCKS < cycle) begin
-        lock_errors++;
-        check(0, $sformatf(
-              "no block finished within %0d clocks of clock %0d", BLOCK_CLOCKS, block_end_at[0]));
-        void'(block_end_at.pop_front());
-      end
-      return;
-    end
-    blocks_seen = cmb_ctl.status.blocks;
-    if (!check_lock) return;
-    if (block_end_at.size() == 0) begin
-      lock_errors++;
-      check(0, "status.blocks moved with no block finished");
-    end else begin
-      longint last = block_end_at.pop_front();
-      check(cycle - last <= BLOCK_CLOCKS, $sformatf(
-            "block ending in clock %0d finished %0d clocks later", last, cycle - last));
-    end
-  endfunction
-
+  // Pairs of this clock into the reference blocks, after the input side's step; then the
+  // update of this clock, which status.blocks and the lock events must show in the same clock
   function automatic void follow_blocks();
     bit counted = win_a.valid && win_a.in_win && cmb_ctl.cfg.enable && ref_in.aligned_now;
+    bit updated;
+    bit moved = cmb_ctl.status.blocks !== blocks_seen;
     blocks.ks = int'(cmb_ctl.cfg.ks_log2);
     blocks.kb = int'(cmb_ctl.cfg.kb_log2);
     if (win_a.eow || cmb_ctl.model_load || (win_a.valid && win_a.in_win && !counted))
       blocks.discard();
+    blocks.cancel(cycle, cmb_ctl.model_load, cmb_ctl.cfg.enable);
     if ((cmb_ctl.model_load || !cmb_ctl.cfg.enable) && blocks.clear_lock())
-      expect_event(unlock_due, cycle);
-    if (counted) begin
+      unlock_due.push_back(cycle);
+    if (counted && blocks.enter(cycle))
       blocks.pair(int'(win_a.sample.i), int'(win_a.sample.q), int'(win_b.sample.i),
-                  int'(win_b.sample.q), cmb_ctl.cfg, 64.0 / 65536.0);
-      if (blocks.block_done) begin
-        block_end_at.push_back(cycle);
-        if (blocks.lock_now) expect_event(lock_due, cycle + 1);
-        if (blocks.unlock_now) expect_event(unlock_due, cycle + 1);
-      end
+                  int'(win_b.sample.q), cmb_ctl.cfg, cycle);
+    updated = blocks.update(cycle, cmb_ctl.cfg);
+    if (trace && (moved || updated || cmb_ctl.model_load))
+      $display(
+          "clock %0d: blocks moved %b update %b load %b pending %0d next at %0d lost %0d dropped %0d",
+          cycle,
+          moved,
+          updated,
+          cmb_ctl.model_load,
+          blocks.pending.size(),
+          blocks.pending.size() > 0 ? blocks.pending[0].update_at : -1,
+          blocks.lost,
+          blocks.dropped
+      );
+    blocks_seen = cmb_ctl.status.blocks;
+    if (updated != moved) begin
+      block_errors++;
+      check(0, $sformatf(
+            "status.blocks %s in this clock, expected %s",
+            moved ? "moved" : "held",
+            updated ? "an update" : "none"
+            ));
     end
-    follow_updates();
-    if (check_lock) begin
-      match_event(cmb_ctl.evt.lock, lock_due, "evt.lock");
-      match_event(cmb_ctl.evt.unlock, unlock_due, "evt.unlock");
+    if (updated && (cmb_ctl.status.r0_i !== 32'(blocks.last.r0_i) ||
+        cmb_ctl.status.r0_q !== 32'(blocks.last.r0_q) ||
+        cmb_ctl.status.power_a !== 32'(blocks.last.power_a) ||
+        cmb_ctl.status.power_b !== 32'(blocks.last.power_b))) begin
+      block_errors++;
+      check(0, $sformatf(
+            "block status r0 %0d,%0d powers %0d %0d, expected %0d,%0d %0d %0d",
+            cmb_ctl.status.r0_i,
+            cmb_ctl.status.r0_q,
+            cmb_ctl.status.power_a,
+            cmb_ctl.status.power_b,
+            blocks.last.r0_i,
+            blocks.last.r0_q,
+            blocks.last.power_a,
+            blocks.last.power_b
+            ));
+    end
+    if (!check_lock) return;
+    if (cmb_ctl.evt.lock !== blocks.lock_now) begin
+      lock_errors++;
+      check(0, $sformatf("evt.lock %b, expected %b", cmb_ctl.evt.lock, blocks.lock_now));
+    end
+    if (cmb_ctl.status.locked !== blocks.locked && !(unlock_due.size() > 0)) begin
+      lock_errors++;
+      check(0, $sformatf("status.locked %b, expected %b", cmb_ctl.status.locked, blocks.locked));
+    end
+    // A load or a disable unlocks without a block; the page gives no clock, so two are allowed
+    if (cmb_ctl.evt.unlock === 1'b1 && !blocks.unlock_now) begin
+      if (unlock_due.size() > 0 && cycle - unlock_due[0] <= 2) void'(unlock_due.pop_front());
+      else begin
+        lock_errors++;
+        check(0, "evt.unlock with no block or load to cause it");
+      end
+    end else if (cmb_ctl.evt.unlock !== 1'b1 && blocks.unlock_now) begin
+      lock_errors++;
+      check(0, "no evt.unlock in the clock of the block's update");
+    end
+    if (unlock_due.size() > 0 && cycle - unlock_due[0] > 2) begin
+      lock_errors++;
+      check(0, $sformatf("no evt.unlock after the load or disable in clock %0d", unlock_due[0]));
+      void'(unlock_due.pop_front());
     end
   endfunction
 
@@ -674,7 +683,7 @@ module bdg_cmb_tb;
     check(s_axis_iq_tready === rx_rst_n && s_axis_iq_b_tready === rx_rst_n,
           "tready differs from rx_rst_n");
     if (!rx_rst_n) begin
-      ref_in.idle(time_now, !rst_n);
+      ref_in.idle(time_now, !rst_n, int'(cmb_ctl.cfg.d_ref));
       if (rst_n && cmb_ctl.model_load) ref_in.model = cmb_ctl.model;
       // Nothing is defined before the first edge in reset
       if (cycle > 0) begin
@@ -697,9 +706,7 @@ module bdg_cmb_tb;
       fe_now = '{default: '0};
       ctl_window = 0;
       blocks.rx_reset();
-      block_end_at.delete();
       blocks_seen = '0;
-      lock_due.delete();
       unlock_due.delete();
     end else begin
       delay_events();
@@ -1086,6 +1093,7 @@ module bdg_cmb_tb;
     mark_period = 100;
     delay_b = 10;
     write_dref(40);
+    wait_clocks(4);
     set_enable(1);
     wait_instants(250);
     for (int k = 0; k < 8; k++) begin
@@ -1333,29 +1341,14 @@ module bdg_cmb_tb;
 
   function automatic void check_blocks();
     $display(
-        "blocks: %0d (%0d with signal, %0d good, %0d uncertain), %0d lock and %0d unlock events",
+        "blocks: %0d updated (%0d with signal, %0d good, %0d uncertain), %0d cancelled, %0d dropped, %0d pairs lost, %0d lock and %0d unlock events",
         blocks.blocks, blocks.signal_blocks, blocks.good_blocks, blocks.uncertain,
-        blocks.lock_events, blocks.unlock_events);
+        blocks.cancelled, blocks.dropped, blocks.lost, blocks.lock_events, blocks.unlock_events);
     check(blocks.uncertain == 0, "a block's phase too close to the lock limit to judge");
-    check(lock_errors == 0, $sformatf("%0d lock or unlock events wrong", lock_errors));
-    check(lock_due.size() == 0 && unlock_due.size() == 0, "lock or unlock events missing");
+    check(lock_errors == 0 && block_errors == 0, $sformatf(
+          "%0d lock and %0d block mismatches", lock_errors, block_errors));
     check(cmb_ctl.status.blocks == 32'(blocks.blocks), $sformatf(
           "status.blocks %0d, expected %0d", cmb_ctl.status.blocks, blocks.blocks));
-    check(
-        cmb_ctl.status.r0_i == 32'(blocks.last_r0_i) && cmb_ctl.status.r0_q == 32'(
-          blocks.last_r0_q) && cmb_ctl.status.power_a == 32'(blocks.last_power_a) &&
-          cmb_ctl.status.power_b == 32'(blocks.last_power_b),
-        $sformatf(
-        "last block's status r0 %0d,%0d powers %0d %0d, expected %0d,%0d %0d %0d",
-        cmb_ctl.status.r0_i,
-        cmb_ctl.status.r0_q,
-        cmb_ctl.status.power_a,
-        cmb_ctl.status.power_b,
-        blocks.last_r0_i,
-        blocks.last_r0_q,
-        blocks.last_power_a,
-        blocks.last_power_b
-        ));
   endfunction
 
   // Sources, weights and fallback, on a combiner that is locked with its model right
@@ -1421,6 +1414,7 @@ module bdg_cmb_tb;
     source = new(rng);
     ref_in = new(LINE_SAMPLES);
     blocks = new();
+    blocks.trace = trace;
     fe_prof = unity_profile();
     cmb_prof = '{source: CMB_SOURCE_A, decim: 13'd1, freq_scale: 16'd0};
     idle_fe_ctl();

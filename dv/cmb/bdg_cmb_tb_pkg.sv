@@ -133,7 +133,7 @@ package bdg_cmb_tb_pkg;
 
     // Line, alignment and read state
     int d;
-    bit first_clock;
+    int d_limit;
     bit window_open;
     bit enable_last;
     longint wa;
@@ -187,14 +187,18 @@ package bdg_cmb_tb_pkg;
     endfunction
 
     function void full_reset();
-      model = '0;
+      model   = '0;
+      d_limit = 0;
       rx_reset();
     endfunction
 
     // A clock with rx_rst_n low
-    function void idle(logic [63:0] t, bit full);
+    function void idle(logic [63:0] t, bit full, int d_ref);
+      int next_d = full ? 0 : d_limit;
       effective(t);
       rx_reset();
+      d = next_d;
+      d_limit = d_ref < d_max ? d_ref : d_max;
       if (full) model = '0;
       tau_c_hist.push_back(0);
       void'(tau_c_hist.pop_front());
@@ -206,7 +210,6 @@ package bdg_cmb_tb_pkg;
       freq_corr = 0;
       phase_corr = 0;
       d = 0;
-      first_clock = 1;
       window_open = 0;
       enable_last = 0;
       wa = 0;
@@ -361,12 +364,9 @@ package bdg_cmb_tb_pkg;
       longint nb;
       longint tau_c;
       effective(t);
-      // The page's Resets section: D is min(CMB_DREF, d_max) in the first clock
-      if (first_clock) d = d_ref < d_max ? d_ref : d_max;
-      first_clock = 0;
-      align_err = err_next;
-      delay_err = delay_next;
-      err_next = 0;
+      align_err  = err_next;
+      delay_err  = delay_next;
+      err_next   = 0;
       delay_next = 0;
       if (!enable_last) begin
         if (aligned) unaligned_since = 1;
@@ -457,7 +457,8 @@ package bdg_cmb_tb_pkg;
       void'(tau_c_hist.pop_front());
 
       // End of the clock: D, window state, model set and corrections
-      if (!window_open || close || close_cut) d = d_ref < d_max ? d_ref : d_max;
+      if (!window_open || close || close_cut) d = d_limit;
+      d_limit = d_ref < d_max ? d_ref : d_max;
       if (open) window_open = 1;
       else if (close || close_cut) window_open = 0;
       if (load) begin
@@ -512,8 +513,23 @@ package bdg_cmb_tb_pkg;
     endfunction
   endclass
 
-  // Back end's blocks and lock state: the sums exactly, the angles in floating point. A block
-  // whose phase lies within margin of the lock limit is counted as uncertain.
+  // Result of one finished block, waiting for its update
+  typedef struct {
+    longint last_pair;
+    longint update_at;
+    bit     signal;
+    bit     good;
+    bit     uncertain;
+    longint r0_i;
+    longint r0_q;
+    longint power_a;
+    longint power_b;
+    real    phase;
+  } cmb_block_t;
+
+  // Back end's blocks and lock state: which pairs count and when they enter the multipliers,
+  // the sums exactly, the angles in floating point, and each block's update clock. A block
+  // whose phase lies within the page's bound of the lock limit is counted as uncertain.
   class cmb_block_ref;
     int ks;
     int kb;
@@ -528,13 +544,12 @@ package bdg_cmb_tb_pkg;
     longint n_sum;
     longint s_i;
     longint s_q;
-    real mp;
-    real mm;
     real x_re;
     real x_im;
     real c_re;
     real c_im;
-    real phi;
+    longint phi;
+    longint phi_sum;
     real last_re;
     real last_im;
     int in_sub;
@@ -544,6 +559,15 @@ package bdg_cmb_tb_pkg;
     int prev_bi;
     int prev_bq;
 
+    // Pair queue: entry clocks of the pairs still summed
+    longint entered[$];
+    longint last_entry;
+    longint kept_last;
+    bit have_kept;
+    int lost;
+    int dropped;
+
+    cmb_block_t pending[$];
     bit locked;
     int good_run;
     int bad_run;
@@ -551,18 +575,11 @@ package bdg_cmb_tb_pkg;
     int signal_blocks;
     int good_blocks;
     int uncertain;
+    int cancelled;
     int lock_events;
     int unlock_events;
-    longint last_r0_i;
-    longint last_r0_q;
-    longint last_power_a;
-    longint last_power_b;
-    real last_phase;
-    real last_ratio;
-    bit block_done;
-    bit lock_now;
-    bit unlock_now;
-    bit signal_now;
+    cmb_block_t last;
+    bit trace;
 
     function new();
       rx_reset();
@@ -573,6 +590,10 @@ package bdg_cmb_tb_pkg;
       good_run = 0;
       bad_run  = 0;
       blocks   = 0;
+      pending.delete();
+      entered.delete();
+      last_entry = -1000;
+      have_kept  = 0;
       discard();
     endfunction
 
@@ -588,13 +609,12 @@ package bdg_cmb_tb_pkg;
       n_sum = 0;
       s_i = 0;
       s_q = 0;
-      mp = 0.0;
-      mm = 0.0;
       x_re = 0.0;
       x_im = 0.0;
       c_re = 0.0;
       c_im = 0.0;
-      phi = 0.0;
+      phi = 0;
+      phi_sum = 0;
       in_sub = 0;
       subs = 0;
       prev_ai = 0;
@@ -603,7 +623,7 @@ package bdg_cmb_tb_pkg;
       prev_bq = 0;
     endfunction
 
-    // Model load or a disable
+    // Model load or a disable; returns whether the combiner was locked
     function bit clear_lock();
       bit was = locked;
       locked   = 0;
@@ -617,11 +637,27 @@ package bdg_cmb_tb_pkg;
       return cycles - $floor(cycles + 0.5);
     endfunction
 
-    // One counted pair; sets block_done with the lock events of a finished block
-    function void pair(int ai, int aq, int bi, int bq, bdg_cmb_cfg_t cfg, real margin);
-      block_done = 0;
-      lock_now   = 0;
-      unlock_now = 0;
+    static function longint angle16(real re, real im);
+      return longint'($floor($atan2(im, re) / TWO_PI * 65536.0 + 0.5));
+    endfunction
+
+    // A counted pair seen in clock at; 0 when it is lost at the queue
+    function bit enter(longint at);
+      longint q;
+      while (entered.size() > 0 && entered[0] < at) void'(entered.pop_front());
+      if (entered.size() >= 8) begin
+        lost++;
+        discard();
+        return 0;
+      end
+      q = at + 1;
+      if (last_entry + 4 > q) q = last_entry + 4;
+      last_entry = q;
+      entered.push_back(q);
+      return 1;
+    endfunction
+
+    function void pair(int ai, int aq, int bi, int bq, bdg_cmb_cfg_t cfg, longint at);
       r0i += longint'(ai) * bi + longint'(aq) * bq;
       r0q += longint'(aq) * bi - longint'(ai) * bq;
       rpi += longint'(prev_ai) * bi + longint'(prev_aq) * bq;
@@ -635,26 +671,27 @@ package bdg_cmb_tb_pkg;
       prev_bi = bi;
       prev_bq = bq;
       in_sub++;
-      if (in_sub == (1 << ks)) end_sub(cfg, margin);
+      if (in_sub == (1 << ks)) end_sub(cfg, at);
     endfunction
 
-    function void end_sub(bdg_cmb_cfg_t cfg, real margin);
+    function void end_sub(bdg_cmb_cfg_t cfg, longint at);
       longint si = r0i >>> ks;
       longint sq = r0q >>> ks;
       real re = real'(si);
       real im = real'(sq);
+      real turn;
       n_sum += si * si + sq * sq;
       s_i += si;
       s_q += sq;
-      mp += $sqrt(real'(rpi >>> ks) ** 2 + real'(rpq >>> ks) ** 2);
-      mm += $sqrt(real'(rmi >>> ks) ** 2 + real'(rmq >>> ks) ** 2);
       if (subs > 0) begin
         x_re += re * last_re + im * last_im;
         x_im += im * last_re - re * last_im;
-        phi = wrap(phi + $atan2(x_im, x_re) / TWO_PI);
+        phi += angle16(x_re, x_im);
       end
-      c_re += re * $cos(TWO_PI * phi) + im * $sin(TWO_PI * phi);
-      c_im += im * $cos(TWO_PI * phi) - re * $sin(TWO_PI * phi);
+      phi_sum += phi;
+      turn = TWO_PI * real'(phi) / 65536.0;
+      c_re += re * $cos(turn) + im * $sin(turn);
+      c_im += im * $cos(turn) - re * $sin(turn);
       last_re = re;
       last_im = im;
       subs++;
@@ -665,32 +702,88 @@ package bdg_cmb_tb_pkg;
       rmi = 0;
       rmq = 0;
       in_sub = 0;
-      if (subs == (1 << kb)) end_block(cfg, margin);
+      if (subs == (1 << kb)) end_block(cfg, at);
     endfunction
 
-    function void end_block(bdg_cmb_cfg_t cfg, real margin);
-      longint power_a = pa >>> (ks + kb);
-      longint power_b = pb >>> (ks + kb);
+    function void end_block(bdg_cmb_cfg_t cfg, longint at);
+      cmb_block_t block;
       longint nc = n_sum >>> kb;
-      longint nref = (power_a * power_b) >>> ks;
-      real p = wrap($atan2(c_im, c_re) / TWO_PI + phi);
-      real limit = real'(cfg.lock_phase) / 65536.0;
-      real size = p < 0.0 ? -p : p;
-      bit good;
-      signal_now = 256 * nc >= longint'(cfg.lock_mag) * nref;
-      good = signal_now && size <= limit;
-      if (signal_now && (size - limit < margin && limit - size < margin)) uncertain++;
-      block_done = 1;
+      longint p16;
+      real limit = real'(cfg.lock_phase);
+      real size;
+      real margin = 8.0 + 2.0 * real'(1 << kb) + 1.0;
+      block.power_a = pa >>> (ks + kb);
+      block.power_b = pb >>> (ks + kb);
+      begin
+        longint nref = (block.power_a * block.power_b) >>> ks;
+        block.signal = 256 * nc >= longint'(cfg.lock_mag) * nref && nref > 0;
+      end
+      p16 = angle16(c_re, c_im) + (phi_sum >>> kb);
+      block.phase = wrap(real'(p16) / 65536.0);
+      size = block.phase < 0.0 ? -block.phase * 65536.0 : block.phase * 65536.0;
+      block.good = block.signal && size <= limit;
+      block.uncertain = block.signal && size - limit < margin && limit - size < margin;
+      block.r0_i = s_i >>> kb;
+      block.r0_q = s_q >>> kb;
+      block.last_pair = at;
+      block.update_at = last_entry + (kb > 0 ? 221 : 207);
+      if (trace)
+        $display(
+            "block ends: last pair in clock %0d entered %0d, previous kept %0d, update at %0d%s",
+            at,
+            last_entry,
+            kept_last,
+            block.update_at,
+            have_kept && last_entry - kept_last < 162 ? " (dropped)" : ""
+        );
+      if (have_kept && last_entry - kept_last < 162) dropped++;
+      else begin
+        kept_last = last_entry;
+        have_kept = 1;
+        pending.push_back(block);
+      end
+      pa = 0;
+      pb = 0;
+      n_sum = 0;
+      s_i = 0;
+      s_q = 0;
+      x_re = 0.0;
+      x_im = 0.0;
+      c_re = 0.0;
+      c_im = 0.0;
+      phi = 0;
+      phi_sum = 0;
+      subs = 0;
+    endfunction
+
+    // A model load after a block's last pair, or a disable in the clock before its update,
+    // cancels it
+    function void cancel(longint now, bit load, bit enable);
+      for (int k = pending.size() - 1; k >= 0; k--) begin
+        if ((load && now > pending[k].last_pair && now < pending[k].update_at) ||
+            (!enable && now == pending[k].update_at - 1)) begin
+          pending.delete(k);
+          cancelled++;
+        end
+      end
+    endfunction
+
+    // The block whose update is in this clock, if any; sets lock_now and unlock_now
+    bit lock_now;
+    bit unlock_now;
+
+    function bit update(longint now, bdg_cmb_cfg_t cfg);
+      cmb_block_t block;
+      lock_now   = 0;
+      unlock_now = 0;
+      if (pending.size() == 0 || pending[0].update_at != now) return 0;
+      block = pending.pop_front();
+      last  = block;
       blocks++;
-      signal_blocks += int'(signal_now);
-      good_blocks += int'(good);
-      last_r0_i = s_i >>> kb;
-      last_r0_q = s_q >>> kb;
-      last_power_a = power_a;
-      last_power_b = power_b;
-      last_phase = p;
-      last_ratio = nref > 0 ? real'(nc) / real'(nref) : 0.0;
-      if (good) begin
+      signal_blocks += int'(block.signal);
+      good_blocks += int'(block.good);
+      uncertain += int'(block.uncertain);
+      if (block.good) begin
         good_run++;
         bad_run = 0;
         if (!locked && good_run >= (cfg.lock_count == 0 ? 1 : int'(cfg.lock_count))) begin
@@ -707,19 +800,7 @@ package bdg_cmb_tb_pkg;
           unlock_events++;
         end
       end
-      pa = 0;
-      pb = 0;
-      n_sum = 0;
-      s_i = 0;
-      s_q = 0;
-      mp = 0.0;
-      mm = 0.0;
-      x_re = 0.0;
-      x_im = 0.0;
-      c_re = 0.0;
-      c_im = 0.0;
-      phi = 0.0;
-      subs = 0;
+      return 1;
     endfunction
   endclass
 
