@@ -729,12 +729,16 @@ package bdg_cmb_tb_pkg;
       block.update_at = last_entry + (kb > 0 ? 221 : 207);
       if (trace)
         $display(
-            "block ends: last pair in clock %0d entered %0d, previous kept %0d, update at %0d%s",
+            "block ends: last pair in clock %0d entered %0d, previous kept %0d, update at %0d%s, nc %0d nref %0d p %0.4f good %b",
             at,
             last_entry,
             kept_last,
             block.update_at,
-            have_kept && last_entry - kept_last < 162 ? " (dropped)" : ""
+            have_kept && last_entry - kept_last < 162 ? " (dropped)" : "",
+            nc,
+            (block.power_a * block.power_b) >>> ks,
+            block.phase,
+            block.good
         );
       if (have_kept && last_entry - kept_last < 162) dropped++;
       else begin
