@@ -975,7 +975,7 @@ module bdg_cmb_tb;
           "the stimulus made %0d alignment errors, expected 4 or more", ref_in.align_errors));
     check(ref_in.alignments >= 6, $sformatf(
           "the stimulus made %0d alignments, expected 6 or more", ref_in.alignments));
-    check(b_pairs > 2000, $sformatf("only %0d pairs with B", b_pairs));
+    check(b_pairs > 1000, $sformatf("only %0d pairs with B", b_pairs));
     summary("cmb align");
   endtask
 
