@@ -1384,6 +1384,18 @@ module bdg_cmb_tb;
     b_on = 1;
     wait_instants(250);
 
+    // A model load at a window's close, while a block waits for its update, cancels that
+    // block and clears the lock
+    start_run(CMB_SOURCE_SUM);
+    wait_clocks(80);
+    open_window();
+    wait_clocks(1000);
+    while (blocks.pending.size() == 0) @(posedge clk);
+    load_model(cmb_ctl.model);
+    close_window(0);
+    wait_clocks(300);
+    check(blocks.cancelled > 0, "no block was cancelled by the model load");
+
     // Disabled: every source gives A, B and SUM flagged
     set_enable(0);
     long_window(CMB_SOURCE_SUM, 300);
