@@ -362,7 +362,7 @@ module bdg_cmb_tb;
           "evt.delay_err %b, expected %b", cmb_ctl.evt.delay_err, ref_in.delay_err));
     check(cmb_ctl.status.aligned === ref_in.aligned_now, $sformatf(
           "status.aligned %b, expected %b", cmb_ctl.status.aligned, ref_in.aligned_now));
-    if (check_status && loops_frozen && rx_rst_n_last) begin
+    if (check_status && loops_frozen) begin
       if (cmb_ctl.status.tau !== ref_in.loop_tau() || cmb_ctl.status.theta !== ref_in.loop_theta()
           || cmb_ctl.status.freq_corr !== '0) begin
         status_errors++;
@@ -584,6 +584,7 @@ module bdg_cmb_tb;
 
   cmb_block_ref blocks;
   bit check_lock = 0;
+  bit check_block_timing = 0;
   longint unlock_due[$];
   int lock_errors = 0;
   int block_errors = 0;
@@ -606,6 +607,10 @@ module bdg_cmb_tb;
       blocks.pair(int'(win_a.sample.i), int'(win_a.sample.q), int'(win_b.sample.i),
                   int'(win_b.sample.q), cmb_ctl.cfg, cycle);
     updated = blocks.update(cycle, cmb_ctl.cfg);
+    if (!check_block_timing) begin
+      blocks_seen = cmb_ctl.status.blocks;
+      return;
+    end
     if (trace && (moved || updated || cmb_ctl.model_load))
       $display(
           "clock %0d: blocks moved %b update %b load %b pending %0d next at %0d lost %0d dropped %0d",
@@ -1250,6 +1255,7 @@ module bdg_cmb_tb;
     loops_frozen = 0;
     check_b = 0;
     check_lock = 1;
+    check_block_timing = 1;
     wait_instants(250);
   endtask
 
@@ -1344,12 +1350,47 @@ module bdg_cmb_tb;
         "blocks: %0d updated (%0d with signal, %0d good, %0d uncertain), %0d cancelled, %0d dropped, %0d pairs lost, %0d lock and %0d unlock events",
         blocks.blocks, blocks.signal_blocks, blocks.good_blocks, blocks.uncertain,
         blocks.cancelled, blocks.dropped, blocks.lost, blocks.lock_events, blocks.unlock_events);
-    check(blocks.uncertain == 0, "a block's phase too close to the lock limit to judge");
+    check(!check_lock || blocks.uncertain == 0,
+          "a block's phase too close to the lock limit to judge");
     check(lock_errors == 0 && block_errors == 0, $sformatf(
           "%0d lock and %0d block mismatches", lock_errors, block_errors));
     check(cmb_ctl.status.blocks == 32'(blocks.blocks), $sformatf(
           "status.blocks %0d, expected %0d", cmb_ctl.status.blocks, blocks.blocks));
   endfunction
+
+  // Blocks at the highest pair rates: lost pairs, dropped blocks, both update latencies
+  task automatic test_throughput();
+    source.random_data = 1;
+    traffic = 1;
+    rate_percent = 45;
+    mark_period = 100;
+    delay_b = 20;
+    write_dref(40);
+    wait_clocks(4);
+    set_enable(1);
+    check_block_timing = 1;
+    wait_instants(250);
+    run_window(CMB_SOURCE_B, 1500);
+    // ks_log2 and kb_log2 change only while the combiner is disabled
+    set_enable(0);
+    cmb_ctl.cfg.kb_log2 <= 4'd2;
+    set_enable(1);
+    wait_instants(250);
+    run_window(CMB_SOURCE_SUM, 1500);
+    rate_percent = 20;
+    run_window(CMB_SOURCE_B, 2500);
+    traffic = 0;
+    wait_clocks(400);
+    check_blocks();
+    check_windows();
+    check(blocks.lost > 0 && blocks.dropped > 0 && blocks.blocks > 4, $sformatf(
+          "the stimulus lost %0d pairs, dropped %0d blocks and updated %0d",
+          blocks.lost,
+          blocks.dropped,
+          blocks.blocks
+          ));
+    summary("cmb throughput");
+  endtask
 
   // Sources, weights and fallback, on a combiner that is locked with its model right
   task automatic test_source();
@@ -1455,6 +1496,7 @@ module bdg_cmb_tb;
       "cmb_reset": test_reset();
       "cmb_loops": test_loops();
       "cmb_source": test_source();
+      "cmb_throughput": test_throughput();
       default: $fatal(1, "cmb tb: unknown test %s", test);
     endcase
 

@@ -140,6 +140,7 @@ package bdg_cmb_tb_pkg;
     longint wb;
     bit aligned;
     bit aligned_now;
+    bit enable_now;
     longint off;
     bit a_pending;
     longint a_pending_at;
@@ -196,12 +197,12 @@ package bdg_cmb_tb_pkg;
     function void idle(logic [63:0] t, bit full, int d_ref);
       int next_d = full ? 0 : d_limit;
       effective(t);
+      tau_c_hist.push_back(clamp_tau(tau_back(6)));
+      void'(tau_c_hist.pop_front());
       rx_reset();
       d = next_d;
       d_limit = d_ref < d_max ? d_ref : d_max;
       if (full) model = '0;
-      tau_c_hist.push_back(0);
-      void'(tau_c_hist.pop_front());
     endfunction
 
     // State the receive reset clears
@@ -364,6 +365,7 @@ package bdg_cmb_tb_pkg;
       longint nb;
       longint tau_c;
       effective(t);
+      enable_now = enable;
       align_err  = err_next;
       delay_err  = delay_next;
       err_next   = 0;
