@@ -987,13 +987,14 @@ Combiner (dv/cmb)
 
 ``bdg_cmb_tb`` places the combiner between two sample ports and two front
 ends, as the top does: ``fe_valid``, ``fe_a_data`` and ``fe_b_data`` feed two
-instances of ``bdg_fe`` on the same window events, and their ``win`` links
-come back as ``win_a`` and ``win_b``. The combiner's bound checkers are
-compiled in. The testbench plays control: it drives the time counter, the
-front-end events (start with the profile's combiner word, open, close and
-cut) and the combiner settings, and it raises ``model_load`` as control
-does, at once between windows and in the clock of the close while a window
-is open. The line is reduced to 1,024 samples per port.
+instances of ``bdg_fe``, which take their window events from the combiner's
+delayed link ``fe_ctl_fe``, and their ``win`` links come back as ``win_a``
+and ``win_b``. The combiner's bound checkers are compiled in. The testbench
+plays control: it drives the time counter, the window events (start with the
+profile's combiner word, open, close and cut) and the combiner settings, and
+it raises ``model_load`` as control does, at once between windows and in the
+clock of its own close while a window is open. The line is reduced to 1,024
+samples per port.
 
 Both ports follow one grid of sample instants. Each port sends its sample of
 an instant after a delay of its own (0 to 45 clocks, so B runs up to 45
@@ -1002,30 +1003,140 @@ so the two valid patterns differ. Both ports mark the same instants. Faults
 are put on port B: a mark moved by one sample, dropped samples, extra beats
 and a pause. The loop and source tests send one instant every 5 clocks, so
 the front ends give 0.2 pairs per clock and the back end's queue never
-fills, and their samples are a sum of six tones within 0.2 cycles per sample,
-B late by 3.4 samples and turned by a phase that follows a fringe rate, with
-white noise on both ports. The other tests send random words.
+fills. Their samples are a sum of eight tones within 0.12 cycles per sample,
+with B late by 3.4 samples and turned by a phase that follows a fringe rate
+of 3e-6 cycles per clock, and white noise on both ports. The other tests
+send random words.
 
-The checks run in every clock against two references written from the
+Every check runs in its clock against two references written from the
 specification (Combiner input side and Combiner back end):
 
-* the input side's arithmetic, bit for bit: the line and B's alignment,
-  the reference delay in use, the six-clock model pipeline, the delay clamp,
-  the A and B jumps, the Farrow interpolator and the rotator. Every pair on
-  ``fe_valid`` is compared in its clock with ``CMB_LATENCY`` = 16, and so
-  are ``evt.align_err``, ``evt.delay_err``, ``status.aligned`` and, while
-  the loops are frozen, ``status.tau``, ``status.theta`` and
-  ``status.freq_corr``;
-* the output link, which must be ``win_a`` three clocks later with the
-  in-window samples of the window's source (A, B or the rounded and
-  saturated weighted sum), ``evt.fallback`` in the clock after each open,
-  and one record per window in the clock after its end with every field
-  exact;
-* in the loop and source tests, the blocks: which pairs count, the exact
-  sums, the lock test and the lock state, with the phase in floating point.
-  Each ``evt.lock`` and ``evt.unlock`` must come within 200 clocks of the
-  block or load that causes it, and at the end ``status.blocks`` and the
-  last block's ``r0`` and powers must match.
+* The input side's arithmetic is followed bit for bit: the line and B's
+  alignment, the reference delay in use, the six-clock model pipeline, the
+  delay clamp, the A and B jumps, the Farrow interpolator and the rotator.
+  Every pair on ``fe_valid`` is compared in its clock with ``CMB_LATENCY`` =
+  16, and so are ``evt.align_err``, ``evt.delay_err``, ``status.aligned``
+  and, while the loop gains are zero, ``status.tau``, ``status.theta`` and
+  ``status.freq_corr``. ``fe_ctl_fe`` must carry control's events exactly
+  ``CMB_LATENCY`` clocks later.
+* The output link must be ``win_a`` three clocks later with the in-window
+  samples of the window's source (A, B or the rounded and saturated weighted
+  sum). ``evt.fallback`` must come in the clock after each open, and one
+  record per window in the clock after its end, with every field exact.
+* In the loop, source and throughput tests the blocks are followed too:
+  which pairs count, when each enters the multipliers or is lost, which
+  blocks are dropped or cancelled, the exact sums and the lock test, with
+  the phase in floating point. ``status.blocks``, the last block's ``r0``
+  and powers, ``evt.lock`` and ``evt.unlock`` must change in the clock of
+  each block's update. A block whose phase lies within the page's error
+  bound of ``lock_phase`` fails the test, because its outcome cannot be
+  predicted.
 
-The reference's Farrow and rotator are themselves checked against a
+The reference's Farrow and rotator are checked in ``cmb_farrow`` against a
 floating-point cubic and rotation (within 1.74 and 1.17 LSB).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - cmb_a_path
+     - The combiner disabled, D_ref 0, then 37 written between windows, then
+       500 written while a window is open, which is taken at its close. A
+       beats at 30 to 45% of clocks with gaps. Every pair and every A-source
+       window exact.
+   * - cmb_align
+     - B 30 clocks behind A, aligned at the first mark pair. Then a B mark
+       one sample late, three dropped B samples, 70 extra B beats and a
+       pause of 100 samples, each an alignment error followed by
+       realignment. Then B 45 clocks ahead of A, with a disable and an
+       enable inside a B window. Every pair, pulse and record exact.
+   * - cmb_model
+     - Models with rates, read back on the status port in every clock,
+       loaded between windows and while a window is open (taken at the
+       close), and tau beyond both ends of the line, which is clamped with
+       a delay error on each beat.
+   * - cmb_farrow
+     - Random B through eight model sets with random fractional tau, theta,
+       delay rate and fringe rate; every B word exact.
+   * - cmb_reset
+     - A receive reset inside a B window, released with beats on both ports
+       in its first clock, and a new D_ref and a model load in that clock.
+       Then a full reset in traffic, with the settings and a model load in
+       the first clock after it. Pairs, status and records exact throughout.
+   * - cmb_loops
+     - The model off by 0.6 samples, 0.03 cycles and 2e-6 cycles per clock.
+       After 25,000 clocks in a SUM window tau must be within 0.1 samples,
+       theta within 0.02 cycles and the fringe within 5e-7 cycles per clock
+       of the truth, and the combiner locked. Then noise alone on B: the
+       corrections hold and the combiner unlocks. Then the signal returns
+       and the combiner locks again with no model load.
+   * - cmb_source
+     - With the model right: SUM and B windows while unlocked (SUM falls
+       back), then locked SUM, A and B windows, weights of 65,535 that
+       saturate the sum, a zero weight, SUM and B with B unaligned, a model
+       load at a window's close that cancels a waiting block, and SUM, B and
+       A with the combiner disabled.
+   * - cmb_throughput
+     - Random pairs at 45% of clocks with ``kb`` = 0 and then 2, and at 20%,
+       so that pairs are lost and blocks dropped; every update in its clock.
+
+The cover module ``bdg_cmb_cover`` counts, from the record and event ports,
+the source used (A, B and SUM), a fallback, a lock, an unlock, an alignment
+error and a delay clamp.
+
+Results
+~~~~~~~
+
+The figures below are from the merge of the input side and back end as of
+this writing, run with ``python3 dv/run_tests.py --unit cmb --sim both
+--coverage`` (the tests of ``make test``). The eight tests took 1.4 CPU-minutes
+in both simulators, 0.9 of them in the Verilator build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Verilator
+     - Simulator
+     - Mismatch seen (listed in ``dv/known_issues.list``)
+   * - cmb_a_path
+     - passed
+     - failed
+     - the back end's checker ``a_source_a`` fires outside windows under the
+       simulator only
+   * - cmb_farrow
+     - passed
+     - failed
+     - as cmb_a_path
+   * - cmb_align, cmb_model
+     - failed
+     - failed
+     - the back end's checker ``a_sub_in_time`` fires at about 0.4 pairs per
+       clock, which the page allows; every check of the testbench passes
+   * - cmb_reset
+     - failed
+     - failed
+     - as cmb_align, and ``win.valid`` is high in the first clock of a
+       receive reset in seed 1 (not in the listed seed 5)
+   * - cmb_loops
+     - failed
+     - failed
+     - the combiner locks one block late in seed 6 although every block is
+       far from the thresholds. The loops themselves pull in: tau within
+       0.005 samples, theta within 0.001 cycles and the fringe within 2e-7
+       cycles per clock of the truth
+   * - cmb_source
+     - failed
+     - failed
+     - a model load after a block's last pair does not cancel its update
+   * - cmb_throughput
+     - failed
+     - failed
+     - block updates at random pair rates of 0.45 and 0.2 per clock differ
+       from the page's loss, drop and update rules
+
+Line and branch coverage of ``rtl/cmb`` from these eight tests alone under
+Verilator (``make coverage`` data, reported by ``scripts/coverage_report.py``)
+is 99.0% of lines (1,153 of 1,165) and 98.6% of branches (547 of 555),
+against the goal of 90%. All eight cover points were hit.
