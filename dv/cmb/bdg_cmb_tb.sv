@@ -99,6 +99,11 @@ module bdg_cmb_tb;
   bdg_rng rng;
   cmb_source source;
 
+  // ctl's view of the window, and a model load waiting for its close
+  bit ctl_window = 0;
+  bit load_pending = 0;
+  bdg_cmb_model_t load_set;
+
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -131,9 +136,6 @@ module bdg_cmb_tb;
   int delay_a = 0;
   int delay_b = 0;
   int mark_period = 200;
-  int b_mark_shift = 0;
-  bit a_marks = 1;
-  bit b_marks = 1;
   bit b_on = 1;
   int b_skip = 0;
   int b_extra = 0;
@@ -152,14 +154,14 @@ module bdg_cmb_tb;
     beat.instant = instant;
     beat.due = cycle + delay_a;
     beat.data = source.sample_a(instant);
-    beat.mark = a_marks && instant % mark_period == 0;
+    beat.mark = instant % mark_period == 0;
     queue_a.push_back(beat);
     if (b_on && b_skip > 0) begin
       b_skip--;
     end else if (b_on) begin
       beat.due  = cycle + delay_b;
       beat.data = source.sample_b(instant, true_tau, turn - $floor(turn));
-      beat.mark = b_marks && (instant - b_mark_shift) % mark_period == 0;
+      beat.mark = instant % mark_period == 0;
       foreach (b_mark_moved[k]) begin
         if (b_mark_moved[k] == instant) beat.mark = 0;
         if (b_mark_moved[k] + 1 == instant) beat.mark = 1;
@@ -180,16 +182,11 @@ module bdg_cmb_tb;
     return queue[0].due + 3 < cycle || int'(rng.range(0, 99)) >= hold;
   endfunction
 
-  // Instants of the beats on the ports, for the checks
-  longint a_port_instant;
-  longint b_port_instant;
-
   function automatic void drive_ports();
     if (port_ready(queue_a, hold_a)) begin
       s_axis_iq_tvalid <= 1'b1;
       s_axis_iq_tdata  <= queue_a[0].data;
       s_axis_iq_tuser  <= queue_a[0].mark;
-      a_port_instant   <= queue_a[0].instant;
       void'(queue_a.pop_front());
     end else begin
       s_axis_iq_tvalid <= 1'b0;
@@ -200,7 +197,6 @@ module bdg_cmb_tb;
       s_axis_iq_b_tvalid <= 1'b1;
       s_axis_iq_b_tdata  <= queue_b[0].data;
       s_axis_iq_b_tuser  <= queue_b[0].mark;
-      b_port_instant     <= queue_b[0].instant;
       void'(queue_b.pop_front());
     end else begin
       s_axis_iq_b_tvalid <= 1'b0;
@@ -420,7 +416,6 @@ module bdg_cmb_tb;
   int record_errors = 0;
   int source_count[3] = '{0, 0, 0};
   int fallback_count = 0;
-  int records_seen = 0;
 
   // Output of a combined pair
   int saturated_sums = 0;
@@ -502,7 +497,6 @@ module bdg_cmb_tb;
       end
       return;
     end
-    records_seen++;
     if (closed.size() == 0) begin
       check(0, $sformatf("record of burst %0d with no window closed", rec.burst_id));
       return;
@@ -786,11 +780,6 @@ module bdg_cmb_tb;
 
   int next_id = 1;
 
-  // ctl's view of the window, and a model load waiting for its close
-  bit ctl_window = 0;
-  bit load_pending = 0;
-  bdg_cmb_model_t load_set;
-
   task automatic open_window();
     fe_ctl.open <= 1'b1;
     fe_ctl.open_id <= 8'(next_id);
@@ -834,12 +823,6 @@ module bdg_cmb_tb;
     @(posedge clk);
   endtask
 
-  task automatic rx_reset(int clocks);
-    rx_rst_n <= 1'b0;
-    wait_clocks(clocks);
-    rx_rst_n <= 1'b1;
-  endtask
-
   // ctl's registers return to zero, and rx_rst_n stays low one clock after rst_n
   task automatic full_reset(int clocks);
     rst_n <= 1'b0;
@@ -878,6 +861,8 @@ module bdg_cmb_tb;
   endfunction
 
   function automatic void summary(string name);
+    check(a_errors == 0 && b_errors == 0 && event_errors == 0, $sformatf(
+          "%0d A, %0d B and %0d event mismatches", a_errors, b_errors, event_errors));
     $display(
         "%s: %0d pairs, %0d with B, %0d clamped, %0d windows (A %0d, B %0d, SUM %0d, %0d fallbacks), %0d alignment and %0d delay errors",
         name, pairs, b_pairs, clamped_pairs, windows.size(), source_count[0], source_count[1],
