@@ -579,6 +579,7 @@ module bdg_cmb_tb;
   cmb_block_ref blocks;
   bit check_lock = 0;
   bit check_block_timing = 0;
+  bdg_cmb_cfg_t cfg_history[$];
   longint unlock_due[$];
   int lock_errors = 0;
   int block_errors = 0;
@@ -590,8 +591,9 @@ module bdg_cmb_tb;
     bit counted = win_a.valid && win_a.in_win && cmb_ctl.cfg.enable && ref_in.aligned_now;
     bit updated;
     bit moved = cmb_ctl.status.blocks !== blocks_seen;
-    blocks.ks = int'(cmb_ctl.cfg.ks_log2);
-    blocks.kb = int'(cmb_ctl.cfg.kb_log2);
+    // Block lengths out of range act as the nearest end of it
+    blocks.ks = cmb_ctl.cfg.ks_log2 < 4 ? 4 : cmb_ctl.cfg.ks_log2 > 12 ? 12 : int'(cmb_ctl.cfg.ks_log2);
+    blocks.kb = cmb_ctl.cfg.kb_log2 > 8 ? 8 : int'(cmb_ctl.cfg.kb_log2);
     if (win_a.eow || cmb_ctl.model_load || (win_a.valid && win_a.in_win && !counted))
       blocks.discard();
     blocks.cancel(cycle, cmb_ctl.model_load, cmb_ctl.cfg.enable);
@@ -600,7 +602,7 @@ module bdg_cmb_tb;
     if (counted && blocks.enter(cycle))
       blocks.pair(int'(win_a.sample.i), int'(win_a.sample.q), int'(win_b.sample.i),
                   int'(win_b.sample.q), cmb_ctl.cfg, cycle);
-    updated = blocks.update(cycle, cmb_ctl.cfg);
+    updated = blocks.update(cycle, cfg_history[0], cfg_history[cfg_history.size()-2]);
     if (!check_block_timing) begin
       blocks_seen = cmb_ctl.status.blocks;
       return;
@@ -681,6 +683,10 @@ module bdg_cmb_tb;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "cmb tb: watchdog after %0d clocks", cycle);
     check(s_axis_iq_tready === rx_rst_n && s_axis_iq_b_tready === rx_rst_n,
           "tready differs from rx_rst_n");
+    if (trace && cfg_history.size() > 0 && cfg_history[$].kb_log2 != cmb_ctl.cfg.kb_log2)
+      $display("clock %0d: kb_log2 becomes %0d", cycle, cmb_ctl.cfg.kb_log2);
+    cfg_history.push_back(cmb_ctl.cfg);
+    if (cfg_history.size() > 163) void'(cfg_history.pop_front());
     if (!rx_rst_n) begin
       ref_in.idle(time_now, !rst_n, int'(cmb_ctl.cfg.d_ref));
       if (rst_n && cmb_ctl.model_load) ref_in.model = cmb_ctl.model;
@@ -689,13 +695,11 @@ module bdg_cmb_tb;
         check(fe_valid !== 1'b1, "fe_valid in receive reset");
         check(cmb_ctl.evt.align_err !== 1'b1 && cmb_ctl.evt.delay_err !== 1'b1,
               "alignment or delay error in receive reset");
+      end
+      // The back end's reset is synchronous, so its first clock still shows what was due
+      if (cycle > 0 && !rx_rst_n_last) begin
         check(win.valid !== 1'b1 && win.eow !== 1'b1 && rec.valid !== 1'b1, $sformatf(
-              "win.valid %b eow %b rec.valid %b in receive reset (its clock %0d)",
-              win.valid,
-              win.eow,
-              rec.valid,
-              rx_rst_n_last ? 1 : 2
-              ));
+              "win.valid %b eow %b rec.valid %b in receive reset", win.valid, win.eow, rec.valid));
       end
       if (cycle > 0 && !rx_rst_n_last)
         check(fe_ctl_fe.start !== 1'b1 && fe_ctl_fe.open !== 1'b1 && fe_ctl_fe.close !== 1'b1,
@@ -708,6 +712,9 @@ module bdg_cmb_tb;
       blocks_seen = '0;
       unlock_due.delete();
     end else begin
+      if (!rx_rst_n_last)
+        check(win.valid !== 1'b1 && win.eow !== 1'b1 && rec.valid !== 1'b1,
+              "win or rec valid in the first clock after a receive reset");
       delay_events();
       check_pairs();
       check_link();
@@ -1356,13 +1363,16 @@ module bdg_cmb_tb;
     check_block_timing = 1;
     wait_instants(250);
     run_window(CMB_SOURCE_B, 1500);
+    // Blocks of 16 pairs every 70 clocks or so, most of them dropped
+    rate_percent = 24;
+    run_window(CMB_SOURCE_B, 2000);
     // ks_log2 and kb_log2 change only while the combiner is disabled
     set_enable(0);
     cmb_ctl.cfg.kb_log2 <= 4'd2;
     set_enable(1);
     wait_instants(250);
-    run_window(CMB_SOURCE_SUM, 1500);
     rate_percent = 20;
+    run_window(CMB_SOURCE_SUM, 1500);
     run_window(CMB_SOURCE_B, 2500);
     traffic = 0;
     wait_clocks(400);

@@ -522,6 +522,14 @@ package bdg_cmb_tb_pkg;
     bit     signal;
     bit     good;
     bit     uncertain;
+    bit     cancelled;
+    longint pa;
+    longint pb;
+    longint n_sum;
+    longint s_i;
+    longint s_q;
+    longint c_angle;
+    longint phi_sum;
     longint r0_i;
     longint r0_q;
     longint power_a;
@@ -709,38 +717,24 @@ package bdg_cmb_tb_pkg;
 
     function void end_block(bdg_cmb_cfg_t cfg, longint at);
       cmb_block_t block;
-      longint nc = n_sum >>> kb;
-      longint p16;
-      real limit = real'(cfg.lock_phase);
-      real size;
-      real margin = 8.0 + 2.0 * real'(1 << kb) + 1.0;
-      block.power_a = pa >>> (ks + kb);
-      block.power_b = pb >>> (ks + kb);
-      begin
-        longint nref = (block.power_a * block.power_b) >>> ks;
-        block.signal = 256 * nc >= longint'(cfg.lock_mag) * nref && nref > 0;
-      end
-      p16 = angle16(c_re, c_im) + (phi_sum >>> kb);
-      block.phase = wrap(real'(p16) / 65536.0);
-      size = block.phase < 0.0 ? -block.phase * 65536.0 : block.phase * 65536.0;
-      block.good = block.signal && size <= limit;
-      block.uncertain = block.signal && size - limit < margin && limit - size < margin;
-      block.r0_i = s_i >>> kb;
-      block.r0_q = s_q >>> kb;
+      block.pa = pa;
+      block.pb = pb;
+      block.n_sum = n_sum;
+      block.s_i = s_i;
+      block.s_q = s_q;
+      block.c_angle = angle16(c_re, c_im);
+      block.phi_sum = phi_sum;
+      block.cancelled = 0;
       block.last_pair = at;
       block.update_at = last_entry + (kb > 0 ? 221 : 207);
       if (trace)
         $display(
-            "block ends: last pair in clock %0d entered %0d, previous kept %0d, update at %0d%s, nc %0d nref %0d p %0.4f good %b",
+            "block ends: last pair in clock %0d entered %0d, previous kept %0d, update at %0d%s",
             at,
             last_entry,
             kept_last,
             block.update_at,
-            have_kept && last_entry - kept_last < 162 ? " (dropped)" : "",
-            nc,
-            (block.power_a * block.power_b) >>> ks,
-            block.phase,
-            block.good
+            have_kept && last_entry - kept_last < 162 ? " (dropped)" : ""
         );
       if (have_kept && last_entry - kept_last < 162) dropped++;
       else begin
@@ -763,12 +757,12 @@ package bdg_cmb_tb_pkg;
     endfunction
 
     // A model load after a block's last pair, or a disable in the clock before its update,
-    // cancels it
+    // cancels the update and the lock count; the block still counts and sets the status
     function void cancel(longint now, bit load, bit enable);
-      for (int k = pending.size() - 1; k >= 0; k--) begin
-        if ((load && now > pending[k].last_pair && now < pending[k].update_at) ||
-            (!enable && now == pending[k].update_at - 1)) begin
-          pending.delete(k);
+      foreach (pending[k]) begin
+        if (!pending[k].cancelled && ((load && now > pending[k].last_pair &&
+            now < pending[k].update_at) || (!enable && now == pending[k].update_at - 1))) begin
+          pending[k].cancelled = 1;
           cancelled++;
         end
       end
@@ -778,21 +772,56 @@ package bdg_cmb_tb_pkg;
     bit lock_now;
     bit unlock_now;
 
-    function bit update(longint now, bdg_cmb_cfg_t cfg);
+    // Results of a block with the settings its block stage read
+    function void judge(bdg_cmb_cfg_t cfg);
+      int ks_then = cfg.ks_log2 < 4 ? 4 : cfg.ks_log2 > 12 ? 12 : int'(cfg.ks_log2);
+      int kb_then = cfg.kb_log2 > 8 ? 8 : int'(cfg.kb_log2);
+      longint nc = last.n_sum >>> kb_then;
+      longint nref;
+      longint p16 = last.c_angle + (last.phi_sum >>> kb_then);
+      real limit = real'(cfg.lock_phase);
+      real margin = 8.0 + 2.0 * real'(1 << kb_then) + 1.0;
+      real size;
+      last.power_a = last.pa >>> (ks_then + kb_then);
+      last.power_b = last.pb >>> (ks_then + kb_then);
+      nref = (last.power_a * last.power_b) >>> ks_then;
+      last.signal = 256 * nc >= longint'(cfg.lock_mag) * nref && nref > 0;
+      last.phase = wrap(real'(p16) / 65536.0);
+      size = last.phase < 0.0 ? -last.phase * 65536.0 : last.phase * 65536.0;
+      last.good = last.signal && size <= limit;
+      last.uncertain = last.signal && size - limit < margin && limit - size < margin;
+      last.r0_i = last.s_i >>> kb_then;
+      last.r0_q = last.s_q >>> kb_then;
+      if (trace)
+        $display(
+            "block update: nc %0d nref %0d p %0.4f good %b%s",
+            nc,
+            nref,
+            last.phase,
+            last.good,
+            last.cancelled ? " (cancelled)" : ""
+        );
+    endfunction
+
+    // cfg is the settings 162 clocks back, where the block stage took the block, and counts
+    // those of the clock before the update
+    function bit update(longint now, bdg_cmb_cfg_t cfg, bdg_cmb_cfg_t counts);
       cmb_block_t block;
       lock_now   = 0;
       unlock_now = 0;
       if (pending.size() == 0 || pending[0].update_at != now) return 0;
-      block = pending.pop_front();
-      last  = block;
+      last = pending.pop_front();
+      judge(cfg);
+      block = last;
       blocks++;
+      if (block.cancelled) return 1;
       signal_blocks += int'(block.signal);
       good_blocks += int'(block.good);
       uncertain += int'(block.uncertain);
       if (block.good) begin
         good_run++;
         bad_run = 0;
-        if (!locked && good_run >= (cfg.lock_count == 0 ? 1 : int'(cfg.lock_count))) begin
+        if (!locked && good_run >= (counts.lock_count == 0 ? 1 : int'(counts.lock_count))) begin
           locked   = 1;
           lock_now = 1;
           lock_events++;
@@ -800,7 +829,7 @@ package bdg_cmb_tb_pkg;
       end else begin
         bad_run++;
         good_run = 0;
-        if (locked && bad_run >= (cfg.unlock_count == 0 ? 1 : int'(cfg.unlock_count))) begin
+        if (locked && bad_run >= (counts.unlock_count == 0 ? 1 : int'(counts.unlock_count))) begin
           locked = 0;
           unlock_now = 1;
           unlock_events++;
