@@ -1078,8 +1078,9 @@ floating-point cubic and rotation (within 1.74 and 1.17 LSB).
        load at a window's close that cancels a waiting block, and SUM, B and
        A with the combiner disabled.
    * - cmb_throughput
-     - Random pairs at 45% of clocks with ``kb`` = 0 and then 2, and at 20%,
-       so that pairs are lost and blocks dropped; every update in its clock.
+     - Random pairs at 45% of clocks, where pairs are lost, then at 24% with
+       ``kb`` = 0, where most blocks are dropped, then at 20% with ``kb`` =
+       2. Every update, with its status fields, in its clock.
 
 The cover module ``bdg_cmb_cover`` counts, from the record and event ports,
 the source used (A, B and SUM), a fallback, a lock, an unlock, an alignment
@@ -1088,55 +1089,25 @@ error and a delay clamp.
 Results
 ~~~~~~~
 
-The figures below are from the merge of the input side and back end as of
-this writing, run with ``python3 dv/run_tests.py --unit cmb --sim both
---coverage`` (the tests of ``make test``). The eight tests took 1.4 CPU-minutes
-in both simulators, 0.9 of them in the Verilator build.
+The figures below are from the input side and back end as merged at the time
+of writing, run with ``python3 dv/run_tests.py --unit cmb --sim both
+--coverage`` (the tests of ``make test``). All eight tests passed under both
+simulators, in 0.9 CPU-minutes in all, 0.5 of them in the Verilator build.
+In ``cmb_loops`` the loops pulled the model's errors in to within 0.005
+samples of tau, 0.001 cycles of theta and 2e-7 cycles per clock of the
+fringe rate.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Verilator
-     - Simulator
-     - Mismatch seen (listed in ``dv/known_issues.list``)
-   * - cmb_a_path
-     - passed
-     - failed
-     - the back end's checker ``a_source_a`` fires outside windows under the
-       simulator only
-   * - cmb_farrow
-     - passed
-     - failed
-     - as cmb_a_path
-   * - cmb_align, cmb_model
-     - failed
-     - failed
-     - the back end's checker ``a_sub_in_time`` fires at about 0.4 pairs per
-       clock, which the page allows; every check of the testbench passes
-   * - cmb_reset
-     - failed
-     - failed
-     - as cmb_align, and ``win.valid`` is high in the first clock of a
-       receive reset in seed 1 (not in the listed seed 5)
-   * - cmb_loops
-     - failed
-     - failed
-     - the combiner locks one block late in seed 6 although every block is
-       far from the thresholds. The loops themselves pull in: tau within
-       0.005 samples, theta within 0.001 cycles and the fringe within 2e-7
-       cycles per clock of the truth
-   * - cmb_source
-     - failed
-     - failed
-     - a model load after a block's last pair does not cancel its update
-   * - cmb_throughput
-     - failed
-     - failed
-     - block updates at random pair rates of 0.45 and 0.2 per clock differ
-       from the page's loss, drop and update rules
+Earlier merges failed these tests on mismatches that have since been
+corrected in the design or in the specification: CMB_TAU off by 2^29, the
+block update later than the page's bound, a lock one block late, a checker
+of the back end firing outside windows under the simulator, and the
+receive reset's first clock on the output link. With seed 11 instead of the
+listed 8, ``cmb_throughput`` still finds the back end reading ``kb_log2``
+earlier than the page says for a block that waits across a change of it.
+This is listed in ``dv/known_issues.list`` as
+``cmb_block_settings_clock``.
 
 Line and branch coverage of ``rtl/cmb`` from these eight tests alone under
 Verilator (``make coverage`` data, reported by ``scripts/coverage_report.py``)
-is 99.0% of lines (1,153 of 1,165) and 98.6% of branches (547 of 555),
+is 99.0% of lines (1,165 of 1,177) and 98.6% of branches (555 of 563),
 against the goal of 90%. All eight cover points were hit.
