@@ -409,6 +409,8 @@ module bdg_cmb_tb;
   window_t closed[$];
   link_t link_wanted[$];
   bdg_cmb_source_e run_source = CMB_SOURCE_A;
+  logic [CMB_DECIM_W-1:0] run_decim = '0;
+  logic [CMB_SCALE_W-1:0] run_scale = '0;
   bdg_cmb_source_e link_source = CMB_SOURCE_A;
   bit window_live = 0;
   bit fallback_next = 0;
@@ -528,7 +530,11 @@ module bdg_cmb_tb;
       open_windows[0].record.align_err |= ref_in.align_err;
       open_windows[0].record.delay_err |= ref_in.delay_err;
     end
-    if (fe_now.start) run_source = fe_now.cmb_prof.source;
+    if (fe_now.start) begin
+      run_source = fe_now.cmb_prof.source;
+      run_decim  = fe_now.cmb_prof.decim;
+      run_scale  = fe_now.cmb_prof.freq_scale;
+    end
     if (ending) begin
       window_t window = open_windows.pop_front();
       window.close_cycle  = cycle;
@@ -541,6 +547,8 @@ module bdg_cmb_tb;
     if (fe_now.open) begin
       window_t window;
       window.id = int'(fe_now.open_id);
+      blocks.decim = int'(run_decim);
+      blocks.freq_scale = int'(run_scale);
       window.profile_source = run_source;
       window.enabled = cmb_ctl.cfg.enable;
       window.aligned = ref_in.aligned_now;
@@ -579,6 +587,7 @@ module bdg_cmb_tb;
   cmb_block_ref blocks;
   bit check_lock = 0;
   bit check_block_timing = 0;
+  bit check_steps_on = 0;
   bdg_cmb_cfg_t cfg_history[$];
   longint unlock_due[$];
   int lock_errors = 0;
@@ -603,6 +612,8 @@ module bdg_cmb_tb;
       blocks.pair(int'(win_a.sample.i), int'(win_a.sample.q), int'(win_b.sample.i),
                   int'(win_b.sample.q), cmb_ctl.cfg, cycle);
     updated = blocks.update(cycle, cfg_history[0], cfg_history[cfg_history.size()-2]);
+    if (updated && check_steps_on && blocks.last.signal && !blocks.last.cancelled)
+      expect_steps(blocks.last, cfg_history[0]);
     if (!check_block_timing) begin
       blocks_seen = cmb_ctl.status.blocks;
       return;
@@ -673,6 +684,145 @@ module bdg_cmb_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Loop steps: each update's step against the page's formulas, with the
+  // tolerances the page gives for the angles and the delay detector
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint at;
+    longint tau_step;
+    real    tau_tol;
+    longint theta_step;
+    real    theta_tol;
+    longint freq_step;
+    real    freq_tol;
+  } step_t;
+
+  step_t steps_due[$];
+  bdg_cmb_status_t status_history[$];
+  logic [63:0] time_history[$];
+  bdg_cmb_model_t model_history[$];
+  int step_errors = 0;
+  int steps_checked = 0;
+
+  // floor(value x 2^shift) for a shift of either sign
+  function automatic longint scaled(longint value, int shift);
+    return shift >= 0 ? value <<< shift : value >>> (-shift);
+  endfunction
+
+  function automatic longint sat32(longint value);
+    return value > 64'sd2147483647 ? 64'sd2147483647 :
+        value < -64'sd2147483648 ? -64'sd2147483648 : value;
+  endfunction
+
+  function automatic real gain_of(bdg_gain_t value, int shift);
+    return real'(value.mant) * $pow(2.0, real'(shift - int'(value.shift)));
+  endfunction
+
+  function automatic void expect_steps(cmb_block_t block, bdg_cmb_cfg_t cfg);
+    step_t wanted;
+    int ks_then = cfg.ks_log2 < 4 ? 4 : cfg.ks_log2 > 12 ? 12 : int'(cfg.ks_log2);
+    int kb_then = cfg.kb_log2 > 8 ? 8 : int'(cfg.kb_log2);
+    int e = block.freq_scale >> 12;
+    int m = block.freq_scale & 4095;
+    longint ep = -block.p16;
+    longint ef = -block.f16;
+    longint d = 0;
+    real p_tol = 8.0 + 2.0 * real'(1 << kb_then) + 1.0;
+    real d_tol;
+    if (block.mp + block.mm > 0.0) begin
+      real ratio = 32768.0 * (block.mp - block.mm) / (block.mp + block.mm);
+      d = ratio < 0.0 ? -longint'($floor(-ratio)) : longint'($floor(ratio));
+      if (d > 32767) d = 32767;
+      if (d < -32767) d = -32767;
+    end
+    d_tol = 32768.0 * (1.0 / 4096.0 + 4.0 * real'(1 << kb_then) / (block.mp + block.mm + 1.0)) + 1.0;
+    wanted.at = cycle;
+    wanted.theta_step = sat32(scaled(ep * cfg.phase_kp.mant, 16 - int'(cfg.phase_kp.shift)));
+    wanted.theta_tol = gain_of(cfg.phase_kp, 16) * p_tol + 2.0;
+    wanted.freq_step = sat32(
+        scaled(
+            ep * cfg.phase_ki.mant * m, 20 - e - ks_then - kb_then - int'(cfg.phase_ki.shift)
+        ) + scaled(
+            ef * cfg.freq_k.mant * m, 20 - e - ks_then - int'(cfg.freq_k.shift))
+    );
+    wanted.freq_tol = gain_of(cfg.phase_ki, 20 - e - ks_then - kb_then) * m * p_tol +
+        gain_of(cfg.freq_k, 20 - e - ks_then) * m * 9.0 + 2.0;
+    wanted.tau_step =
+        sat32(scaled(d * block.decim * cfg.delay_k.mant, 1 - int'(cfg.delay_k.shift)));
+    wanted.tau_tol = gain_of(cfg.delay_k, 1) * block.decim * d_tol + 2.0;
+    steps_due.push_back(wanted);
+  endfunction
+
+  function automatic longint wrap32(longint value);
+    logic [31:0] low = 32'(value);
+    return longint'($signed(low));
+  endfunction
+
+  // A step shows in freq_corr one clock after the update and in tau and theta eight clocks
+  // after it, since the status reads them through the six-clock pipeline and the clamp
+  function automatic void check_steps();
+    status_history.push_back(cmb_ctl.status);
+    time_history.push_back(time_now);
+    model_history.push_back(ref_in.model);
+    if (status_history.size() > 10) begin
+      void'(status_history.pop_front());
+      void'(time_history.pop_front());
+      void'(model_history.pop_front());
+    end
+    if (steps_due.size() == 0 || steps_due[0].at + 8 != cycle) return;
+    begin
+      step_t wanted = steps_due.pop_front();
+      int now = status_history.size() - 1;
+      bdg_cmb_status_t at_update = status_history[now-8];
+      bdg_cmb_status_t after = status_history[now-7];
+      longint freq_seen = wrap32(longint'(after.freq_corr) - longint'(at_update.freq_corr));
+      logic [63:0] t_update = time_history[now-8];
+      bdg_cmb_model_t model = model_history[now-8];
+      longint tau_model_step = wrap32(
+          longint'(bdg_cmb_fixed::tau_model(
+              model, t_update + 1
+          )) - longint'(bdg_cmb_fixed::tau_model(
+              model, t_update))
+      );
+      longint theta_model_step = wrap32(
+          longint'(bdg_cmb_fixed::theta_model(
+              model, t_update + 1
+          )) - longint'(bdg_cmb_fixed::theta_model(
+              model, t_update))
+      );
+      longint tau_seen = wrap32(
+          longint'(status_history[now].tau) - longint'(status_history[now-1].tau)
+      ) - tau_model_step;
+      longint theta_seen = wrap32(
+          longint'(status_history[now].theta) - longint'(status_history[now-1].theta)
+      ) - theta_model_step - (longint'(at_update.freq_corr) >>> 16);
+      real freq_off = real'(freq_seen - wanted.freq_step);
+      real tau_off = real'(tau_seen - wanted.tau_step);
+      real theta_off = real'(theta_seen - wanted.theta_step);
+      steps_checked++;
+      if (freq_off > wanted.freq_tol || -freq_off > wanted.freq_tol || tau_off > wanted.tau_tol ||
+          -tau_off > wanted.tau_tol || theta_off > wanted.theta_tol + 1.0 ||
+          -theta_off > wanted.theta_tol + 1.0) begin
+        step_errors++;
+        check(0, $sformatf(
+              "steps of the update in clock %0d: tau %0d theta %0d freq %0d, expected %0d +- %0.0f, %0d +- %0.0f, %0d +- %0.0f",
+              wanted.at,
+              tau_seen,
+              theta_seen,
+              freq_seen,
+              wanted.tau_step,
+              wanted.tau_tol,
+              wanted.theta_step,
+              wanted.theta_tol,
+              wanted.freq_step,
+              wanted.freq_tol
+              ));
+      end else checks++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Clocked harness: checks of this clock, the references' step, then the next inputs
   // ---------------------------------------------------------------------------
 
@@ -710,6 +860,7 @@ module bdg_cmb_tb;
       ctl_window = 0;
       blocks.rx_reset();
       blocks_seen = '0;
+      steps_due.delete();
       unlock_due.delete();
     end else begin
       if (!rx_rst_n_last)
@@ -726,6 +877,7 @@ module bdg_cmb_tb;
                   s_axis_iq_tuser, b_take, s_axis_iq_b_tdata, s_axis_iq_b_tuser);
       check_state();
       follow_blocks();
+      check_steps();
       follow_windows();
       if (a_take && !rx_rst_n_last) first_clock_beats++;
     end
@@ -1248,6 +1400,7 @@ module bdg_cmb_tb;
     check_b = 0;
     check_lock = 1;
     check_block_timing = 1;
+    check_steps_on = 1;
     wait_instants(250);
   endtask
 
@@ -1348,6 +1501,9 @@ module bdg_cmb_tb;
           "%0d lock and %0d block mismatches", lock_errors, block_errors));
     check(cmb_ctl.status.blocks == 32'(blocks.blocks), $sformatf(
           "status.blocks %0d, expected %0d", cmb_ctl.status.blocks, blocks.blocks));
+    check(step_errors == 0, $sformatf("%0d of %0d loop steps wrong", step_errors, steps_checked));
+    check(!check_steps_on || steps_checked > 0, "no loop step checked");
+    $display("loop steps checked: %0d", steps_checked);
   endfunction
 
   // Blocks at the highest pair rates: lost pairs, dropped blocks, both update latencies
@@ -1385,6 +1541,35 @@ module bdg_cmb_tb;
           blocks.blocks
           ));
     summary("cmb throughput");
+  endtask
+
+  // The loops through front ends that decimate by 2 (R = 2), one input sample every
+  // 3 clocks: the delay step is converted with decim = 2 and the frequency step with
+  // F = 1/6 fe samples per clock
+  task automatic test_decim();
+    fe_prof.cic_ratio = 12'd2;
+    fe_prof.cic_shift = 6'd5;
+    signal_setup();
+    instant_period = 3;
+    cmb_prof.decim = 13'd2;
+    cmb_prof.freq_scale = {4'd2, 12'd2731};
+    load_model(
+        make_model(
+        TRUE_TAU + 0.8, 0.0, true_turn0 + true_fringe * real'(time_now) + 0.02, true_fringe + 1.0e-6
+        ));
+    long_window(CMB_SOURCE_SUM, 20000);
+    $display("cmb decim: tau error %0.3f samples, theta error %0.3f cycles, fringe error %0.2e",
+             tau_error(), theta_error(), fringe_error());
+    check(tau_error() < 0.1 && tau_error() > -0.1, $sformatf(
+          "tau error %0.3f samples after pull-in", tau_error()));
+    check(theta_error() < 0.02 && theta_error() > -0.02, $sformatf(
+          "theta error %0.3f cycles after pull-in", theta_error()));
+    check(cmb_ctl.status.locked === 1'b1, "not locked after pull-in");
+    traffic = 0;
+    wait_clocks(300);
+    check_blocks();
+    check_windows();
+    summary("cmb decim");
   endtask
 
   // Sources, weights and fallback, on a combiner that is locked with its model right
@@ -1492,6 +1677,7 @@ module bdg_cmb_tb;
       "cmb_loops": test_loops();
       "cmb_source": test_source();
       "cmb_throughput": test_throughput();
+      "cmb_decim": test_decim();
       default: $fatal(1, "cmb tb: unknown test %s", test);
     endcase
 
