@@ -1031,6 +1031,13 @@ specification (Combiner input side and Combiner back end):
   each block's update. A block whose phase lies within the page's error
   bound of ``lock_phase`` fails the test, because its outcome cannot be
   predicted.
+* In the same tests every update's three steps are computed from the
+  page's formulas and the block's sums, with the settings of the clock the
+  block stage took it and the profile's ``decim`` and ``freq_scale``. They
+  are read back from the status port, ``freq_corr`` one clock after the
+  update and ``tau`` and ``theta`` eight clocks after it, net of the
+  models' own change. Each must lie within the error that the page's
+  bounds on ``p``, ``f`` and ``d`` allow.
 
 The reference's Farrow and rotator are checked in ``cmb_farrow`` against a
 floating-point cubic and rotation (within 1.74 and 1.17 LSB).
@@ -1077,6 +1084,11 @@ floating-point cubic and rotation (within 1.74 and 1.17 LSB).
        saturate the sum, a zero weight, SUM and B with B unaligned, a model
        load at a window's close that cancels a waiting block, and SUM, B and
        A with the combiner disabled.
+   * - cmb_decim
+     - The loops through front ends that decimate by 2 (``decim`` = 2,
+       F = 1/6), with the model off by 0.8 samples, 0.02 cycles and 1e-6
+       cycles per clock; tau within 0.1 samples and theta within 0.02
+       cycles after 20,000 clocks, locked, and every step checked.
    * - cmb_throughput
      - Random pairs at 45% of clocks, where pairs are lost, then at 24% with
        ``kb`` = 0, where most blocks are dropped, then at 20% with ``kb`` =
@@ -1091,8 +1103,8 @@ Results
 
 The figures below are from the input side and back end as merged at the time
 of writing, run with ``python3 dv/run_tests.py --unit cmb --sim both
---coverage`` (the tests of ``make test``). All eight tests passed under both
-simulators, in 0.9 CPU-minutes in all, 0.5 of them in the Verilator build.
+--coverage`` (the tests of ``make test``). All nine tests passed under both
+simulators, in 1.5 CPU-minutes in all, 0.9 of them in the Verilator build.
 In ``cmb_loops`` the loops pulled the model's errors in to within 0.005
 samples of tau, 0.001 cycles of theta and 2e-7 cycles per clock of the
 fringe rate.
@@ -1107,7 +1119,7 @@ earlier than the page says for a block that waits across a change of it.
 This is listed in ``dv/known_issues.list`` as
 ``cmb_block_settings_clock``.
 
-Line and branch coverage of ``rtl/cmb`` from these eight tests alone under
+Line and branch coverage of ``rtl/cmb`` from these nine tests alone under
 Verilator (``make coverage`` data, reported by ``scripts/coverage_report.py``)
 is 99.0% of lines (1,165 of 1,177) and 98.6% of branches (555 of 563),
 against the goal of 90%. All eight cover points were hit.
