@@ -21,6 +21,8 @@ module bdg_cmb_be_sub #(
     input  logic        [     23:0] sub_power_a,
     input  logic        [     23:0] sub_power_b,
     input  logic        [TAG_W-1:0] sub_tag,
+    input  logic        [      3:0] sub_ks,
+    input  logic        [      3:0] sub_kb,
     output logic                    busy,
     output logic                    block_valid,
     output logic        [     57:0] noncoherent,
@@ -34,7 +36,9 @@ module bdg_cmb_be_sub #(
     output logic signed [     32:0] plain_q,
     output logic        [     23:0] power_a,
     output logic        [     23:0] power_b,
-    output logic        [TAG_W-1:0] tag
+    output logic        [TAG_W-1:0] tag,
+    output logic        [      3:0] block_ks,
+    output logic        [      3:0] block_kb
 );
 
   localparam int R_W = 25;
@@ -54,6 +58,7 @@ module bdg_cmb_be_sub #(
     B_SUM,
     B_ACCUMULATE,
     B_NORMALIZE,
+    B_SCALE,
     B_VECTOR_START,
     B_VECTOR,
     B_ROTATE_START,
@@ -200,7 +205,8 @@ module bdg_cmb_be_sub #(
         end
         B_SUM: state_b <= B_ACCUMULATE;
         B_ACCUMULATE: state_b <= first ? B_ROTATE_START : B_NORMALIZE;
-        B_NORMALIZE: state_b <= B_VECTOR_START;
+        B_NORMALIZE: state_b <= B_SCALE;
+        B_SCALE: state_b <= B_VECTOR_START;
         B_VECTOR_START: state_b <= B_VECTOR;
         B_VECTOR: state_b <= cordic_b_done ? B_ROTATE_START : B_VECTOR;
         B_ROTATE_START: state_b <= B_ROTATE;
@@ -367,6 +373,8 @@ module bdg_cmb_be_sub #(
       power_a <= sub_power_a;
       power_b <= sub_power_b;
       tag <= sub_tag;
+      block_ks <= sub_ks;
+      block_kb <= sub_kb;
     end
   end
 
