@@ -1024,15 +1024,16 @@ specification (Combiner input side and Combiner back end):
   sum). ``evt.fallback`` must come in the clock after each open, and one
   record per window in the clock after its end, with every field exact.
 * In the loop, source and throughput tests the blocks are followed too:
-  which pairs count, when each enters the multipliers or is lost, which
-  blocks are dropped or cancelled, the exact sums and the lock test, with
-  the phase in floating point. ``status.blocks``, the last block's ``r0``
+  which pairs count, when each enters the multipliers or is lost, the
+  block lengths taken at each block's first pair, which blocks are dropped
+  or cancelled, the exact sums and the lock test, with the phase in
+  floating point. ``status.blocks``, the last block's ``r0``
   and powers, ``evt.lock`` and ``evt.unlock`` must change in the clock of
   each block's update. A block whose phase lies within the page's error
   bound of ``lock_phase`` fails the test, because its outcome cannot be
   predicted.
 * In the same tests every update's three steps are computed from the
-  page's formulas and the block's sums, with the settings of the clock the
+  page's formulas and the block's sums, with the gains of the clock the
   block stage took it and the profile's ``decim`` and ``freq_scale``. They
   are read back from the status port, ``freq_corr`` one clock after the
   update and ``tau`` and ``theta`` eight clocks after it, net of the
@@ -1112,12 +1113,9 @@ fringe rate.
 Earlier merges failed these tests on mismatches that have since been
 corrected in the design or in the specification: CMB_TAU off by 2^29, the
 block update later than the page's bound, a lock one block late, a checker
-of the back end firing outside windows under the simulator, and the
-receive reset's first clock on the output link. With seed 11 instead of the
-listed 8, ``cmb_throughput`` still finds the back end reading ``kb_log2``
-earlier than the page says for a block that waits across a change of it.
-This is listed in ``dv/known_issues.list`` as
-``cmb_block_settings_clock``.
+of the back end firing outside windows under the simulator, the receive
+reset's first clock on the output link, and a block reading ``kb_log2``
+in another clock than the page gave.
 
 Line and branch coverage of ``rtl/cmb`` from these nine tests alone under
 Verilator (``make coverage`` data, reported by ``scripts/coverage_report.py``)

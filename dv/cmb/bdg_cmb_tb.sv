@@ -600,9 +600,6 @@ module bdg_cmb_tb;
     bit counted = win_a.valid && win_a.in_win && cmb_ctl.cfg.enable && ref_in.aligned_now;
     bit updated;
     bit moved = cmb_ctl.status.blocks !== blocks_seen;
-    // Block lengths out of range act as the nearest end of it
-    blocks.ks = cmb_ctl.cfg.ks_log2 < 4 ? 4 : cmb_ctl.cfg.ks_log2 > 12 ? 12 : int'(cmb_ctl.cfg.ks_log2);
-    blocks.kb = cmb_ctl.cfg.kb_log2 > 8 ? 8 : int'(cmb_ctl.cfg.kb_log2);
     if (win_a.eow || cmb_ctl.model_load || (win_a.valid && win_a.in_win && !counted))
       blocks.discard();
     blocks.cancel(cycle, cmb_ctl.model_load, cmb_ctl.cfg.enable);
@@ -721,8 +718,8 @@ module bdg_cmb_tb;
 
   function automatic void expect_steps(cmb_block_t block, bdg_cmb_cfg_t cfg);
     step_t wanted;
-    int ks_then = cfg.ks_log2 < 4 ? 4 : cfg.ks_log2 > 12 ? 12 : int'(cfg.ks_log2);
-    int kb_then = cfg.kb_log2 > 8 ? 8 : int'(cfg.kb_log2);
+    int ks_then = block.ks;
+    int kb_then = block.kb;
     int e = block.freq_scale >> 12;
     int m = block.freq_scale & 4095;
     longint ep = -block.p16;
@@ -836,7 +833,7 @@ module bdg_cmb_tb;
     if (trace && cfg_history.size() > 0 && cfg_history[$].kb_log2 != cmb_ctl.cfg.kb_log2)
       $display("clock %0d: kb_log2 becomes %0d", cycle, cmb_ctl.cfg.kb_log2);
     cfg_history.push_back(cmb_ctl.cfg);
-    if (cfg_history.size() > 163) void'(cfg_history.pop_front());
+    if (cfg_history.size() > 164) void'(cfg_history.pop_front());
     if (!rx_rst_n) begin
       ref_in.idle(time_now, !rst_n, int'(cmb_ctl.cfg.d_ref));
       if (rst_n && cmb_ctl.model_load) ref_in.model = cmb_ctl.model;

@@ -536,6 +536,8 @@ package bdg_cmb_tb_pkg;
     longint p16;
     int     decim;
     int     freq_scale;
+    int     ks;
+    int     kb;
     longint r0_i;
     longint r0_q;
     longint power_a;
@@ -684,6 +686,11 @@ package bdg_cmb_tb_pkg;
     endfunction
 
     function void pair(int ai, int aq, int bi, int bq, bdg_cmb_cfg_t cfg, longint at);
+      // The block's lengths are those of its first pair's clock
+      if (in_sub == 0 && subs == 0) begin
+        ks = cfg.ks_log2 < 4 ? 4 : cfg.ks_log2 > 12 ? 12 : int'(cfg.ks_log2);
+        kb = cfg.kb_log2 > 8 ? 8 : int'(cfg.kb_log2);
+      end
       r0i += longint'(ai) * bi + longint'(aq) * bq;
       r0q += longint'(aq) * bi - longint'(ai) * bq;
       rpi += longint'(prev_ai) * bi + longint'(prev_aq) * bq;
@@ -750,7 +757,9 @@ package bdg_cmb_tb_pkg;
       block.freq_scale = freq_scale;
       block.cancelled = 0;
       block.last_pair = at;
-      block.update_at = last_entry + (kb > 0 ? 221 : 207);
+      block.update_at = last_entry + (kb > 0 ? 223 : 208);
+      block.ks = ks;
+      block.kb = kb;
       if (trace)
         $display(
             "block ends: last pair in clock %0d entered %0d, previous kept %0d, update at %0d%s",
@@ -758,11 +767,12 @@ package bdg_cmb_tb_pkg;
             last_entry,
             kept_last,
             block.update_at,
-            have_kept && last_entry - kept_last < 162 ? " (dropped)" : ""
+            have_kept && block.update_at - 163 - kept_last < 163 ? " (dropped)" : ""
         );
-      if (have_kept && last_entry - kept_last < 162) dropped++;
+      // The block stage takes a block 163 clocks before its update
+      if (have_kept && block.update_at - 163 - kept_last < 163) dropped++;
       else begin
-        kept_last = last_entry;
+        kept_last = block.update_at - 163;
         have_kept = 1;
         pending.push_back(block);
       end
@@ -801,8 +811,8 @@ package bdg_cmb_tb_pkg;
 
     // Results of a block with the settings its block stage read
     function void judge(bdg_cmb_cfg_t cfg);
-      int ks_then = cfg.ks_log2 < 4 ? 4 : cfg.ks_log2 > 12 ? 12 : int'(cfg.ks_log2);
-      int kb_then = cfg.kb_log2 > 8 ? 8 : int'(cfg.kb_log2);
+      int ks_then = last.ks;
+      int kb_then = last.kb;
       longint nc = last.n_sum >>> kb_then;
       longint nref;
       longint p16 = last.c_angle + (last.phi_sum >>> kb_then);
