@@ -997,8 +997,8 @@ clock of its own close while a window is open. The line is reduced to 1,024
 samples per port.
 
 Both ports follow one grid of sample instants. Each port sends its sample of
-an instant after a delay of its own (0 to 45 clocks, so B runs up to 45
-clocks behind or ahead of A) and holds beats back at random by a few clocks,
+an instant after a delay of its own (0 to 60 clocks, so B runs up to about
+60 clocks behind or ahead of A, near the 64 that the marks allow) and holds beats back at random by a few clocks,
 so the two valid patterns differ. Both ports mark the same instants. Faults
 are put on port B: a mark moved by one sample, dropped samples, extra beats
 and a pause. The loop and source tests send one instant every 5 clocks, so
@@ -1054,10 +1054,10 @@ floating-point cubic and rotation (within 1.74 and 1.17 LSB).
        beats at 30 to 45% of clocks with gaps. Every pair and every A-source
        window exact.
    * - cmb_align
-     - B 30 clocks behind A, aligned at the first mark pair. Then a B mark
+     - B about 58 clocks behind A, aligned at the first mark pair. Then a B mark
        one sample late, three dropped B samples, 70 extra B beats and a
        pause of 100 samples, each an alignment error followed by
-       realignment. Then B 45 clocks ahead of A, with a disable and an
+       realignment. Then B about 60 clocks ahead of A, with a disable and an
        enable inside a B window. Every pair, pulse and record exact.
    * - cmb_model
      - Models with rates, read back on the status port in every clock,

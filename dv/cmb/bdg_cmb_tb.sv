@@ -1075,11 +1075,11 @@ module bdg_cmb_tb;
     rate_percent = 40;
     mark_period = 100;
     delay_a = 0;
-    delay_b = 30;
+    delay_b = 58;
     hold_b = 25;
     wait_instants(150);
     set_enable(1);
-    // B behind A by about 30 clocks aligns at the first mark pair
+    // B behind A by about 58 clocks aligns at the first mark pair
     wait_instants(250);
     check(cmb_ctl.status.aligned === 1'b1, "B not aligned after two mark pairs");
     run_window(CMB_SOURCE_B, 500);
@@ -1100,7 +1100,7 @@ module bdg_cmb_tb;
     wait_instants(250);
     check(cmb_ctl.status.aligned === 1'b1, "B not realigned after a pause");
     // B ahead of A, realigned after a disable and enable in mid-window
-    delay_a = 45;
+    delay_a = 60;
     delay_b = 0;
     start_run(CMB_SOURCE_B);
     wait_clocks(80);
@@ -1550,6 +1550,8 @@ module bdg_cmb_tb;
     instant_period = 3;
     cmb_prof.decim = 13'd2;
     cmb_prof.freq_scale = {4'd2, 12'd2731};
+    // The delay step doubles in input samples, so the gain is halved for the same loop
+    cmb_ctl.cfg.delay_k <= gain(1, 1);
     load_model(
         make_model(
         TRUE_TAU + 0.8, 0.0, true_turn0 + true_fringe * real'(time_now) + 0.02, true_fringe + 1.0e-6
