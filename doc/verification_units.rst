@@ -1105,7 +1105,7 @@ Results
 The figures below are from the input side and back end as merged at the time
 of writing, run with ``python3 dv/run_tests.py --unit cmb --sim both
 --coverage`` (the tests of ``make test``). All nine tests passed under both
-simulators, in 1.5 CPU-minutes in all, 0.9 of them in the Verilator build.
+simulators, in 1.4 CPU-minutes in all, 0.8 of them in the Verilator build.
 In ``cmb_loops`` the loops pulled the model's errors in to within 0.005
 samples of tau, 0.001 cycles of theta and 2e-7 cycles per clock of the
 fringe rate.
