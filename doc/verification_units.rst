@@ -1050,9 +1050,11 @@ floating-point cubic and rotation (within 1.74 and 1.17 LSB).
      - Stimulus and checks
    * - cmb_a_path
      - The combiner disabled, D_ref 0, then 37 written between windows, then
-       500 written while a window is open, which is taken at its close. A
-       beats at 30 to 45% of clocks with gaps. Every pair and every A-source
-       window exact.
+       500 written while a window is open, which is taken at its close. Then
+       windows that touch, an open that cuts an open window, and control's
+       cut at a start (``close_cut`` alone) followed by the next open, each
+       with a D_ref written ahead of it. A beats at 30 to 45% of clocks
+       with gaps. Every pair and every A-source window exact.
    * - cmb_align
      - B about 58 clocks behind A, aligned at the first mark pair. Then a B mark
        one sample late, three dropped B samples, 70 extra B beats and a

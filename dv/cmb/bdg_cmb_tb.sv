@@ -1050,9 +1050,38 @@ module bdg_cmb_tb;
     rate_percent = 30;
     hold_a = 40;
     run_window(CMB_SOURCE_A, 600);
+
+    // Windows that touch, with a D_ref written while the first is open
+    start_run(CMB_SOURCE_A);
+    wait_clocks(80);
+    open_window();
+    wait_clocks(200);
+    write_dref(120);
+    fe_ctl.close <= 1'b1;
+    fe_ctl.open <= 1'b1;
+    fe_ctl.open_id <= 8'(next_id);
+    @(posedge clk);
+    fe_ctl.close <= 1'b0;
+    fe_ctl.open  <= 1'b0;
+    next_id = (next_id + 1) % 256;
+    wait_clocks(200);
+    // An open while a window is open cuts it, and D_ref waits
+    write_dref(60);
+    open_window();
+    wait_clocks(200);
+    // Control's cut at a start, close_cut alone, then the next open
+    write_dref(90);
+    fe_ctl.close_cut <= 1'b1;
+    start_run(CMB_SOURCE_A);
+    fe_ctl.close_cut <= 1'b0;
+    wait_clocks(80);
+    open_window();
+    wait_clocks(200);
+    close_window(0);
     traffic = 0;
     wait_clocks(300);
     check_windows();
+    check(windows.size() == 9, $sformatf("%0d windows closed, expected 9", windows.size()));
     check(a_errors == 0, $sformatf("%0d A samples differ", a_errors));
     check(pairs > 1000, $sformatf("only %0d pairs", pairs));
   endtask
