@@ -1004,6 +1004,7 @@ are put on port B: a mark moved by one sample, dropped samples, extra beats
 and a pause. The loop and source tests send one instant every 5 clocks, so
 the front ends give 0.2 pairs per clock and the back end's queue never
 fills. Their samples are a sum of eight tones within 0.12 cycles per sample,
+one in each eighth of the band,
 with B late by 3.4 samples and turned by a phase that follows a fringe rate
 of 3e-6 cycles per clock, and white noise on both ports. The other tests
 send random words.
@@ -1038,7 +1039,8 @@ specification (Combiner input side and Combiner back end):
   are read back from the status port, ``freq_corr`` one clock after the
   update and ``tau`` and ``theta`` eight clocks after it, net of the
   models' own change. Each must lie within the error that the page's
-  bounds on ``p``, ``f`` and ``d`` allow.
+  bounds on ``p``, ``f`` and ``d`` allow, and a block without signal must
+  change nothing.
 
 The reference's Farrow and rotator are checked in ``cmb_farrow`` against a
 floating-point cubic and rotation (within 1.74 and 1.17 LSB).
@@ -1076,11 +1078,13 @@ floating-point cubic and rotation (within 1.74 and 1.17 LSB).
        the first clock after it. Pairs, status and records exact throughout.
    * - cmb_loops
      - The model off by 0.6 samples, 0.03 cycles and 2e-6 cycles per clock.
-       After 25,000 clocks in a SUM window tau must be within 0.1 samples,
-       theta within 0.02 cycles and the fringe within 5e-7 cycles per clock
-       of the truth, and the combiner locked. Then noise alone on B: the
-       corrections hold and the combiner unlocks. Then the signal returns
-       and the combiner locks again with no model load.
+       Over the last 5,000 of 25,000 clocks in a SUM window tau must be
+       within 0.1 samples, theta within 0.02 cycles and the fringe within
+       5e-7 cycles per clock of the truth on average, and the combiner
+       locked. Then noise alone on B: at least 10 blocks without signal,
+       each of which must leave the corrections unchanged, and the combiner
+       unlocks. Then the signal returns and the combiner locks again with no
+       model load.
    * - cmb_source
      - With the model right: SUM and B windows while unlocked (SUM falls
        back), then locked SUM, A and B windows, weights of 65,535 that
@@ -1091,7 +1095,8 @@ floating-point cubic and rotation (within 1.74 and 1.17 LSB).
      - The loops through front ends that decimate by 2 (``decim`` = 2,
        F = 1/6), with the model off by 0.8 samples, 0.02 cycles and 1e-6
        cycles per clock; tau within 0.1 samples and theta within 0.02
-       cycles after 20,000 clocks, locked, and every step checked.
+       cycles on average over the last 5,000 of 20,000 clocks, locked, and
+       every step checked.
    * - cmb_throughput
      - Random pairs at 45% of clocks, where pairs are lost, then at 24% with
        ``kb`` = 0, where most blocks are dropped, then at 20% with ``kb`` =

@@ -609,8 +609,11 @@ module bdg_cmb_tb;
       blocks.pair(int'(win_a.sample.i), int'(win_a.sample.q), int'(win_b.sample.i),
                   int'(win_b.sample.q), cmb_ctl.cfg, cycle);
     updated = blocks.update(cycle, cfg_history[0], cfg_history[cfg_history.size()-2]);
-    if (updated && check_steps_on && blocks.last.signal && !blocks.last.cancelled)
-      expect_steps(blocks.last, cfg_history[0]);
+    // A block without signal must leave every correction where it is
+    if (updated && check_steps_on && !blocks.last.cancelled) begin
+      if (blocks.last.signal) expect_steps(blocks.last, cfg_history[0]);
+      else steps_due.push_back('{cycle, 0, 0.0, 0, 0.0, 0, 0.0});
+    end
     if (!check_block_timing) begin
       blocks_seen = cmb_ctl.status.blocks;
       return;

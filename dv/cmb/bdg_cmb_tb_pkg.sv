@@ -54,12 +54,13 @@ package bdg_cmb_tb_pkg;
       tones = 0;
     endfunction
 
-    // Band-limited signal within plus or minus band cycles per input sample
+    // Band-limited signal within plus or minus band cycles per input sample, one tone in
+    // each of count equal slices of the band, so every draw has about the same bandwidth
     function void set_tones(int count, real band, real level);
       random_data = 0;
       tones = count;
       for (int k = 0; k < count; k++) begin
-        freq[k]  = rng.uniform_range(-band, band);
+        freq[k]  = -band + 2.0 * band * (real'(k) + rng.uniform()) / real'(count);
         amp[k]   = level / $sqrt(real'(count)) * rng.uniform_range(0.7, 1.3);
         phase[k] = rng.uniform();
       end

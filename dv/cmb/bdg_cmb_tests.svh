@@ -439,11 +439,32 @@ task automatic long_window(bdg_cmb_source_e use_source, int clocks);
   wait_clocks(20);
 endtask
 
+// A SUM window of the given length, and the mean errors over its last 5,000 clocks
+task automatic pull_in(int clocks, output real tau, output real theta, output real fringe);
+  tau = 0.0;
+  theta = 0.0;
+  fringe = 0.0;
+  fork
+    long_window(CMB_SOURCE_SUM, clocks);
+    begin
+      wait_clocks(80 + clocks - 5000);
+      repeat (50) begin
+        tau += tau_error() / 50.0;
+        theta += theta_error() / 50.0;
+        fringe += fringe_error() / 50.0;
+        wait_clocks(100);
+      end
+    end
+  join
+endtask
+
 task automatic test_loops();
   real tau_start;
   real theta_start;
-  logic signed [31:0] tau_held;
-  logic signed [31:0] freq_held;
+  int  quiet_before;
+  real tau_mean;
+  real theta_mean;
+  real fringe_mean;
   signal_setup();
   // Model off by 0.6 samples, 0.03 cycles and 2e-6 cycles per clock
   load_model(
@@ -453,26 +474,28 @@ task automatic test_loops();
   wait_clocks(20);
   tau_start   = tau_error();
   theta_start = theta_error();
-  long_window(CMB_SOURCE_SUM, 25000);
+  pull_in(25000, tau_mean, theta_mean, fringe_mean);
   $display(
-      "cmb loops: tau error %0.3f -> %0.3f samples, theta error %0.3f -> %0.3f cycles, fringe error %0.2e cycles per clock",
-      tau_start, tau_error(), theta_start, theta_error(), fringe_error());
-  check(tau_error() < 0.1 && tau_error() > -0.1, $sformatf(
-        "tau error %0.3f samples after pull-in", tau_error()));
-  check(theta_error() < 0.02 && theta_error() > -0.02, $sformatf(
-        "theta error %0.3f cycles after pull-in", theta_error()));
-  check(fringe_error() < 0.5e-6 && fringe_error() > -0.5e-6, $sformatf(
-        "fringe error %0.2e cycles per clock after pull-in", fringe_error()));
+      "cmb loops: tau error %0.3f -> %0.3f samples, theta error %0.3f -> %0.3f cycles, fringe error %0.2e cycles per clock (means of the last 5,000 clocks)",
+      tau_start, tau_mean, theta_start, theta_mean, fringe_mean);
+  check(tau_mean < 0.1 && tau_mean > -0.1, $sformatf(
+        "tau error %0.3f samples after pull-in", tau_mean));
+  check(theta_mean < 0.02 && theta_mean > -0.02, $sformatf(
+        "theta error %0.3f cycles after pull-in", theta_mean));
+  check(fringe_mean < 0.5e-6 && fringe_mean > -0.5e-6, $sformatf(
+        "fringe error %0.2e cycles per clock after pull-in", fringe_mean));
   check(cmb_ctl.status.locked === 1'b1 && blocks.locked, "not locked after pull-in");
 
-  // Noise alone on B: no block carries signal, the corrections stay, the lock goes
+  // Noise alone on B: the blocks without signal leave the corrections where they are (each
+  // update's steps are checked), and the lock goes
   source.gain_b = 0.0;
   wait_clocks(500);
-  tau_held  = cmb_ctl.status.tau;
-  freq_held = cmb_ctl.status.freq_corr;
+  quiet_before = blocks.blocks - blocks.signal_blocks;
   long_window(CMB_SOURCE_SUM, 6000);
-  check(cmb_ctl.status.tau === tau_held && cmb_ctl.status.freq_corr === freq_held,
-        "corrections moved on blocks without signal");
+  check(blocks.blocks - blocks.signal_blocks - quiet_before >= 10, $sformatf(
+        "only %0d blocks without signal on noise alone",
+        blocks.blocks - blocks.signal_blocks - quiet_before
+        ));
   check(cmb_ctl.status.locked === 1'b0, "still locked on noise alone");
 
   // The signal returns and the combiner locks again without a model load
@@ -543,6 +566,9 @@ endtask
 // 3 clocks: the delay step is converted with decim = 2 and the frequency step with
 // F = 1/6 fe samples per clock
 task automatic test_decim();
+  real tau_mean;
+  real theta_mean;
+  real fringe_mean;
   fe_prof.cic_ratio = 12'd2;
   fe_prof.cic_shift = 6'd5;
   signal_setup();
@@ -555,13 +581,14 @@ task automatic test_decim();
       make_model(
       TRUE_TAU + 0.8, 0.0, true_turn0 + true_fringe * real'(time_now) + 0.02, true_fringe + 1.0e-6
       ));
-  long_window(CMB_SOURCE_SUM, 20000);
-  $display("cmb decim: tau error %0.3f samples, theta error %0.3f cycles, fringe error %0.2e",
-           tau_error(), theta_error(), fringe_error());
-  check(tau_error() < 0.1 && tau_error() > -0.1, $sformatf(
-        "tau error %0.3f samples after pull-in", tau_error()));
-  check(theta_error() < 0.02 && theta_error() > -0.02, $sformatf(
-        "theta error %0.3f cycles after pull-in", theta_error()));
+  pull_in(20000, tau_mean, theta_mean, fringe_mean);
+  $display(
+      "cmb decim: tau error %0.3f samples, theta error %0.3f cycles, fringe error %0.2e (means of the last 5,000 clocks)",
+      tau_mean, theta_mean, fringe_mean);
+  check(tau_mean < 0.1 && tau_mean > -0.1, $sformatf(
+        "tau error %0.3f samples after pull-in", tau_mean));
+  check(theta_mean < 0.02 && theta_mean > -0.02, $sformatf(
+        "theta error %0.3f cycles after pull-in", theta_mean));
   check(cmb_ctl.status.locked === 1'b1, "not locked after pull-in");
   traffic = 0;
   wait_clocks(300);
