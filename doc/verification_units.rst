@@ -1112,10 +1112,14 @@ Results
 The figures below are from the input side and back end as merged at the time
 of writing, run with ``python3 dv/run_tests.py --unit cmb --sim both
 --coverage`` (the tests of ``make test``). All nine tests passed under both
-simulators, in 1.4 CPU-minutes in all, 0.8 of them in the Verilator build.
-In ``cmb_loops`` the loops pulled the model's errors in to within 0.005
-samples of tau, 0.001 cycles of theta and 2e-7 cycles per clock of the
-fringe rate.
+simulators, in 1.5 CPU-minutes in all, 0.8 of them in the Verilator build.
+Both simulators give the same figures. In ``cmb_loops`` the mean errors over
+the last 5,000 clocks of the pull-in were 0.004 samples of tau, under 0.001
+cycles of theta and 2.3e-7 cycles per clock of the fringe rate, from 0.6
+samples, 0.03 cycles and 2e-6 cycles per clock. In ``cmb_decim`` they were
+0.003 samples, under 0.001 cycles and 2.6e-8 cycles per clock. Every one of
+the 121, 13 and 52 loop updates of ``cmb_loops``, ``cmb_source`` and
+``cmb_decim`` had its steps within the page's bounds.
 
 Earlier merges failed these tests on mismatches that have since been
 corrected in the design or in the specification: CMB_TAU off by 2^29, the
@@ -1126,5 +1130,5 @@ in another clock than the page gave.
 
 Line and branch coverage of ``rtl/cmb`` from these nine tests alone under
 Verilator (``make coverage`` data, reported by ``scripts/coverage_report.py``)
-is 99.0% of lines (1,165 of 1,177) and 98.6% of branches (555 of 563),
+is 99.0% of lines (1,188 of 1,200) and 98.6% of branches (575 of 583),
 against the goal of 90%. All eight cover points were hit.
