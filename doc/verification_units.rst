@@ -1132,3 +1132,17 @@ Line and branch coverage of ``rtl/cmb`` from these nine tests alone under
 Verilator (``make coverage`` data, reported by ``scripts/coverage_report.py``)
 is 99.0% of lines (1,188 of 1,200) and 98.6% of branches (575 of 583),
 against the goal of 90%. All eight cover points were hit.
+
+Limits
+~~~~~~
+
+In the three tests with loop gains (``cmb_loops``, ``cmb_source`` and
+``cmb_decim``) the B words and ``status.tau`` and ``status.theta`` are not
+compared, because the corrections then come from the block stage's CORDIC,
+which the page gives only within bounds. The step checks and the pull-in
+stand in for them there. The line runs at 1,024 samples per port, not the
+default 16,384. A block whose phase is within the page's bound of
+``lock_phase`` cannot be judged, so the tests keep every block's phase far
+from the limit and fail on one that is not. The page gives no clock for the
+``evt.unlock`` of a model load or a disable, and two clocks are allowed for
+it.
