@@ -1089,8 +1089,9 @@ floating-point cubic and rotation (within 1.74 and 1.17 LSB).
      - With the model right: SUM and B windows while unlocked (SUM falls
        back), then locked SUM, A and B windows, weights of 65,535 that
        saturate the sum, a zero weight, SUM and B with B unaligned, a model
-       load at a window's close that cancels a waiting block, and SUM, B and
-       A with the combiner disabled.
+       load at a window's close that cancels a waiting block, a window with
+       the source value 3 (taken as A without fallback), and SUM, B and A
+       with the combiner disabled.
    * - cmb_decim
      - The loops through front ends that decimate by 2 (``decim`` = 2,
        F = 1/6), with the model off by 0.8 samples, 0.02 cycles and 1e-6

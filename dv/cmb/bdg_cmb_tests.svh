@@ -642,6 +642,9 @@ task automatic test_source();
   wait_clocks(300);
   check(blocks.cancelled > 0, "no block was cancelled by the model load");
 
+  // The source value 3, which control refuses, is taken as A without fallback
+  long_window(bdg_cmb_source_e'(2'd3), 300);
+
   // Disabled: every source gives A, B and SUM flagged
   set_enable(0);
   long_window(CMB_SOURCE_SUM, 300);
