@@ -23,11 +23,12 @@ Samples are the front ends' 12-bit I/Q (``bdg_sample_t``). For a pair we write
 rounds toward minus infinity, ``sat32(v)`` clamps ``v`` to the signed 32-bit
 range, and ``x >> s`` on a signed value is ``floor(x / 2^s)``. A loop gain
 (``bdg_gain_t``) has the value ``mant x 2^-shift``. ``ks`` and ``kb`` are
-``cfg.ks_log2`` and ``cfg.kb_log2``, so a sub-block holds ``K_s = 2^ks``
-pairs (``ks`` from 4 to 12) and a block ``K_b = 2^kb`` sub-blocks (``kb``
-from 0 to 8). A ``ks_log2`` below 4 acts as 4 and one above 12 as 12, and a
-``kb_log2`` above 8 acts as 8, so the reset value 0 gives ``ks`` = 4. Angles are in cycles x 2^16 as signed 16-bit values, so they
-run from -0.5 to just under 0.5 cycles.
+``cfg.ks_log2`` and ``cfg.kb_log2`` as the block took them at its first pair
+(see Loops), so a sub-block holds ``K_s = 2^ks`` pairs (``ks`` from 4 to 12)
+and a block ``K_b = 2^kb`` sub-blocks (``kb`` from 0 to 8). A ``ks_log2``
+below 4 acts as 4 and one above 12 as 12, and a ``kb_log2`` above 8 acts as
+8, so the reset value 0 gives ``ks`` = 4. Angles are in cycles x 2^16 as
+signed 16-bit values, so they run from -0.5 to just under 0.5 cycles.
 
 Pairs and blocks
 ----------------
@@ -112,9 +113,9 @@ detector and does not matter for ``C``, whose angle alone is used. A
 magnitude or rotation is within 2^-13 of the exact value times ``G`` plus 2
 LSB. Before their angle is taken, ``X`` and ``C`` are scaled by a common
 power of two so that the larger rail fills 24 bits and a sign, which moves
-the angle by less than 2^-20 cycles. Their angles are then within 2^-13 cycles of the exact
-``atan2``, and the angle of a zero vector is exactly 0. A model may therefore
-use exact arithmetic throughout, with ``G`` left out.
+the angle by less than 2^-20 cycles. Their angles are then within 2^-13
+cycles of the exact ``atan2``, and the angle of a zero vector is exactly 0.
+A model may therefore use exact arithmetic throughout, with ``G`` left out.
 
 Block results
 -------------
@@ -125,7 +126,7 @@ When the last pair of a block has been summed, the back end derives::
     power_b = PB >> (ks + kb)
     nc      = N >> kb                  (mean |r0|^2, 48 bits)
     nref    = (power_a power_b) >> ks  (noise reference, 48 bits)
-    p       = angle(C) + floor(sum over k of phi(k) / K_b)   (phase at the block's centre)
+    p       = angle(C) + floor(sum over k of phi(k) / K_b)   (at the block's centre)
     f       = delta(K_b - 1)           (trend, cycles per sub-block x 2^16)
     d       = floor(2^15 |Mp - Mm| / (Mp + Mm)) with the sign of Mp - Mm
 
@@ -154,7 +155,10 @@ neighbouring noise samples are correlated, and for uncorrelated branches
 noise. For root-raised-cosine matched filters ``c`` is 1.83 at a roll-off of
 0.35 and 1.75 at 0.5. With ``K_s`` well above the correlation length,
 ``nc / nref`` on noise is then close to ``c`` times a gamma variable of
-shape ``K_b`` and mean 1. ``lock_mag`` must therefore sit well above ``256
+shape ``K_b`` and mean 1. A sub-block then behaves as if it held ``K_s / c``
+independent pairs, so with signal the expected ``nc`` is about ``nref (c +
+rho^2 K_s)`` and the SNR of ``r0`` is ``1 / c`` of what white samples would
+give. ``lock_mag`` must therefore sit well above ``256
 c``. For a chance of about 1e-6 that a noise-only block carries signal at
 ``c`` = 1.83 it is about 2,500 with ``K_b`` = 4, 1,250 with ``K_b`` = 16 and
 800 with ``K_b`` = 64. A threshold near ``256 c`` lets a few per cent of
@@ -223,7 +227,11 @@ shift (a negative shift count is a left shift)::
     tau_step   = sat32(floor(d decim dk.mant 2^(1 - dk.shift)))
 
 with ``kp = cfg.phase_kp``, ``ki = cfg.phase_ki``, ``fk = cfg.freq_k``,
-``dk = cfg.delay_k`` and ``decim`` from the profile. In loop terms,
+``dk = cfg.delay_k`` and ``decim`` from the profile. ``freq_step`` is then
+cut to the range from ``-2^31 - fc`` to ``2^31 - 1 - fc``, with ``fc`` the
+input side's ``loop.freq_corr``, so that ``freq_corr`` stops at the ends of
+its 32 bits instead of wrapping round. ``fc`` only changes at the back end's
+own updates, so any clock between two updates gives it. In loop terms,
 ``theta_step`` is ``kp`` times the phase error in cycles, ``freq_step`` adds
 ``ki`` times the phase error per block plus ``fk`` times the measured trend,
 both converted to cycles per clock, and ``tau_step`` is ``dk`` times ``d /
@@ -231,6 +239,22 @@ both converted to cycles per clock, and ``tau_step`` is ``dk`` times ``d /
 a zero step and so freezes its loop. The two terms of ``freq_step`` make the
 phase loop second order: the input side adds ``freq_corr`` to ``theta`` every
 clock.
+
+The loops behave the same at every rate when counted in blocks: a trend of
+``f`` moves ``theta`` by ``fk K_b f`` over the next block. The frequency in
+cycles per clock that ``f`` stands for grows, though, as sub-blocks get
+shorter. At 50 Msym/s a sub-block of 64 pairs lasts 272 clocks, so the
+trend's noise alone reaches the ``2^-17`` cycles per clock of ``freq_corr``,
+and ``fk`` must then be small or 0. The frequency loop is meant for the long
+sub-blocks of low rates, where a few hertz of fringe-rate error turn a
+sub-block by a sizeable fraction of a cycle.
+
+Between updates ``theta`` runs on at ``freq_corr``, also through stretches
+where no block finishes (short windows, or no signal on B). Any error in
+``freq_corr`` then becomes a phase walk, and at low SNR the integrator
+(``ki``) and the trend (``fk``) leave ``freq_corr`` noisy. Where the fringe
+model is good, a first-order loop (``ki`` = ``fk`` = 0) holds the phase
+better across such stretches.
 
 ``decim`` and ``freq_scale`` are those of the profile of the window the
 block lies in, as latched at its open. ``ks_log2`` and ``kb_log2`` are taken
