@@ -729,6 +729,7 @@ module bdg_cmb_tb;
     longint ef = -block.f16;
     longint d = 0;
     real p_tol = 8.0 + 2.0 * real'(1 << kb_then) + 1.0;
+    longint fc = longint'(cmb_ctl.status.freq_corr);
     real d_tol;
     if (block.mp + block.mm > 0.0) begin
       real ratio = 32768.0 * (block.mp - block.mm) / (block.mp + block.mm);
@@ -746,6 +747,9 @@ module bdg_cmb_tb;
         ) + scaled(
             ef * cfg.freq_k.mant * m, 20 - e - ks_then - int'(cfg.freq_k.shift))
     );
+    // The step is cut so that freq_corr stops at the ends of its range
+    if (wanted.freq_step > 64'sd2147483647 - fc) wanted.freq_step = 64'sd2147483647 - fc;
+    if (wanted.freq_step < -64'sd2147483648 - fc) wanted.freq_step = -64'sd2147483648 - fc;
     wanted.freq_tol = gain_of(cfg.phase_ki, 20 - e - ks_then - kb_then) * m * p_tol +
         gain_of(cfg.freq_k, 20 - e - ks_then) * m * 9.0 + 2.0;
     wanted.tau_step =
