@@ -1,4 +1,4 @@
-// Combiner testbench: two-antenna source and fixed-point helpers
+// Combiner testbench: two-antenna source and fixed-point functions
 package bdg_cmb_tb_pkg;
   import bdg_pkg::*;
 
