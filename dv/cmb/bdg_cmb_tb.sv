@@ -98,6 +98,7 @@ module bdg_cmb_tb;
   longint first_clock_beats = 0;
   bdg_rng rng;
   cmb_source source;
+  cmb_block_ref blocks;
 
   // ctl's view of the window, and a model load waiting for its close
   bit ctl_window = 0;
@@ -580,11 +581,23 @@ module bdg_cmb_tb;
     fallback_next = 0;
   endfunction
 
+  // Loop steps due, checked once the status shows them
+  typedef struct {
+    longint at;
+    longint tau_step;
+    real    tau_tol;
+    longint theta_step;
+    real    theta_tol;
+    longint freq_step;
+    real    freq_tol;
+  } step_t;
+
+  step_t steps_due[$];
+
   // ---------------------------------------------------------------------------
   // Blocks and the lock state
   // ---------------------------------------------------------------------------
 
-  cmb_block_ref blocks;
   bit check_lock = 0;
   bit check_block_timing = 0;
   bit check_steps_on = 0;
@@ -688,17 +701,6 @@ module bdg_cmb_tb;
   // tolerances the page gives for the angles and the delay detector
   // ---------------------------------------------------------------------------
 
-  typedef struct {
-    longint at;
-    longint tau_step;
-    real    tau_tol;
-    longint theta_step;
-    real    theta_tol;
-    longint freq_step;
-    real    freq_tol;
-  } step_t;
-
-  step_t steps_due[$];
   bdg_cmb_status_t status_history[$];
   logic [63:0] time_history[$];
   bdg_cmb_model_t model_history[$];
