@@ -40,7 +40,7 @@ class bdg_cmb_channel;
     real own_db;
     bdg_pm_burst pm;
     own_db = $cast(pm, b) ? pm.es_total_db : b.esn0_db;
-    gain = $pow(10.0, (esn0_db - own_db) / 20.0) * port_noise_rms / air_noise_rms;
+    gain   = $pow(10.0, (esn0_db - own_db) / 20.0) * port_noise_rms / air_noise_rms;
   endfunction
 
   // Samples first .. first + count - 1 of the grid t0 + n ts, no noise
@@ -56,24 +56,37 @@ class bdg_cmb_channel;
     real c;
     real s;
     is_pm = $cast(pm, b);
-    if (is_pm && !$cast(pm_gen, gen)) $fatal(1, "channel: PM burst %0d needs the PM generator", b.burst_id);
+    if (is_pm && !$cast(pm_gen, gen))
+      $fatal(1, "channel: PM burst %0d needs the PM generator", b.burst_id);
     re = new[count];
     im = new[count];
+
+    // A fixed delay shifts the whole grid at once; a drifting one is taken sample by sample
+    if (delay_rate == 0.0 && signal_on) begin
+      if (is_pm) pm_gen.waveform_pm(pm, t0 - delay * ts, ts, first, count, one_re, one_im);
+      else gen.waveform(b, t0 - delay * ts, ts, first, count, one_re, one_im);
+    end
     for (int n = 0; n < count; n++) begin
+      real sr;
+      real si;
       re[n] = 0.0;
       im[n] = 0.0;
       if (!signal_on) continue;
       t = t0 + real'(first + n) * ts;
-
-      // The burst's sample at t - delay: first sample of a grid shifted by the delay
-      if (is_pm) pm_gen.waveform_pm(pm, t0 - delay_at(t) * ts, ts, first + n, 1, one_re, one_im);
-      else gen.waveform(b, t0 - delay_at(t) * ts, ts, first + n, 1, one_re, one_im);
-
+      if (delay_rate == 0.0) begin
+        sr = one_re[n];
+        si = one_im[n];
+      end else begin
+        if (is_pm) pm_gen.waveform_pm(pm, t0 - delay_at(t) * ts, ts, first + n, 1, one_re, one_im);
+        else gen.waveform(b, t0 - delay_at(t) * ts, ts, first + n, 1, one_re, one_im);
+        sr = one_re[0];
+        si = one_im[0];
+      end
       turn = 2.0 * bdg_dsp::pi() * phase_at(t);
       c = $cos(turn);
       s = $sin(turn);
-      re[n] = gain * (one_re[0] * c - one_im[0] * s);
-      im[n] = gain * (one_re[0] * s + one_im[0] * c);
+      re[n] = gain * (sr * c - si * s);
+      im[n] = gain * (sr * s + si * c);
     end
   endfunction
 
@@ -217,8 +230,12 @@ class bdg_cmb_driver;
     end else begin
       chan_a.extent(gen, b, a.t0, air.clocks_per_sample, first, count);
       if (first < a.next_sample)
-        $error("burst %0d starts on A at sample %0d, already sent up to %0d", b.burst_id, first,
-               a.next_sample);
+        $error(
+            "burst %0d starts on A at sample %0d, already sent up to %0d",
+            b.burst_id,
+            first,
+            a.next_sample
+        );
       chan_a.view(gen, b, a.t0, air.clocks_per_sample, first, count, re, im);
       a.bursts.push_back(b);
       a.span_first.push_back(first);
@@ -229,8 +246,9 @@ class bdg_cmb_driver;
 
     chan_b.extent(gen, b, t0, air.clocks_per_sample, first, count);
     if (first < b_next)
-      $error("burst %0d starts on B at sample %0d, already sent up to %0d", b.burst_id, first,
-             b_next);
+      $error(
+          "burst %0d starts on B at sample %0d, already sent up to %0d", b.burst_id, first, b_next
+      );
     chan_b.view(gen, b, t0, air.clocks_per_sample, first, count, re, im);
     bursts.push_back(b);
     span_first.push_back(first);
@@ -268,6 +286,59 @@ class bdg_cmb_driver;
       x.re[n] = real'(re_q);
       x.im[n] = real'(im_q);
     end
+  endfunction
+
+  // The combiner's tau (input samples) and theta (cycles) that line B up with A's sample taken
+  // at clock t. B's sample n + tau was taken tau samples later than A's sample n, so tau solves
+  // tau = delay_b(t + tau Ts) - delay_a(t), and theta is B's phase at that later instant less
+  // A's. With a delay or fringe rate this differs from the values at t by the rate times
+  // tau Ts, which reaches a quarter sample or cycle at the largest rates and delays.
+  function real tau_truth(real t);
+    real tau;
+    tau = chan_b.delay_at(t) - chan_a.delay_at(t);
+    repeat (4) tau = chan_b.delay_at(t + tau * air.clocks_per_sample) - chan_a.delay_at(t);
+    return tau;
+  endfunction
+
+  function real theta_truth(real t);
+    return chan_b.phase_at(t + tau_truth(t) * air.clocks_per_sample) - chan_a.phase_at(t);
+  endfunction
+
+  // Model registers for an epoch t0 (a clock) and the D_ref in use: tau0 and theta0 at t0, and
+  // their rates per clock x 2^48 over the next 2^20 clocks. The models are evaluated at the
+  // clock of the beat that reads A's sample, which was taken D_ref samples earlier, so the set
+  // describes the channel D_ref Ts clocks before its own clock. The few clocks between a
+  // sample's instant and its beat's model clock are left out, and so is the fringe rate's
+  // second order. The rates' registers reach 2^-17 per clock (3.2 kHz of fringe at 425 MHz).
+  function bdg_cmb_model_t model_set(longint unsigned t0, int d_ref = 0);
+    bdg_cmb_model_t m;
+    real at;
+    real span;
+    real tau_rate;
+    real fringe;
+    real turn;
+    span = 1048576.0;
+    at = real'(t0) - real'(d_ref) * air.clocks_per_sample;
+    m.t0 = t0;
+    m.tau0 = 32'(longint'($floor(tau_truth(at) * 65536.0 + 0.5)));
+    tau_rate = (tau_truth(at + span) - tau_truth(at)) / span;
+    m.tau_rate = 32'(longint'($floor(tau_rate * 281474976710656.0 + 0.5)));
+    turn = theta_truth(at);
+    turn = turn - $floor(turn);
+    m.theta0 = 32'(longint'($floor(turn * 4294967296.0 + 0.5)));
+    fringe = (theta_truth(at + span) - theta_truth(at)) / span;
+    m.fringe = 32'(longint'($floor(fringe * 281474976710656.0 + 0.5)));
+    if (bdg_dsp::abs_real(
+            tau_rate
+        ) >= 2147483648.0 / 281474976710656.0 || bdg_dsp::abs_real(
+            fringe
+        ) >= 2147483648.0 / 281474976710656.0)
+      $error(
+          "channel: delay rate %g or fringe %g per clock is outside the model registers",
+          tau_rate,
+          fringe
+      );
+    return m;
   endfunction
 
   // B's view of the burst alone on the grid, unquantized, for the model's signal references
