@@ -998,14 +998,13 @@ samples per port.
 
 Both ports follow one grid of sample instants. Each port sends its sample of
 an instant after a delay of its own (0 to 60 clocks, so B runs up to about
-60 clocks behind or ahead of A, near the 64 that the marks allow) and holds beats back at random by a few clocks,
-so the two valid patterns differ. Both ports mark the same instants. Faults
+60 clocks behind or ahead of A, near the 64 that the marks allow) and holds
+beats back at random by a few clocks, so the two valid patterns differ. Both ports mark the same instants. Faults
 are put on port B: a mark moved by one sample, dropped samples, extra beats
-and a pause. The loop and source tests send one instant every 5 clocks, so
-the front ends give 0.2 pairs per clock and the back end's queue never
-fills. Their samples are a sum of eight tones within 0.12 cycles per sample,
-one in each eighth of the band,
-with B late by 3.4 samples and turned by a phase that follows a fringe rate
+and a pause. The loop and source tests send one instant every 5 clocks (3 in
+``cmb_decim``), so the back end's queue never fills. Their samples are a sum
+of eight tones within 0.12 cycles per sample, one in each eighth of the
+band, with B late by 3.4 samples and turned by a phase that follows a fringe rate
 of 3e-6 cycles per clock, and white noise on both ports. The other tests
 send random words.
 
@@ -1043,7 +1042,8 @@ specification (Combiner input side and Combiner back end):
   change nothing.
 
 The reference's Farrow and rotator are checked in ``cmb_farrow`` against a
-floating-point cubic and rotation (within 1.74 and 1.17 LSB).
+floating-point cubic and rotation, within 2 and 3 LSB (seed 4 gives 1.54
+and 1.18 LSB).
 
 .. list-table::
    :header-rows: 1
