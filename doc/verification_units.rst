@@ -981,3 +981,170 @@ the FIR (7.8 dB down) and the halfband together pass noise at 1 cycle per
 chip about 14 dB down, and that noise folds onto the carrier when one sample
 per chip is taken, from both +1 and -1 cycle per chip, which adds about 4%
 to the RMS error.
+
+Combiner (dv/cmb)
+-----------------
+
+``bdg_cmb_tb`` places the combiner between two sample ports and two front
+ends, as the top does: ``fe_valid``, ``fe_a_data`` and ``fe_b_data`` feed two
+instances of ``bdg_fe``, which take their window events from the combiner's
+delayed link ``fe_ctl_fe``, and their ``win`` links come back as ``win_a``
+and ``win_b``. The combiner's bound checkers are compiled in. The testbench
+plays control: it drives the time counter, the window events (start with the
+profile's combiner word, open, close and cut) and the combiner settings, and
+it raises ``model_load`` as control does, at once between windows and in the
+clock of its own close while a window is open. The line is reduced to 1,024
+samples per port.
+
+Both ports follow one grid of sample instants. Each port sends its sample of
+an instant after a delay of its own (0 to 60 clocks, so B runs up to about
+60 clocks behind or ahead of A, near the 64 that the marks allow) and holds
+beats back at random by a few clocks, so the two valid patterns differ. Both ports mark the same instants. Faults
+are put on port B: a mark moved by one sample, dropped samples, extra beats
+and a pause. The loop and source tests send one instant every 5 clocks (3 in
+``cmb_decim``), so the back end's queue never fills. Their samples are a sum
+of eight tones within 0.12 cycles per sample, one in each eighth of the
+band, with B late by 3.4 samples and turned by a phase that follows a fringe rate
+of 3e-6 cycles per clock, and white noise on both ports. The other tests
+send random words.
+
+Every check runs in its clock against two references written from the
+specification (Combiner input side and Combiner back end):
+
+* The input side's arithmetic is followed bit for bit: the line and B's
+  alignment, the reference delay in use, the six-clock model pipeline, the
+  delay clamp, the A and B jumps, the Farrow interpolator and the rotator.
+  Every pair on ``fe_valid`` is compared in its clock with ``CMB_LATENCY`` =
+  16, and so are ``evt.align_err``, ``evt.delay_err``, ``status.aligned``
+  and, while the loop gains are zero, ``status.tau``, ``status.theta`` and
+  ``status.freq_corr``. ``fe_ctl_fe`` must carry control's events exactly
+  ``CMB_LATENCY`` clocks later.
+* The output link must be ``win_a`` three clocks later with the in-window
+  samples of the window's source (A, B or the rounded and saturated weighted
+  sum). ``evt.fallback`` must come in the clock after each open, and one
+  record per window in the clock after its end, with every field exact.
+* In the loop, source and throughput tests the blocks are followed too:
+  which pairs count, when each enters the multipliers or is lost, the
+  block lengths taken at each block's first pair, which blocks are dropped
+  or cancelled, the exact sums and the lock test, with the phase in
+  floating point. ``status.blocks``, the last block's ``r0``
+  and powers, ``evt.lock`` and ``evt.unlock`` must change in the clock of
+  each block's update. A block whose phase lies within the page's error
+  bound of ``lock_phase`` fails the test, because its outcome cannot be
+  predicted.
+* In the same tests every update's three steps are computed from the
+  page's formulas and the block's sums, with the gains of the clock the
+  block stage took it and the profile's ``decim`` and ``freq_scale``. They
+  are read back from the status port, ``freq_corr`` one clock after the
+  update and ``tau`` and ``theta`` eight clocks after it, net of the
+  models' own change. Each must lie within the error that the page's
+  bounds on ``p``, ``f`` and ``d`` allow, and a block without signal must
+  change nothing.
+
+The reference's Farrow and rotator are checked in ``cmb_farrow`` against a
+floating-point cubic and rotation, within 2 and 3 LSB (seed 4 gives 1.54
+and 1.18 LSB).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - cmb_a_path
+     - The combiner disabled, D_ref 0, then 37 written between windows, then
+       500 written while a window is open, which is taken at its close. Then
+       windows that touch, an open that cuts an open window, and control's
+       cut at a start (``close_cut`` alone) followed by the next open, each
+       with a D_ref written ahead of it. A beats at 30 to 45% of clocks
+       with gaps. Every pair and every A-source window exact.
+   * - cmb_align
+     - B about 58 clocks behind A, aligned at the first mark pair. Then a B mark
+       one sample late, three dropped B samples, 70 extra B beats and a
+       pause of 100 samples, each an alignment error followed by
+       realignment. Then B about 60 clocks ahead of A, with a disable and an
+       enable inside a B window. Every pair, pulse and record exact.
+   * - cmb_model
+     - Models with rates, read back on the status port in every clock,
+       loaded between windows and while a window is open (taken at the
+       close), and tau beyond both ends of the line, which is clamped with
+       a delay error on each beat.
+   * - cmb_farrow
+     - Random B through eight model sets with random fractional tau, theta,
+       delay rate and fringe rate; every B word exact.
+   * - cmb_reset
+     - A receive reset inside a B window, released with beats on both ports
+       in its first clock, and a new D_ref and a model load in that clock.
+       Then a full reset in traffic, with the settings and a model load in
+       the first clock after it. Pairs, status and records exact throughout.
+   * - cmb_loops
+     - The model off by 0.6 samples, 0.03 cycles and 2e-6 cycles per clock.
+       Over the last 5,000 of 25,000 clocks in a SUM window tau must be
+       within 0.1 samples, theta within 0.02 cycles and the fringe within
+       5e-7 cycles per clock of the truth on average, and the combiner
+       locked. Then noise alone on B: at least 10 blocks without signal,
+       each of which must leave the corrections unchanged, and the combiner
+       unlocks. Then the signal returns and the combiner locks again with no
+       model load.
+   * - cmb_source
+     - With the model right: SUM and B windows while unlocked (SUM falls
+       back), then locked SUM, A and B windows, weights of 65,535 that
+       saturate the sum, a zero weight, SUM and B with B unaligned, a model
+       load at a window's close that cancels a waiting block, a window with
+       the source value 3 (taken as A without fallback), and SUM, B and A
+       with the combiner disabled.
+   * - cmb_decim
+     - The loops through front ends that decimate by 2 (``decim`` = 2,
+       F = 1/6), with the model off by 0.8 samples, 0.02 cycles and 1e-6
+       cycles per clock; tau within 0.1 samples and theta within 0.02
+       cycles on average over the last 5,000 of 20,000 clocks, locked, and
+       every step checked.
+   * - cmb_throughput
+     - Random pairs at 45% of clocks, where pairs are lost, then at 24% with
+       ``kb`` = 0, where most blocks are dropped, then at 20% with ``kb`` =
+       2. Every update, with its status fields, in its clock.
+
+The cover module ``bdg_cmb_cover`` counts, from the record and event ports,
+the source used (A, B and SUM), a fallback, a lock, an unlock, an alignment
+error and a delay clamp.
+
+Results
+~~~~~~~
+
+The figures below are from the input side and back end as merged at the time
+of writing, run with ``python3 dv/run_tests.py --unit cmb --sim both
+--coverage`` (the tests of ``make test``). All nine tests passed under both
+simulators, in 1.8 CPU-minutes in all, 1.0 of them in the Verilator build
+(1.3 to 1.8 CPU-minutes over the last runs, with the machine shared).
+Both simulators give the same figures. In ``cmb_loops`` the mean errors over
+the last 5,000 clocks of the pull-in were 0.004 samples of tau, under 0.001
+cycles of theta and 2.3e-7 cycles per clock of the fringe rate, from 0.6
+samples, 0.03 cycles and 2e-6 cycles per clock. In ``cmb_decim`` they were
+0.003 samples, under 0.001 cycles and 2.6e-8 cycles per clock. Every one of
+the 121, 13 and 52 loop updates of ``cmb_loops``, ``cmb_source`` and
+``cmb_decim`` had its steps within the page's bounds.
+
+Earlier merges failed these tests on mismatches that have since been
+corrected in the design or in the specification: CMB_TAU off by 2^29, the
+block update later than the page's bound, a lock one block late, a checker
+of the back end firing outside windows under the simulator, the receive
+reset's first clock on the output link, and a block reading ``kb_log2``
+in another clock than the page gave.
+
+Line and branch coverage of ``rtl/cmb`` from these nine tests alone under
+Verilator (``make coverage`` data, reported by ``scripts/coverage_report.py``)
+is 99.0% of lines (1,198 of 1,210) and 98.6% of branches (579 of 587),
+against the goal of 90%. All eight cover points were hit.
+
+Limits
+~~~~~~
+
+In the three tests with loop gains (``cmb_loops``, ``cmb_source`` and
+``cmb_decim``) the B words and ``status.tau`` and ``status.theta`` are not
+compared, because the corrections then come from the block stage's CORDIC,
+which the page gives only within bounds. The step checks and the pull-in
+stand in for them there. The line runs at 1,024 samples per port, not the
+default 16,384. A block whose phase is within the page's bound of
+``lock_phase`` cannot be judged, so the tests keep every block's phase far
+from the limit and fail on one that is not. The page gives no clock for the
+``evt.unlock`` of a model load or a disable, and two clocks are allowed for
+it.
