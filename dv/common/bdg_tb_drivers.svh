@@ -381,7 +381,7 @@ class bdg_iq_driver;
   endfunction
 
   // First sample taken in the clock at or after time t
-  function longint first_sample_at(real t);
+  virtual function longint first_sample_at(real t);
     longint n;
     n = longint'($floor((t - t0) / air.clocks_per_sample)) - 1;
     if (n < 0) n = 0;
@@ -401,7 +401,7 @@ class bdg_iq_driver;
     start(t_start);
   endfunction
 
-  function void add_burst(bdg_burst b);
+  virtual function void add_burst(bdg_burst b);
     longint first;
     int count;
     real re[];
@@ -428,7 +428,7 @@ class bdg_iq_driver;
   endfunction
 
   // Input sample n as the port sees it
-  function void sample_value(longint n, output int re_q, output int im_q);
+  virtual function void sample_value(longint n, output int re_q, output int im_q);
     real re;
     real im;
     if (air.noise_on) begin
@@ -447,7 +447,7 @@ class bdg_iq_driver;
     im_q = quantize(im);
   endfunction
 
-  function void samples(longint first, int count, bdg_cvec x);
+  virtual function void samples(longint first, int count, bdg_cvec x);
     int re_q;
     int im_q;
     x.re = new[count];
@@ -461,7 +461,7 @@ class bdg_iq_driver;
 
   // Clock in which sample n is taken: its grid instant rounded up, delayed by a jitter that is
   // a pure function of n and short enough to keep the order
-  function longint unsigned grid_clock(longint n);
+  virtual function longint unsigned grid_clock(longint n);
     longint unsigned base;
     longint unsigned mix;
     int jitter;
@@ -475,7 +475,7 @@ class bdg_iq_driver;
   endfunction
 
   // Gaps must lie far enough apart that each one is caught up before the next
-  function longint unsigned accept_clock(longint n);
+  virtual function longint unsigned accept_clock(longint n);
     longint unsigned clock;
     longint unsigned late;
     clock = grid_clock(n);

@@ -57,6 +57,19 @@ class bdg_status_rec;
   int pll_freq;
   int tim_rate;
   int write_order = -1;
+
+  // Combiner words, present when bit 30 of word 0x04 is set
+  int record_bytes = 64;
+  bit cmb_words;
+  int cmb_source;
+  bit cmb_locked;
+  bit cmb_fallback;
+  bit cmb_align_err;
+  bit cmb_delay_err;
+  bit [31:0] cmb_flags_word;
+  bit [31:0] cmb_tau;
+  bit [31:0] cmb_theta;
+  bit [31:0] cmb_reserved;
 endclass
 
 // What the scoreboard expects of one burst
@@ -107,6 +120,25 @@ class bdg_expect;
   bit model_truncated[$];
   bit [31:0] model_crc_computed[$];
   bit [31:0] model_crc_received[$];
+
+  // Combiner words, present when the combiner was enabled at window open. tau is in input
+  // samples x 2^16 and theta in cycles x 2^32, each exact when its tolerance is 0. The _any
+  // bits leave a field to the design where the scenario does not decide it.
+  bit cmb_words;
+  int cmb_source;
+  bit cmb_locked;
+  bit cmb_fallback;
+  bit cmb_align_err;
+  bit cmb_delay_err;
+  bit cmb_lock_any;
+  bit cmb_align_any;
+  bit cmb_delay_any;
+  longint cmb_tau;
+  longint cmb_tau_tol;
+  bit cmb_tau_any;
+  longint cmb_theta;
+  longint cmb_theta_tol;
+  bit cmb_theta_any;
 endclass
 
 class bdg_scoreboard;
@@ -411,6 +443,7 @@ class bdg_scoreboard;
         ));
     check(s.win_time == e.win_time, $sformatf(
           "%s: window time %0d, expected %0d", who, s.win_time, e.win_time));
+    compare_cmb(e, s, who);
     check(s.carrier_pm == e.carrier_pm, $sformatf(
           "%s: carrier mode %0d, expected %0d", who, s.carrier_pm, e.carrier_pm));
     check(s.flags.missed == e.missed && s.flags.config_err == e.config_err, $sformatf(
@@ -577,6 +610,65 @@ class bdg_scoreboard;
     end
   endfunction
 
+  // Combiner words of a status record
+  function void compare_cmb(bdg_expect e, bdg_status_rec s, string who);
+    longint error;
+    check(s.cmb_words == e.cmb_words && s.record_bytes == (e.cmb_words ? 80 : 64), $sformatf(
+          "%s: combiner words %0d (%0d bytes), expected %0d", who, s.cmb_words, s.record_bytes,
+          e.cmb_words));
+    if (!s.cmb_words || !e.cmb_words) return;
+    $display(
+        "status: burst %0d combiner source %0d locked %0d fallback %0d align %0d delay %0d tau %0d theta %0d",
+        s.burst_id, s.cmb_source, s.cmb_locked, s.cmb_fallback, s.cmb_align_err, s.cmb_delay_err,
+        $signed(s.cmb_tau), s.cmb_theta);
+    check(s.cmb_flags_word[31:6] == 0 && s.cmb_reserved == 0, $sformatf(
+          "%s: reserved combiner bits set in %08h %08h", who, s.cmb_flags_word, s.cmb_reserved));
+    if (!e.cmb_lock_any)
+      check(
+          s.cmb_source == e.cmb_source && s.cmb_locked == e.cmb_locked &&
+              s.cmb_fallback == e.cmb_fallback,
+          $sformatf(
+          "%s: combiner source %0d locked %0d fallback %0d, expected %0d %0d %0d",
+          who,
+          s.cmb_source,
+          s.cmb_locked,
+          s.cmb_fallback,
+          e.cmb_source,
+          e.cmb_locked,
+          e.cmb_fallback
+          ));
+    else
+      check(
+          s.cmb_source == (s.cmb_fallback ? CMB_SOURCE_A : e.cmb_source) &&
+              s.cmb_fallback == (e.cmb_source == CMB_SOURCE_SUM && !s.cmb_locked),
+          $sformatf(
+          "%s: combiner source %0d locked %0d fallback %0d for a profile source of %0d",
+          who,
+          s.cmb_source,
+          s.cmb_locked,
+          s.cmb_fallback,
+          e.cmb_source
+          ));
+    if (!e.cmb_align_any)
+      check(s.cmb_align_err == e.cmb_align_err, $sformatf(
+            "%s: alignment error flag %0d, expected %0d", who, s.cmb_align_err, e.cmb_align_err));
+    if (!e.cmb_delay_any)
+      check(s.cmb_delay_err == e.cmb_delay_err, $sformatf(
+            "%s: delay error flag %0d, expected %0d", who, s.cmb_delay_err, e.cmb_delay_err));
+    if (!e.cmb_tau_any) begin
+      error = longint'($signed(s.cmb_tau)) - e.cmb_tau;
+      check(error <= e.cmb_tau_tol && -error <= e.cmb_tau_tol, $sformatf(
+            "%s: tau %0d (%.4f samples), expected %0d within %0d", who, $signed(s.cmb_tau),
+            real'($signed(s.cmb_tau)) / 65536.0, e.cmb_tau, e.cmb_tau_tol));
+    end
+    if (!e.cmb_theta_any) begin
+      error = longint'($signed(32'(s.cmb_theta - 32'(e.cmb_theta))));
+      check(error <= e.cmb_theta_tol && -error <= e.cmb_theta_tol, $sformatf(
+            "%s: theta %08h, expected %08h within %0d", who, s.cmb_theta, 32'(e.cmb_theta),
+            e.cmb_theta_tol));
+    end
+  endfunction
+
   function int outstanding();
     return expected.size();
   endfunction
@@ -681,8 +773,8 @@ class bdg_host;
 
   function bdg_status_rec parse_status(int at);
     bdg_status_rec s;
-    bit [31:0] w[16];
-    for (int i = 0; i < 16; i++) w[i] = word(status_base, status_size, at + 4 * i);
+    bit [31:0] w[20];
+    for (int i = 0; i < 20; i++) w[i] = word(status_base, status_size, at + 4 * i);
     s = new();
     sb.check(w[0][31:24] == REC_TYPE_STATUS, $sformatf(
              "status ring offset %0d: type %02h, expected %02h", at, w[0][31:24], REC_TYPE_STATUS));
@@ -717,7 +809,7 @@ class bdg_host;
     s.peak_bin = w[9][9:0];
     s.peak_hyp = w[9][20:10];
     sb.check(
-        w[0][23:22] == 0 && w[0][15] == 0 && w[1][31:30] == 0 && w[9][23:21] == 0 &&
+        w[0][23:22] == 0 && w[0][15] == 0 && w[1][31] == 0 && w[9][23:21] == 0 &&
                  w[10][23:17] == 0,
         $sformatf(
         "status ring offset %0d: reserved bits set in %08h %08h %08h %08h",
@@ -736,6 +828,19 @@ class bdg_host;
     s.snr_pay = w[13][31:16];
     s.pll_freq = w[14];
     s.tim_rate = w[15];
+    s.cmb_words = w[1][30];
+    s.record_bytes = s.cmb_words ? 80 : 64;
+    if (s.cmb_words) begin
+      s.cmb_flags_word = w[16];
+      s.cmb_source = w[16][1:0];
+      s.cmb_locked = w[16][2];
+      s.cmb_fallback = w[16][3];
+      s.cmb_align_err = w[16][4];
+      s.cmb_delay_err = w[16][5];
+      s.cmb_tau = w[17];
+      s.cmb_theta = w[18];
+      s.cmb_reserved = w[19];
+    end
     s.write_order = memory.burst_number_at(status_base + longint'(at));
     return s;
   endfunction
@@ -783,8 +888,18 @@ class bdg_host;
         break;
       end
       s = parse_status(status_tail);
+      if (s.record_bytes > (int'(head) - status_tail + status_size) % status_size) begin
+        sb.check(0, $sformatf(
+                 "status record at %0d of %0d bytes runs past the head at %0d",
+                 status_tail,
+                 s.record_bytes,
+                 head
+                 ));
+        status_tail = int'(head);
+        break;
+      end
       sb.status(s);
-      status_tail = (status_tail + STATUS_RECORD_BYTES) % status_size;
+      status_tail = (status_tail + s.record_bytes) % status_size;
       moved = 1;
     end
     if (moved) bus.write(REG_ST_TAIL, 32'(status_tail));

@@ -312,3 +312,144 @@ class bdg_regs;
   endtask
 
 endclass
+
+// Combiner register map
+class bdg_cmb_map;
+  localparam logic [15:0] Ctrl = 16'h0200;
+  localparam logic [15:0] Dref = 16'h0204;
+  localparam logic [15:0] WinDelay = 16'h0208;
+  localparam logic [15:0] Block = 16'h020C;
+  localparam logic [15:0] PhaseKp = 16'h0210;
+  localparam logic [15:0] PhaseKi = 16'h0214;
+  localparam logic [15:0] DelayK = 16'h0218;
+  localparam logic [15:0] FreqK = 16'h021C;
+  localparam logic [15:0] Lock = 16'h0220;
+  localparam logic [15:0] LockCount = 16'h0224;
+  localparam logic [15:0] Weights = 16'h0228;
+  localparam logic [15:0] Tau0 = 16'h0230;
+  localparam logic [15:0] TauRate = 16'h0234;
+  localparam logic [15:0] Theta0 = 16'h0238;
+  localparam logic [15:0] Fringe = 16'h023C;
+  localparam logic [15:0] T0Lo = 16'h0240;
+  localparam logic [15:0] T0Hi = 16'h0244;
+  localparam logic [15:0] Status = 16'h0260;
+  localparam logic [15:0] Tau = 16'h0264;
+  localparam logic [15:0] Theta = 16'h0268;
+  localparam logic [15:0] FreqCorr = 16'h026C;
+  localparam logic [15:0] R0I = 16'h0270;
+  localparam logic [15:0] R0Q = 16'h0274;
+  localparam logic [15:0] PowerA = 16'h0278;
+  localparam logic [15:0] PowerB = 16'h027C;
+  localparam logic [15:0] Blocks = 16'h0280;
+
+  // Profile word: [1:0] source, [31:16] frequency scale
+  localparam int ProfWord = 'h50;
+
+  localparam int CtrlEnable = 0;
+  localparam int CtrlModelLoad = 8;
+  localparam int StatusAligned = 0;
+  localparam int StatusLocked = 1;
+  localparam int StatusLoadPending = 8;
+endclass
+
+// Combiner settings and the delay and fringe model in register units
+class bdg_cmb_settings;
+  bit enable = 0;
+  int d_ref = 0;
+  int win_delay = 0;
+  int ks_log2 = 6;
+  int kb_log2 = 2;
+  bit [31:0] phase_kp = 0;
+  bit [31:0] phase_ki = 0;
+  bit [31:0] delay_k = 0;
+  bit [31:0] freq_k = 0;
+  int lock_mag = 0;
+  int lock_phase = 0;
+  int lock_count = 1;
+  int unlock_count = 1;
+  int w_a = 32768;
+  int w_b = 0;
+
+  // Model: tau in input samples x 2^16, tau_rate in input samples per clock x 2^48, theta in
+  // cycles x 2^32, fringe in cycles per clock x 2^48, t0 a time counter value
+  longint tau0 = 0;
+  longint tau_rate = 0;
+  longint theta0 = 0;
+  longint fringe = 0;
+  longint unsigned t0 = 0;
+
+  // Window delay for the reference delay at a sample period in clocks
+  function void set_d_ref(int samples, real clocks_per_sample);
+    d_ref = samples;
+    win_delay = int'(real'(samples) * clocks_per_sample + 0.5);
+  endfunction
+
+  function void set_model(real tau_samples, real rate_samples_per_clock, real theta_cycles,
+                          real fringe_cycles_per_clock, longint unsigned epoch);
+    real wrapped;
+    tau0 = longint'(tau_samples * 65536.0);
+    tau_rate = longint'(rate_samples_per_clock * 281474976710656.0);
+    wrapped = theta_cycles - $floor(theta_cycles);
+    theta0 = longint'(wrapped * 4294967296.0) & 64'hFFFF_FFFF;
+    fringe = longint'(fringe_cycles_per_clock * 281474976710656.0);
+    t0 = epoch;
+  endfunction
+
+  // Model values at time counter T, as the specification evaluates them
+  function longint tau_at(longint unsigned t);
+    longint elapsed;
+    elapsed = longint'(t - t0);
+    return tau0 + ((tau_rate * elapsed) >>> 32);
+  endfunction
+
+  function longint theta_at(longint unsigned t);
+    longint elapsed;
+    elapsed = longint'(t - t0);
+    return (theta0 + ((fringe * elapsed) >>> 16)) & 64'hFFFF_FFFF;
+  endfunction
+endclass
+
+// Combiner register helpers, kept apart from bdg_regs so that its users see no change
+class bdg_cmb_regs;
+
+  bdg_axil_master bus;
+
+  function new(bdg_axil_master bus);
+    this.bus = bus;
+  endfunction
+
+  task automatic write_ctrl(bit enable, bit model_load = 0);
+    bus.write(bdg_cmb_map::Ctrl, {23'h0, model_load, 7'h0, enable});
+  endtask
+
+  // Everything but the model and enable
+  task automatic write_settings(bdg_cmb_settings c);
+    bus.write(bdg_cmb_map::Dref, 32'(c.d_ref));
+    bus.write(bdg_cmb_map::WinDelay, 32'(c.win_delay));
+    bus.write(bdg_cmb_map::Block, {20'h0, 4'(c.kb_log2), 4'h0, 4'(c.ks_log2)});
+    bus.write(bdg_cmb_map::PhaseKp, c.phase_kp);
+    bus.write(bdg_cmb_map::PhaseKi, c.phase_ki);
+    bus.write(bdg_cmb_map::DelayK, c.delay_k);
+    bus.write(bdg_cmb_map::FreqK, c.freq_k);
+    bus.write(bdg_cmb_map::Lock, {16'(c.lock_phase), 16'(c.lock_mag)});
+    bus.write(bdg_cmb_map::LockCount, {16'h0, 8'(c.unlock_count), 8'(c.lock_count)});
+    bus.write(bdg_cmb_map::Weights, {16'(c.w_b), 16'(c.w_a)});
+  endtask
+
+  // Model registers, then the load
+  task automatic load_model(bdg_cmb_settings c);
+    bus.write(bdg_cmb_map::Tau0, 32'(c.tau0));
+    bus.write(bdg_cmb_map::TauRate, 32'(c.tau_rate));
+    bus.write(bdg_cmb_map::Theta0, 32'(c.theta0));
+    bus.write(bdg_cmb_map::Fringe, 32'(c.fringe));
+    bus.write(bdg_cmb_map::T0Lo, c.t0[31:0]);
+    bus.write(bdg_cmb_map::T0Hi, c.t0[63:32]);
+    write_ctrl(c.enable, 1);
+  endtask
+
+  task automatic write_source(int profile, int source, int freq_scale);
+    bus.write(REG_PROF_BASE + 16'(PROF_STRIDE * profile + bdg_cmb_map::ProfWord), {
+              16'(freq_scale), 14'h0, 2'(source)});
+  endtask
+
+endclass
