@@ -66,6 +66,7 @@ class bdg_status_rec;
   bit cmb_fallback;
   bit cmb_align_err;
   bit cmb_delay_err;
+  bit cmb_aligned;
   bit [31:0] cmb_flags_word;
   bit [31:0] cmb_tau;
   bit [31:0] cmb_theta;
@@ -130,6 +131,7 @@ class bdg_expect;
   bit cmb_fallback;
   bit cmb_align_err;
   bit cmb_delay_err;
+  bit cmb_aligned;
   bit cmb_lock_any;
   bit cmb_align_any;
   bit cmb_delay_any;
@@ -618,24 +620,26 @@ class bdg_scoreboard;
           e.cmb_words));
     if (!s.cmb_words || !e.cmb_words) return;
     $display(
-        "status: burst %0d combiner source %0d locked %0d fallback %0d align %0d delay %0d tau %0d theta %0d",
+        "status: burst %0d combiner source %0d locked %0d fallback %0d align %0d delay %0d aligned %0d tau %0d theta %0d",
         s.burst_id, s.cmb_source, s.cmb_locked, s.cmb_fallback, s.cmb_align_err, s.cmb_delay_err,
-        $signed(s.cmb_tau), s.cmb_theta);
-    check(s.cmb_flags_word[31:6] == 0 && s.cmb_reserved == 0, $sformatf(
+        s.cmb_aligned, $signed(s.cmb_tau), s.cmb_theta);
+    check(s.cmb_flags_word[31:7] == 0 && s.cmb_reserved == 0, $sformatf(
           "%s: reserved combiner bits set in %08h %08h", who, s.cmb_flags_word, s.cmb_reserved));
     if (!e.cmb_lock_any)
       check(
           s.cmb_source == e.cmb_source && s.cmb_locked == e.cmb_locked &&
-              s.cmb_fallback == e.cmb_fallback,
+              s.cmb_fallback == e.cmb_fallback && s.cmb_aligned == e.cmb_aligned,
           $sformatf(
-          "%s: combiner source %0d locked %0d fallback %0d, expected %0d %0d %0d",
+          "%s: combiner source %0d locked %0d fallback %0d aligned %0d, expected %0d %0d %0d %0d",
           who,
           s.cmb_source,
           s.cmb_locked,
           s.cmb_fallback,
+          s.cmb_aligned,
           e.cmb_source,
           e.cmb_locked,
-          e.cmb_fallback
+          e.cmb_fallback,
+          e.cmb_aligned
           ));
     else
       check(
@@ -837,6 +841,7 @@ class bdg_host;
       s.cmb_fallback = w[16][3];
       s.cmb_align_err = w[16][4];
       s.cmb_delay_err = w[16][5];
+      s.cmb_aligned = w[16][6];
       s.cmb_tau = w[17];
       s.cmb_theta = w[18];
       s.cmb_reserved = w[19];

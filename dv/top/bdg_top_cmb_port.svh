@@ -14,6 +14,10 @@ class bdg_cmb_view extends bdg_iq_driver;
   int d_ref = 0;
   longint win_delay = 0;
 
+  // View samples whose B half is taken; outside them B adds nothing
+  longint b_first = 0;
+  longint b_last = 64'h7FFF_FFFF_FFFF_FFFF;
+
   function new(bdg_iq_driver a, bdg_cmb_driver b);
     super.new(a.vif, a.air, a.gen, 1);
     this.a = a;
@@ -25,6 +29,8 @@ class bdg_cmb_view extends bdg_iq_driver;
     this.w_b = w_b;
     this.d_ref = d_ref;
     this.win_delay = win_delay;
+    b_first = 0;
+    b_last = 64'h7FFF_FFFF_FFFF_FFFF;
     t0 = a.t0;
   endfunction
 
@@ -85,7 +91,7 @@ class bdg_cmb_view extends bdg_iq_driver;
       a.sample_value(first + n, aq_re, aq_im);
       br = 0.0;
       bi = 0.0;
-      if (w_b != 0.0) begin
+      if (w_b != 0.0 && first + n >= b_first && first + n <= b_last) begin
         delay = b.chan_b.delay_at(t0 + real'(first + n) * air.clocks_per_sample);
         b_aligned(real'(first + n) + delay, br, bi);
       end

@@ -19,6 +19,13 @@ class bdg_top_env;
   bdg_profile_cfg prof;
   bdg_tb_code codes[$];
 
+  // Antenna B, the marks and the combiner, when the testbench has port B
+  virtual bdg_tb_iq_if iqb_vif;
+  bdg_cmb_driver cmb;
+  bdg_cmb_view cmb_view;
+  bdg_cmb_regs cmb_regs;
+  bdg_cmb_settings cmb_cfg;
+
   longint unsigned frame_base = 40'h01_0000_0000;
   int frame_size = 16384;
   longint unsigned status_base = 40'h01_0010_0000;
@@ -47,6 +54,14 @@ class bdg_top_env;
     slot_count = 0;
   endfunction
 
+  function void attach_port_b(virtual bdg_tb_iq_if iqb_vif);
+    this.iqb_vif = iqb_vif;
+    cmb = new(iq_vif, iqb_vif, air, gen, iq, 64'(seed) * 43 + 11);
+    cmb_view = new(iq, cmb);
+    cmb_regs = new(bus);
+    cmb_cfg = new();
+  endfunction
+
   // -------------------------------------------------------------------------
   // Bring-up
   // -------------------------------------------------------------------------
@@ -62,6 +77,10 @@ class bdg_top_env;
       memory.run();
       iq.run();
     join_none
+    if (cmb != null)
+      fork
+        cmb.run();
+      join_none
     repeat (10) @(posedge iq_vif.clk);
     iq_vif.rst_n <= 1'b1;
     @(posedge iq_vif.clk);
@@ -578,6 +597,7 @@ class bdg_top_env;
       "top_pm_window_rule": test_pm_window_rule();
       "top_truncated_psk": test_truncated_psk();
       "top_truncated_pm": test_truncated_pm();
+      "top_cmb": test_cmb();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1315,5 +1335,6 @@ class bdg_top_env;
   `include "bdg_top_status_corners.svh"
   `include "bdg_top_pm.svh"
   `include "bdg_top_profile_checks.svh"
+  `include "bdg_top_cmb.svh"
 
 endclass
