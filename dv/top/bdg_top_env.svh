@@ -265,21 +265,24 @@ class bdg_top_env;
   // Model of the chain for one burst
   // -------------------------------------------------------------------------
 
-  // Input sample described by window sample 0: the first output leaving after the window opens
+  // Input sample described by window sample 0: the first output leaving after the window opens.
+  // The front end gives an output after every decim-th input from the window start on.
   function longint window_first_input(bdg_burst b);
     longint n0;
     longint k;
     real open_clock;
     real accept;
     int d;
+    int decim;
     n0 = iq.first_sample_at(real'(b.win_start));
     d = int'(prof.delay_samples());
+    decim = prof.cic_ratio * (prof.hb_enable ? 2 : 1);
     open_clock = real'(b.win_start) + real'(prof.group_delay() - prof.fe_latency);
-    k = 1;
+    k = decim - 1;
     forever begin
       accept = real'(iq.accept_clock(n0 + k));
       if (accept > open_clock) break;
-      k += 2;
+      k += decim;
     end
     return n0 + k - d;
   endfunction
@@ -378,10 +381,16 @@ class bdg_top_env;
     bit parity_ok;
     int errors;
     real truth_index;
+    int decim;
 
     b = e.burst;
+    decim = prof.cic_ratio * (prof.hb_enable ? 2 : 1);
     n0 = iq.first_sample_at(real'(b.win_start));
     nw = window_first_input(b);
+
+    // The model's outputs fall on every decim-th input from n0, so n0 moves back to put one
+    // on nw, which only a filter delay that is no multiple of decim needs
+    n0 = nw - longint'(decim) * ((nw - n0 + longint'(decim) - 1) / longint'(decim));
     count = int'(b.win_length / air.clocks_per_sample) + 200;
     x = new();
     iq.samples(n0, count, x);
@@ -391,7 +400,7 @@ class bdg_top_env;
     fe.run(x, b.predicted_freq * air.clocks_per_sample,
            b.predicted_rate * air.clocks_per_sample * air.clocks_per_sample, y);
     prof.agc_payload_gain = prof.agc_hold ? 1.0 : fe.agc_gain;
-    skip = int'(nw - n0) / 2;
+    skip = int'(nw - n0) / decim;
     win = new(y.size() - skip);
     foreach (win.re[m]) begin
       win.re[m] = y.re[m+skip];
@@ -411,7 +420,7 @@ class bdg_top_env;
     acq.search(win, res);
     e.model_cfar_ratio = res.peak * res.cells / (acq.alpha * res.noise_sum);
     truth_index = (b.arrival_time - (iq.t0 + real'(nw) * air.clocks_per_sample)) /
-        (2.0 * air.clocks_per_sample);
+        (real'(decim) * air.clocks_per_sample);
     e.model_index = res.index;
     e.model_freq = res.freq;
     e.model_detect = res.detect;
