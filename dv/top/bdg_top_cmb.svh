@@ -138,6 +138,7 @@ function void cmb_predict(bdg_expect e, longint b_first = 0,
                           longint b_last = 64'h7FFF_FFFF_FFFF_FFFF);
   bdg_iq_driver saved;
   int used;
+  real gain_db;
   used = e.cmb_words ? e.cmb_source : CMB_SOURCE_A;
   case (used)
     CMB_SOURCE_B: cmb_view.set(0.0, 1.0, cmb_cfg.d_ref, cmb_cfg.win_delay);
@@ -148,11 +149,20 @@ function void cmb_predict(bdg_expect e, longint b_first = 0,
   endcase
   cmb_view.b_first = b_first;
   cmb_view.b_last = b_last;
+
+  // The PM model holds its SNR to the burst's Es_f/N0, which the sum raises by its gain
+  gain_db = 0.0;
+  if (used == CMB_SOURCE_SUM && cmb.chan_b.signal_on)
+    gain_db = 20.0 * $log10((cmb_view.w_a + cmb_view.w_b * cmb.chan_b.gain) /
+                            $sqrt(cmb_view.w_a * cmb_view.w_a + cmb_view.w_b * cmb_view.w_b));
+  if (used == CMB_SOURCE_B && cmb.chan_b.signal_on) gain_db = 20.0 * $log10(cmb.chan_b.gain);
+  e.burst.esn0_db += gain_db;
   saved = iq;
   iq = cmb_view;
   if (e.carrier_pm) pm_predict(e);
   else predict(e);
   iq = saved;
+  e.burst.esn0_db -= gain_db;
 endfunction
 
 // View sample of the first A beat taken at or after time t

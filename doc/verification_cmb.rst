@@ -1,0 +1,132 @@
+Verification of two-antenna combining
+=====================================
+
+Combining is checked at the top level by the same testbench, host model and
+scoreboard as single-antenna reception. The testbench drives the second
+sample port and the mark bits of both ports from a two-antenna channel, the
+reference model receives what the combiner should hand to the capture ring,
+and the scoreboard checks every frame and status record as before, with the
+combiner words of the 80-byte status record added. This page covers what is
+particular to combining. The unit-level checks of the combiner's arithmetic
+(line, Farrow, rotator, correlators and loops) have testbenches of their
+own.
+
+Two-antenna source
+------------------
+
+Both ports sample on one clock, so sample n of either port is taken at
+``t0 + n Ts``. Port A carries the burst as before. Port B carries the same
+burst late by tau input samples (integer and fraction, with a rate) and
+turned by a fringe phase theta (with a rate), at its own gain and its own
+noise, and can carry noise alone. B's beats reach the port up to 64 clocks
+after or before A's, each with its own jitter, and may have gaps of their
+own. Both ports set the mark bit on the sample of every mark period (2,048
+samples in these tests), and a test can drop a mark, move B's mark by some
+samples or stop B for a while, which is how alignment errors are made.
+
+The channel is set to what the combiner's models are loaded with, so with the
+loops frozen the combiner words of a record are known exactly: tau is the
+model's tau at the window's close, clamped to what the line can serve at
+D_ref, and theta is the model's theta. With the loops running they are held
+to a tolerance instead (a quarter of an input sample for tau, 0.03 cycles for
+theta, 0.05 in the noise-only test).
+
+Reference model
+---------------
+
+The chain model is unchanged. It reads its input through a view that stands
+in for the single port: view sample m is A's sample m plus B's sample at
+``m + tau`` (cubic Lagrange on the fraction, turned back by B's phase),
+weighted by the window's source as the combiner does once its loops have
+settled. A-only windows see A alone, B-only windows B alone, and combined
+windows ``w_a A + w_b B`` with the weights of CMB_WEIGHTS. The view also moves
+time as the line does. A's beat ``m + D_ref`` reaches the front ends, and
+every window event is CMB_LATENCY + CMB_WIN_DELAY clocks late, so the view's
+clock of sample m is A's accept clock of beat ``m + D_ref`` less
+CMB_WIN_DELAY. Every arrival tag still refers to antenna A, which is what the
+record must give.
+
+Where a test stops B inside a window (an alignment error or a disable), the
+view drops B from that sample on. The front ends then see A alone, at the
+weight of A, for the rest of the window or up to the next mark pair.
+
+Per window the test decides, from the source table of the combiner's back
+end, what the record must carry: whether the combiner words are present
+(enable at open), the source used, locked and aligned at open, fallback, and
+the alignment and delay error flags. A combination window opened before the
+combiner has locked falls back to A, so every run starts with one such window,
+in which the combiner locks on the burst.
+
+Tests
+-----
+
+Each test is listed in ``dv/top/tests.list`` as ``top_cmb_<case>`` and runs
+under both simulators. Unless the table says otherwise, bursts carry one or
+two codewords of r12_k1024 in QPSK at 25 Msym/s from 100 Msps, at Es/N0 6 dB
+on each antenna, B is 37.25 samples late and turned by 0.3 cycles, D_ref is
+128 samples (CMB_WIN_DELAY 544 clocks), sub-blocks are 64 pairs in blocks of
+4, the lock threshold is 4 times the noise reference with a phase limit of
+0.05 cycles, and the combiner locks after 3 good blocks and unlocks after 4
+bad ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``top_cmb_end_to_end``
+     - Six touching windows on four profiles: PSK on the combination, on A
+       and on B, PM at N = 2 (6.25 Msym/s) on the combination. Every frame and
+       status record exact, combiner words and time tags included, and the
+       combiner's interrupt bits (fallback and lock only).
+   * - ``top_cmb_enable_mid_window``
+     - The combiner enabled 100 symbols into the payload of a combination
+       window that opened disabled (64-byte record, A exact), then disabled
+       300 symbols into the next window, which opened locked and combined
+       (80-byte record, source held). A third window opens disabled. All
+       three records exact, so no A sample is lost or repeated.
+   * - ``top_cmb_resets``
+     - A receive reset in the payload of a combined window (the burst is
+       dropped), a combiner write and a CMB_STATUS read in the first clock
+       after it, then a combination window that falls back (aligned, not
+       locked) and one that is combined. Then ``rst_n``, a write and a read in
+       its first clock, every combiner register at its reset value, and the
+       whole sequence again from a new model load.
+   * - ``top_cmb_align_error``
+     - A B mark five samples off in one combined window and a B gap of 400
+       clocks (94 beats behind A) in the next. Each record flags the error,
+       the sticky interrupt bit is set each time and clears on its write of
+       1, and the next mark pair realigns B for a combined fourth window.
+   * - ``top_cmb_doppler_apart``
+     - Four combined windows back to back on entries at +250 kHz and
+       -250 kHz Doppler, B 2,100.5 samples (21 us) late, D_ref 2,232, loops
+       running. Every window after the first opens locked and combined, and
+       the combiner never unlocks (design review FC-1).
+   * - ``top_cmb_two_rates``
+     - One 200 Msps port, combined windows at 50 Msym/s (R = 1) and 1 Msym/s
+       (R = 50) interleaved, loops running, lock held across the profile
+       changes (design review FC-2).
+   * - ``top_cmb_noise_b``
+     - B with noise alone for two combination windows: no lock, fallback and
+       its interrupt. B's signal back: a fallback window in which the
+       combiner relocks, then two combined windows, with no model load in
+       between. The model's epoch lies 2^30 clocks back, with a delay rate of
+       1e-7 samples and a fringe of 2e-7 cycles per clock, and after a
+       receive reset the combiner relocks from the models alone (design
+       review FC-3, short form).
+   * - ``top_cmb_throughput``
+     - The release's throughput case (two codewords of r45_k16384 at
+       50 Msym/s, windows 256 symbols apart) on four bursts, with both ports
+       at 200 Msps and every window combined: no sample refused on either
+       port, no overrun, drop or miss, every frame and record.
+   * - ``top_cmb_delay_clamp``
+     - tau loaded 12 samples past the line's upper bound and then beyond its
+       lower bound: records with the clamped tau and the delay error, fallback
+       to A, the sticky bit after each. A model inside the line then clears
+       the flag.
+
+Results
+-------
+
+Results are filled in below from the run that the table names.
