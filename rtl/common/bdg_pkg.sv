@@ -105,7 +105,7 @@ package bdg_pkg;
   localparam int CMB_DECIM_W = 13;
   localparam int CMB_SCALE_W = 16;
   localparam int CMB_WIN_DELAY_W = 24;
-  localparam int CMB_LATENCY = 8;
+  localparam int CMB_LATENCY = 16;
 
   // ---------------------------------------------------------------------------
   // Basic data types
@@ -255,6 +255,7 @@ package bdg_pkg;
     logic                        enabled;
     bdg_cmb_source_e             source;
     logic                        locked;
+    logic                        aligned;
     logic                        fallback;
     logic                        align_err;
     logic                        delay_err;
@@ -453,7 +454,8 @@ package bdg_pkg;
 
   // Status record word 0x04: the burst's flags and its frame counts
   typedef struct packed {
-    logic [REC_WORD_W-3*CW_INDEX_W-13:0] reserved;
+    logic [REC_WORD_W-3*CW_INDEX_W-14:0] reserved;
+    logic                                cmb_words;
     bdg_carrier_e                        carrier;
     logic                                pm_qpsk;
     logic [CW_INDEX_W-1:0]               frames_parity_ok;
@@ -506,6 +508,26 @@ package bdg_pkg;
     bdg_status_info_t        info;
     bdg_rec_id_t             id;
   } bdg_status_record_t;
+
+  // Status record words 0x40 to 0x4C, present when the window's combiner was enabled
+  localparam int STATUS_CMB_BYTES = 16;
+
+  typedef struct packed {
+    logic [REC_WORD_W-8:0] reserved;
+    logic                  aligned;
+    logic                  delay_err;
+    logic                  align_err;
+    logic                  fallback;
+    logic                  locked;
+    bdg_cmb_source_e       source;
+  } bdg_status_cmb_flags_t;
+
+  typedef struct packed {
+    logic [REC_WORD_W-1:0]       reserved;
+    logic [CMB_THETA_W-1:0]      theta;
+    logic signed [CMB_TAU_W-1:0] tau;
+    bdg_status_cmb_flags_t       flags;
+  } bdg_status_cmb_t;
 
   // AXI responses
   localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
@@ -567,6 +589,34 @@ package bdg_pkg;
   localparam logic [15:0] REG_DMA_ERR_ADDR_LO = 16'h0144;
   localparam logic [15:0] REG_DMA_ERR_ADDR_HI = 16'h0148;
 
+  // Combiner
+  localparam logic [15:0] REG_CMB_CTRL = 16'h0200;
+  localparam logic [15:0] REG_CMB_DREF = 16'h0204;
+  localparam logic [15:0] REG_CMB_WIN_DELAY = 16'h0208;
+  localparam logic [15:0] REG_CMB_BLOCK = 16'h020C;
+  localparam logic [15:0] REG_CMB_PHASE_KP = 16'h0210;
+  localparam logic [15:0] REG_CMB_PHASE_KI = 16'h0214;
+  localparam logic [15:0] REG_CMB_DELAY_K = 16'h0218;
+  localparam logic [15:0] REG_CMB_FREQ_K = 16'h021C;
+  localparam logic [15:0] REG_CMB_LOCK = 16'h0220;
+  localparam logic [15:0] REG_CMB_LOCK_COUNT = 16'h0224;
+  localparam logic [15:0] REG_CMB_WEIGHTS = 16'h0228;
+  localparam logic [15:0] REG_CMB_TAU0 = 16'h0230;
+  localparam logic [15:0] REG_CMB_TAU_RATE = 16'h0234;
+  localparam logic [15:0] REG_CMB_THETA0 = 16'h0238;
+  localparam logic [15:0] REG_CMB_FRINGE = 16'h023C;
+  localparam logic [15:0] REG_CMB_T0_LO = 16'h0240;
+  localparam logic [15:0] REG_CMB_T0_HI = 16'h0244;
+  localparam logic [15:0] REG_CMB_STATUS = 16'h0260;
+  localparam logic [15:0] REG_CMB_TAU = 16'h0264;
+  localparam logic [15:0] REG_CMB_THETA = 16'h0268;
+  localparam logic [15:0] REG_CMB_FREQ_CORR = 16'h026C;
+  localparam logic [15:0] REG_CMB_R0_I = 16'h0270;
+  localparam logic [15:0] REG_CMB_R0_Q = 16'h0274;
+  localparam logic [15:0] REG_CMB_POWER_A = 16'h0278;
+  localparam logic [15:0] REG_CMB_POWER_B = 16'h027C;
+  localparam logic [15:0] REG_CMB_BLOCKS = 16'h0280;
+
   // Windows
   localparam logic [15:0] REG_SCHED_BASE = 16'h0400;
   localparam int SCHED_STRIDE = 32;
@@ -605,6 +655,7 @@ package bdg_pkg;
   localparam int PROF_PLL_MODE = 'h44;
   localparam int PROF_DMP = 'h48;
   localparam int PROF_CARRIER = 'h4C;
+  localparam int PROF_CMB = 'h50;
   localparam int PROF_FIR_TAPS = 'h80;
 
   // Interrupt status bits
@@ -618,6 +669,11 @@ package bdg_pkg;
   localparam int IRQ_RX_RESET_DONE = 7;
   localparam int IRQ_DMA_RESET_DONE = 8;
   localparam int IRQ_WIN_CUT = 9;
-  localparam int IRQ_BITS = 10;
+  localparam int IRQ_CMB_ALIGN_ERR = 10;
+  localparam int IRQ_CMB_DELAY_ERR = 11;
+  localparam int IRQ_CMB_LOCK = 12;
+  localparam int IRQ_CMB_UNLOCK = 13;
+  localparam int IRQ_CMB_FALLBACK = 14;
+  localparam int IRQ_BITS = 15;
 
 endpackage
