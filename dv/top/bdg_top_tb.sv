@@ -220,6 +220,7 @@ module bdg_top_tb;
     iq.rst_n = 1'b0;
     iq.pps = 1'b0;
     env = new(axil, axi, iq, seed);
+    env.attach_port_b(iq_b);
 
     // Cycle watchdog
     fork
