@@ -845,6 +845,7 @@ task automatic test_cmb_delay_clamp();
   cmb_begin(37.25, 0.3, 128);
   foreach (models[i]) begin
     models[i] = new();
+    models[i].enable = 1;
     models[i].set_model(tau_of[i], 0.0, 0.3, 0.0, 0);
   end
   first_start = 60_000;
