@@ -616,8 +616,12 @@ class bdg_scoreboard;
   function void compare_cmb(bdg_expect e, bdg_status_rec s, string who);
     longint error;
     check(s.cmb_words == e.cmb_words && s.record_bytes == (e.cmb_words ? 80 : 64), $sformatf(
-          "%s: combiner words %0d (%0d bytes), expected %0d", who, s.cmb_words, s.record_bytes,
-          e.cmb_words));
+          "%s: combiner words %0d (%0d bytes), expected %0d",
+          who,
+          s.cmb_words,
+          s.record_bytes,
+          e.cmb_words
+          ));
     if (!s.cmb_words || !e.cmb_words) return;
     $display(
         "status: burst %0d combiner source %0d locked %0d fallback %0d align %0d delay %0d aligned %0d tau %0d theta %0d",
@@ -662,14 +666,27 @@ class bdg_scoreboard;
     if (!e.cmb_tau_any) begin
       error = longint'($signed(s.cmb_tau)) - e.cmb_tau;
       check(error <= e.cmb_tau_tol && -error <= e.cmb_tau_tol, $sformatf(
-            "%s: tau %0d (%.4f samples), expected %0d within %0d", who, $signed(s.cmb_tau),
-            real'($signed(s.cmb_tau)) / 65536.0, e.cmb_tau, e.cmb_tau_tol));
+            "%s: tau %0d (%.4f samples), expected %0d within %0d",
+            who,
+            $signed(
+                s.cmb_tau
+            ),
+            real'($signed(
+                s.cmb_tau
+            )) / 65536.0,
+            e.cmb_tau,
+            e.cmb_tau_tol
+            ));
     end
     if (!e.cmb_theta_any) begin
       error = longint'($signed(32'(s.cmb_theta - 32'(e.cmb_theta))));
       check(error <= e.cmb_theta_tol && -error <= e.cmb_theta_tol, $sformatf(
-            "%s: theta %08h, expected %08h within %0d", who, s.cmb_theta, 32'(e.cmb_theta),
-            e.cmb_theta_tol));
+            "%s: theta %08h, expected %08h within %0d",
+            who,
+            s.cmb_theta,
+            32'(e.cmb_theta),
+            e.cmb_theta_tol
+            ));
     end
   endfunction
 
@@ -813,8 +830,7 @@ class bdg_host;
     s.peak_bin = w[9][9:0];
     s.peak_hyp = w[9][20:10];
     sb.check(
-        w[0][23:22] == 0 && w[0][15] == 0 && w[1][31] == 0 && w[9][23:21] == 0 &&
-                 w[10][23:17] == 0,
+        w[0][23:22] == 0 && w[0][15] == 0 && w[1][31] == 0 && w[9][23:21] == 0 && w[10][23:17] == 0,
         $sformatf(
         "status ring offset %0d: reserved bits set in %08h %08h %08h %08h",
         at,

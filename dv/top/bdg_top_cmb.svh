@@ -30,7 +30,7 @@ endfunction
 // keeps m in 2,048 to 4,095
 function automatic int cmb_freq_scale(bdg_profile_cfg p);
   real rate;
-  int e;
+  int  e;
   rate = p.input_rate / (real'(p.cic_ratio * (p.hb_enable ? 2 : 1)) * p.clock_hz);
   for (e = 15; e > 0; e--) if (int'(rate * $pow(2.0, real'(12 + e))) < 4096) break;
   return e * 4096 + int'(rate * $pow(2.0, real'(12 + e)));
@@ -67,8 +67,8 @@ endfunction
 function void cmb_loops_on();
   cmb_cfg.phase_kp = bdg_profile_cfg::gain_word(0.25);
   cmb_cfg.phase_ki = bdg_profile_cfg::gain_word(0.02);
-  cmb_cfg.freq_k = bdg_profile_cfg::gain_word(0.25);
-  cmb_cfg.delay_k = bdg_profile_cfg::gain_word(0.1);
+  cmb_cfg.freq_k   = bdg_profile_cfg::gain_word(0.25);
+  cmb_cfg.delay_k  = bdg_profile_cfg::gain_word(0.1);
 endfunction
 
 task automatic cmb_program();
@@ -115,10 +115,10 @@ function void cmb_expect(bdg_expect e, bit enabled, int source, bit locked, bit 
   longint unsigned close;
   e.cmb_words = enabled;
   if (!enabled) return;
-  e.cmb_locked = locked;
-  e.cmb_aligned = aligned;
+  e.cmb_locked   = locked;
+  e.cmb_aligned  = aligned;
   e.cmb_fallback = 0;
-  e.cmb_source = CMB_SOURCE_A;
+  e.cmb_source   = CMB_SOURCE_A;
   if (source == CMB_SOURCE_B) e.cmb_source = CMB_SOURCE_B;
   if (source == CMB_SOURCE_SUM) begin
     e.cmb_fallback = !(locked && aligned);
@@ -153,8 +153,11 @@ function void cmb_predict(bdg_expect e, longint b_first = 0,
   // The PM model holds its SNR to the burst's Es_f/N0, which the sum raises by its gain
   gain_db = 0.0;
   if (used == CMB_SOURCE_SUM && cmb.chan_b.signal_on)
-    gain_db = 20.0 * $log10((cmb_view.w_a + cmb_view.w_b * cmb.chan_b.gain) /
-                            $sqrt(cmb_view.w_a * cmb_view.w_a + cmb_view.w_b * cmb_view.w_b));
+    gain_db = 20.0 * $log10(
+        (cmb_view.w_a + cmb_view.w_b * cmb.chan_b.gain) / $sqrt(
+            cmb_view.w_a * cmb_view.w_a + cmb_view.w_b * cmb_view.w_b
+        )
+    );
   if (used == CMB_SOURCE_B && cmb.chan_b.signal_on) gain_db = 20.0 * $log10(cmb.chan_b.gain);
   e.burst.esn0_db += gain_db;
   saved = iq;
@@ -295,9 +298,16 @@ task automatic test_cmb_end_to_end();
       e.push_back(cmb_pm_at(pb, s, 1, CMB_SOURCE_SUM, 1, 1));
     end else begin
       b.push_back(cmb_new_burst());
-      e.push_back(cmb_psk_at(b[$], s, plan_profile[i], 1,
-                             (plan_profile[i] == 2) ? CMB_SOURCE_A :
-                             (plan_profile[i] == 3) ? CMB_SOURCE_B : CMB_SOURCE_SUM, i > 0, 1));
+      e.push_back(cmb_psk_at(
+                  b[$],
+                  s,
+                  plan_profile[i],
+                  1,
+                  (plan_profile[i] == 2) ? CMB_SOURCE_A :
+                             (plan_profile[i] == 3) ? CMB_SOURCE_B : CMB_SOURCE_SUM,
+                  i > 0,
+                  1
+                  ));
     end
     if (i < $size(plan_profile) - 1) e[$].win_cut_any = 1;
     s += b[$].win_length;
@@ -318,9 +328,10 @@ task automatic test_cmb_end_to_end();
   cmb_go(e, first_start);
   cmb_end(s);
   bus.read(REG_IRQ_STATUS, data);
-  sb.check(data[cmb_irq_fallback] && data[cmb_irq_lock] && !data[cmb_irq_unlock] &&
-               !data[cmb_irq_align] && !data[cmb_irq_delay], $sformatf(
-           "IRQ_STATUS %08h, expected fallback and lock only of the combiner's bits", data));
+  sb.check(
+      data[cmb_irq_fallback] && data[cmb_irq_lock] && !data[cmb_irq_unlock] &&
+               !data[cmb_irq_align] && !data[cmb_irq_delay],
+      $sformatf("IRQ_STATUS %08h, expected fallback and lock only of the combiner's bits", data));
   expect_reg(REG_CNT_STATUS, 32'hFFFF_FFFF, 32'(e.size()), "CNT_STATUS");
   expect_reg(REG_CNT_FRAMES, 32'hFFFF_FFFF, 32'(sb.frames_seen), "CNT_FRAMES");
   expect_reg(REG_CNT_OVERRUN, 32'hFFFF_FFFF, 32'd0, "CNT_OVERRUN");
@@ -376,13 +387,13 @@ task automatic test_cmb_enable_mid_window();
   poll_until(on_at);
   cmb_regs.write_ctrl(1);
   $display("combiner enabled at %0d, window 0 open from %0d to %0d", iq_vif.time_now,
-           b[0].win_start + cmb_event_delay(), b[0].win_start + b[0].win_length +
-           cmb_event_delay());
+           b[0].win_start + cmb_event_delay(),
+           b[0].win_start + b[0].win_length + cmb_event_delay());
   poll_until(off_at);
   cmb_regs.write_ctrl(0);
   $display("combiner disabled at %0d, window 1 open from %0d to %0d", iq_vif.time_now,
-           b[1].win_start + cmb_event_delay(), b[1].win_start + b[1].win_length +
-           cmb_event_delay());
+           b[1].win_start + cmb_event_delay(),
+           b[1].win_start + b[1].win_length + cmb_event_delay());
   sb.check(iq_vif.time_now < b[1].win_start + b[1].win_length, "disable after window 1's end");
   cmb_end(s);
   expect_reg(REG_CNT_OVERRUN, 32'hFFFF_FFFF, 32'd0, "CNT_OVERRUN");
@@ -448,35 +459,46 @@ task automatic test_cmb_resets();
   poll_until(reset_at);
 
   // Receive reset, and a combiner write and status read in its first clock out
-  refused = iq.samples_refused;
+  refused   = iq.samples_refused;
   b_refused = cmb.b_refused;
   bus.lock.get(1);
   raw_access(1, REG_CTRL, 32'h0000_0103, 0, 16'h0, r);
   edge_e = r.b_clock;
   while (iq_vif.time_now < edge_e + RX_RESET_CYCLES) @(posedge iq_vif.clk);
-  raw_access(1, bdg_cmb_map::Weights, {16'(cmb_cfg.w_b), 16'(cmb_cfg.w_a)}, 1,
-             bdg_cmb_map::Status, r);
+  raw_access(1, bdg_cmb_map::Weights, {16'(cmb_cfg.w_b), 16'(cmb_cfg.w_a)}, 1, bdg_cmb_map::Status,
+             r);
   bus.lock.put(1);
   sb.check(
       r.aw_clock == longint'(edge_e) + RX_RESET_CYCLES + 1 && r.w_clock == r.aw_clock &&
-          r.ar_clock == r.aw_clock, $sformatf(
+          r.ar_clock == r.aw_clock,
+      $sformatf(
       "first clock after the receive reset (e + %0d): AW taken at e + %0d, W at e + %0d, AR at e + %0d",
-      RX_RESET_CYCLES + 1, r.aw_clock - longint'(edge_e), r.w_clock - longint'(edge_e),
-      r.ar_clock - longint'(edge_e)));
+      RX_RESET_CYCLES + 1,
+      r.aw_clock - longint'(edge_e),
+      r.w_clock - longint'(edge_e),
+      r.ar_clock - longint'(edge_e)
+      ));
   sb.check(
       r.bresp == AXI_RESP_OKAY && r.rresp == AXI_RESP_OKAY &&
           r.rdata[bdg_cmb_map::StatusAligned] == 0 && r.rdata[bdg_cmb_map::StatusLocked] == 0,
       $sformatf(
       "first clock after the receive reset: BRESP %0d RRESP %0d CMB_STATUS %08h, expected unaligned and unlocked",
-      r.bresp, r.rresp, r.rdata));
+      r.bresp,
+      r.rresp,
+      r.rdata
+      ));
   lost.push_back(sb.expected.pop_back());
   sb.receive_reset(lost);
   sb.add(e[2]);
   sb.add(e[3]);
-  sb.check(iq.samples_refused - refused <= RX_RESET_CYCLES &&
-               cmb.b_refused - b_refused <= RX_RESET_CYCLES, $sformatf(
-           "%0d A and %0d B samples refused around the receive reset",
-           iq.samples_refused - refused, cmb.b_refused - b_refused));
+  sb.check(
+      iq.samples_refused - refused <= RX_RESET_CYCLES &&
+               cmb.b_refused - b_refused <= RX_RESET_CYCLES,
+      $sformatf(
+      "%0d A and %0d B samples refused around the receive reset",
+      iq.samples_refused - refused,
+      cmb.b_refused - b_refused
+      ));
   iq.samples_refused = refused;
   cmb.b_refused = b_refused;
   cmb_end(s);
@@ -498,10 +520,16 @@ task automatic test_cmb_resets();
   bus.lock.put(1);
   sb.check(r.aw_clock == 0 && r.w_clock == 0 && r.ar_clock == 0, $sformatf(
            "first clock after rst_n: AW taken in clock %0d, W in %0d, AR in %0d, expected 0",
-           r.aw_clock, r.w_clock, r.ar_clock));
+           r.aw_clock,
+           r.w_clock,
+           r.ar_clock
+           ));
   sb.check(r.bresp == AXI_RESP_OKAY && r.rresp == AXI_RESP_OKAY && r.rdata == 0, $sformatf(
-           "first clock after rst_n: BRESP %0d RRESP %0d CMB_CTRL %08h, expected 0", r.bresp,
-           r.rresp, r.rdata));
+           "first clock after rst_n: BRESP %0d RRESP %0d CMB_CTRL %08h, expected 0",
+           r.bresp,
+           r.rresp,
+           r.rdata
+           ));
   expect_reg(bdg_cmb_map::Dref, 32'hFFFF_FFFF, 32'd96, "CMB_DREF written in the first clock");
   foreach (zero_regs[k])
     expect_reg(zero_regs[k], 32'hFFFF_FFFF, 32'h0, $sformatf(
@@ -511,7 +539,7 @@ task automatic test_cmb_resets();
   sb.power_reset();
   host.reset();
   burst_count = 0;
-  slot_count = 0;
+  slot_count  = 0;
   cmb.restart(1000.0);
   b.delete();
   e.delete();
@@ -553,14 +581,13 @@ task automatic test_cmb_align_error();
   // The first mark on the grid 400 symbols into window 1's payload, five samples late on B
   bad_mark = iq.first_sample_at(b[1].arrival_time + real'(prof.preamble_len + HEADER_SYMBOLS +
                                                           400) * air.clocks_per_symbol());
-  bad_mark = cmb.mark_first + ((bad_mark - cmb.mark_first) / cmb.mark_period + 1) *
-      cmb.mark_period;
+  bad_mark = cmb.mark_first + ((bad_mark - cmb.mark_first) / cmb.mark_period + 1) * cmb.mark_period;
   cmb.b_mark_move_at.push_back(bad_mark);
   cmb.b_mark_move_by.push_back(5);
 
   // The gap 400 symbols into window 2's payload
-  gap_at = iq.first_sample_at(b[2].arrival_time + real'(prof.preamble_len + HEADER_SYMBOLS +
-                                                        400) * air.clocks_per_symbol());
+  gap_at = iq.first_sample_at(b[2].arrival_time + real'(prof.preamble_len + HEADER_SYMBOLS + 400) *
+                              air.clocks_per_symbol());
   cmb.add_b_gap(gap_at, 400);
   $display("bad B mark at sample %0d, B gap at sample %0d", bad_mark, gap_at);
 
@@ -644,8 +671,8 @@ task automatic test_cmb_two_rates();
 
   reference_profile();
   prof.symbol_rate = 50.0e6;
-  prof.input_rate = 200.0e6;
-  prof.agc_target = int'(1.6 * prof.output_noise_rms());
+  prof.input_rate  = 200.0e6;
+  prof.agc_target  = int'(1.6 * prof.output_noise_rms());
   prof.design_fir();
   rates[0] = prof;
   rates[1] = new();
@@ -713,8 +740,8 @@ task automatic test_cmb_noise_b();
   bit [31:0] data;
 
   directed_setup();
-  epoch = -1073741824.0;
-  rate = 1.0e-7;
+  epoch  = -1073741824.0;
+  rate   = 1.0e-7;
   fringe = 2.0e-7;
   cmb_begin(0.0, 0.0, 256);
   cmb_loops_on();
@@ -761,7 +788,7 @@ task automatic test_cmb_noise_b();
   wait_records(5, reset_at - iq_vif.time_now);
   sb.check(iq_vif.time_now < reset_at, "window 4's record came after the planned reset time");
   wait_until(reset_at);
-  refused = iq.samples_refused;
+  refused   = iq.samples_refused;
   b_refused = cmb.b_refused;
   bus.write(REG_CTRL, 32'h0000_0103);
   lost.delete();
@@ -769,10 +796,14 @@ task automatic test_cmb_noise_b();
   sb.add(e[5]);
   sb.add(e[6]);
   bus.wait_clocks(100);
-  sb.check(iq.samples_refused - refused <= RX_RESET_CYCLES &&
-               cmb.b_refused - b_refused <= RX_RESET_CYCLES, $sformatf(
-           "%0d A and %0d B samples refused around the receive reset",
-           iq.samples_refused - refused, cmb.b_refused - b_refused));
+  sb.check(
+      iq.samples_refused - refused <= RX_RESET_CYCLES &&
+               cmb.b_refused - b_refused <= RX_RESET_CYCLES,
+      $sformatf(
+      "%0d A and %0d B samples refused around the receive reset",
+      iq.samples_refused - refused,
+      cmb.b_refused - b_refused
+      ));
   iq.samples_refused = refused;
   cmb.b_refused = b_refused;
   cmb_end(s);
@@ -868,11 +899,11 @@ task automatic test_cmb_delay_clamp();
   cmb_go(e, first_start);
   for (int i = 0; i < 2; i++) begin
     poll_until(load_at[i]);
-    cmb_regs.load_model(models[i + 1]);
+    cmb_regs.load_model(models[i+1]);
     bus.read(REG_IRQ_STATUS, data);
     sb.check(data[cmb_irq_delay], $sformatf(
-             "IRQ_STATUS %08h after window %0d, delay error bit %0d clear", data, i,
-             cmb_irq_delay));
+             "IRQ_STATUS %08h after window %0d, delay error bit %0d clear", data, i, cmb_irq_delay
+             ));
     bus.write(REG_IRQ_STATUS, 32'(1) << cmb_irq_delay);
   end
   cmb_end(s);

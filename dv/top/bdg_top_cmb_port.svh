@@ -75,12 +75,12 @@ class bdg_cmb_view extends bdg_iq_driver;
   endfunction
 
   virtual function void samples(longint first, int count, bdg_cvec x);
-    int aq_re;
-    int aq_im;
+    int  aq_re;
+    int  aq_im;
     real br;
     real bi;
     real delay;
-    bit noise_on;
+    bit  noise_on;
 
     // B's noise follows the air's switch here, so that the model can take the signal alone
     noise_on = b.b_noise_on;
