@@ -274,8 +274,9 @@ task automatic test_cmb();
 endtask
 
 // Bursts from A, B and the combination on touching windows: PSK at 25 Msym/s on profiles 0
-// (combination), 2 (A) and 3 (B), and PM at N = 2 (6.25 Msym/s) on profile 1 (combination).
-// The loops are frozen and the model is exact, so every combiner word is exact.
+// (combination) and 2 (A), PSK at 12.5 Msym/s (R = 2) on profile 3 (B), and PM at N = 2
+// (6.25 Msym/s) on profile 1 (combination). The loops are frozen and the model is exact, so
+// every combiner word is exact.
 task automatic test_cmb_end_to_end();
   bdg_burst b[$];
   bdg_expect e[$];
@@ -285,9 +286,23 @@ task automatic test_cmb_end_to_end();
   int sources[int];
   bit [31:0] data;
   int plan_profile[6] = '{0, 2, 3, 0, 1, 0};
+  bdg_profile_cfg reference;
+  bdg_profile_cfg half_rate;
 
   pm_setup();
   void'(pm_profile(1, 2, 1.0));
+  reference = prof;
+  half_rate = new();
+  half_rate.symbol_rate = 12.5e6;
+  half_rate.input_rate = prof.input_rate;
+  half_rate.cic_ratio = 2;
+  half_rate.cic_shift = 4;
+  half_rate.cic_gain = 32768;
+  half_rate.input_noise_rms = prof.input_noise_rms;
+  half_rate.agc_target = int'(1.6 * half_rate.output_noise_rms());
+  half_rate.design_fir();
+  sources = '{0: CMB_SOURCE_SUM, 1: CMB_SOURCE_SUM, 2: CMB_SOURCE_A, 3: CMB_SOURCE_B};
+
   cmb_begin(37.25, 0.3, 128);
   first_start = 60_000;
   s = first_start;
@@ -297,17 +312,12 @@ task automatic test_cmb_end_to_end();
       b.push_back(pb);
       e.push_back(cmb_pm_at(pb, s, 1, CMB_SOURCE_SUM, 1, 1));
     end else begin
+      prof = (plan_profile[i] == 3) ? half_rate : reference;
+      air.samples_per_symbol = prof.input_samples_per_symbol();
       b.push_back(cmb_new_burst());
-      e.push_back(cmb_psk_at(
-                  b[$],
-                  s,
-                  plan_profile[i],
-                  1,
-                  (plan_profile[i] == 2) ? CMB_SOURCE_A :
-                             (plan_profile[i] == 3) ? CMB_SOURCE_B : CMB_SOURCE_SUM,
-                  i > 0,
-                  1
-                  ));
+      e.push_back(cmb_psk_at(b[$], s, plan_profile[i], 1, sources[plan_profile[i]], i > 0, 1));
+      prof = reference;
+      air.samples_per_symbol = prof.input_samples_per_symbol();
     end
     if (i < $size(plan_profile) - 1) e[$].win_cut_any = 1;
     s += b[$].win_length;
@@ -316,9 +326,9 @@ task automatic test_cmb_end_to_end();
 
   pm_program(b);
   regs.write_profile(2, prof);
-  regs.write_profile(3, prof);
-  sources = '{0: CMB_SOURCE_SUM, 1: CMB_SOURCE_SUM, 2: CMB_SOURCE_A, 3: CMB_SOURCE_B};
-  foreach (sources[p]) cmb_regs.write_source(p, sources[p], cmb_freq_scale(prof));
+  regs.write_profile(3, half_rate);
+  foreach (sources[p])
+    cmb_regs.write_source(p, sources[p], cmb_freq_scale((p == 3) ? half_rate : prof));
   foreach (b[i])
     if (plan_profile[i] != 1)
       regs.write_entry(b[i].entry, b[i].win_start, b[i].win_length, b[i].predicted_freq,

@@ -382,6 +382,7 @@ class bdg_top_env;
     int errors;
     real truth_index;
     int decim;
+    real lead;
 
     b = e.burst;
     decim = prof.cic_ratio * (prof.hb_enable ? 2 : 1);
@@ -421,14 +422,17 @@ class bdg_top_env;
     e.model_cfar_ratio = res.peak * res.cells / (acq.alpha * res.noise_sum);
     truth_index = (b.arrival_time - (iq.t0 + real'(nw) * air.clocks_per_sample)) /
         (real'(decim) * air.clocks_per_sample);
-    e.model_index = res.index;
+    // An even R puts the model's boxcars half an input sample early each, so its window
+    // starts 2.5 input samples after window sample 0
+    lead = (prof.cic_ratio % 2 == 0) ? 2.5 / real'(decim) : 0.0;
+    e.model_index = res.index + lead;
     e.model_freq = res.freq;
     e.model_detect = res.detect;
     e.truth_index = truth_index;
     e.truth_arrival = real'(b.win_start) + truth_index * prof.sample_period_clocks();
-    e.expected_arrival = real'(b.win_start) + res.index * prof.sample_period_clocks();
+    e.expected_arrival = real'(b.win_start) + e.model_index * prof.sample_period_clocks();
     $display("model: burst %0d detect %0d index %.4f (truth %.4f) bin %0d freq %.3e (truth %.3e)",
-             b.burst_id, res.detect, res.index, truth_index, res.bin, res.freq,
+             b.burst_id, res.detect, e.model_index, truth_index, res.bin, res.freq,
              b.residual_cycles_per_symbol(b.arrival_time, air.clocks_per_symbol()));
 
     // Tracking from the acquisition seeds
