@@ -28,7 +28,7 @@ module bdg_cmb_be_sub #(
     output logic        [     33:0] early_sum,
     output logic signed [     34:0] coherent_i,
     output logic signed [     34:0] coherent_q,
-    output logic        [     15:0] trend_phase,
+    output logic signed [     33:0] phase_total,
     output logic        [     15:0] trend,
     output logic signed [     32:0] plain_i,
     output logic signed [     32:0] plain_q,
@@ -45,6 +45,8 @@ module bdg_cmb_be_sub #(
   localparam int MAG_SUM_W = 34;
   localparam int C_W = 35;
   localparam int S_W = 33;
+  localparam int PHASE_W = 25;
+  localparam int PHASE_SUM_W = 34;
 
   typedef enum logic [3:0] {
     B_IDLE,
@@ -88,9 +90,11 @@ module bdg_cmb_be_sub #(
   // Products for |r0|^2 and the cross product
   logic        [          2:0] issue;
   logic        [          5:0] product_valid;
-  logic        [          2:0] product_index         [3];
+  logic        [          2:0] product_index         [4];
   logic signed [      R_W-1:0] mul_a;
   logic signed [      R_W-1:0] mul_b;
+  logic signed [      R_W-1:0] mul_a_held;
+  logic signed [      R_W-1:0] mul_b_held;
   logic signed [PRODUCT_W-1:0] mul_product;
   logic signed [PRODUCT_W-1:0] products              [6];
   logic        [      N_W-1:0] square;
@@ -111,7 +115,7 @@ module bdg_cmb_be_sub #(
   logic signed [    MAG_W-1:0] cordic_b_x_out;
   logic signed [    MAG_W-1:0] cordic_b_y_out;
   logic        [         15:0] cordic_b_angle;
-  logic        [         15:0] phase;
+  logic signed [  PHASE_W-1:0] phase;
   logic        [         15:0] step;
 
   assign busy = state_a != A_IDLE || state_b != B_IDLE;
@@ -236,30 +240,37 @@ module bdg_cmb_be_sub #(
     endcase
   end
 
+  // Operands through a register, so the select stays off the multiplier
+  always_ff @(posedge clk) begin
+    mul_a_held <= mul_a;
+    mul_b_held <= mul_b;
+  end
+
   bdg_cmb_be_wmul u_wmul (
       .clk    (clk),
-      .a      (mul_a),
-      .b      (mul_b),
+      .a      (mul_a_held),
+      .b      (mul_b_held),
       .product(mul_product)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n || state_b != B_MULTIPLY) begin
       product_valid <= '0;
-      product_index <= '{3'd7, 3'd7, 3'd7};
+      product_index <= '{3'd7, 3'd7, 3'd7, 3'd7};
     end else begin
       product_index[0] <= issue;
       product_index[1] <= product_index[0];
       product_index[2] <= product_index[1];
-      if (product_index[1] < 3'd6) begin
-        product_valid[product_index[1]] <= 1'b1;
+      product_index[3] <= product_index[2];
+      if (product_index[2] < 3'd6) begin
+        product_valid[product_index[2]] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_b == B_MULTIPLY && product_index[1] < 3'd6) begin
-      products[product_index[1]] <= mul_product;
+    if (state_b == B_MULTIPLY && product_index[2] < 3'd6) begin
+      products[product_index[2]] <= mul_product;
     end
   end
 
@@ -297,7 +308,8 @@ module bdg_cmb_be_sub #(
       .y_out(norm_q)
   );
 
-  // Trend and accumulated phase; the first sub-block of a block sets both to 0
+  // Trend and accumulated phase, unwrapped so that their sum gives the mean;
+  // the first sub-block of a block sets both to 0
   always_ff @(posedge clk) begin
     if (state_b == B_ACCUMULATE && first) begin
       step  <= '0;
@@ -305,7 +317,10 @@ module bdg_cmb_be_sub #(
     end
     if (state_b == B_VECTOR && cordic_b_done) begin
       step  <= cordic_b_angle;
-      phase <= phase + cordic_b_angle;
+      phase <= phase + PHASE_W'(signed'(cordic_b_angle));
+    end
+    if (state_b == B_ROTATE_START) begin
+      phase_total <= (first ? '0 : phase_total) + PHASE_SUM_W'(phase);
     end
   end
 
@@ -313,7 +328,7 @@ module bdg_cmb_be_sub #(
   assign cordic_b_rotate = state_b == B_ROTATE_START;
   assign cordic_b_x = cordic_b_rotate ? cur_i : norm_i;
   assign cordic_b_y = cordic_b_rotate ? cur_q : norm_q;
-  assign cordic_b_angle_in = -phase;
+  assign cordic_b_angle_in = -phase[15:0];
 
   bdg_cmb_be_cordic #(
       .IN_W(R_W)
@@ -355,7 +370,6 @@ module bdg_cmb_be_sub #(
     end
   end
 
-  assign trend_phase = phase;
   assign trend = step;
 
 endmodule
