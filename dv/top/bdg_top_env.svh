@@ -383,6 +383,7 @@ class bdg_top_env;
     real truth_index;
     int decim;
     real lead;
+    real offset;
 
     b = e.burst;
     decim = prof.cic_ratio * (prof.hb_enable ? 2 : 1);
@@ -420,12 +421,14 @@ class bdg_top_env;
     res = new();
     acq.search(win, res);
     e.model_cfar_ratio = res.peak * res.cells / (acq.alpha * res.noise_sum);
-    truth_index = (b.arrival_time - (iq.t0 + real'(nw) * air.clocks_per_sample)) /
+    // With an even R the filters' delay ends in half an input sample, which nw rounds away,
+    // and the model's boxcars lead by half an input sample each. Both move the model's
+    // window against window sample 0.
+    offset = real'(int'(prof.delay_samples())) - prof.delay_samples();
+    lead = (prof.cic_ratio % 2 == 0) ? 2.5 : 0.0;
+    truth_index = (b.arrival_time - (iq.t0 + (real'(nw) + offset) * air.clocks_per_sample)) /
         (real'(decim) * air.clocks_per_sample);
-    // An even R puts the model's boxcars half an input sample early each, so its window
-    // starts 2.5 input samples after window sample 0
-    lead = (prof.cic_ratio % 2 == 0) ? 2.5 / real'(decim) : 0.0;
-    e.model_index = res.index + lead;
+    e.model_index = res.index + (lead - offset) / real'(decim);
     e.model_freq = res.freq;
     e.model_detect = res.detect;
     e.truth_index = truth_index;
