@@ -12,7 +12,8 @@ localparam int CmbLineSamples = 16384;
 // 1/sqrt(2) with 1.0 = 32,768, so that two equal branches keep the AGC's noise level
 localparam int CmbWeight = 23170;
 
-// Record tolerances on tau (input samples x 2^16) and theta (cycles x 2^32); 0 is exact
+// Record tolerances on tau (input samples x 2^16 at a decimation of 2) and theta (cycles x
+// 2^32); 0 is exact
 longint cmb_tau_tol = 0;
 longint cmb_theta_tol = 0;
 
@@ -126,7 +127,9 @@ function void cmb_expect(bdg_expect e, bit enabled, int source, bit locked, bit 
   end
   close = e.win_time + e.burst.win_length + cmb_event_delay();
   e.cmb_tau = cmb_tau_at(close);
-  e.cmb_tau_tol = cmb_tau_tol;
+
+  // The delay loop measures in front-end samples, so its tolerance follows the decimation
+  e.cmb_tau_tol = cmb_tau_tol * e.prof.cic_ratio * (e.prof.hb_enable ? 2 : 1) / 2;
   e.cmb_theta = cmb_cfg.theta_at(close);
   e.cmb_theta_tol = cmb_theta_tol;
   e.cmb_delay_err = cmb_clamped(close);
