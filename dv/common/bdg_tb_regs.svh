@@ -67,9 +67,29 @@ class bdg_profile_cfg;
     return input_samples_per_symbol() / real'(cic_ratio);
   endfunction
 
+  // Noise power of the CIC's output samples against white input, sum h^2 / (sum h)^2 over the
+  // taps of (1 + z^-1 + ... + z^-(R-1))^5; 1 at R = 1
+  function real cic_noise_gain();
+    real taps  [];
+    real next  [];
+    real power;
+    taps = new[1];
+    taps[0] = 1.0;
+    for (int stage = 0; stage < 5; stage++) begin
+      next = new[taps.size() + cic_ratio - 1];
+      foreach (next[i]) next[i] = 0.0;
+      foreach (taps[i]) for (int k = 0; k < cic_ratio; k++) next[i+k] += taps[i];
+      taps = next;
+    end
+    power = 0.0;
+    foreach (taps[i]) power += taps[i] * taps[i];
+    return power / $pow(real'(cic_ratio), 10.0);
+  endfunction
+
   // Noise rms per rail at the 12-bit output with unit AGC gain, and the symbol amplitude
   function real output_noise_rms();
-    return input_noise_rms * cic_norm() * fir_dc_gain / $sqrt(fir_rate_sps()) / 64.0;
+    return input_noise_rms * cic_norm() * $sqrt(cic_noise_gain()) * fir_dc_gain /
+        $sqrt(fir_rate_sps()) / 64.0;
   endfunction
 
   function real output_symbol_amp(real esn0_db);

@@ -670,30 +670,37 @@ task automatic test_cmb_doppler_apart();
   sb.check(!data[cmb_irq_unlock], $sformatf("IRQ_STATUS %08h: the combiner unlocked", data));
 endtask
 
-// Combined bursts at 50 Msym/s and 1 Msym/s interleaved from one 200 Msps port, profiles 0
-// (R = 1) and 1 (R = 50), both with the halfband, loops running
+// Combined bursts at 50 Msym/s (R = 1) and 200 / (4 R) Msym/s interleaved from one 200 Msps
+// port, both profiles with the halfband and the loops running. R comes from +slow_ratio, 50
+// (1 Msym/s) unless given.
 task automatic test_cmb_two_rates();
   bdg_burst b[$];
   bdg_expect e[$];
   bdg_profile_cfg rates[2];
   longint unsigned s;
   longint unsigned first_start;
-  int sources[int];
   bit [31:0] data;
   int pick[3] = '{0, 1, 0};
+  int ratio;
+  real cic_power;
 
+  if (!$value$plusargs("slow_ratio=%d", ratio)) ratio = 50;
   reference_profile();
   prof.symbol_rate = 50.0e6;
   prof.input_rate  = 200.0e6;
   prof.agc_target  = int'(1.6 * prof.output_noise_rms());
   prof.design_fir();
   rates[0] = prof;
+
+  // CIC normalization of about 2, as the reference profile's at R = 1
   rates[1] = new();
-  rates[1].symbol_rate = 1.0e6;
+  rates[1].symbol_rate = 200.0e6 / real'(4 * ratio);
   rates[1].input_rate = 200.0e6;
-  rates[1].cic_ratio = 50;
-  rates[1].cic_shift = 27;
-  rates[1].cic_gain = 28147;
+  rates[1].cic_ratio = ratio;
+  cic_power = $pow(real'(ratio), 5.0);
+  rates[1].cic_shift = int'($floor($ln(cic_power) / $ln(2.0)));
+  rates[1].cic_gain = int'(65536.0 * $pow(2.0, real'(rates[1].cic_shift)) / cic_power);
+  if (rates[1].cic_gain > 65535) rates[1].cic_gain = 65535;
   rates[1].hb_enable = 1;
   rates[1].input_noise_rms = prof.input_noise_rms;
   rates[1].agc_target = int'(1.6 * rates[1].output_noise_rms());
