@@ -54,7 +54,7 @@ function void cmb_begin(real tau, real theta, int d_ref);
   cmb_cfg.set_d_ref(d_ref, air.clocks_per_sample);
   cmb_cfg.ks_log2 = 6;
   cmb_cfg.kb_log2 = 2;
-  cmb_cfg.lock_mag = 4 * 256;
+  cmb_cfg.lock_mag = 2500;
   cmb_cfg.lock_phase = 3277;
   cmb_cfg.lock_count = 3;
   cmb_cfg.unlock_count = 4;
