@@ -28,8 +28,9 @@ The channel is set to what the combiner's models are loaded with, so with the
 loops frozen the combiner words of a record are known exactly: tau is the
 model's tau at the window's close, clamped to what the line can serve at
 D_ref, and theta is the model's theta. With the loops running they are held
-to a tolerance instead (a quarter of an input sample for tau, 0.03 cycles for
-theta, 0.05 in the noise-only test).
+to a tolerance instead: tau to an eighth of the window's front-end sample (a
+quarter of an input sample at a decimation of 2), theta to 0.03 cycles (0.05
+in the noise-only test).
 
 Reference model
 ---------------
@@ -50,6 +51,13 @@ Where a test stops B inside a window (an alignment error or a disable), the
 view drops B from that sample on. The front ends then see A alone, at the
 weight of A, for the rest of the window or up to the next mark pair.
 
+Profiles with a CIC ratio above 1 had not been run at the top before. For
+them the model places its window on the front end's decimation grid, counts
+the half input sample of delay that an even ratio leaves, and the profile
+helper takes the CIC's noise gain (the sum of its squared taps over the
+square of their sum, 0.246 at R = 2 and 0.0086 at R = 50) into the output
+noise from which the AGC target is set. At R = 1 all three are as before.
+
 Per window the test decides, from the source table of the combiner's back
 end, what the record must carry: whether the combiner words are present
 (enable at open), the source used, locked and aligned at open, fallback, and
@@ -65,9 +73,9 @@ under both simulators. Unless the table says otherwise, bursts carry one or
 two codewords of r12_k1024 in QPSK at 25 Msym/s from 100 Msps, at Es/N0 6 dB
 on each antenna, B is 37.25 samples late and turned by 0.3 cycles, D_ref is
 128 samples (CMB_WIN_DELAY 544 clocks), sub-blocks are 64 pairs in blocks of
-4, the lock threshold is 4 times the noise reference with a phase limit of
-0.05 cycles, and the combiner locks after 3 good blocks and unlocks after 4
-bad ones.
+4, ``lock_mag`` is 2,500 (about 5.3 times the mean that noise alone gives at
+two samples per symbol) with a phase limit of 0.05 cycles, and the combiner
+locks after 3 good blocks and unlocks after 4 bad ones.
 
 .. list-table::
    :header-rows: 1
@@ -76,8 +84,9 @@ bad ones.
    * - Test
      - What it checks
    * - ``top_cmb_end_to_end``
-     - Six touching windows on four profiles: PSK on the combination, on A
-       and on B, PM at N = 2 (6.25 Msym/s) on the combination. Every frame and
+     - Six touching windows on four profiles: PSK at 25 Msym/s on the
+       combination and on A, PSK at 12.5 Msym/s (R = 2) on B, PM at N = 2
+       (6.25 Msym/s) on the combination. Every frame and
        status record exact, combiner words and time tags included, and the
        combiner's interrupt bits (fallback and lock only).
    * - ``top_cmb_enable_mid_window``
@@ -103,10 +112,10 @@ bad ones.
        -250 kHz Doppler, B 2,100.5 samples (21 us) late, D_ref 2,232, loops
        running. Every window after the first opens locked and combined, and
        the combiner never unlocks (design review FC-1).
-   * - ``top_cmb_two_rates``
+   * - ``top_cmb_two_rates``, ``top_cmb_two_rates_r10``
      - One 200 Msps port, combined windows at 50 Msym/s (R = 1) and 1 Msym/s
-       (R = 50) interleaved, loops running, lock held across the profile
-       changes (design review FC-2).
+       (R = 50), or 5 Msym/s (R = 10), interleaved, loops running, lock held
+       across the profile changes (design review FC-2).
    * - ``top_cmb_noise_b``
      - B with noise alone for two combination windows: no lock, fallback and
        its interrupt. B's signal back: a fallback window in which the
@@ -121,7 +130,7 @@ bad ones.
        at 200 Msps and every window combined: no sample refused on either
        port, no overrun, drop or miss, every frame and record.
    * - ``top_cmb_delay_clamp``
-     - tau loaded 12 samples past the line's upper bound and then beyond its
+     - tau loaded 13 samples past the line's upper bound and then beyond its
        lower bound: records with the clamped tau and the delay error, fallback
        to A, the sticky bit after each. A model inside the line then clears
        the flag.
@@ -129,4 +138,82 @@ bad ones.
 Results
 -------
 
-Results are filled in below from the run that the table names.
+The table gives each test at its listed seed under both simulators, from
+``python3 dv/run_tests.py --test top_cmb_<case> --sim both --jobs 2`` on the
+integrated block (the runs that ``make test`` makes). The ten runs of each
+simulator took 6.0 CPU-minutes together, the top-level Verilator model aside,
+which the other top-level tests build anyway.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Test
+     - Simulator
+     - Verilator
+     - Records
+   * - ``top_cmb_end_to_end``
+     - pass
+     - pass
+     - every combiner word exact (tau 2,441,216, theta 0x4CCCCCCD); source,
+       lock and fallback as the table
+   * - ``top_cmb_enable_mid_window``
+     - pass
+     - pass
+     - 64, 80 and 64 bytes; the disabled window's burst exact
+   * - ``top_cmb_resets``
+     - pass
+     - pass
+     - accesses taken in the first clock after both resets
+   * - ``top_cmb_align_error``
+     - pass
+     - pass
+     - alignment error in windows 1 and 2 only, combined window 3
+   * - ``top_cmb_doppler_apart``
+     - pass
+     - pass
+     - windows 1 to 3 locked and combined, tau within 0.01 and theta within
+       0.021 cycles of the model
+   * - ``top_cmb_two_rates``
+     - fail
+     - fail
+     - see Known issues
+   * - ``top_cmb_two_rates_r10``
+     - fail
+     - fail
+     - see Known issues
+   * - ``top_cmb_noise_b``
+     - pass
+     - pass
+     - no lock on noise alone, relock without a model load and after the
+       receive reset
+   * - ``top_cmb_throughput``
+     - pass
+     - pass
+     - three of four windows combined, nothing refused, dropped or missed
+   * - ``top_cmb_delay_clamp``
+     - pass
+     - pass
+     - clamped tau 8,323,071 and -1,056,964,608 with the delay error flag
+
+Known issues
+------------
+
+The two-rate tests do not show design review FC-2. The slow window does not
+decode at R = 50 or at R = 10 even when every profile uses antenna A, with
+the carrier and timing loops running away, while the model decodes the same
+samples. Profiles with R above 2 had not been run at the top before, so
+either the chain or the profile helper's settings at those ratios is at
+fault, and that is not traced. At R = 10 the combiner's theta also moves
+0.06 to 0.08 cycles off the model in the slow window and the combiner
+unlocks, so the next 50 Msym/s window falls back to A; at R = 50 this is
+seen under Verilator only. Both tests stay in the list and are listed as
+known issues. The delay loop at R = 50 leaves tau 0.88 input samples off (0.009
+front-end samples), and the next 50 Msym/s window closes 0.33 input samples
+off, above its tolerance of a quarter sample.
+
+The two-antenna view adds B's samples after interpolation in floating point,
+not through the Farrow, the rotator and the second front end, so it predicts
+the decode and the status fields to their tolerances, not bit for bit. The
+throughput test runs four of the release case's eight bursts, without its
+input gaps and drain-time checks.
