@@ -172,8 +172,8 @@ which the other top-level tests build anyway.
    * - ``top_cmb_doppler_apart``
      - pass
      - pass
-     - windows 1 to 3 locked and combined, tau within 0.01 and theta within
-       0.021 cycles of the model
+     - windows 1 to 3 locked and combined, tau within 0.041 samples and
+       theta within 0.028 cycles of the model
    * - ``top_cmb_two_rates``
      - fail
      - fail
