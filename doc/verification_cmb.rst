@@ -112,10 +112,11 @@ locks after 3 good blocks and unlocks after 4 bad ones.
        -250 kHz Doppler, B 2,100.5 samples (21 us) late, D_ref 2,232, loops
        running. Every window after the first opens locked and combined, and
        the combiner never unlocks (design review FC-1).
-   * - ``top_cmb_two_rates``, ``top_cmb_two_rates_r10``
+   * - ``top_cmb_two_rates``, ``top_cmb_two_rates_r10``,
+       ``top_cmb_two_rates_r2``
      - One 200 Msps port, combined windows at 50 Msym/s (R = 1) and 1 Msym/s
-       (R = 50), or 5 Msym/s (R = 10), interleaved, loops running, lock held
-       across the profile changes (design review FC-2).
+       (R = 50), 5 Msym/s (R = 10) or 25 Msym/s (R = 2) interleaved, loops
+       running, lock held across the profile changes (design review FC-2).
    * - ``top_cmb_noise_b``
      - B with noise alone for two combination windows: no lock, fallback and
        its interrupt. B's signal back: a fallback window in which the
@@ -182,6 +183,10 @@ which the other top-level tests build anyway.
      - fail
      - fail
      - see Known issues
+   * - ``top_cmb_two_rates_r2``
+     - pass
+     - pass
+     - lock held from 50 to 25 Msym/s and back, all three windows exact
    * - ``top_cmb_noise_b``
      - pass
      - pass
@@ -199,12 +204,15 @@ which the other top-level tests build anyway.
 Known issues
 ------------
 
-The two-rate tests do not show design review FC-2. The slow window does not
-decode at R = 50 or at R = 10 even when every profile uses antenna A, with
-the carrier and timing loops running away, while the model decodes the same
-samples. Profiles with R above 2 had not been run at the top before, so
-either the chain or the profile helper's settings at those ratios is at
-fault, and that is not traced. At R = 10 the combiner's theta also moves
+Design review FC-2 is shown only for a decimation step of 2 to 4
+(``top_cmb_two_rates_r2``), not for the 50-fold step it names. At R = 50 and
+R = 10 the slow window does not decode even when every profile uses antenna
+A, and at R = 4 (12.5 Msym/s from 200 Msps) the same A-only burst fails with
+the combiner in its reset state as well: the carrier loop ends 0.05 cycles
+per symbol off while the model decodes the same samples. R = 2 decodes.
+Profiles with R above 1 had not been run at the top before, so either the
+chain or the profile helper's settings at those ratios is at fault, and that
+is not traced. At R = 10 the combiner's theta also moves
 0.06 to 0.08 cycles off the model in the slow window and the combiner
 unlocks, so the next 50 Msym/s window falls back to A; at R = 50 this is
 seen under Verilator only. Both tests stay in the list and are listed as
