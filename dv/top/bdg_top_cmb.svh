@@ -1,13 +1,14 @@
 // Two-antenna combining at the top level, included in the environment class
 
 // Combiner bits of IRQ_STATUS
-int cmb_irq_align = 10;
-int cmb_irq_delay = 11;
-int cmb_irq_lock = 12;
-int cmb_irq_unlock = 13;
-int cmb_irq_fallback = 14;
+localparam int CmbIrqAlign = 10;
+localparam int CmbIrqDelay = 11;
+localparam int CmbIrqLock = 12;
+localparam int CmbIrqUnlock = 13;
+localparam int CmbIrqFallback = 14;
 
 localparam int CmbLineSamples = 16384;
+localparam int CmbLatency = 16;
 
 // 1/sqrt(2) with 1.0 = 32,768, so that two equal branches keep the AGC's noise level
 localparam int CmbWeight = 23170;
@@ -20,7 +21,7 @@ longint cmb_theta_tol = 0;
 // Window events run this many clocks behind the schedule: the line's latency and the delay
 // that software sets for D_ref
 function automatic longint unsigned cmb_event_delay();
-  return 64'(16 + cmb_cfg.win_delay);
+  return 64'(CmbLatency + cmb_cfg.win_delay);
 endfunction
 
 // -------------------------------------------------------------------------
@@ -176,13 +177,14 @@ function automatic longint cmb_view_sample_at(longint unsigned t);
   return iq.first_sample_at(real'(t)) - longint'(cmb_cfg.d_ref);
 endfunction
 
-// A PSK burst placed at window start s on a profile, then put on both antennas and modelled
+// A PSK burst placed at window start s on a profile
 function bdg_expect cmb_place(bdg_burst b, longint unsigned s, int profile);
   bdg_expect e;
   plan(b, s, window_clocks(b), profile, e);
   return e;
 endfunction
 
+// The planned burst on both antennas, and its window's record and model
 function void cmb_model(bdg_expect e, bit enabled, int source, bit locked, bit aligned,
                         longint b_first = 0, longint b_last = 64'h7FFF_FFFF_FFFF_FFFF);
   cmb.add_burst(e.burst);
@@ -342,8 +344,8 @@ task automatic test_cmb_end_to_end();
   cmb_end(s);
   bus.read(REG_IRQ_STATUS, data);
   sb.check(
-      data[cmb_irq_fallback] && data[cmb_irq_lock] && !data[cmb_irq_unlock] &&
-               !data[cmb_irq_align] && !data[cmb_irq_delay],
+      data[CmbIrqFallback] && data[CmbIrqLock] && !data[CmbIrqUnlock] &&
+               !data[CmbIrqAlign] && !data[CmbIrqDelay],
       $sformatf("IRQ_STATUS %08h, expected fallback and lock only of the combiner's bits", data));
   expect_reg(REG_CNT_STATUS, 32'hFFFF_FFFF, 32'(e.size()), "CNT_STATUS");
   expect_reg(REG_CNT_FRAMES, 32'hFFFF_FFFF, 32'(sb.frames_seen), "CNT_FRAMES");
@@ -621,16 +623,15 @@ task automatic test_cmb_align_error();
   cmb_go(e, first_start);
   wait_records(2, b[1].win_start + b[1].win_length + 200_000 - iq_vif.time_now);
   bus.read(REG_IRQ_STATUS, data);
-  sb.check(data[cmb_irq_align], $sformatf(
-           "IRQ_STATUS %08h after the bad mark, alignment error bit %0d clear", data, cmb_irq_align
-           ));
-  bus.write(REG_IRQ_STATUS, 32'(1) << cmb_irq_align);
+  sb.check(data[CmbIrqAlign], $sformatf(
+           "IRQ_STATUS %08h after the bad mark, alignment error bit %0d clear", data, CmbIrqAlign));
+  bus.write(REG_IRQ_STATUS, 32'(1) << CmbIrqAlign);
   bus.read(REG_IRQ_STATUS, data);
-  sb.check(!data[cmb_irq_align], "alignment error bit not cleared by its write of 1");
+  sb.check(!data[CmbIrqAlign], "alignment error bit not cleared by its write of 1");
   wait_records(3, b[2].win_start + b[2].win_length + 200_000 - iq_vif.time_now);
   bus.read(REG_IRQ_STATUS, data);
-  sb.check(data[cmb_irq_align], $sformatf(
-           "IRQ_STATUS %08h after the B gap, alignment error bit %0d clear", data, cmb_irq_align));
+  sb.check(data[CmbIrqAlign], $sformatf(
+           "IRQ_STATUS %08h after the B gap, alignment error bit %0d clear", data, CmbIrqAlign));
   cmb_end(s);
   bus.read(bdg_cmb_map::Status, data);
   sb.check(data[bdg_cmb_map::StatusAligned] && data[bdg_cmb_map::StatusLocked], $sformatf(
@@ -667,7 +668,7 @@ task automatic test_cmb_doppler_apart();
   cmb_go(e, first_start);
   cmb_end(s);
   bus.read(REG_IRQ_STATUS, data);
-  sb.check(!data[cmb_irq_unlock], $sformatf("IRQ_STATUS %08h: the combiner unlocked", data));
+  sb.check(!data[CmbIrqUnlock], $sformatf("IRQ_STATUS %08h: the combiner unlocked", data));
 endtask
 
 // Combined bursts at 50 Msym/s (R = 1) and 200 / (4 R) Msym/s interleaved from one 200 Msps
@@ -737,7 +738,7 @@ task automatic test_cmb_two_rates();
   cmb_go(e, first_start);
   cmb_end(s);
   bus.read(REG_IRQ_STATUS, data);
-  sb.check(!data[cmb_irq_unlock], $sformatf("IRQ_STATUS %08h: the combiner unlocked", data));
+  sb.check(!data[CmbIrqUnlock], $sformatf("IRQ_STATUS %08h: the combiner unlocked", data));
 endtask
 
 // B carries noise alone for two windows: the combiner must not lock, and both windows fall
@@ -803,7 +804,7 @@ task automatic test_cmb_noise_b();
   enable();
   wait_records(2, b[1].win_start + b[1].win_length + 200_000 - iq_vif.time_now);
   bus.read(REG_IRQ_STATUS, data);
-  sb.check(!data[cmb_irq_lock] && data[cmb_irq_fallback], $sformatf(
+  sb.check(!data[CmbIrqLock] && data[CmbIrqFallback], $sformatf(
            "IRQ_STATUS %08h after the noise-only windows, expected fallback and no lock", data));
   wait_records(5, reset_at - iq_vif.time_now);
   sb.check(iq_vif.time_now < reset_at, "window 4's record came after the planned reset time");
@@ -921,13 +922,12 @@ task automatic test_cmb_delay_clamp();
     poll_until(load_at[i]);
     cmb_regs.load_model(models[i+1]);
     bus.read(REG_IRQ_STATUS, data);
-    sb.check(data[cmb_irq_delay], $sformatf(
-             "IRQ_STATUS %08h after window %0d, delay error bit %0d clear", data, i, cmb_irq_delay
-             ));
-    bus.write(REG_IRQ_STATUS, 32'(1) << cmb_irq_delay);
+    sb.check(data[CmbIrqDelay], $sformatf(
+             "IRQ_STATUS %08h after window %0d, delay error bit %0d clear", data, i, CmbIrqDelay));
+    bus.write(REG_IRQ_STATUS, 32'(1) << CmbIrqDelay);
   end
   cmb_end(s);
   bus.read(REG_IRQ_STATUS, data);
-  sb.check(!data[cmb_irq_delay], $sformatf(
+  sb.check(!data[CmbIrqDelay], $sformatf(
            "IRQ_STATUS %08h: delay error bit set with tau inside the line", data));
 endtask
