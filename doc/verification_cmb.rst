@@ -126,10 +126,12 @@ locks after 3 good blocks and unlocks after 4 bad ones.
        receive reset the combiner relocks from the models alone (design
        review FC-3, short form).
    * - ``top_cmb_throughput``
-     - The release's throughput case (two codewords of r45_k16384 at
-       50 Msym/s, windows 256 symbols apart) on four bursts, with both ports
-       at 200 Msps and every window combined: no sample refused on either
-       port, no overrun, drop or miss, every frame and record.
+     - The release's throughput case (eight bursts of two codewords of
+       r45_k16384 at 50 Msym/s, windows 256 symbols apart, two input gaps of
+       16 to 128 clocks in each payload, here on both ports alike) with both
+       ports at 200 Msps and every window on the combination: no sample
+       refused on either port, no overrun, drop or miss, every frame and
+       record.
    * - ``top_cmb_delay_clamp``
      - tau loaded 13 samples past the line's upper bound and then beyond its
        lower bound: records with the clamped tau and the delay error, fallback
@@ -195,7 +197,8 @@ which the other top-level tests build anyway.
    * - ``top_cmb_throughput``
      - pass
      - pass
-     - three of four windows combined, nothing refused, dropped or missed
+     - seven of eight windows combined (the first falls back), nothing
+       refused, dropped or missed
    * - ``top_cmb_delay_clamp``
      - pass
      - pass
@@ -223,5 +226,5 @@ off, above its tolerance of a quarter sample.
 The two-antenna view adds B's samples after interpolation in floating point,
 not through the Farrow, the rotator and the second front end, so it predicts
 the decode and the status fields to their tolerances, not bit for bit. The
-throughput test runs four of the release case's eight bursts, without its
-input gaps and drain-time checks.
+throughput test leaves out the release case's drain-time check on each
+status record.

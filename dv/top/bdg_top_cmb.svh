@@ -831,19 +831,22 @@ task automatic test_cmb_noise_b();
 endtask
 
 // The release's throughput case with both ports at 200 Msps and the combination on every
-// window: four back-to-back bursts of two r45_k16384 codewords at 50 Msym/s, nothing dropped
+// window: eight back-to-back bursts of two r45_k16384 codewords at 50 Msym/s with two input
+// gaps each, on both ports alike, and nothing dropped
 task automatic test_cmb_throughput();
   bdg_burst b[$];
   bdg_expect e[$];
   longint unsigned s;
   longint unsigned first_start;
   real last_symbol;
+  longint at;
   int bursts;
   int sources[int];
   int cap;
+  int gap;
 
   throughput_profile();
-  if (!$value$plusargs("bursts=%d", bursts)) bursts = 4;
+  if (!$value$plusargs("bursts=%d", bursts)) bursts = 8;
   cap = 25;
   codes.push_back(shipped_code(8, 1, 2));
   gen.add_code(codes[0], 5);
@@ -860,7 +863,17 @@ task automatic test_cmb_throughput();
   s = first_start;
   for (int i = 0; i < bursts; i++) begin
     b.push_back(throughput_burst(700));
-    e.push_back(cmb_psk_at(b[i], s, 0, 1, CMB_SOURCE_SUM, i > 0, 1));
+    e.push_back(cmb_place(b[i], s, 0));
+
+    // Two short valid gaps in the payload on both ports, caught up at one sample per clock
+    for (int g = 0; g < 2; g++) begin
+      at = iq.first_sample_at(b[i].arrival_time + real'(prof.preamble_len + HEADER_SYMBOLS +
+                                                        2000 + 9000 * g) * air.clocks_per_symbol());
+      gap = rng.range(16, 128);
+      iq.add_gap(at, gap);
+      cmb.add_b_gap(at, gap);
+    end
+    cmb_model(e[i], 1, CMB_SOURCE_SUM, i > 0, 1);
     e[i].iter_cap = cap;
     last_symbol = b[i].arrival_time + real'(b[i].total_symbols()) * b[i].symbol_period;
     s = 64'(longint'($ceil(last_symbol + 256.0 * air.clocks_per_symbol())));
