@@ -7,9 +7,8 @@ sample port and the mark bits of both ports from a two-antenna channel, the
 reference model receives what the combiner should hand to the capture ring,
 and the scoreboard checks every frame and status record as before, with the
 combiner words of the 80-byte status record added. This page covers what is
-particular to combining. The unit-level checks of the combiner's arithmetic
-(line, Farrow, rotator, correlators and loops) have testbenches of their
-own.
+particular to combining. The combiner's arithmetic (line, Farrow, rotator,
+correlators and loops) is left to the unit-level testbenches.
 
 Two-antenna source
 ------------------
@@ -35,8 +34,8 @@ in the noise-only test).
 Reference model
 ---------------
 
-The chain model is unchanged. It reads its input through a view that stands
-in for the single port: view sample m is A's sample m plus B's sample at
+The chain model is the single-antenna one. It reads its input through a view
+that stands in for the single port: view sample m is A's sample m plus B's sample at
 ``m + tau`` (cubic Lagrange on the fraction, turned back by B's phase),
 weighted by the window's source as the combiner does once its loops have
 settled. A-only windows see A alone, B-only windows B alone, and combined
