@@ -142,9 +142,11 @@ Results
 
 The table gives each test at its listed seed under both simulators, from
 ``python3 dv/run_tests.py --test top_cmb_<case> --sim both --jobs 2`` on the
-integrated block (the runs that ``make test`` makes). The ten runs of each
-simulator took 6.0 CPU-minutes together, the top-level Verilator model aside,
-which the other top-level tests build anyway.
+integrated block (the runs that ``make test`` makes). The eleven tests took
+9.8 CPU-minutes on the two simulators together (5.0 under the simulator, 4.8
+under Verilator), the top-level Verilator model aside, which the other
+top-level tests build anyway. The whole top-level list, these tests included,
+passes under the simulator apart from the two known issues below.
 
 .. list-table::
    :header-rows: 1
@@ -216,8 +218,8 @@ Profiles with R above 1 had not been run at the top before, so either the
 chain or the profile helper's settings at those ratios is at fault, and that
 is not traced. At R = 10 the combiner's theta also moves
 0.06 to 0.08 cycles off the model in the slow window and the combiner
-unlocks, so the next 50 Msym/s window falls back to A; at R = 50 this is
-seen under Verilator only. Both tests stay in the list and are listed as
+unlocks, so the next 50 Msym/s window falls back to A; at R = 50 the same is
+seen under Verilator only (0.11 cycles). Both tests stay in the list and are listed as
 known issues. The delay loop at R = 50 leaves tau 0.88 input samples off (0.009
 front-end samples), and the next 50 Msym/s window closes 0.33 input samples
 off, above its tolerance of a quarter sample.
