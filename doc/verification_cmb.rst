@@ -208,21 +208,23 @@ passes under the simulator apart from the two known issues below.
 Known issues
 ------------
 
-Design review FC-2 is shown only for a decimation step of 2 to 4
-(``top_cmb_two_rates_r2``), not for the 50-fold step it names. At R = 50 and
-R = 10 the slow window does not decode even when every profile uses antenna
-A, and at R = 4 (12.5 Msym/s from 200 Msps) the same A-only burst fails with
-the combiner in its reset state as well: the carrier loop ends 0.05 cycles
-per symbol off while the model decodes the same samples. R = 2 decodes.
-Profiles with R above 1 had not been run at the top before, so either the
-chain or the profile helper's settings at those ratios is at fault, and that
-is not traced. At R = 10 the combiner's theta also moves
-0.06 to 0.08 cycles off the model in the slow window and the combiner
-unlocks, so the next 50 Msym/s window falls back to A; at R = 50 the same is
-seen under Verilator only (0.11 cycles). Both tests stay in the list and are listed as
-known issues. The delay loop at R = 50 leaves tau 0.88 input samples off (0.009
-front-end samples), and the next 50 Msym/s window closes 0.33 input samples
-off, above its tolerance of a quarter sample.
+Design review FC-2 is shown only for a step from a decimation of 2 to one of
+4 (``top_cmb_two_rates_r2``), not for the 50-fold step it names. At R = 50
+and R = 10 the slow window does not decode even when every profile uses
+antenna A, and at R = 4 (12.5 Msym/s from 200 Msps) the same A-only burst
+fails with the combiner in its reset state as well: the carrier loop ends
+0.05 cycles per symbol off while the model decodes the same samples. R = 2
+decodes. Profiles with R above 1 had not been run at the top before, so
+either the chain or the profile helper's settings at those ratios is at
+fault, and that is not traced.
+
+At R = 10 the combiner's theta also moves 0.06 to 0.08 cycles off the model
+in the slow window and the combiner unlocks, so the next 50 Msym/s window
+falls back to A. At R = 50 the same is seen under Verilator only (0.11
+cycles). Under the simulator the delay loop leaves tau 0.84 input samples off
+in the R = 50 window (0.008 front-end samples), and the next 50 Msym/s window
+closes 0.31 input samples off, above its tolerance of a quarter sample. Both
+tests stay in the list as known issues.
 
 The two-antenna view adds B's samples after interpolation in floating point,
 not through the Farrow, the rotator and the second front end, so it predicts
