@@ -82,6 +82,7 @@ module tb_cmb_be;
   longint theta_corr_fixed = 0;
   longint freq_corr_fixed = 0;
   longint tau_corr_fixed = 0;
+  int freq_corr_ends = 0;
 
   // Window schedule and samples
   int window_timer = 0;
@@ -290,6 +291,11 @@ module tb_cmb_be;
       if (loop.update) begin
         theta_corr = theta_corr + real'(loop.theta_step) / 4294967296.0;
         freq_corr_fixed = freq_corr_fixed + longint'(loop.freq_step);
+        check(freq_corr_fixed <= 64'sd2147483647 && freq_corr_fixed >= -64'sd2147483648, $sformatf(
+              "freq_corr %0d out of its 32 bits at %0d", freq_corr_fixed, cycle));
+        if (freq_corr_fixed == 64'sd2147483647 || freq_corr_fixed == -64'sd2147483648) begin
+          freq_corr_ends++;
+        end
         freq_corr_real = real'(freq_corr_fixed) / 281474976710656.0;
         tau_corr_fixed = tau_corr_fixed + longint'(loop.tau_step);
         tau_corr = real'(tau_corr_fixed) / 65536.0;
@@ -476,10 +482,15 @@ module tb_cmb_be;
     real trend;
     real delay;
     longint pop_clock;
+    int ks;
+    int kb;
   } block_t;
 
   block_t model_blocks[$];
   longint waiting[$];
+  int model_ks = 4;
+  longint take_clock;
+  int model_kb = 0;
   longint accepted_pop = -1000;
   int blocks_dropped = 0;
   bit lost;
@@ -488,6 +499,7 @@ module tb_cmb_be;
   longint last_pop = -100;
   longint update_pop_clock;
   longint update_latency = -1;
+  int update_kb;
   int pair_count = 0;
   int sub_count = 0;
   bit restart = 1'b1;
@@ -533,8 +545,6 @@ module tb_cmb_be;
     longint b_q;
     int ks;
     int kb;
-    ks = int'(ctl.cfg.ks_log2);
-    kb = int'(ctl.cfg.kb_log2);
     counted = win_a.valid && win_a.in_win && ctl.cfg.enable && loop.aligned;
     // Pair queue as the page gives it: pairs wait until the clock they enter
     while (waiting.size() > 0 && waiting[0] < cycle) void'(waiting.pop_front());
@@ -567,6 +577,14 @@ module tb_cmb_be;
           prev_b_q = 0;
           restart = 1'b0;
         end
+        // A block takes its lengths at its first pair
+        if (pair_count == 0 && sub_count == 0) begin
+          model_ks = int'(ctl.cfg.ks_log2) < 4 ? 4 : int'(ctl.cfg.ks_log2) > 12 ? 12 :
+              int'(ctl.cfg.ks_log2);
+          model_kb = int'(ctl.cfg.kb_log2) > 8 ? 8 : int'(ctl.cfg.kb_log2);
+        end
+        ks  = model_ks;
+        kb  = model_kb;
         a_i = longint'(win_a.sample.i);
         a_q = longint'(win_a.sample.q);
         b_i = longint'(win_b.sample.i);
@@ -657,10 +675,13 @@ module tb_cmb_be;
             block.delay = (late_mag + early_mag) == 0.0 ? 0.0 :
                 32768.0 * (late_mag - early_mag) / (late_mag + early_mag);
             block.pop_clock = pop_clock;
+            block.ks = ks;
+            block.kb = kb;
             // The block stage turns away a block that comes too soon
-            if (pop_clock - accepted_pop >= 162) begin
+            take_clock = pop_clock + (kb == 0 ? 45 : 60);
+            if (take_clock - accepted_pop >= 163) begin
               model_blocks.push_back(block);
-              accepted_pop = pop_clock;
+              accepted_pop = take_clock;
             end else begin
               blocks_dropped++;
             end
@@ -701,7 +722,7 @@ module tb_cmb_be;
       check(loop.update == step_signal, $sformatf("block %0d update %0d", blocks_done, loop.update
             ));
       if (loop.update) begin
-        update_latency = ctl.cfg.kb_log2 == 0 ? 207 : 221;
+        update_latency = update_kb == 0 ? 208 : 223;
         check(cycle - update_pop_clock == update_latency, $sformatf(
               "block %0d update %0d clocks after its last pair entered, expected %0d",
               blocks_done,
@@ -762,8 +783,8 @@ module tb_cmb_be;
         check(d - want.delay <= delay_slack && want.delay - d <= delay_slack, $sformatf(
               "block %0d delay error %0d, model %0.1f", blocks_done, d, want.delay));
       end
-      ks = int'(ctl.cfg.ks_log2);
-      kb = int'(ctl.cfg.kb_log2);
+      ks = want.ks;
+      kb = want.kb;
       e = int'(dut.u_block.scale_exp);
       m = int'(dut.u_block.scale_mant);
       ep = -128'(p);
@@ -776,6 +797,13 @@ module tb_cmb_be;
         )) + 128'(scaled(
           ef * ctl.cfg.freq_k.mant * m, 20 - e - ks - int'(ctl.cfg.freq_k.shift)))
       );
+      // Cut so that the input side's freq_corr cannot wrap
+      if (freq_want > 64'sd2147483647 - longint'(loop.freq_corr)) begin
+        freq_want = 64'sd2147483647 - longint'(loop.freq_corr);
+      end
+      if (freq_want < -64'sd2147483648 - longint'(loop.freq_corr)) begin
+        freq_want = -64'sd2147483648 - longint'(loop.freq_corr);
+      end
       tau_want = sat32(
           128'(scaled(128'(d) * decim * ctl.cfg.delay_k.mant, 1 - int'(ctl.cfg.delay_k.shift))));
       good = dut.u_block.signal && (p < 0 ? -p : p) <= int'(ctl.cfg.lock_phase);
@@ -804,6 +832,7 @@ module tb_cmb_be;
         residual_count++;
       end
       update_pop_clock = want.pop_clock;
+      update_kb = want.kb;
       step_pending = 1'b1;
       step_signal = dut.u_block.counts && dut.u_block.signal;
     end
@@ -918,6 +947,23 @@ module tb_cmb_be;
     check(tau_corr_fixed == 0 || blocks_signal > 0, "delay moved without signal blocks");
   endtask
 
+  // A frequency gain far too high: steps must stop at the ends of freq_corr
+  task automatic run_limit();
+    bdg_cmb_cfg_t cfg;
+    base_config();
+    @(posedge clk);
+    cfg = ctl.cfg;
+    cfg.freq_k = '{mant: 16'd64, shift: 6'd0};
+    cfg.phase_ki = '{mant: 16'd16, shift: 6'd0};
+    ctl.cfg <= cfg;
+    reset_dut();
+    stimulus_on = 1'b1;
+    finish_run(80_000);
+    $display("cmb_be limit: blocks %0d, freq_corr at the ends %0d times, last freq_corr %0d",
+             blocks_done, freq_corr_ends, freq_corr_fixed);
+    check(blocks_done > 20 && freq_corr_ends > 3, "freq_corr never reached its ends");
+  endtask
+
   // Short blocks at the fastest pairs: the block stage drops some
   task automatic run_short();
     bdg_cmb_cfg_t cfg;
@@ -970,6 +1016,8 @@ module tb_cmb_be;
         4: begin
           cfg.w_a = 16'($urandom);
           cfg.w_b = 16'($urandom);
+          cfg.ks_log2 = 4'($urandom_range(7, 3));
+          cfg.kb_log2 = 4'($urandom_range(3));
           ctl.cfg <= cfg;
         end
         default: begin
@@ -1012,6 +1060,7 @@ module tb_cmb_be;
       "noise": run_noise();
       "mixed": run_mixed();
       "short": run_short();
+      "limit": run_limit();
       default: $fatal(1, "cmb_be tb: unknown scenario %s", scenario);
     endcase
     check(expected_records.size() <= 1, "records missing at the end");

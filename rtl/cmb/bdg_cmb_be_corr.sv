@@ -6,34 +6,39 @@
 // powers on its last sub-block.
 module bdg_cmb_be_corr
   import bdg_pkg::*;
+  import bdg_cmb_be_pkg::*;
 #(
     parameter int TAG_W = 8
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic        [      3:0] ks_log2,
-    input  logic        [      3:0] kb_log2,
-    input  logic                    push,
-    input  logic                    push_restart,
-    input  bdg_sample_t             push_a,
-    input  bdg_sample_t             push_b,
-    input  logic        [TAG_W-1:0] push_tag,
-    output logic                    lost,
-    output logic                    sub_valid,
-    output logic                    sub_first,
-    output logic                    sub_last,
-    output logic signed [     24:0] r0_i,
-    output logic signed [     24:0] r0_q,
-    output logic signed [     24:0] rp_i,
-    output logic signed [     24:0] rp_q,
-    output logic signed [     24:0] rm_i,
-    output logic signed [     24:0] rm_q,
-    output logic        [     23:0] power_a,
-    output logic        [     23:0] power_b,
-    output logic        [TAG_W-1:0] tag
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [ CMB_LOG2_W-1:0] ks_log2,
+    input  logic        [ CMB_LOG2_W-1:0] kb_log2,
+    input  logic                          push,
+    input  logic                          push_restart,
+    input  bdg_sample_t                   push_a,
+    input  bdg_sample_t                   push_b,
+    input  logic        [      TAG_W-1:0] push_tag,
+    output logic                          lost,
+    output logic                          sub_valid,
+    output logic                          sub_first,
+    output logic                          sub_last,
+    output logic signed [    CMB_R_W-1:0] r0_i,
+    output logic signed [    CMB_R_W-1:0] r0_q,
+    output logic signed [    CMB_R_W-1:0] rp_i,
+    output logic signed [    CMB_R_W-1:0] rp_q,
+    output logic signed [    CMB_R_W-1:0] rm_i,
+    output logic signed [    CMB_R_W-1:0] rm_q,
+    output logic        [CMB_POWER_W-1:0] power_a,
+    output logic        [CMB_POWER_W-1:0] power_b,
+    output logic        [      TAG_W-1:0] tag,
+    output logic        [ CMB_LOG2_W-1:0] sub_ks,
+    output logic        [ CMB_LOG2_W-1:0] sub_kb
 );
 
   localparam int QUEUE_DEPTH = 8;
+  localparam int PAIR_POS_W = 12;
+  localparam int SUB_POS_W = 8;
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
   localparam int PRODUCT_W = 2 * SAMPLE_W;
   localparam int VALUE_W = PRODUCT_W + 1;
@@ -48,6 +53,8 @@ module bdg_cmb_be_corr
   } slot_e;
 
   typedef struct packed {
+    logic [CMB_LOG2_W-1:0] ks;
+    logic [CMB_LOG2_W-1:0] kb;
     logic restart;
     logic first_sub;
     logic first_block;
@@ -71,14 +78,14 @@ module bdg_cmb_be_corr
   } stage_t;
 
   // Position of the next pair
-  logic        [           11:0] pair_pos;
-  logic        [            7:0] sub_pos;
+  logic        [ PAIR_POS_W-1:0] pair_pos;
+  logic        [  SUB_POS_W-1:0] sub_pos;
   logic                          restart_pending;
   logic                          queue_full;
   logic                          accept;
   logic                          restart_now;
-  logic        [           11:0] pair_pos_now;
-  logic        [            7:0] sub_pos_now;
+  logic        [ PAIR_POS_W-1:0] pair_pos_now;
+  logic        [  SUB_POS_W-1:0] sub_pos_now;
   flags_t                        push_flags;
 
   // Queue
@@ -119,9 +126,11 @@ module bdg_cmb_be_corr
   logic                          emit_first;
   logic                          emit_last;
   logic        [      TAG_W-1:0] emit_tag;
-  logic        [            4:0] power_shift;
-  logic        [            3:0] ks_held;
-  logic        [            3:0] kb_held;
+  logic        [   CMB_LOG2_W:0] power_shift;
+  logic        [ CMB_LOG2_W-1:0] emit_ks;
+  logic        [ CMB_LOG2_W-1:0] emit_kb;
+  logic        [ CMB_LOG2_W-1:0] block_ks;
+  logic        [ CMB_LOG2_W-1:0] block_kb;
 
   // Numbering at the queue input
   assign queue_full = count == (PTR_W + 1)'(QUEUE_DEPTH);
@@ -135,8 +144,10 @@ module bdg_cmb_be_corr
     push_flags.first_sub = pair_pos_now == '0;
     push_flags.first_block = pair_pos_now == '0 && sub_pos_now == '0;
     push_flags.sub_zero = sub_pos_now == '0;
-    push_flags.last_sub = pair_pos_now == 12'((1 << ks_held) - 1);
-    push_flags.last_block = push_flags.last_sub && sub_pos_now == 8'((1 << kb_held) - 1);
+    push_flags.ks = push_flags.first_block ? ks_log2 : block_ks;
+    push_flags.kb = push_flags.first_block ? kb_log2 : block_kb;
+    push_flags.last_sub = pair_pos_now == PAIR_POS_W'((1 << push_flags.ks) - 1);
+    push_flags.last_block = push_flags.last_sub && sub_pos_now == SUB_POS_W'((1 << push_flags.kb) - 1);
   end
 
   always_ff @(posedge clk) begin
@@ -145,12 +156,16 @@ module bdg_cmb_be_corr
       sub_pos <= '0;
       restart_pending <= 1'b1;
       lost <= 1'b0;
+      block_ks <= 4'd4;
+      block_kb <= '0;
     end else begin
       lost <= push && queue_full;
       if (push && queue_full) begin
         restart_pending <= 1'b1;
       end else if (accept) begin
         restart_pending <= 1'b0;
+        block_ks <= push_flags.ks;
+        block_kb <= push_flags.kb;
         if (push_flags.last_sub) begin
           pair_pos <= '0;
           sub_pos  <= push_flags.last_block ? '0 : sub_pos_now + 1'b1;
@@ -299,15 +314,12 @@ module bdg_cmb_be_corr
     emit_first <= stage2.flags.sub_zero;
     emit_last  <= stage2.flags.last_block;
     emit_tag   <= stage2.tag;
+    emit_ks    <= stage2.flags.ks;
+    emit_kb    <= stage2.flags.kb;
   end
 
   // Scaled sub-block sums, one clock after the last power is in
-  // Block lengths through a register, off the settings' port paths
-  always_ff @(posedge clk) begin
-    ks_held <= ks_log2;
-    kb_held <= kb_log2;
-    power_shift <= 5'(ks_log2) + 5'(kb_log2);
-  end
+  assign power_shift = (CMB_LOG2_W + 1)'(emit_ks) + (CMB_LOG2_W + 1)'(emit_kb);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -322,12 +334,14 @@ module bdg_cmb_be_corr
       sub_first <= emit_first;
       sub_last <= emit_last;
       tag <= emit_tag;
-      r0_i <= 25'(sum_r0_i >>> ks_held);
-      r0_q <= 25'(sum_r0_q >>> ks_held);
-      rp_i <= 25'(sum_late_i >>> ks_held);
-      rp_q <= 25'(sum_late_q >>> ks_held);
-      rm_i <= 25'(sum_early_i >>> ks_held);
-      rm_q <= 25'(sum_early_q >>> ks_held);
+      sub_ks <= emit_ks;
+      sub_kb <= emit_kb;
+      r0_i <= 25'(sum_r0_i >>> emit_ks);
+      r0_q <= 25'(sum_r0_q >>> emit_ks);
+      rp_i <= 25'(sum_late_i >>> emit_ks);
+      rp_q <= 25'(sum_late_q >>> emit_ks);
+      rm_i <= 25'(sum_early_i >>> emit_ks);
+      rm_q <= 25'(sum_early_q >>> emit_ks);
       power_a <= 24'(sum_power_a >> power_shift);
       power_b <= 24'(sum_power_b >> power_shift);
     end
