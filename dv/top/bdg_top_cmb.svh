@@ -65,11 +65,13 @@ function void cmb_begin(real tau, real theta, int d_ref);
   cmb.start(1000.0);
 endfunction
 
-// Loop gains per block: phase 0.25 and 0.02, frequency 0.25 of the trend, delay 0.1
+// Loop gains per block: phase 0.25 and 0.02, delay 0.1, and the frequency detector off. With
+// 64-pair sub-blocks at 50 Msym/s a frequency gain of 0.25 drove freq_corr to its ends on
+// noise, and 1/64 still moved theta 0.05 cycles at 5 Msym/s.
 function void cmb_loops_on();
   cmb_cfg.phase_kp = bdg_profile_cfg::gain_word(0.25);
   cmb_cfg.phase_ki = bdg_profile_cfg::gain_word(0.02);
-  cmb_cfg.freq_k   = bdg_profile_cfg::gain_word(0.25);
+  cmb_cfg.freq_k   = 32'h0;
   cmb_cfg.delay_k  = bdg_profile_cfg::gain_word(0.1);
 endfunction
 
