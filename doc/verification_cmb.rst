@@ -143,8 +143,8 @@ Results
 The table gives each test at its listed seed under both simulators, from
 ``python3 dv/run_tests.py --test top_cmb_<case> --sim both --jobs 2`` on the
 integrated block (the runs that ``make test`` makes). The eleven tests took
-9.8 CPU-minutes on the two simulators together (5.0 under the simulator, 4.8
-under Verilator), the top-level Verilator model aside, which the other
+11.0 CPU-minutes on the two simulators together (5.7 under the simulator, 5.3
+under Verilator) on a loaded machine, the top-level Verilator model aside, which the other
 top-level tests build anyway. The whole top-level list, these tests included,
 passes under the simulator apart from the two known issues below.
 
@@ -177,7 +177,7 @@ passes under the simulator apart from the two known issues below.
      - pass
      - pass
      - windows 1 to 3 locked and combined, tau within 0.041 samples and
-       theta within 0.028 cycles of the model
+       theta within 0.007 cycles of the model
    * - ``top_cmb_two_rates``
      - fail
      - fail
@@ -218,13 +218,15 @@ decodes. Profiles with R above 1 had not been run at the top before, so
 either the chain or the profile helper's settings at those ratios is at
 fault, and that is not traced.
 
-At R = 10 the combiner's theta also moves 0.06 to 0.08 cycles off the model
-in the slow window and the combiner unlocks, so the next 50 Msym/s window
-falls back to A. At R = 50 the same is seen under Verilator only (0.11
-cycles). Under the simulator the delay loop leaves tau 0.84 input samples off
-in the R = 50 window (0.008 front-end samples), and the next 50 Msym/s window
-closes 0.31 input samples off, above its tolerance of a quarter sample. Both
-tests stay in the list as known issues.
+With the loops running, the frequency detector is off in every test
+(``freq_k`` = 0), as the back end's page advises for 64-pair sub-blocks at
+50 Msym/s. With ``freq_k`` = 0.25 the 5 Msym/s window closed with theta 0.06
+to 0.08 cycles off and the combiner unlocked, and with 1/64 it closed 0.047
+cycles off. With ``freq_k`` = 0 the lock holds across the rate change at
+R = 10 under both simulators and at R = 50 under Verilator. At R = 50 under
+the simulator the 1 Msym/s window still closes 0.055 cycles off, the
+combiner unlocks before the next 50 Msym/s window, and that window closes
+with tau 0.31 input samples off, above its tolerance of a quarter sample. Both tests stay in the list as known issues.
 
 The two-antenna view adds B's samples after interpolation in floating point,
 not through the Farrow, the rotator and the second front end, so it predicts
