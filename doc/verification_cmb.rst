@@ -145,8 +145,9 @@ The table gives each test at its listed seed under both simulators, from
 integrated block (the runs that ``make test`` makes). The eleven tests took
 11.0 CPU-minutes on the two simulators together (5.7 under the simulator, 5.3
 under Verilator) on a loaded machine, the top-level Verilator model aside, which the other
-top-level tests build anyway. The whole top-level list, these tests included,
-passes under the simulator apart from the two known issues below.
+top-level tests build anyway. On an earlier integration of the block the
+whole top-level list, these tests included, passed under the simulator apart
+from the two known issues below.
 
 .. list-table::
    :header-rows: 1
