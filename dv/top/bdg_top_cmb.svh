@@ -352,6 +352,15 @@ task automatic test_cmb_end_to_end();
   expect_reg(REG_CNT_STATUS, 32'hFFFF_FFFF, 32'(e.size()), "CNT_STATUS");
   expect_reg(REG_CNT_FRAMES, 32'hFFFF_FFFF, 32'(sb.frames_seen), "CNT_FRAMES");
   expect_reg(REG_CNT_OVERRUN, 32'hFFFF_FFFF, 32'd0, "CNT_OVERRUN");
+
+  // Live status with the loops frozen: the models alone, still aligned and locked
+  expect_reg(bdg_cmb_map::Status, 32'h0000_0103, 32'h0000_0003, "CMB_STATUS");
+  expect_reg(bdg_cmb_map::Tau, 32'hFFFF_FFFF, 32'(cmb_cfg.tau0), "CMB_TAU");
+  expect_reg(bdg_cmb_map::Theta, 32'hFFFF_FFFF, 32'(cmb_cfg.theta0), "CMB_THETA");
+  expect_reg(bdg_cmb_map::FreqCorr, 32'hFFFF_FFFF, 32'h0, "CMB_FREQ_CORR");
+  bus.read(bdg_cmb_map::R0I, data);
+  bus.read(bdg_cmb_map::Blocks, data);
+  sb.check(data > 0, "CMB_BLOCKS reads 0 after six windows");
 endtask
 
 // Enable while a combination window is open on a disabled combiner, and disable while a
