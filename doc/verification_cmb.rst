@@ -86,8 +86,9 @@ locks after 3 good blocks and unlocks after 4 bad ones.
      - Six touching windows on four profiles: PSK at 25 Msym/s on the
        combination and on A, PSK at 12.5 Msym/s (R = 2) on B, PM at N = 2
        (6.25 Msym/s) on the combination. Every frame and
-       status record exact, combiner words and time tags included, and the
-       combiner's interrupt bits (fallback and lock only).
+       status record exact, combiner words and time tags included, the
+       combiner's interrupt bits (fallback and lock only), and CMB_STATUS,
+       CMB_TAU, CMB_THETA and CMB_FREQ_CORR at the models at the end.
    * - ``top_cmb_enable_mid_window``
      - The combiner enabled 100 symbols into the payload of a combination
        window that opened disabled (64-byte record, A exact), then disabled
