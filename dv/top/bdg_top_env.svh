@@ -19,6 +19,13 @@ class bdg_top_env;
   bdg_profile_cfg prof;
   bdg_tb_code codes[$];
 
+  // Antenna B, the marks and the combiner, when the testbench has port B
+  virtual bdg_tb_iq_if iqb_vif;
+  bdg_cmb_driver cmb;
+  bdg_cmb_view cmb_view;
+  bdg_cmb_regs cmb_regs;
+  bdg_cmb_settings cmb_cfg;
+
   longint unsigned frame_base = 40'h01_0000_0000;
   int frame_size = 16384;
   longint unsigned status_base = 40'h01_0010_0000;
@@ -47,6 +54,14 @@ class bdg_top_env;
     slot_count = 0;
   endfunction
 
+  function void attach_port_b(virtual bdg_tb_iq_if iqb_vif);
+    this.iqb_vif = iqb_vif;
+    cmb = new(iq_vif, iqb_vif, air, gen, iq, 64'(seed) * 43 + 11);
+    cmb_view = new(iq, cmb);
+    cmb_regs = new(bus);
+    cmb_cfg = new();
+  endfunction
+
   // -------------------------------------------------------------------------
   // Bring-up
   // -------------------------------------------------------------------------
@@ -62,6 +77,10 @@ class bdg_top_env;
       memory.run();
       iq.run();
     join_none
+    if (cmb != null)
+      fork
+        cmb.run();
+      join_none
     repeat (10) @(posedge iq_vif.clk);
     iq_vif.rst_n <= 1'b1;
     @(posedge iq_vif.clk);
@@ -246,21 +265,24 @@ class bdg_top_env;
   // Model of the chain for one burst
   // -------------------------------------------------------------------------
 
-  // Input sample described by window sample 0: the first output leaving after the window opens
+  // Input sample described by window sample 0: the first output leaving after the window opens.
+  // The front end gives an output after every decim-th input from the window start on.
   function longint window_first_input(bdg_burst b);
     longint n0;
     longint k;
     real open_clock;
     real accept;
     int d;
+    int decim;
     n0 = iq.first_sample_at(real'(b.win_start));
     d = int'(prof.delay_samples());
+    decim = prof.cic_ratio * (prof.hb_enable ? 2 : 1);
     open_clock = real'(b.win_start) + real'(prof.group_delay() - prof.fe_latency);
-    k = 1;
+    k = decim - 1;
     forever begin
       accept = real'(iq.accept_clock(n0 + k));
       if (accept > open_clock) break;
-      k += 2;
+      k += decim;
     end
     return n0 + k - d;
   endfunction
@@ -359,10 +381,18 @@ class bdg_top_env;
     bit parity_ok;
     int errors;
     real truth_index;
+    int decim;
+    real lead;
+    real offset;
 
     b = e.burst;
+    decim = prof.cic_ratio * (prof.hb_enable ? 2 : 1);
     n0 = iq.first_sample_at(real'(b.win_start));
     nw = window_first_input(b);
+
+    // The model's outputs fall on every decim-th input from n0, so n0 moves back to put one
+    // on nw, which only a filter delay that is no multiple of decim needs
+    n0 = nw - longint'(decim) * ((nw - n0 + longint'(decim) - 1) / longint'(decim));
     count = int'(b.win_length / air.clocks_per_sample) + 200;
     x = new();
     iq.samples(n0, count, x);
@@ -372,7 +402,7 @@ class bdg_top_env;
     fe.run(x, b.predicted_freq * air.clocks_per_sample,
            b.predicted_rate * air.clocks_per_sample * air.clocks_per_sample, y);
     prof.agc_payload_gain = prof.agc_hold ? 1.0 : fe.agc_gain;
-    skip = int'(nw - n0) / 2;
+    skip = int'(nw - n0) / decim;
     win = new(y.size() - skip);
     foreach (win.re[m]) begin
       win.re[m] = y.re[m+skip];
@@ -391,16 +421,21 @@ class bdg_top_env;
     res = new();
     acq.search(win, res);
     e.model_cfar_ratio = res.peak * res.cells / (acq.alpha * res.noise_sum);
-    truth_index = (b.arrival_time - (iq.t0 + real'(nw) * air.clocks_per_sample)) /
-        (2.0 * air.clocks_per_sample);
-    e.model_index = res.index;
+    // With an even R the filters' delay ends in half an input sample, which nw rounds away,
+    // and the model's boxcars lead by half an input sample each. Both move the model's
+    // window against window sample 0.
+    offset = real'(int'(prof.delay_samples())) - prof.delay_samples();
+    lead = (prof.cic_ratio % 2 == 0) ? 2.5 : 0.0;
+    truth_index = (b.arrival_time - (iq.t0 + (real'(nw) + offset) * air.clocks_per_sample)) /
+        (real'(decim) * air.clocks_per_sample);
+    e.model_index = res.index + (lead - offset) / real'(decim);
     e.model_freq = res.freq;
     e.model_detect = res.detect;
     e.truth_index = truth_index;
     e.truth_arrival = real'(b.win_start) + truth_index * prof.sample_period_clocks();
-    e.expected_arrival = real'(b.win_start) + res.index * prof.sample_period_clocks();
+    e.expected_arrival = real'(b.win_start) + e.model_index * prof.sample_period_clocks();
     $display("model: burst %0d detect %0d index %.4f (truth %.4f) bin %0d freq %.3e (truth %.3e)",
-             b.burst_id, res.detect, res.index, truth_index, res.bin, res.freq,
+             b.burst_id, res.detect, e.model_index, truth_index, res.bin, res.freq,
              b.residual_cycles_per_symbol(b.arrival_time, air.clocks_per_symbol()));
 
     // Tracking from the acquisition seeds
@@ -578,6 +613,7 @@ class bdg_top_env;
       "top_pm_window_rule": test_pm_window_rule();
       "top_truncated_psk": test_truncated_psk();
       "top_truncated_pm": test_truncated_pm();
+      "top_cmb": test_cmb();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1315,5 +1351,6 @@ class bdg_top_env;
   `include "bdg_top_status_corners.svh"
   `include "bdg_top_pm.svh"
   `include "bdg_top_profile_checks.svh"
+  `include "bdg_top_cmb.svh"
 
 endclass
