@@ -106,33 +106,48 @@ package cmb_targets_pkg;
       bursts.push_back(burst);
     endfunction
 
-    // Noiseless source at input time t
-    function void clean(real t, output real re, output real im);
-      real sum;
+    // Noiseless source at input time t. Bursts are kept in order of start, and a caller whose t
+    // only grows passes its own cursor, below which no burst reaches t any more.
+    function void clean(real t, output real re, output real im, ref int cursor);
       real angle;
+      real part_re;
+      real part_im;
+      real value;
       int first;
       int last;
       re = 0.0;
       im = 0.0;
-      foreach (bursts[n]) begin
+      while (cursor < bursts.size() &&
+             bursts[cursor].start + sps * bursts[cursor].re.size() + pulse.span < t)
+        cursor++;
+      for (int n = cursor; n < bursts.size(); n++) begin
+        if (bursts[n].start - pulse.span > t) break;
         first = int'($ceil((t - bursts[n].start - pulse.span) / sps));
         last  = int'($floor((t - bursts[n].start + pulse.span) / sps));
         if (first < 0) first = 0;
         if (last > bursts[n].re.size() - 1) last = bursts[n].re.size() - 1;
         if (first > last) continue;
-        begin
-          real part_re = 0.0;
-          real part_im = 0.0;
-          real value;
-          for (int k = first; k <= last; k++) begin
-            value = pulse.at(t - bursts[n].start - sps * k);
-            part_re += bursts[n].re[k] * value;
-            part_im += bursts[n].im[k] * value;
-          end
-          angle = 2.0 * Pi * (bursts[n].freq * (t - bursts[n].start) + bursts[n].phase);
-          re += part_re * $cos(angle) - part_im * $sin(angle);
-          im += part_re * $sin(angle) + part_im * $cos(angle);
+        part_re = 0.0;
+        part_im = 0.0;
+        for (int k = first; k <= last; k++) begin
+          value = pulse.at(t - bursts[n].start - sps * k);
+          part_re += bursts[n].re[k] * value;
+          part_im += bursts[n].im[k] * value;
         end
+        angle = 2.0 * Pi * (bursts[n].freq * (t - bursts[n].start) + bursts[n].phase);
+        re += part_re * $cos(angle) - part_im * $sin(angle);
+        im += part_re * $sin(angle) + part_im * $cos(angle);
+      end
+    endfunction
+
+    // Symbols of burst n with instants after t are dropped, so that it ends there
+    function void cut(int n, real t);
+      int keep;
+      keep = int'($ceil((t - bursts[n].start) / sps));
+      if (keep < 0) keep = 0;
+      if (keep < bursts[n].re.size()) begin
+        bursts[n].re = new[keep] (bursts[n].re);
+        bursts[n].im = new[keep] (bursts[n].im);
       end
     endfunction
 
@@ -146,10 +161,13 @@ package cmb_targets_pkg;
       return 16'(rounded);
     endfunction
 
+    int cursor_a;
+    int cursor_b;
+
     function bit [31:0] sample_a(longint index);
       real re;
       real im;
-      clean(real'(index), re, im);
+      clean(real'(index), re, im, cursor_a);
       return {rail(amp_a * im + sigma * rng.gauss()), rail(amp_a * re + sigma * rng.gauss())};
     endfunction
 
@@ -159,7 +177,7 @@ package cmb_targets_pkg;
       real angle;
       real turned_re;
       real turned_im;
-      clean(real'(index) - tau(real'(index)), re, im);
+      clean(real'(index) - tau(real'(index)), re, im, cursor_b);
       angle = 2.0 * Pi * theta(real'(index));
       turned_re = re * $cos(angle) - im * $sin(angle);
       turned_im = re * $sin(angle) + im * $cos(angle);

@@ -110,32 +110,6 @@ module tb_cmb_targets;
   longint burst_start;
   longint a0;
 
-  // Model set for the true channel at pair reference_pair, with the model errors added
-  function automatic bdg_cmb_model_t channel_model(longint reference_pair, real theta_error);
-    bdg_cmb_model_t model;
-    real b;
-    real per_clock;
-    per_clock = real'(rate_num) / real'(rate_den);
-    b = b_needed(reference_pair);
-    model.t0 = time_now + 64'(a_clock(reference_pair) - cycle + 1);
-    model.tau0 = CMB_TAU_W'(longint'((b - real'(reference_pair - d_ref) + tau_model_error) * 65536.0));
-    model.tau_rate = CMB_RATE_W'(longint'(tau_rate_true * per_clock * 281474976710656.0));
-    model.theta0 = CMB_THETA_W'(longint'(wrap(src.theta(b) + theta_error) * 4294967296.0));
-    model.fringe = CMB_RATE_W'(longint'(
-        (fringe_true * (1.0 + tau_rate_true) + fringe_model_error) * per_clock * 281474976710656.0));
-    return model;
-  endfunction
-
-  // Weights by the rule w_a^2 + w_b^2 = 1, w_b / w_a = sqrt of the branches' SNR ratio
-  function automatic void rule_weights(output int w_a, output int w_b);
-    real ratio;
-    real a;
-    ratio = 10.0 ** ((esn0_b_db - esn0_a_db) / 10.0);
-    a = 1.0 / $sqrt(1.0 + ratio);
-    w_a = int'(32768.0 * a + 0.5);
-    w_b = int'(32768.0 * a * $sqrt(ratio) + 0.5);
-  endfunction
-
   // SNR of one stream's window samples at the symbol instants, from sample first on
   function automatic real stream_snr(const ref int si[$], const ref int sq[$], input int first,
                                      input int count,
@@ -184,11 +158,12 @@ module tb_cmb_targets;
     src.fringe_rate = fringe_rate_true;
 
     reset_all();
-    rule_weights(w_a, w_b);
+    rule_weights(esn0_a_db, esn0_b_db, w_a, w_b);
     cfg = combiner_cfg(w_a, w_b);
     cmb_ctl.cfg <= cfg;
     wait_pairs(64);
-    load_model(channel_model(pairs + 4096, rng.uniform_range(-0.5, 0.5)));
+    load_model(channel_model(pairs + 4096, rng.uniform_range(-0.5, 0.5), tau_model_error,
+                             fringe_model_error));
 
     // Burst from a symbol instant that lands on an output sample, clear of what was sent
     wait_pairs(2 * mark_period);
@@ -310,36 +285,7 @@ module tb_cmb_targets;
     measure_id = -1;
   endtask
 
-  // Loop settings in engineering units, converted by combiner_cfg
-  real phase_bn;
-  real delay_gain;
-  real freq_gain;
-  real lock_mag_value;
-  real lock_phase_cycles;
-  int lock_count;
-  int unlock_count;
-
-
-  // Fringe-rate error per input sample that the sub-block length allows, K_s T <= 1 / (8 f_err)
-  function automatic real fringe_error_limit();
-    return 1.0 / (8.0 * real'(1 << ks_log2) * real'(decim()));
-  endfunction
-
-  function automatic int combiner_freq_scale();
-    return 0;
-  endfunction
-
-  function automatic bdg_cmb_cfg_t combiner_cfg(int w_a, int w_b);
-    bdg_cmb_cfg_t cfg;
-    cfg = '0;
-    cfg.enable = 1'b1;
-    cfg.d_ref = CMB_DREF_W'(d_ref);
-    cfg.ks_log2 = 4'(ks_log2);
-    cfg.kb_log2 = 4'(kb_log2);
-    cfg.w_a = 16'(w_a);
-    cfg.w_b = 16'(w_b);
-    return cfg;
-  endfunction
+  `include "cmb_targets_cfg.svh"
 
   string case_name;
   int trials;
