@@ -185,8 +185,11 @@ function automatic int blocks_now();
   return int'(cmb_ctl.status.blocks);
 endfunction
 
-// Phase of theta against the truth, sampled at pairs while tracking is measured. The error
-// is unwrapped from the first sample on, so a cycle slip shows as a step of one cycle.
+// Phase of theta against the truth while the measured window is open. CMB_THETA in clock c + 1
+// is the theta of the beats of clock c, which leave as pairs CMB_LATENCY clocks later, so the
+// truth is taken that many beats past the latest pair. The error is unwrapped from its first
+// sample on, so a cycle slip shows as a step of one cycle. Block-end samples are taken in the
+// clock before a block's update lands.
 bit theta_on = 0;
 int theta_every = 16;
 real theta_sum;
@@ -197,27 +200,39 @@ real theta_reference;
 real theta_last;
 real theta_worst;
 bit theta_started;
+real theta_blocks[$];
+int blocks_seen;
+real error_before;
 
-always @(posedge clk) begin
+function automatic real theta_error();
   real truth;
   real seen;
+  truth = src.theta(b_needed(pairs + longint'(CMB_LATENCY * rate_num / rate_den)));
+  seen  = real'(cmb_ctl.status.theta) / 4294967296.0;
+  return wrap(truth - seen);
+endfunction
+
+always @(posedge clk) begin
   real error;
-  if (rx_rst_n && fe_valid && theta_on && pairs % theta_every == 0) begin
-    truth = src.theta(b_needed(pairs));
-    seen  = real'(cmb_ctl.status.theta) / 4294967296.0;
-    error = wrap(truth - seen);
-    if (!theta_started) begin
-      theta_started = 1;
-      theta_unwrapped = error;
-      theta_reference = error;
-    end else theta_unwrapped += wrap(error - theta_last);
-    theta_last = error;
-    theta_sum += error;
-    theta_sum_sq += error * error;
-    theta_count++;
-    if (bdg_dsp::abs_real(theta_unwrapped - theta_reference) > theta_worst)
-      theta_worst = bdg_dsp::abs_real(theta_unwrapped - theta_reference);
+  if (rx_rst_n && theta_on) begin
+    if (int'(cmb_ctl.status.blocks) != blocks_seen) theta_blocks.push_back(error_before);
+    error_before = theta_error();
+    if (fe_valid && pairs % theta_every == 0) begin
+      error = error_before;
+      if (!theta_started) begin
+        theta_started = 1;
+        theta_unwrapped = error;
+        theta_reference = error;
+      end else theta_unwrapped += wrap(error - theta_last);
+      theta_last = error;
+      theta_sum += error;
+      theta_sum_sq += error * error;
+      theta_count++;
+      if (bdg_dsp::abs_real(theta_unwrapped - theta_reference) > theta_worst)
+        theta_worst = bdg_dsp::abs_real(theta_unwrapped - theta_reference);
+    end
   end
+  blocks_seen = int'(cmb_ctl.status.blocks);
 end
 
 function automatic void theta_clear();
@@ -226,6 +241,68 @@ function automatic void theta_clear();
   theta_count = 0;
   theta_started = 0;
   theta_worst = 0.0;
+  theta_blocks.delete();
+endfunction
+
+// Sub-blocks of K_s measured-window pairs, each mean A conj(B) turned back by the residual
+// phase of theta, for the cross-correlation's SNR
+int sub_pairs = 256;
+int sub_count_pairs;
+real sub_re;
+real sub_im;
+real sub_sum_re;
+real sub_sum_im;
+real sub_sum_sq;
+int sub_blocks;
+
+always @(posedge clk) begin
+  real ar;
+  real ai;
+  real br;
+  real bi;
+  real turn;
+  real mr;
+  real mi;
+  if (rx_rst_n && theta_on && theta_started && win_a.valid && win_a.in_win &&
+      int'(win_a.burst_id) == measure_id) begin
+    ar = real'(win_a.sample.i);
+    ai = real'(win_a.sample.q);
+    br = real'(win_b.sample.i);
+    bi = real'(win_b.sample.q);
+    sub_re += ar * br + ai * bi;
+    sub_im += ai * br - ar * bi;
+    sub_count_pairs++;
+    if (sub_count_pairs == sub_pairs) begin
+      turn = 2.0 * Pi * theta_last;
+      mr = (sub_re * $cos(turn) - sub_im * $sin(turn)) / sub_pairs;
+      mi = (sub_re * $sin(turn) + sub_im * $cos(turn)) / sub_pairs;
+      sub_sum_re += mr;
+      sub_sum_im += mi;
+      sub_sum_sq += mr * mr + mi * mi;
+      sub_blocks++;
+      sub_re = 0.0;
+      sub_im = 0.0;
+      sub_count_pairs = 0;
+    end
+  end
+end
+
+function automatic void sub_clear();
+  sub_count_pairs = 0;
+  sub_re = 0.0;
+  sub_im = 0.0;
+  sub_sum_re = 0.0;
+  sub_sum_im = 0.0;
+  sub_sum_sq = 0.0;
+  sub_blocks = 0;
+endfunction
+
+// |mean|^2 over the variance of the sub-block means
+function automatic real sub_snr_measured();
+  real mean_sq;
+  if (sub_blocks < 2) return 0.0;
+  mean_sq = (sub_sum_re / sub_blocks) ** 2 + (sub_sum_im / sub_blocks) ** 2;
+  return mean_sq / (sub_sum_sq / sub_blocks - mean_sq);
 endfunction
 
 // Window events to both front ends and the combiner

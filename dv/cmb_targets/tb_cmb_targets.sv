@@ -102,11 +102,19 @@ module tb_cmb_targets;
   int segments;
   real limit_db;
 
+  bdg_cmb_cfg_t cfg_now;
+
+  function automatic real ratio();
+    return 10.0 ** ((esn0_b_db - esn0_a_db) / 10.0);
+  endfunction
+
   // Results of the last trial
   real snr_a;
   real snr_b;
   real snr_c;
   real snr_worst_segment;
+  real tau_first;
+  real tau_last;
   longint burst_start;
   longint a0;
 
@@ -160,6 +168,7 @@ module tb_cmb_targets;
     reset_all();
     rule_weights(esn0_a_db, esn0_b_db, w_a, w_b);
     cfg = combiner_cfg(w_a, w_b);
+    cfg_now = cfg;
     cmb_ctl.cfg <= cfg;
     wait_pairs(64);
     load_model(channel_model(pairs + 4096, rng.uniform_range(-0.5, 0.5), tau_model_error,
@@ -201,9 +210,13 @@ module tb_cmb_targets;
     win_c_q.delete();
     measure_id = 2;
     theta_clear();
+    sub_clear();
+    sub_pairs = 1 << ks_log2;
     theta_on = 1;
     fe_open(2);
+    tau_first = src.tau(b_needed(pairs));
     wait_pairs(longint'(2 * measure_symbols) * decim());
+    tau_last = src.tau(b_needed(pairs));
     fe_close();
     theta_on = 0;
     repeat (400) @(posedge clk);
@@ -249,8 +262,9 @@ module tb_cmb_targets;
         snr_worst_segment = to_db(c_part) - to_db(a_part * (1.0 + ratio));
     end
     $display(
-        "trial %0d: tau %0.3f samples (rate %0.3g), fringe %0.4g cycles/sample (rate %0.3g), locked after %0d blocks, %0d symbols measured",
-        trial, tau_true, tau_rate_true, fringe_true, fringe_rate_true, blocks_at_lock, used);
+        "trial %0d: tau %0.3f samples (rate %0.3g, %0.3f to %0.3f in the measured window), fringe %0.4g cycles/sample (rate %0.3g), locked after %0d blocks, %0d symbols measured",
+        trial, tau_true, tau_rate_true, tau_first, tau_last, fringe_true, fringe_rate_true,
+        blocks_at_lock, used);
     $display(
         "trial %0d: SNR A %0.2f dB, B %0.2f dB, combined %0.2f dB, optimum %0.2f dB (A x %0.3f), combined - optimum %0.2f dB, worst of %0d segments %0.2f dB",
         trial, to_db(snr_a), to_db(snr_b), to_db(snr_c), to_db(optimum), 1.0 + ratio,
@@ -320,6 +334,13 @@ module tb_cmb_targets;
     if (!$value$plusargs("cic_ratio=%d", cic_ratio)) cic_ratio = 1;
     if (!$value$plusargs("skew=%d", skew)) skew = int'(rng.range(0, 128)) - 64;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 20_000_000;
+    if (!$value$plusargs("phase_bn=%f", phase_bn)) phase_bn = 0.05;
+    if (!$value$plusargs("freq_gain=%f", freq_gain)) freq_gain = 0.25;
+    if (!$value$plusargs("delay_gain=%f", delay_gain)) delay_gain = 0.1;
+    if (!$value$plusargs("lock_mag=%d", lock_mag)) lock_mag = 1024;
+    if (!$value$plusargs("lock_phase=%f", lock_phase_cycles)) lock_phase_cycles = 0.125;
+    if (!$value$plusargs("lock_count=%d", lock_count)) lock_count = 4;
+    if (!$value$plusargs("unlock_count=%d", unlock_count)) unlock_count = 4;
     hb_enable = 1'b1;
 
     prof_cfg = new();
@@ -341,6 +362,7 @@ module tb_cmb_targets;
              seed, skew, rate_num, rate_den, decim());
 
     case (case_name)
+      // Combining gain with tau and the fringe rate drawn over their ranges
       "gain": begin
         real worst;
         worst = 1.0e9;
@@ -352,11 +374,84 @@ module tb_cmb_targets;
           tau_model_error = rng.uniform_range(-0.5, 0.5) * decim();
           fringe_model_error = rng.uniform_range(-1.0, 1.0) * fringe_error_limit();
           run_trial(trial, freq_scale);
-          if (to_db(snr_c) - to_db(snr_a * (1.0 + 10.0 ** ((esn0_b_db - esn0_a_db) / 10.0))) < worst)
-            worst = to_db(snr_c) - to_db(snr_a * (1.0 + 10.0 ** ((esn0_b_db - esn0_a_db) / 10.0)));
+          if (to_db(snr_c) - to_db(snr_a * (1.0 + ratio())) < worst)
+            worst = to_db(snr_c) - to_db(snr_a * (1.0 + ratio()));
         end
-        $display("combining gain: branches %0.1f and %0.1f dB, %0d trials, worst combined - optimum %0.2f dB, limit -%0.1f dB",
-                 esn0_a_db, esn0_b_db, trials, worst, limit_db);
+        $display(
+            "combining gain: branches at %0.1f and %0.1f dB, %0d trials, worst combined - optimum %0.2f dB, limit -%0.1f dB",
+            esn0_a_db, esn0_b_db, trials, worst, limit_db);
+      end
+
+      // Phase jitter at block ends for the NumPy check, with the cross-correlation's SNR
+      "jitter": begin
+        string path;
+        int handle;
+        real s;
+        real per_pair;
+        tau_true = rng.uniform_range(-tau_limit, tau_limit);
+        tau_rate_true = 0.0;
+        fringe_true = rng.uniform_range(-fringe_limit, fringe_limit);
+        fringe_rate_true = 0.0;
+        tau_model_error = 0.0;
+        fringe_model_error = 0.0;
+        run_trial(0, freq_scale);
+        s = sub_snr_measured();
+        // Branch SNR per pair, equal for both, that gives the measured sub-block SNR
+        per_pair = (s + $sqrt(s * s + real'(1 << ks_log2) * s)) / real'(1 << ks_log2);
+        $display(
+            "jitter: %0d block-end samples, sub-block SNR %0.2f measured over %0d sub-blocks (%0.4f per pair and branch), kp %0.5f ki %0.6f fk %0.4f",
+            theta_blocks.size(), s, sub_blocks, per_pair, kp_value, ki_value, freq_gain);
+        if (!$value$plusargs("jitter_out=%s", path)) path = "cmb_jitter.txt";
+        handle = $fopen(path, "w");
+        checks++;
+        if (handle == 0) fail($sformatf("cannot write %s", path));
+        else begin
+          $fdisplay(handle, "# ks %0d kb %0d snr_a %0.6f snr_b %0.6f kp %0.8f ki %0.8f fk %0.8f",
+                    ks_log2, kb_log2, per_pair, per_pair, real'(cfg_now.phase_kp.mant) /
+                    2.0 ** cfg_now.phase_kp.shift, real'(cfg_now.phase_ki.mant) /
+                    2.0 ** cfg_now.phase_ki.shift, real'(cfg_now.freq_k.mant) /
+                    2.0 ** cfg_now.freq_k.shift);
+          foreach (theta_blocks[k]) $fdisplay(handle, "%0.8f", theta_blocks[k]);
+          $fclose(handle);
+        end
+        checks++;
+        if (theta_blocks.size() < 500)
+          fail($sformatf("only %0d blocks measured", theta_blocks.size()));
+      end
+
+      // 10 ksym/s with a fringe-rate error of 2 Hz, run at a faster clock with the same error
+      // per front-end sample
+      "low_rate": begin
+        tau_true = rng.uniform_range(-tau_limit, tau_limit);
+        tau_rate_true = 0.0;
+        fringe_true = rng.uniform_range(-fringe_limit, fringe_limit);
+        fringe_rate_true = 0.0;
+        tau_model_error = rng.uniform_range(-0.5, 0.5) * decim();
+        fringe_model_error = (rng.bit1() ? 2.0 : -2.0) / (2.0 * 10.0e3) / real'(decim());
+        $display("low rate: fringe-rate error %0.3g cycles per input sample, %0.3g per front-end sample",
+                 fringe_model_error, fringe_model_error * decim());
+        run_trial(0, freq_scale);
+      end
+
+      // tau crossing zero at the largest delay rate, the fringe rate changing, over a long window
+      "tracking": begin
+        real run_samples;
+        run_samples = real'(2 * measure_symbols + 4 * (1 << (ks_log2 + kb_log2))) * decim() +
+            4.0 * mark_period + 2.0 * LineSamples;
+        tau_rate_true = (rng.bit1() ? 1.0 : -1.0) * 0.95 * 2147483647.0 / 281474976710656.0 *
+            real'(rate_den) / real'(rate_num);
+        tau_true = -tau_rate_true * (real'(d_ref) + 0.6 * run_samples);
+        fringe_true = rng.uniform_range(-0.5 * fringe_limit, 0.5 * fringe_limit);
+        fringe_rate_true = (rng.bit1() ? 1.0 : -1.0) * fringe_error_limit() / run_samples;
+        tau_model_error = 0.0;
+        fringe_model_error = 0.0;
+        $display("tracking: tau %0.3f samples at rate %0.3g per sample, fringe %0.3g changing by %0.3g per sample^2",
+                 tau_true, tau_rate_true, fringe_true, fringe_rate_true);
+        run_trial(0, freq_scale);
+        checks++;
+        if (theta_worst > 0.5)
+          fail($sformatf("cycle slip: theta's error moved by %0.3f cycles from where it started",
+                         theta_worst));
       end
       default: fail($sformatf("unknown case %s", case_name));
     endcase
