@@ -110,7 +110,7 @@ always @(posedge clk) begin
   if (!rx_rst_n) begin
     pairs <= 0;
   end else begin
-    if (fe_ctl.start) start_pair <= pairs;
+    if (fe_ctl_fe.start) start_pair <= pairs;
     if (fe_valid) begin
       checks++;
       if (fe_a_data !== ((pairs >= d_ref) ? a_history[(pairs-d_ref)%LineSamples] : 32'h0)) begin
@@ -305,7 +305,12 @@ function automatic real sub_snr_measured();
   return mean_sq / (sub_sum_sq / sub_blocks - mean_sq);
 endfunction
 
-// Window events to both front ends and the combiner
+// Window events into the combiner, which passes them to both front ends CMB_LATENCY clocks
+// later. lead is that delay in front-end output samples, rounded up.
+function automatic int lead();
+  return (CMB_LATENCY * rate_num + decim() * rate_den - 1) / (decim() * rate_den);
+endfunction
+
 task automatic fe_idle();
   fe_ctl.start <= 1'b0;
   fe_ctl.open <= 1'b0;

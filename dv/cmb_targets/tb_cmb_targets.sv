@@ -31,6 +31,7 @@ module tb_cmb_targets;
   logic fe_b_ready;
 
   bdg_fe_ctl_if fe_ctl ();
+  bdg_fe_ctl_if fe_ctl_fe ();
   bdg_win_if win_a ();
   bdg_win_if win_b ();
   bdg_win_if win ();
@@ -56,6 +57,7 @@ module tb_cmb_targets;
       .fe_a_data         (fe_a_data),
       .fe_b_data         (fe_b_data),
       .fe_ctl            (fe_ctl),
+      .fe_ctl_fe         (fe_ctl_fe),
       .win_a             (win_a),
       .win_b             (win_b),
       .win               (win),
@@ -69,7 +71,7 @@ module tb_cmb_targets;
       .s_axis_iq_tvalid(fe_valid),
       .s_axis_iq_tready(fe_a_ready),
       .s_axis_iq_tdata (fe_a_data),
-      .ctl             (fe_ctl),
+      .ctl             (fe_ctl_fe),
       .win             (win_a)
   );
 
@@ -79,7 +81,7 @@ module tb_cmb_targets;
       .s_axis_iq_tvalid(fe_valid),
       .s_axis_iq_tready(fe_b_ready),
       .s_axis_iq_tdata (fe_b_data),
-      .ctl             (fe_ctl),
+      .ctl             (fe_ctl_fe),
       .win             (win_b)
   );
 
@@ -177,7 +179,7 @@ module tb_cmb_targets;
     // Burst from a symbol instant that lands on an output sample, clear of what was sent
     wait_pairs(2 * mark_period);
     fe_start(CMB_SOURCE_SUM, freq_scale);
-    repeat (4) @(posedge clk);
+    repeat (CMB_LATENCY + 4) @(posedge clk);
     a0 = start_pair - d_ref;
     margin = a_next + longint'($ceil(bdg_dsp::abs_real(tau_true))) + 256;
     burst_start = a0 + output_centre(0);
