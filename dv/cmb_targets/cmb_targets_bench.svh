@@ -215,7 +215,8 @@ endfunction
 always @(posedge clk) begin
   real error;
   if (rx_rst_n && theta_on) begin
-    if (int'(cmb_ctl.status.blocks) != blocks_seen) theta_blocks.push_back(error_before);
+    if (int'(cmb_ctl.status.blocks) != blocks_seen && theta_started)
+      theta_blocks.push_back(error_before);
     error_before = theta_error();
     if (fe_valid && pairs % theta_every == 0) begin
       error = error_before;
