@@ -191,6 +191,8 @@ endfunction
 // sample on, so a cycle slip shows as a step of one cycle. Block-end samples are taken in the
 // clock before a block's update lands.
 bit theta_on = 0;
+bit trace_blocks = 0;
+initial trace_blocks = $test$plusargs("trace_blocks");
 int theta_every = 16;
 real theta_sum;
 real theta_sum_sq;
@@ -214,9 +216,13 @@ endfunction
 
 always @(posedge clk) begin
   real error;
-  if (rx_rst_n && theta_on) begin
+  if (rx_rst_n && (theta_on || trace_blocks)) begin
     if (int'(cmb_ctl.status.blocks) != blocks_seen && theta_started)
       theta_blocks.push_back(error_before);
+    if (int'(cmb_ctl.status.blocks) != blocks_seen && trace_blocks)
+      $display("block %0d: theta error %0.4f, freq_corr %0d, r0 %0d %0d, locked %0d", cmb_ctl.status.blocks,
+               error_before, $signed(cmb_ctl.status.freq_corr), $signed(cmb_ctl.status.r0_i),
+               $signed(cmb_ctl.status.r0_q), cmb_ctl.status.locked);
     error_before = theta_error();
     if (fe_valid && pairs % theta_every == 0) begin
       error = error_before;

@@ -20,7 +20,7 @@ import run_tests  # noqa: E402
 NAME = "cmb_jitter_target"
 SEED = 71
 PLUSARGS = [f"+seed={SEED}", "+case=jitter", "+esn0_a=-3", "+esn0_b=-3", "+ks_log2=8", "+kb_log2=1",
-            "+phase_bn=0.1", "+freq_gain=0.25", "+symbols=200000", "+watchdog=12000000",
+            "+phase_bn=0.1", "+freq_gain=0.05", "+symbols=200000", "+watchdog=12000000",
             "+verilator+error+limit+1000"]
 
 

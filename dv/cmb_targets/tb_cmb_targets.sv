@@ -110,6 +110,11 @@ module tb_cmb_targets;
     return 10.0 ** ((esn0_b_db - esn0_a_db) / 10.0);
   endfunction
 
+  // Fringe-rate prediction error of 2 Hz at 425 MHz, in cycles per input sample
+  function automatic real prediction_error();
+    return 2.0 / 425.0e6 * real'(rate_den) / real'(rate_num);
+  endfunction
+
   // Results of the last trial
   real snr_a;
   real snr_b;
@@ -271,6 +276,11 @@ module tb_cmb_targets;
         "trial %0d: SNR A %0.2f dB, B %0.2f dB, combined %0.2f dB, optimum %0.2f dB (A x %0.3f), combined - optimum %0.2f dB, worst of %0d segments %0.2f dB",
         trial, to_db(snr_a), to_db(snr_b), to_db(snr_c), to_db(optimum), 1.0 + ratio,
         to_db(snr_c) - to_db(optimum), segments, snr_worst_segment);
+    $display(
+        "trial %0d: model errors tau %0.3f samples, fringe %0.3g cycles/sample; freq_corr %0.3g cycles/sample, tau %0.3f samples against %0.3f",
+        trial, tau_model_error, fringe_model_error, real'(cmb_ctl.status.freq_corr) /
+        281474976710656.0 * real'(rate_den) / real'(rate_num), real'(cmb_ctl.status.tau) / 65536.0,
+        b_needed(pairs) - real'(pairs - d_ref));
     if (theta_count > 0)
       $display(
           "trial %0d: theta error over %0d samples: mean %0.4f cycles, rms %0.4f cycles, largest excursion %0.3f cycles",
@@ -337,7 +347,7 @@ module tb_cmb_targets;
     if (!$value$plusargs("skew=%d", skew)) skew = int'(rng.range(0, 128)) - 64;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 20_000_000;
     if (!$value$plusargs("phase_bn=%f", phase_bn)) phase_bn = 0.05;
-    if (!$value$plusargs("freq_gain=%f", freq_gain)) freq_gain = 0.25;
+    if (!$value$plusargs("freq_gain=%f", freq_gain)) freq_gain = 0.05;
     if (!$value$plusargs("delay_gain=%f", delay_gain)) delay_gain = 0.1;
     if (!$value$plusargs("lock_mag=%d", lock_mag)) lock_mag = 1024;
     if (!$value$plusargs("lock_phase=%f", lock_phase_cycles)) lock_phase_cycles = 0.125;
@@ -374,7 +384,7 @@ module tb_cmb_targets;
           fringe_true = rng.uniform_range(-fringe_limit, fringe_limit);
           fringe_rate_true = 0.0;
           tau_model_error = rng.uniform_range(-0.5, 0.5) * decim();
-          fringe_model_error = rng.uniform_range(-1.0, 1.0) * fringe_error_limit();
+          fringe_model_error = rng.uniform_range(-1.0, 1.0) * prediction_error();
           run_trial(trial, freq_scale);
           if (to_db(snr_c) - to_db(snr_a * (1.0 + ratio())) < worst)
             worst = to_db(snr_c) - to_db(snr_a * (1.0 + ratio()));
@@ -444,7 +454,8 @@ module tb_cmb_targets;
             real'(rate_den) / real'(rate_num);
         tau_true = -tau_rate_true * (real'(d_ref) + 0.6 * run_samples);
         fringe_true = rng.uniform_range(-0.5 * fringe_limit, 0.5 * fringe_limit);
-        fringe_rate_true = (rng.bit1() ? 1.0 : -1.0) * fringe_error_limit() / run_samples;
+        fringe_rate_true = (rng.bit1() ? 1.0 : -1.0) * 0.5 * 2147483647.0 / 281474976710656.0 *
+            real'(rate_den) / real'(rate_num) / run_samples;
         tau_model_error = 0.0;
         fringe_model_error = 0.0;
         $display("tracking: tau %0.3f samples at rate %0.3g per sample, fringe %0.3g changing by %0.3g per sample^2",
@@ -454,6 +465,34 @@ module tb_cmb_targets;
         if (theta_worst > 0.5)
           fail($sformatf("cycle slip: theta's error moved by %0.3f cycles from where it started",
                          theta_worst));
+      end
+      "model_rate": begin
+        bdg_cmb_model_t model;
+        real t1;
+        real t2;
+        longint c1;
+        longint c2;
+        fringe_true = rng.uniform_range(-fringe_limit, fringe_limit);
+        src = new(rng, 4.0, 0.35);
+        src.fringe = fringe_true;
+        reset_all();
+        phase_bn = 0.0;
+        freq_gain = 0.0;
+        delay_gain = 0.0;
+        cmb_ctl.cfg <= combiner_cfg(23170, 23170);
+        wait_pairs(64);
+        model = channel_model(pairs + 4096, 0.0, 0.0, 0.0);
+        load_model(model);
+        wait_pairs(10000);
+        t1 = real'(cmb_ctl.status.theta) / 4294967296.0;
+        c1 = clocks_total;
+        t2 = src.theta(b_needed(pairs + longint'(CMB_LATENCY * rate_num / rate_den)));
+        wait_pairs(50000);
+        $display("model_rate: fringe reg %0d (%0.4g cycles/clock), status theta moved %0.6f cycles in %0d clocks, expected %0.6f; truth now %0.6f vs status %0.6f then truth %0.6f",
+                 model.fringe, real'(model.fringe) / 281474976710656.0,
+                 wrap(real'(cmb_ctl.status.theta) / 4294967296.0 - t1), clocks_total - c1,
+                 wrap(real'(model.fringe) / 281474976710656.0 * real'(clocks_total - c1)),
+                 src.theta(b_needed(pairs + longint'(CMB_LATENCY * rate_num / rate_den))), t1, t2);
       end
       default: fail($sformatf("unknown case %s", case_name));
     endcase
