@@ -1,7 +1,9 @@
 -f rtl/common.f
 -f rtl/fe.f
+-f rtl/acq.f
 -f rtl/cmb.f
 -f rtl/fe_chk.f
+-f rtl/acq_chk.f
 -f rtl/cmb_chk.f
 +incdir+dv/common
 +incdir+dv/cmb_targets

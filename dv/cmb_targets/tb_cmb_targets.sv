@@ -1,5 +1,6 @@
 // Measured targets of the combiner on the combiner and its two front ends: combining gain,
-// phase jitter, the low-rate case and tracking. The case comes from +case=NAME.
+// phase jitter, the low-rate case, tracking and acquisition on the sum through the
+// acquisition unit. The case comes from +case=NAME.
 module tb_cmb_targets;
   import bdg_pkg::*;
   import bdg_tb_pkg::*;
@@ -7,6 +8,7 @@ module tb_cmb_targets;
 
   localparam real ClockPeriod = 2.353;
   localparam int LineSamples = 16384;
+  localparam int MaxFft = 1024;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -37,6 +39,9 @@ module tb_cmb_targets;
   bdg_win_if win ();
   bdg_cmb_ctl_if cmb_ctl ();
   bdg_cmb_rec_if rec ();
+  bdg_acq_if ring ();
+  bdg_cfg_if acq_cfg ();
+  bdg_evt_if acq_evt ();
 
   bdg_cmb #(
       .LINE_SAMPLES(LineSamples)
@@ -312,6 +317,7 @@ module tb_cmb_targets;
   endtask
 
   `include "cmb_targets_cfg.svh"
+  `include "cmb_targets_acq.svh"
 
   string case_name;
   int trials;
@@ -494,6 +500,7 @@ module tb_cmb_targets;
                  wrap(real'(model.fringe) / 281474976710656.0 * real'(clocks_total - c1)),
                  src.theta(b_needed(pairs + longint'(CMB_LATENCY * rate_num / rate_den))), t1, t2);
       end
+      "acq": run_acq_case();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
 

@@ -1,92 +1,5 @@
-// Acquisition on the combined stream: the combiner and its two front ends feed the
-// acquisition unit, window by window, through a store that stands in for the capture ring
-module tb_cmb_acq;
-  import bdg_pkg::*;
-  import bdg_tb_pkg::*;
-  import cmb_targets_pkg::*;
-
-  localparam real ClockPeriod = 2.353;
-  localparam int LineSamples = 16384;
-  localparam int MaxFft = 1024;
-
-  logic clk = 1'b0;
-  logic rst_n;
-  logic rx_rst_n;
-  logic [TIME_W-1:0] time_now;
-  always #(ClockPeriod / 2.0) clk = ~clk;
-
-  logic a_tvalid;
-  logic a_tready;
-  logic [31:0] a_tdata;
-  logic a_tuser;
-  logic b_tvalid;
-  logic b_tready;
-  logic [31:0] b_tdata;
-  logic b_tuser;
-
-  logic fe_valid;
-  logic [31:0] fe_a_data;
-  logic [31:0] fe_b_data;
-  logic fe_a_ready;
-  logic fe_b_ready;
-
-  bdg_fe_ctl_if fe_ctl ();
-  bdg_fe_ctl_if fe_ctl_fe ();
-  bdg_win_if win_a ();
-  bdg_win_if win_b ();
-  bdg_win_if win ();
-  bdg_cmb_ctl_if cmb_ctl ();
-  bdg_cmb_rec_if rec ();
-  bdg_acq_if ring ();
-  bdg_cfg_if acq_cfg ();
-  bdg_evt_if acq_evt ();
-
-  bdg_cmb #(
-      .LINE_SAMPLES(LineSamples)
-  ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rx_rst_n          (rx_rst_n),
-      .time_now          (time_now),
-      .s_axis_iq_tvalid  (a_tvalid),
-      .s_axis_iq_tready  (a_tready),
-      .s_axis_iq_tdata   (a_tdata),
-      .s_axis_iq_tuser   (a_tuser),
-      .s_axis_iq_b_tvalid(b_tvalid),
-      .s_axis_iq_b_tready(b_tready),
-      .s_axis_iq_b_tdata (b_tdata),
-      .s_axis_iq_b_tuser (b_tuser),
-      .fe_valid          (fe_valid),
-      .fe_a_data         (fe_a_data),
-      .fe_b_data         (fe_b_data),
-      .fe_ctl            (fe_ctl),
-      .fe_ctl_fe         (fe_ctl_fe),
-      .win_a             (win_a),
-      .win_b             (win_b),
-      .win               (win),
-      .ctl               (cmb_ctl),
-      .rec               (rec)
-  );
-
-  bdg_fe fe_a (
-      .clk             (clk),
-      .rst_n           (rx_rst_n),
-      .s_axis_iq_tvalid(fe_valid),
-      .s_axis_iq_tready(fe_a_ready),
-      .s_axis_iq_tdata (fe_a_data),
-      .ctl             (fe_ctl_fe),
-      .win             (win_a)
-  );
-
-  bdg_fe fe_b (
-      .clk             (clk),
-      .rst_n           (rx_rst_n),
-      .s_axis_iq_tvalid(fe_valid),
-      .s_axis_iq_tready(fe_b_ready),
-      .s_axis_iq_tdata (fe_b_data),
-      .ctl             (fe_ctl_fe),
-      .win             (win_b)
-  );
+// Acquisition on the combined stream: the acquisition unit searches each combined window,
+// read from a store that stands in for the capture ring
 
   bdg_acq #(
       .MAX_FFT(MaxFft)
@@ -97,8 +10,6 @@ module tb_cmb_acq;
       .cfg  (acq_cfg),
       .evt  (acq_evt)
   );
-
-  `include "cmb_targets_bench.svh"
 
   // The acquisition case of the requirements: P = 1,024, L = 16, N = 128, W = 64 symbols and
   // 63 bins either side, CFAR set for a design false-alarm rate of 0.1%
@@ -310,19 +221,18 @@ module tb_cmb_acq;
     src.bursts.push_back(burst);
   endfunction
 
-  // Settings
-  real esn0_db;
-  int ks_log2;
-  int kb_log2;
-  int lock_blocks_max;
-  int settle_blocks;
-  int trials;
   int spacing;
 
-  `include "cmb_targets_cfg.svh"
-
   initial begin
-    longint unsigned seed;
+    ring.job_valid = 1'b0;
+    ring.job_desc = '0;
+    ring.res_ready = 1'b0;
+    acq_cfg.cfg = '0;
+    acq_cfg.cfg.pre_poly = PrePoly;
+    acq_cfg.cfg.pre_seed = PreSeed;
+  end
+
+  task automatic run_acq_case();
     bdg_cmb_cfg_t cfg;
     bdg_cmb_model_t model;
     bdg_desc_t result;
@@ -334,14 +244,11 @@ module tb_cmb_acq;
     int alarms;
     int fallbacks;
     real freq_square;
-    real tau_true;
-    real fringe_true;
     real fringe_limit;
     real position;
     real error_bins;
     longint n_open;
     longint n_first;
-    longint a0;
     longint train_start;
     int blocks_start;
     int id;
@@ -351,50 +258,11 @@ module tb_cmb_acq;
     bit combined_of[int];
     longint first_of[int];
 
-    rst_n = 1'b0;
-    rx_rst_n = 1'b0;
-    fe_idle();
-    cmb_ctl.cfg = '0;
-    cmb_ctl.model = '0;
-    cmb_ctl.model_load = 1'b0;
-    ring.job_valid = 1'b0;
-    ring.job_desc = '0;
-    ring.res_ready = 1'b0;
-    acq_cfg.cfg = '0;
-    acq_cfg.cfg.pre_poly = PrePoly;
-    acq_cfg.cfg.pre_seed = PreSeed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("shards=%d", shards));
     void'($value$plusargs("shard=%d", shard));
     void'($value$plusargs("shard_dir=%s", shard_dir));
-    rng = new(seed);
     if (shards > 0 && shard >= 0) rng.reseed(rng.next() + 64'(shard + 1) * 64'hD1B5_4A32_D192_ED03);
-    if (!$value$plusargs("trials=%d", trials)) trials = 200;
-    if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = -13.0;
-    if (!$value$plusargs("ks_log2=%d", ks_log2)) ks_log2 = 8;
-    if (!$value$plusargs("kb_log2=%d", kb_log2)) kb_log2 = 6;
-    if (!$value$plusargs("lock_blocks=%d", lock_blocks_max)) lock_blocks_max = 40;
-    if (!$value$plusargs("settle_blocks=%d", settle_blocks)) settle_blocks = 4;
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 4800;
-    if (!$value$plusargs("phase_bn=%f", phase_bn)) phase_bn = 0.02;
-    if (!$value$plusargs("freq_gain=%f", freq_gain)) freq_gain = 0.05;
-    if (!$value$plusargs("delay_gain=%f", delay_gain)) delay_gain = 0.05;
-    if (!$value$plusargs("lock_mag=%d", lock_mag)) lock_mag = 1536;
-    if (!$value$plusargs("lock_phase=%f", lock_phase_cycles)) lock_phase_cycles = 0.25;
-    if (!$value$plusargs("lock_count=%d", lock_count)) lock_count = 4;
-    if (!$value$plusargs("unlock_count=%d", unlock_count)) unlock_count = 4;
-    if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 60_000_000;
-    skew = int'(rng.range(0, 128)) - 64;
-    cic_ratio = 1;
-    hb_enable = 1'b1;
-    prof_cfg = new();
-    prof_cfg.cic_ratio = 1;
-    prof_cfg.hb_enable = 1'b1;
-    prof_cfg.input_rate = 100.0e6;
-    prof_cfg.symbol_rate = 25.0e6;
-    prof_cfg.cic_shift = 0;
-    prof_cfg.cic_gain = 65535;
-    prof_cfg.design_fir();
 
     located = 0;
     detected = 0;
@@ -408,13 +276,13 @@ module tb_cmb_acq;
       tau_true = rng.uniform_range(-real'(d_ref) + 256.0, real'(d_ref) - 256.0);
       fringe_true = rng.uniform_range(-fringe_limit, fringe_limit);
       src = new(rng, 4.0, 0.35);
-      src.amp_a = src.amplitude(esn0_db);
+      src.amp_a = src.amplitude(esn0_a_db);
       src.amp_b = src.amp_a;
       src.tau0 = tau_true;
       src.theta0 = rng.uniform();
       src.fringe = fringe_true;
       $display("combined acquisition: each branch at Es/N0 %0.1f dB, tau %0.2f samples, fringe %0.4g cycles/sample, B skew %0d clocks, %0d trials of each kind",
-               esn0_db, tau_true, fringe_true, skew, count);
+               esn0_a_db, tau_true, fringe_true, skew, count);
 
       // Lock on a continuous signal in a training window
       reset_all();
@@ -540,9 +408,4 @@ module tb_cmb_acq;
       if (alarms * 100 > trials) fail($sformatf("false alarms %0d of %0d, above 1%%", alarms, trials));
     end
 
-    if (errors == 0) $display("TEST PASSED checks=%0d", checks);
-    else $display("TEST FAILED errors=%0d", errors);
-    $finish;
-  end
-
-endmodule
+  endtask
