@@ -60,6 +60,7 @@ module tb_cmb_be;
   int spacing_max = 5;
   int burst_percent = 0;
   bit bursts_allowed = 1'b0;
+  bit fast = 1'b0;
   real signal_amp = 300.0;
   real noise_sigma = 300.0;
   real fringe_true = 2.0e-6;  // cycles per clock
@@ -470,13 +471,23 @@ module tb_cmb_be;
   // ---------------------------------------------------------------------------
 
   typedef struct {
-    bit  signal;
+    bit signal;
     real phase;
     real trend;
     real delay;
+    longint pop_clock;
   } block_t;
 
   block_t model_blocks[$];
+  longint waiting[$];
+  longint accepted_pop = -1000;
+  int blocks_dropped = 0;
+  bit lost;
+  int pairs_lost = 0;
+  longint pop_clock;
+  longint last_pop = -100;
+  longint update_pop_clock;
+  longint update_latency = -1;
   int pair_count = 0;
   int sub_count = 0;
   bit restart = 1'b1;
@@ -500,6 +511,7 @@ module tb_cmb_be;
   real coherent_i;
   real coherent_q;
   real trend_phase;
+  real phase_sum;
   real last_trend;
   longint last_r0_i;
   longint last_r0_q;
@@ -524,18 +536,28 @@ module tb_cmb_be;
     ks = int'(ctl.cfg.ks_log2);
     kb = int'(ctl.cfg.kb_log2);
     counted = win_a.valid && win_a.in_win && ctl.cfg.enable && loop.aligned;
-    if (counted && dut.u_corr.queue_full) begin
-      counted = 1'b0;
-      restart = 1'b1;
-    end
+    // Pair queue as the page gives it: pairs wait until the clock they enter
+    while (waiting.size() > 0 && waiting[0] < cycle) void'(waiting.pop_front());
+    if (rx_rst_n) check(dut.corr_lost == lost, $sformatf("pair loss at cycle %0d", cycle));
+    lost = counted && waiting.size() == 8;
     if (!rx_rst_n) begin
       model_blocks.delete();
+      waiting.delete();
+      accepted_pop = -1000;
       restart = 1'b1;
+      last_pop = -100;
     end else begin
       if (win_a.eow || ctl.model_load) restart = 1'b1;
       if (win_a.valid && win_a.in_win && !counted) restart = 1'b1;
-      if (dut.u_corr.push && dut.u_corr.queue_full) restart = 1'b1;
+      if (lost) begin
+        counted = 1'b0;
+        restart = 1'b1;
+        pairs_lost++;
+      end
       if (counted) begin
+        pop_clock = (cycle + 1 > last_pop + 4) ? cycle + 1 : last_pop + 4;
+        last_pop  = pop_clock;
+        waiting.push_back(pop_clock);
         if (restart) begin
           pair_count = 0;
           sub_count = 0;
@@ -598,6 +620,7 @@ module tb_cmb_be;
             coherent_i = 0.0;
             coherent_q = 0.0;
             trend_phase = 0.0;
+            phase_sum = 0.0;
             last_trend = 0.0;
           end else begin
             cross_i += real'(r0_i * last_r0_i + r0_q * last_r0_q);
@@ -605,6 +628,7 @@ module tb_cmb_be;
             last_trend = (cross_i == 0.0 && cross_q == 0.0) ? 0.0 :
                 $atan2(cross_q, cross_i) / TWO_PI;
             trend_phase += last_trend;
+            phase_sum += trend_phase;
           end
           noncoherent += r0_i * r0_i + r0_q * r0_q;
           late_mag += $sqrt(real'(rp_i * rp_i + rp_q * rp_q));
@@ -626,12 +650,20 @@ module tb_cmb_be;
             power_b = sum_pb >>> (ks + kb);
             lhs = 128'(noncoherent >>> kb) << 8;
             rhs = 128'(ctl.cfg.lock_mag) * 128'((power_a * power_b) >>> ks);
-            block.signal = lhs >= rhs;
-            block.phase = wrap($atan2(coherent_q, coherent_i) / TWO_PI + trend_phase);
+            block.signal = lhs >= rhs && (power_a * power_b) >>> ks != 0;
+            block.phase =
+                wrap($atan2(coherent_q, coherent_i) / TWO_PI + phase_sum / real'(1 << kb));
             block.trend = wrap(last_trend);
             block.delay = (late_mag + early_mag) == 0.0 ? 0.0 :
                 32768.0 * (late_mag - early_mag) / (late_mag + early_mag);
-            model_blocks.push_back(block);
+            block.pop_clock = pop_clock;
+            // The block stage turns away a block that comes too soon
+            if (pop_clock - accepted_pop >= 162) begin
+              model_blocks.push_back(block);
+              accepted_pop = pop_clock;
+            end else begin
+              blocks_dropped++;
+            end
           end
         end
       end
@@ -669,6 +701,13 @@ module tb_cmb_be;
       check(loop.update == step_signal, $sformatf("block %0d update %0d", blocks_done, loop.update
             ));
       if (loop.update) begin
+        update_latency = ctl.cfg.kb_log2 == 0 ? 207 : 221;
+        check(cycle - update_pop_clock == update_latency, $sformatf(
+              "block %0d update %0d clocks after its last pair entered, expected %0d",
+              blocks_done,
+              cycle - update_pop_clock,
+              update_latency
+              ));
         check(
             longint'(loop.theta_step) == theta_want && longint'(loop.freq_step) == freq_want
               && longint'(loop.tau_step) == tau_want,
@@ -764,8 +803,21 @@ module tb_cmb_be;
         residual_sum += r * r;
         residual_count++;
       end
+      update_pop_clock = want.pop_clock;
       step_pending = 1'b1;
-      step_signal  = dut.u_block.counts && dut.u_block.signal;
+      step_signal = dut.u_block.counts && dut.u_block.signal;
+    end
+  end
+
+  // Stage times, printed with +debug
+  longint sub_last_clock;
+  longint block_clock;
+  always @(posedge clk) begin
+    if (dut.sub_valid && dut.sub_last) sub_last_clock = cycle;
+    if (dut.block_valid) block_clock = cycle;
+    if (debug && dut.u_block.finish) begin
+      $display("cmb_be: last sub-block to block stage %0d clocks, block stage %0d clocks",
+               block_clock - sub_last_clock, cycle - block_clock);
     end
   end
 
@@ -787,10 +839,16 @@ module tb_cmb_be;
 
   task automatic base_config();
     bdg_cmb_cfg_t cfg;
+    int arg_ks;
+    int arg_kb;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.ks_log2 = 4'd6;
     cfg.kb_log2 = 4'd3;
+    void'($value$plusargs("spacing_min=%d", spacing_min));
+    void'($value$plusargs("spacing_max=%d", spacing_max));
+    if ($value$plusargs("ks=%d", arg_ks)) cfg.ks_log2 = 4'(arg_ks);
+    if ($value$plusargs("kb=%d", arg_kb)) cfg.kb_log2 = 4'(arg_kb);
     cfg.phase_kp = '{mant: 16'd1, shift: 6'd1};
     cfg.phase_ki = '{mant: 16'd1, shift: 6'd5};
     cfg.freq_k = '{mant: 16'd1, shift: 6'd6};
@@ -860,6 +918,25 @@ module tb_cmb_be;
     check(tau_corr_fixed == 0 || blocks_signal > 0, "delay moved without signal blocks");
   endtask
 
+  // Short blocks at the fastest pairs: the block stage drops some
+  task automatic run_short();
+    bdg_cmb_cfg_t cfg;
+    base_config();
+    spacing_min = 4;
+    spacing_max = 4;
+    @(posedge clk);
+    cfg = ctl.cfg;
+    cfg.ks_log2 = 4'd4;
+    cfg.kb_log2 = 4'd1;
+    ctl.cfg <= cfg;
+    reset_dut();
+    stimulus_on = 1'b1;
+    finish_run(60_000);
+    $display("cmb_be short: blocks %0d finished, %0d dropped by the model", blocks_done,
+             blocks_dropped);
+    check(blocks_done > 100 && blocks_dropped > 100, "short blocks too few or none dropped");
+  endtask
+
   // Mixed sources, enables, alignment, cuts, bursts, model loads and resets
   task automatic run_mixed();
     bdg_cmb_cfg_t cfg;
@@ -908,6 +985,7 @@ module tb_cmb_be;
     aligned_drive <= 1'b1;
     burst_percent = 0;
     finish_run(100_000);
+    $display("cmb_be mixed: pairs lost at the queue %0d", pairs_lost);
     $display("cmb_be mixed: blocks %0d records %0d sum %0d b %0d fallbacks %0d locks %0d",
              blocks_done, records_seen, sum_samples, b_samples, fallbacks, lock_events);
     check(records_seen > 50 && b_samples > 0 && sum_samples > 0 && fallbacks > 0,
@@ -933,6 +1011,7 @@ module tb_cmb_be;
       "loops": run_loops();
       "noise": run_noise();
       "mixed": run_mixed();
+      "short": run_short();
       default: $fatal(1, "cmb_be tb: unknown scenario %s", scenario);
     endcase
     check(expected_records.size() <= 1, "records missing at the end");
