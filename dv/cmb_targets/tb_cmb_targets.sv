@@ -120,6 +120,19 @@ module tb_cmb_targets;
     return 2.0 / 425.0e6 * real'(rate_den) / real'(rate_num);
   endfunction
 
+  // Blocks from a block's last pair on win_a to the first pair its update turns: the update
+  // clock after the last pair (221, or 207 with kb = 0), the input side's 7 clocks to the
+  // rotator, and the pairs' way back to win_a through the line and the front end
+  function automatic real update_lag();
+    real clocks;
+    real block_clocks;
+    clocks = (kb_log2 == 0 ? 207.0 : 221.0) + 7.0 + real'(CMB_LATENCY) + 57.0 +
+        real'((hb_enable ? 2 * cic_ratio - 1 : cic_ratio - 1) - output_centre(0)) *
+        real'(rate_den) / real'(rate_num);
+    block_clocks = real'(1 << (ks_log2 + kb_log2)) * decim() * real'(rate_den) / real'(rate_num);
+    return clocks / block_clocks;
+  endfunction
+
   // Results of the last trial
   real snr_a;
   real snr_b;
@@ -424,11 +437,11 @@ module tb_cmb_targets;
         checks++;
         if (handle == 0) fail($sformatf("cannot write %s", path));
         else begin
-          $fdisplay(handle, "# ks %0d kb %0d snr_a %0.6f snr_b %0.6f kp %0.8f ki %0.8f fk %0.8f",
+          $fdisplay(handle, "# ks %0d kb %0d snr_a %0.6f snr_b %0.6f kp %0.8f ki %0.8f fk %0.8f lag %0.6f",
                     ks_log2, kb_log2, per_pair, per_pair, real'(cfg_now.phase_kp.mant) /
                     2.0 ** cfg_now.phase_kp.shift, real'(cfg_now.phase_ki.mant) /
                     2.0 ** cfg_now.phase_ki.shift, real'(cfg_now.freq_k.mant) /
-                    2.0 ** cfg_now.freq_k.shift);
+                    2.0 ** cfg_now.freq_k.shift, update_lag());
           foreach (theta_blocks[k]) $fdisplay(handle, "%0.8f", theta_blocks[k]);
           $fclose(handle);
         end
