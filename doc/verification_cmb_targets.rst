@@ -76,6 +76,10 @@ filter, so on noise alone ``nc`` comes out about 1.8 times ``nref``, not 1.
 Targets
 -------
 
+Every figure below was measured by ``make test`` on the tests named, under
+Verilator, on the RTL of this branch. The tests carry ``@ci=verilator``, so
+``make test-targets-other`` runs them under the simulator.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 34 30 20
@@ -84,3 +88,169 @@ Targets
      - Figure as written
      - Measured
      - Test, seed and trials
+   * - Combining gain, equal branches
+     - Both branches at Es/N0 = -3 dB, tau and fringe rate random over
+       their ranges, combiner locked: payload SNR within 0.5 dB of the sum
+       of the branch SNRs
+     - @EQUAL@
+     - ``cmb_gain_equal_target``, seed 61, 3 draws of 20,000 symbols
+   * - Combining gain, branches 6 dB apart
+     - Weights by the rule: within 0.5 dB of the optimum
+     - @SIX@
+     - ``cmb_gain_6db_target``, seed 62, 2 draws of 20,000 symbols
+   * - Loop jitter
+     - RMS phase error of theta within 20% of the linear prediction from
+       the cross-correlation's SNR per block, checked by NumPy
+     - @JITTER@
+     - ``cmb_jitter_target``, seed 71, one run of 200,000 symbols
+   * - Acquisition on the sum
+     - P = 1,024, each branch at Es/N0 = -13 dB: detection at least 95%,
+       RMS frequency error under a quarter bin, false alarms at most 1%, 200
+       trials each
+     - @ACQ@
+     - ``cmb_acq_target``, seed 65, 4 shards, 200 windows with a preamble
+       and 200 without
+   * - Low rate
+     - 10 ksym/s with a fringe-rate error of 2 Hz: the combiner locks and
+       meets the combining-gain figure
+     - @LOW@
+     - ``cmb_low_rate_target``, seed 63, one run of 20,000 symbols
+   * - Tracking
+     - tau crossing zero at the largest delay rate and a fringe rate
+       changing during a 1e5-symbol run: SNR held within the combining-gain
+       figure, no cycle slip
+     - @TRACK@
+     - ``cmb_tracking_target``, seed 64, 100,000 symbols in 10 segments
+
+``cmb_gain_smoke`` runs one short draw under both simulators in CI, so that
+the harness itself is exercised by the simulator too.
+
+Combining gain
+~~~~~~~~~~~~~~
+
+Each draw takes tau uniformly over what the line serves around D_ref
+(plus or minus 7,936 input samples), a delay rate of up to 1e-9 samples per
+sample, the fringe rate uniformly over 90% of the fringe register's range
+(plus or minus 2,900 Hz at 425 MHz) and the carrier phase uniformly. The
+model carries the true delay with an error of up to half a front-end sample
+(one input sample) either way, the fringe rate with an error of up to 2 Hz and the phase with an error of up to half a
+cycle, which the loops must take out. The 6 dB case puts branch A at -3 dB
+and branch B at -9 dB, with ``w_A`` = 29,295 and ``w_B`` = 14,682.
+
+The combined SNR lost 0.1 to 0.3 dB against the optimum in these runs,
+almost all of it from theta's jitter. With the frequency detector gain at
+0.05 the trend of a block of four sub-blocks moves ``freq_corr`` by several
+1e-6 cycles per sample from block to block, and theta's RMS error comes to
+0.02 to 0.04 cycles. With that gain at 0, where the model's fringe is good
+to 2 Hz, the same draws lose under 0.05 dB. The targets are run with the
+detector on, so the frequency loop is part of what they measure.
+
+Loop jitter
+~~~~~~~~~~~
+
+``dv/cmb_targets/jitter_target.py`` runs the harness's jitter case on the
+model that ``make test`` builds and hands its record to
+``dv/theory/cmb_loop_jitter.py --measured``, which computes the linear
+prediction and judges the figure. The run uses two equal branches at
+-3 dB, ``K_s`` = 256, ``K_b`` = 2, a phase loop of noise bandwidth 0.1 per
+block (``kp`` = 0.267, ``ki`` = 0.0356) and a frequency detector gain of
+0.05, and records theta's error at every block end of the measured window.
+
+The prediction needs the cross-correlation's SNR per sub-block, and the
+harness measures it rather than computing it from the branch SNRs. The
+front ends' noise is correlated from one output sample to the next by the
+matched filter, so the SNR of a sub-block's mean of ``A conj(B)`` is about
+half of what independent pairs would give (14.6 against 27.9 at -3 dB).
+The harness sums the in-window pairs of ``fe_a`` and ``fe_b`` over
+sub-blocks of ``K_s`` pairs, turns each sum back by theta's known residual,
+and takes the mean's power over the variance. The record gives the NumPy
+script the per-pair SNR of two equal branches that yields this sub-block SNR,
+and the loop update's lag in blocks (the back end's 221 clocks, the input
+side's 7 and the 135 clocks from the line through the front end back to
+``win_a``, 0.17 of a 2,176-clock block).
+
+@JITTERTEXT@
+
+Acquisition on the sum
+~~~~~~~~~~~~~~~~~~~~~~
+
+The acquisition case is the requirements' search (P = 1,024, L = 16,
+N = 128, W = 64 symbols, 63 bins either side, CFAR for a design false-alarm
+rate of 0.1%) on the combined stream. After reset the combiner locks on a
+continuous signal at -13 dB per branch in a training window, with
+``K_s`` = 4,096, ``K_b`` = 4 (16,384 pairs per block), a phase loop of
+noise bandwidth 0.02 per block, ``lock_mag`` = 1,536 and a phase limit of a
+quarter cycle. The training signal then stops and the trial windows follow,
+2,240 samples each and 4,800 samples apart. A trial window holds a preamble
+and 64 data symbols starting at a random point of the first 2 W hypotheses
+(at least 2 samples from either end) with a random frequency within the bin
+limit, or noise alone. Because a partial block is dropped at window close,
+no block completes in a trial window and the lock holds through the trials.
+
+The combined samples of each window go to ``bdg_acq`` from a store that
+stands in for the capture ring, one sample per clock. A trial counts as
+located when the unit detects and its index is within one sample of the
+preamble's true start, which the harness takes from the window's actual
+first sample. Every window's record must show the sum was used. The four
+shards draw their own trials and the combining run adds their tallies.
+
+Low rate and time compression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At 10 ksym/s a block of 16,384 pairs lasts 0.8 s, far beyond simulation,
+but the back end works per front-end output sample, so the case runs the
+same discrete-time loop at a faster clock. The front-end output rate is
+two samples per symbol, so a fringe-rate error of 2 Hz is
+2 / (2 x 10,000) = 1e-4 cycles per front-end sample, and that is the error
+the model is given. ``K_s`` = 1,024 and ``K_b`` = 16 are those of the
+10 ksym/s profile (``K_s T`` = 51 ms, under 1 / (8 x 2 Hz) = 62.5 ms, and
+16,384 pairs per block). The harness runs at ``decim`` = 2 with one input
+beat every 10 clocks, so a front-end sample lasts 20 clocks and
+``freq_scale`` is set for that (``e`` = 4, ``m`` = 3,277). The error is then
+5e-6 cycles per clock. A real 10 ksym/s profile would take 2.35e-9 cycles per
+clock, but 1e-4 cycles per front-end sample and per pair in either case,
+which is all the back end and its loops see. The clock rate was chosen so
+that the error stays within ``freq_corr``'s range (7.6e-6 cycles per
+clock). The branches are at -3 dB, where the combining-gain figure is
+defined, and the frequency detector gain is 0.25.
+
+Tracking
+~~~~~~~~
+
+The largest delay rate that the model can hold is the range of
+CMB_TAU_RATE, 2^31 / 2^48 input samples per clock. The case drives 95% of
+it (1.5e-5 input samples per sample at 8 beats in 17 clocks) with tau
+passing through zero inside the measured window, so the Farrow's fraction
+and the read point cross from one side of D_ref to the other while the
+window is open. The model carries the delay rate, and the loops follow the
+rest. The fringe rate starts at a random value and changes linearly by half
+of ``freq_corr``'s range over the run (1.8e-11 cycles per sample squared),
+which the model does not carry. This runs at the top symbol rate in real
+time, so no compression is needed: 1e5 symbols at 50 Msym/s are 2 ms.
+
+The combined SNR is judged over the whole window and over each of 10
+segments of 10,000 symbols against branch A's SNR in the same segment. A
+cycle slip would show as theta's unwrapped error moving by more than half a
+cycle from its value at the window's start, and the test fails on that.
+
+Continuous integration
+----------------------
+
+@CI@
+
+Limitations
+-----------
+
+* The payload SNR is measured on the combined stream against the known
+  symbols, not by the demapper. The demapper's estimate includes the timing
+  and carrier loops, which the combiner does not change.
+* The branch SNR that the combining gain is judged against is branch A's
+  measured SNR times the source's ratio, so a loss in B's path counts
+  against the combiner. Losses in the front end are common to both and to
+  the optimum.
+* The acquisition trials run after a lock on a continuous signal and
+  within the lock that holds while no block completes. A burst that has to
+  be acquired while the combiner locks is not covered.
+* The low-rate case is time-compressed as described above, and no real
+  10 ksym/s clock ratio is simulated.
+* Each target runs one seed, with the draws given above.

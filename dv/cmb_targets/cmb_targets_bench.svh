@@ -220,14 +220,26 @@ always @(posedge clk) begin
     if (int'(cmb_ctl.status.blocks) != blocks_seen && theta_started)
       theta_blocks.push_back(error_before);
     if (int'(cmb_ctl.status.blocks) != blocks_seen && trace_blocks)
-      $display("block %0d: theta error %0.4f, freq_corr %0d, r0 %0d %0d, locked %0d", cmb_ctl.status.blocks,
-               error_before, $signed(cmb_ctl.status.freq_corr), $signed(cmb_ctl.status.r0_i),
-               $signed(cmb_ctl.status.r0_q), cmb_ctl.status.locked);
+      $display(
+          "block %0d: theta error %0.4f, freq_corr %0d, r0 %0d %0d, locked %0d",
+          cmb_ctl.status.blocks,
+          error_before,
+          $signed(
+              cmb_ctl.status.freq_corr
+          ),
+          $signed(
+              cmb_ctl.status.r0_i
+          ),
+          $signed(
+              cmb_ctl.status.r0_q
+          ),
+          cmb_ctl.status.locked
+      );
     error_before = theta_error();
     if (fe_valid && pairs % theta_every == 0) begin
       error = error_before;
       if (!theta_started) begin
-        theta_started = 1;
+        theta_started   = 1;
         theta_unwrapped = error;
         theta_reference = error;
       end else theta_unwrapped += wrap(error - theta_last);
@@ -253,14 +265,14 @@ endfunction
 
 // Sub-blocks of K_s measured-window pairs, each mean A conj(B) turned back by the residual
 // phase of theta, for the cross-correlation's SNR
-int sub_pairs = 256;
-int sub_count_pairs;
+int  sub_pairs = 256;
+int  sub_count_pairs;
 real sub_re;
 real sub_im;
 real sub_sum_re;
 real sub_sum_im;
 real sub_sum_sq;
-int sub_blocks;
+int  sub_blocks;
 
 always @(posedge clk) begin
   real ar;
@@ -281,8 +293,8 @@ always @(posedge clk) begin
     sub_count_pairs++;
     if (sub_count_pairs == sub_pairs) begin
       turn = 2.0 * Pi * theta_last;
-      mr = (sub_re * $cos(turn) - sub_im * $sin(turn)) / sub_pairs;
-      mi = (sub_re * $sin(turn) + sub_im * $cos(turn)) / sub_pairs;
+      mr   = (sub_re * $cos(turn) - sub_im * $sin(turn)) / sub_pairs;
+      mi   = (sub_re * $sin(turn) + sub_im * $cos(turn)) / sub_pairs;
       sub_sum_re += mr;
       sub_sum_im += mi;
       sub_sum_sq += mr * mr + mi * mi;
@@ -328,13 +340,13 @@ endtask
 
 task automatic fe_start(bdg_cmb_source_e source, int freq_scale);
   bdg_fe_prof_t prof;
-  prof.cic_ratio = 12'(cic_ratio);
-  prof.cic_shift = 6'(prof_cfg.cic_shift);
-  prof.cic_gain = 16'(prof_cfg.cic_gain);
-  prof.hb_enable = hb_enable;
+  prof.cic_ratio  = 12'(cic_ratio);
+  prof.cic_shift  = 6'(prof_cfg.cic_shift);
+  prof.cic_gain   = 16'(prof_cfg.cic_gain);
+  prof.hb_enable  = hb_enable;
   prof.agc_target = 12'(prof_cfg.agc_target);
-  prof.agc_shift = 4'(prof_cfg.agc_shift);
-  prof.agc_hold = 1'b0;
+  prof.agc_shift  = 4'(prof_cfg.agc_shift);
+  prof.agc_hold   = 1'b0;
   for (int k = 0; k < FIR_HALF_TAPS; k++) prof.fir_taps[k] = 18'(prof_cfg.fir_taps[k]);
   @(posedge clk);
   fe_ctl.start <= 1'b1;

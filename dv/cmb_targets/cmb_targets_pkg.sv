@@ -8,7 +8,7 @@ package cmb_targets_pkg;
   // Root-raised-cosine pulse by table, t in input samples
   class cmb_pulse;
     localparam int Steps = 64;
-    int span;
+    int  span;
     real sps;
     real table_values[];
 
@@ -19,12 +19,12 @@ package cmb_targets_pkg;
       size = 2 * span * Steps + 2;
       table_values = new[size];
       for (int n = 0; n < size; n++)
-      table_values[n] = bdg_dsp::rrc((real'(n) / Steps - span) / sps, rolloff);
+        table_values[n] = bdg_dsp::rrc((real'(n) / Steps - span) / sps, rolloff);
     endfunction
 
     function real at(real t);
       real position;
-      int index;
+      int  index;
       real fraction;
       if (t <= -span || t >= span) return 0.0;
       position = (t + span) * Steps;
@@ -113,13 +113,13 @@ package cmb_targets_pkg;
       real part_re;
       real part_im;
       real value;
-      int first;
-      int last;
+      int  first;
+      int  last;
       re = 0.0;
       im = 0.0;
       while (cursor < bursts.size() &&
              bursts[cursor].start + sps * bursts[cursor].re.size() + pulse.span < t)
-        cursor++;
+      cursor++;
       for (int n = cursor; n < bursts.size(); n++) begin
         if (bursts[n].start - pulse.span > t) break;
         first = int'($ceil((t - bursts[n].start - pulse.span) / sps));

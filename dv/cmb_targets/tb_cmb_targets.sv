@@ -90,6 +90,16 @@ module tb_cmb_targets;
       .win             (win_b)
   );
 
+  bdg_acq #(
+      .MAX_FFT(MaxFft)
+  ) acq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ring (ring),
+      .cfg  (acq_cfg),
+      .evt  (acq_evt)
+  );
+
   `include "cmb_targets_bench.svh"
 
   // Trial settings, in input samples, cycles and dB
@@ -145,8 +155,7 @@ module tb_cmb_targets;
 
   // SNR of one stream's window samples at the symbol instants, from sample first on
   function automatic real stream_snr(const ref int si[$], const ref int sq[$], input int first,
-                                     input int count,
-                                     output int used);
+                                     input int count, output int used);
     cmb_snr estimate = new();
     longint n;
     longint centre;
@@ -196,8 +205,8 @@ module tb_cmb_targets;
     cfg_now = cfg;
     cmb_ctl.cfg <= cfg;
     wait_pairs(64);
-    load_model(channel_model(pairs + 4096, rng.uniform_range(-0.5, 0.5), tau_model_error,
-                             fringe_model_error));
+    load_model(channel_model(
+               pairs + 4096, rng.uniform_range(-0.5, 0.5), tau_model_error, fringe_model_error));
 
     // Burst from a symbol instant that lands on an output sample, clear of what was sent
     wait_pairs(2 * mark_period);
@@ -207,8 +216,10 @@ module tb_cmb_targets;
     margin = a_next + longint'($ceil(bdg_dsp::abs_real(tau_true))) + 256;
     burst_start = a0 + output_centre(0);
     burst_start += ((margin - burst_start) / (2 * decim()) + 1) * (2 * decim());
-    src.add_random(real'(burst_start), (lock_blocks_max + settle_blocks + 2) * (1 << (ks_log2 + kb_log2)) / 2
-                   + measure_symbols + 1000, 1, 0.0, 0.0);
+    src.add_random(real'(burst_start),
+                   (lock_blocks_max + settle_blocks + 2) * (1 << (ks_log2 + kb_log2)) / 2
+                   + measure_symbols + 1000,
+                   1, 0.0, 0.0);
 
     // Training window from the burst's arrival at the front ends
     while (a0 + output_centre(out_a) < burst_start + 64 * decim()) @(posedge clk);
@@ -237,7 +248,7 @@ module tb_cmb_targets;
     theta_clear();
     sub_clear();
     sub_pairs = 1 << ks_log2;
-    theta_on = 1;
+    theta_on  = 1;
     fe_open(2);
     tau_first = src.tau(b_needed(pairs));
     wait_pairs(longint'(2 * measure_symbols) * decim());
@@ -280,7 +291,7 @@ module tb_cmb_targets;
     for (int s = 0; s < segments; s++) begin
       real a_part;
       real c_part;
-      int used_part;
+      int  used_part;
       a_part = stream_snr(win_a_i, win_a_q, s * per_segment, per_segment, used_part);
       c_part = stream_snr(win_c_i, win_c_q, s * per_segment, per_segment, used_part);
       if (to_db(c_part) - to_db(a_part * (1.0 + ratio)) < snr_worst_segment)
@@ -292,18 +303,24 @@ module tb_cmb_targets;
         blocks_at_lock, used);
     $display(
         "trial %0d: SNR A %0.2f dB, B %0.2f dB, combined %0.2f dB, optimum %0.2f dB (A x %0.3f), combined - optimum %0.2f dB, worst of %0d segments %0.2f dB",
-        trial, to_db(snr_a), to_db(snr_b), to_db(snr_c), to_db(optimum), 1.0 + ratio,
-        to_db(snr_c) - to_db(optimum), segments, snr_worst_segment);
+        trial, to_db(snr_a), to_db(snr_b), to_db(snr_c), to_db(optimum), 1.0 + ratio, to_db(snr_c
+        ) - to_db(optimum), segments, snr_worst_segment);
     $display(
         "trial %0d: model errors tau %0.3f samples, fringe %0.3g cycles/sample; freq_corr %0.3g cycles/sample, tau %0.3f samples against %0.3f",
-        trial, tau_model_error, fringe_model_error, real'(cmb_ctl.status.freq_corr) /
-        281474976710656.0 * real'(rate_den) / real'(rate_num), real'(cmb_ctl.status.tau) / 65536.0,
-        b_needed(pairs) - real'(pairs - d_ref));
+        trial, tau_model_error, fringe_model_error,
+        real'(cmb_ctl.status.freq_corr) / 281474976710656.0 * real'(rate_den) / real'(rate_num),
+        real'(cmb_ctl.status.tau) / 65536.0, b_needed(pairs) - real'(pairs - d_ref));
     if (theta_count > 0)
       $display(
           "trial %0d: theta error over %0d samples: mean %0.4f cycles, rms %0.4f cycles, largest excursion %0.3f cycles",
-          trial, theta_count, theta_sum / theta_count,
-          $sqrt(theta_sum_sq / theta_count - (theta_sum / theta_count) ** 2), theta_worst);
+          trial,
+          theta_count,
+          theta_sum / theta_count,
+          $sqrt(
+              theta_sum_sq / theta_count - (theta_sum / theta_count) ** 2
+          ),
+          theta_worst
+      );
     checks++;
     if (used < measure_symbols / 2)
       fail($sformatf("trial %0d: only %0d symbols measured", trial, used));
@@ -312,9 +329,13 @@ module tb_cmb_targets;
       fail($sformatf(
            "trial %0d: combined SNR %0.2f dB, more than %0.1f dB below the optimum %0.2f dB",
            trial,
-           to_db(snr_c),
+           to_db(
+               snr_c
+           ),
            limit_db,
-           to_db(optimum)
+           to_db(
+               optimum
+           )
            ));
     if (segments > 1) begin
       checks++;
@@ -372,6 +393,7 @@ module tb_cmb_targets;
     if (!$value$plusargs("lock_phase=%f", lock_phase_cycles)) lock_phase_cycles = 0.125;
     if (!$value$plusargs("lock_count=%d", lock_count)) lock_count = 4;
     if (!$value$plusargs("unlock_count=%d", unlock_count)) unlock_count = 4;
+    first_order = $test$plusargs("first_order");
     hb_enable = 1'b1;
 
     prof_cfg = new();
@@ -389,8 +411,8 @@ module tb_cmb_targets;
     // Delay and fringe ranges: what the line serves around D_ref, and the fringe register's
     tau_limit = real'(d_ref) - 256.0;
     fringe_limit = 0.9 * 2147483647.0 / 281474976710656.0 * real'(rate_den) / real'(rate_num);
-    $display("case %s, seed %0d, B skew %0d clocks, %0d/%0d beats per clock, decimation %0d", case_name,
-             seed, skew, rate_num, rate_den, decim());
+    $display("case %s, seed %0d, B skew %0d clocks, %0d/%0d beats per clock, decimation %0d",
+             case_name, seed, skew, rate_num, rate_den, decim());
 
     case (case_name)
       // Combining gain with tau and the fringe rate drawn over their ranges
@@ -437,11 +459,12 @@ module tb_cmb_targets;
         checks++;
         if (handle == 0) fail($sformatf("cannot write %s", path));
         else begin
-          $fdisplay(handle, "# ks %0d kb %0d snr_a %0.6f snr_b %0.6f kp %0.8f ki %0.8f fk %0.8f lag %0.6f",
-                    ks_log2, kb_log2, per_pair, per_pair, real'(cfg_now.phase_kp.mant) /
-                    2.0 ** cfg_now.phase_kp.shift, real'(cfg_now.phase_ki.mant) /
-                    2.0 ** cfg_now.phase_ki.shift, real'(cfg_now.freq_k.mant) /
-                    2.0 ** cfg_now.freq_k.shift, update_lag());
+          $fdisplay(handle,
+                    "# ks %0d kb %0d snr_a %0.6f snr_b %0.6f kp %0.8f ki %0.8f fk %0.8f lag %0.6f",
+                    ks_log2, kb_log2, per_pair, per_pair,
+                    real'(cfg_now.phase_kp.mant) / 2.0 ** cfg_now.phase_kp.shift,
+                    real'(cfg_now.phase_ki.mant) / 2.0 ** cfg_now.phase_ki.shift,
+                    real'(cfg_now.freq_k.mant) / 2.0 ** cfg_now.freq_k.shift, update_lag());
           foreach (theta_blocks[k]) $fdisplay(handle, "%0.8f", theta_blocks[k]);
           $fclose(handle);
         end
@@ -459,8 +482,9 @@ module tb_cmb_targets;
         fringe_rate_true = 0.0;
         tau_model_error = rng.uniform_range(-0.5, 0.5) * decim();
         fringe_model_error = (rng.bit1() ? 2.0 : -2.0) / (2.0 * 10.0e3) / real'(decim());
-        $display("low rate: fringe-rate error %0.3g cycles per input sample, %0.3g per front-end sample",
-                 fringe_model_error, fringe_model_error * decim());
+        $display(
+            "low rate: fringe-rate error %0.3g cycles per input sample, %0.3g per front-end sample",
+            fringe_model_error, fringe_model_error * decim());
         run_trial(0, freq_scale);
       end
 
@@ -477,43 +501,17 @@ module tb_cmb_targets;
             real'(rate_den) / real'(rate_num) / run_samples;
         tau_model_error = 0.0;
         fringe_model_error = 0.0;
-        $display("tracking: tau %0.3f samples at rate %0.3g per sample, fringe %0.3g changing by %0.3g per sample^2",
-                 tau_true, tau_rate_true, fringe_true, fringe_rate_true);
+        $display(
+            "tracking: tau %0.3f samples at rate %0.3g per sample, fringe %0.3g changing by %0.3g per sample^2",
+            tau_true, tau_rate_true, fringe_true, fringe_rate_true);
         run_trial(0, freq_scale);
         checks++;
         if (theta_worst > 0.5)
-          fail($sformatf("cycle slip: theta's error moved by %0.3f cycles from where it started",
-                         theta_worst));
+          fail($sformatf(
+               "cycle slip: theta's error moved by %0.3f cycles from where it started", theta_worst
+               ));
       end
-      "model_rate": begin
-        bdg_cmb_model_t model;
-        real t1;
-        real t2;
-        longint c1;
-        longint c2;
-        fringe_true = rng.uniform_range(-fringe_limit, fringe_limit);
-        src = new(rng, 4.0, 0.35);
-        src.fringe = fringe_true;
-        reset_all();
-        phase_bn = 0.0;
-        freq_gain = 0.0;
-        delay_gain = 0.0;
-        cmb_ctl.cfg <= combiner_cfg(23170, 23170);
-        wait_pairs(64);
-        model = channel_model(pairs + 4096, 0.0, 0.0, 0.0);
-        load_model(model);
-        wait_pairs(10000);
-        t1 = real'(cmb_ctl.status.theta) / 4294967296.0;
-        c1 = clocks_total;
-        t2 = src.theta(b_needed(pairs + longint'(CMB_LATENCY * rate_num / rate_den)));
-        wait_pairs(50000);
-        $display("model_rate: fringe reg %0d (%0.4g cycles/clock), status theta moved %0.6f cycles in %0d clocks, expected %0.6f; truth now %0.6f vs status %0.6f then truth %0.6f",
-                 model.fringe, real'(model.fringe) / 281474976710656.0,
-                 wrap(real'(cmb_ctl.status.theta) / 4294967296.0 - t1), clocks_total - c1,
-                 wrap(real'(model.fringe) / 281474976710656.0 * real'(clocks_total - c1)),
-                 src.theta(b_needed(pairs + longint'(CMB_LATENCY * rate_num / rate_den))), t1, t2);
-      end
-      "acq": run_acq_case();
+      "acq":   run_acq_case();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
 
