@@ -2,11 +2,10 @@ Verification of the combining targets
 =====================================
 
 The measured targets of two-antenna combining are checked on the combiner
-and its two front ends, where the rest of the chain adds nothing: a harness
-of ``bdg_cmb`` with ``fe_a`` and ``fe_b`` as released, and for acquisition
-the same harness with ``bdg_acq`` behind it. Both live in ``dv/cmb_targets``
-and share one stimulus, one set of monitors and one way of setting up the
-combiner. Each target is a test that prints its figure and fails when the
+and its two front ends, where the rest of the chain adds nothing. The harness
+in ``dv/cmb_targets`` holds ``bdg_cmb`` with ``fe_a`` and ``fe_b`` as
+released, and a ``bdg_acq`` that searches the combined windows in the
+acquisition case. Each target is a test that prints its figure and fails when the
 figure misses the target as the requirements write it.
 
 Harness
@@ -70,15 +69,22 @@ ones unlock with a phase limit of 1/8 cycle.
 
 Note that the back end's noise reference assumes independent pairs. The
 front ends' outputs at two samples per symbol are correlated by the matched
-filter, so on noise alone ``nc`` comes out about 1.8 times ``nref``, not 1.
-``lock_mag`` must stay well above 1.8 x 256.
+filter, so the noise power of a sub-block's mean is about 1.9 times what
+independent pairs give (the jitter case measures a sub-block SNR of 14.7
+where independent pairs would give 27.9). On noise alone ``nc`` should then
+come out near 1.9 ``nref``, and ``lock_mag`` must stay well above
+1.9 x 256.
 
 Targets
 -------
 
-Every figure below was measured by ``make test`` on the tests named, under
-Verilator, on the RTL of this branch. The tests carry ``@ci=verilator``, so
-``make test-targets-other`` runs them under the simulator.
+Every figure below was measured on the RTL of this branch by ``make test``'s
+runner on this folder's list, under the simulator
+(``python3 dv/run_tests.py --list dv/cmb_targets/tests.list --sim sim``, as
+``make test`` runs them) and again under Verilator with the same arguments
+(as ``make test-targets-other`` runs them). The two simulators gave the same
+figures, digit for digit. The jitter check is a command test, run once, under
+the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -92,38 +98,38 @@ Verilator, on the RTL of this branch. The tests carry ``@ci=verilator``, so
      - Both branches at Es/N0 = -3 dB, tau and fringe rate random over
        their ranges, combiner locked: payload SNR within 0.5 dB of the sum
        of the branch SNRs
-     - @EQUAL@
+     - Worst -0.16 dB. Per draw, combined against optimum: -0.16, -0.01 and -0.16 dB (combined SNR -0.25, -0.06 and -0.13 dB, branch A -3.10, -3.05 and -2.98 dB)
      - ``cmb_gain_equal_target``, seed 61, 3 draws of 20,000 symbols
    * - Combining gain, branches 6 dB apart
      - Weights by the rule: within 0.5 dB of the optimum
-     - @SIX@
+     - Worst -0.28 dB. Per draw: -0.28 and -0.08 dB (combined -2.24 and -1.99 dB against optima of -1.96 and -1.91 dB)
      - ``cmb_gain_6db_target``, seed 62, 2 draws of 20,000 symbols
    * - Loop jitter
      - RMS phase error of theta within 20% of the linear prediction from
        the cross-correlation's SNR per block, checked by NumPy
-     - @JITTER@
+     - 0.0256 cycles RMS at block ends against a prediction of 0.0309 cycles, ratio 0.83 (781 blocks, measured sub-block SNR 14.7)
      - ``cmb_jitter_target``, seed 71, one run of 200,000 symbols
    * - Acquisition on the sum
      - P = 1,024, each branch at Es/N0 = -13 dB: detection at least 95%,
        RMS frequency error under a quarter bin, false alarms at most 1%, 200
        trials each
-     - @ACQ@
+     - 200 of 200 located within one sample (100%), RMS frequency error 0.111 bin, 0 false alarms in 200 noise-only windows, every window combined
      - ``cmb_acq_target``, seed 65, 4 shards, 200 windows with a preamble
        and 200 without
    * - Low rate
      - 10 ksym/s with a fringe-rate error of 2 Hz: the combiner locks and
        meets the combining-gain figure
-     - @LOW@
+     - Locked after 25 blocks. Combined SNR -0.09 dB against an optimum of -0.04 dB, -0.05 dB, theta's RMS error 0.0076 cycles
      - ``cmb_low_rate_target``, seed 63, one run of 20,000 symbols
    * - Tracking
      - tau crossing zero at the largest delay rate and a fringe rate
        changing during a 1e5-symbol run: SNR held within the combining-gain
        figure, no cycle slip
-     - @TRACK@
+     - Combined -0.17 dB from the optimum over the window, worst segment -0.37 dB, theta's error moved by at most 0.13 cycles (no slip), tau from -3.37 to +2.80 samples in the window
      - ``cmb_tracking_target``, seed 64, 100,000 symbols in 10 segments
 
-``cmb_gain_smoke`` runs one short draw under both simulators in CI, so that
-the harness itself is exercised by the simulator too.
+``cmb_gain_smoke`` runs one short draw of the equal-branch case, a quick
+check of the harness itself.
 
 Combining gain
 ~~~~~~~~~~~~~~
@@ -169,7 +175,14 @@ and the loop update's lag in blocks (the back end's 221 clocks, the input
 side's 7 and the 135 clocks from the line through the front end back to
 ``win_a``, 0.17 of a 2,176-clock block).
 
-@JITTERTEXT@
+The measured jitter is 17% under the prediction, inside the figure but near
+its edge. Both the measurement and the prediction take theta's error at block
+ends, and the prediction's Monte Carlo (the script's self-check) agrees with
+its linear analysis, so the difference lies between the back end as built
+and the page's loop equations that the script follows, or in the measured
+sub-block SNR. A sub-block SNR 45% above the measured one would close it,
+and any error left in turning the sub-block sums back by theta's residual
+lowers the measured SNR. This is not traced further here.
 
 Acquisition on the sum
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -178,14 +191,28 @@ The acquisition case is the requirements' search (P = 1,024, L = 16,
 N = 128, W = 64 symbols, 63 bins either side, CFAR for a design false-alarm
 rate of 0.1%) on the combined stream. After reset the combiner locks on a
 continuous signal at -13 dB per branch in a training window, with
-``K_s`` = 4,096, ``K_b`` = 4 (16,384 pairs per block), a phase loop of
-noise bandwidth 0.02 per block, ``lock_mag`` = 1,536 and a phase limit of a
-quarter cycle. The training signal then stops and the trial windows follow,
-2,240 samples each and 4,800 samples apart. A trial window holds a preamble
-and 64 data symbols starting at a random point of the first 2 W hypotheses
-(at least 2 samples from either end) with a random frequency within the bin
-limit, or noise alone. Because a partial block is dropped at window close,
-no block completes in a trial window and the lock holds through the trials.
+``K_s`` = 4,096, ``K_b`` = 4 (16,384 pairs per block), ``lock_mag`` = 1,536
+and a phase limit of a quarter cycle, and the window stays open for 10
+blocks after lock. The training signal then stops and the trial windows
+follow, 2,240 samples each and 4,800 samples apart. A trial window holds a
+preamble and 64 data symbols starting at a random point of the first 2 W
+hypotheses (at least 2 samples from either end) with a random frequency
+within the bin limit, or noise alone. Because a partial block is dropped at
+window close, no block completes in a trial window, so the loops stand still
+and the lock holds through the trials.
+
+That is why this case runs a first-order phase loop (noise bandwidth 0.05
+per block, ``kp`` = 0.18, ``ki`` = 0) with the frequency detector off. A
+frozen second-order loop keeps whatever error its frequency correction had at
+the last block, and theta walks off by that error for as long as no block
+completes. With ``ki`` from a noise bandwidth of 0.02 and a frequency
+detector gain of 0.05, ``cmb_acq_target`` located 174 of 200 preambles (87%),
+and its first shard, run again with theta's error printed per window, showed
+theta walking 0.0036 cycles per trial window, from -0.18 cycles after the
+training to -0.39 cycles 60 windows later. With the frequency detector off
+but ``ki`` kept, theta still walked 0.0029 cycles per window. The first-order loop holds theta within 0.02 cycles over a
+shard's 100 windows. The model's fringe, good to 2 Hz, leaves at most
+0.01 cycles of walk over that time.
 
 The combined samples of each window go to ``bdg_acq`` from a store that
 stands in for the capture ring, one sample per clock. A trial counts as
@@ -236,7 +263,41 @@ cycle from its value at the window's start, and the test fails on that.
 Continuous integration
 ----------------------
 
-@CI@
+Every test of ``dv/cmb_targets/tests.list`` carries ``@ci=sim``, so CI
+runs them under the simulator alone and builds no Verilator model of the
+harness. On the development machine, shared with other runs, they took
+4.8 CPU-minutes (91 s with two jobs):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU time, simulator
+     - CPU time, Verilator
+   * - ``cmb_acq_target``, 4 shards
+     - 160 s
+     - 462 s
+   * - ``cmb_low_rate_target``
+     - 56 s
+     - 317 s
+   * - ``cmb_jitter_target``
+     - 20 s
+     - 60 s
+   * - ``cmb_tracking_target``
+     - 17 s
+     - 41 s
+   * - ``cmb_gain_equal_target``
+     - 17 s
+     - 40 s
+   * - ``cmb_gain_6db_target``
+     - 12 s
+     - 27 s
+   * - ``cmb_gain_smoke``
+     - 8 s
+     - 7 s
+
+``make test-targets-other`` runs the same tests under Verilator, which first
+builds the harness with coverage and optimization (8.1 CPU-minutes here).
 
 Limitations
 -----------

@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
 """Combiner loop jitter target: theta's RMS error at block ends against the linear prediction.
 
-Runs the jitter case of the target harness (the combiner and its two front ends) under
-Verilator, which writes theta's error at every block end of the measured window and the
-sub-block SNR it measured on the front ends' outputs, then checks the errors with
-dv/theory/cmb_loop_jitter.py. The model is the one make test builds, shared through the
-runner's build folder.
+Runs the jitter case of the target harness (the combiner and its two front ends) through the
+test runner, under the simulator unless --simulator says otherwise. The run writes theta's error
+at every block end of the measured window, with the sub-block SNR it measured on the front ends'
+outputs, and dv/theory/cmb_loop_jitter.py checks the errors against its prediction.
 """
 
+import argparse
 import os
 import subprocess
 import sys
@@ -25,32 +25,27 @@ PLUSARGS = [f"+seed={SEED}", "+case=jitter", "+esn0_a=-3", "+esn0_b=-3", "+ks_lo
 
 
 def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--simulator", default="sim", choices=run_tests.SIMULATORS)
+    args = parser.parse_args()
+
+    # A Verilator run shares the coverage model that make test builds
     run_tests.COVERAGE = True
     build = os.path.join(ROOT, "build", "tests")
-    test = run_tests.Test([NAME, "dv/cmb_targets/tb.f", "tb_cmb_targets", str(SEED)] + PLUSARGS,
-                          "dv/cmb_targets/jitter_target.py")
-    binary, code, text = run_tests.verilator_build(test, build, 900)
-    if code != 0:
-        print(text[-4000:])
-        print("Verilator build failed")
-        print("0 passed, 1 failed")
-        return 1
-
-    folder = os.path.join(build, "command", NAME, "run")
+    folder = os.path.join(build, args.simulator, NAME)
     os.makedirs(folder, exist_ok=True)
     errors = os.path.join(folder, "theta_errors.txt")
     if os.path.exists(errors):
         os.remove(errors)
-    cmd = [binary, f"+verilator+seed+{SEED}", "+verilator+rand+reset+2", f"+jitter_out={errors}",
-           f"+verilator+coverage+file+{os.path.join(folder, 'coverage.dat')}"] + PLUSARGS
-    result = subprocess.run(cmd, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
-    log = result.stdout.decode(errors="replace")
-    with open(os.path.join(folder, "sim.log"), "w") as handle:
-        handle.write(log)
-    print("\n".join(line for line in log.splitlines() if not line.startswith("-")))
-    ok, why = run_tests.judge(result.returncode, log)
+    test = run_tests.Test([NAME, "dv/cmb_targets/tb.f", "tb_cmb_targets", str(SEED)] + PLUSARGS +
+                          [f"+jitter_out={errors}"], "dv/cmb_targets/jitter_target.py")
+    ok, why, _, _, log = run_tests.run_one(test, args.simulator, build, 900)
+    print(f"jitter run under {args.simulator}: {why}, log {os.path.relpath(log, ROOT)}")
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            if line.startswith(("trial", "jitter", "TEST")):
+                print(line.rstrip())
     if not ok or not os.path.exists(errors):
-        print(f"the jitter run failed: {why}")
         print("0 passed, 1 failed")
         return 1
 
