@@ -147,15 +147,16 @@ The combined SNR lost 0.1 to 0.3 dB against the optimum in these runs,
 almost all of it from theta's jitter. With the frequency detector gain at
 0.05 the trend of a block of four sub-blocks moves ``freq_corr`` by several
 1e-6 cycles per sample from block to block, and theta's RMS error comes to
-0.02 to 0.04 cycles. With that gain at 0, where the model's fringe is good
-to 2 Hz, the same draws lose under 0.05 dB. The targets are run with the
-detector on, so the frequency loop is part of what they measure.
+0.02 to 0.04 cycles. One draw run with that gain at 0 (seed 61, 8,000
+symbols, on an earlier merge of the combiner) lost under 0.05 dB, which
+suits a profile whose model fringe is good to 2 Hz. The targets are run with
+the detector on, so the frequency loop is part of what they measure.
 
 Loop jitter
 ~~~~~~~~~~~
 
-``dv/cmb_targets/jitter_target.py`` runs the harness's jitter case on the
-model that ``make test`` builds and hands its record to
+``dv/cmb_targets/jitter_target.py`` runs the harness's jitter case through
+the test runner, under the simulator, and hands its record to
 ``dv/theory/cmb_loop_jitter.py --measured``, which computes the linear
 prediction and judges the figure. The run uses two equal branches at
 -3 dB, ``K_s`` = 256, ``K_b`` = 2, a phase loop of noise bandwidth 0.1 per
@@ -166,7 +167,7 @@ The prediction needs the cross-correlation's SNR per sub-block, and the
 harness measures it rather than computing it from the branch SNRs. The
 front ends' noise is correlated from one output sample to the next by the
 matched filter, so the SNR of a sub-block's mean of ``A conj(B)`` is about
-half of what independent pairs would give (14.6 against 27.9 at -3 dB).
+half of what independent pairs would give (14.7 against 27.9 at -3 dB).
 The harness sums the in-window pairs of ``fe_a`` and ``fe_b`` over
 sub-blocks of ``K_s`` pairs, turns each sum back by theta's known residual,
 and takes the mean's power over the variance. The record gives the NumPy
@@ -177,10 +178,11 @@ side's 7 and the 135 clocks from the line through the front end back to
 
 The measured jitter is 17% under the prediction, inside the figure but near
 its edge. Both the measurement and the prediction take theta's error at block
-ends, and the prediction's Monte Carlo (the script's self-check) agrees with
-its linear analysis, so the difference lies between the back end as built
-and the page's loop equations that the script follows, or in the measured
-sub-block SNR. A sub-block SNR 45% above the measured one would close it,
+ends. The script's own check, run on this branch, puts a Monte Carlo of the
+page's detector and loop with these gains (sub-block SNR 10.7, update 0.2
+blocks late) within 1% of its prediction, so the difference lies between the
+back end as built and the page's loop equations, or in the measured sub-block
+SNR. A sub-block SNR 45% above the measured one would close it,
 and any error left in turning the sub-block sums back by theta's residual
 lowers the measured SNR. This is not traced further here.
 
@@ -205,14 +207,17 @@ That is why this case runs a first-order phase loop (noise bandwidth 0.05
 per block, ``kp`` = 0.18, ``ki`` = 0) with the frequency detector off. A
 frozen second-order loop keeps whatever error its frequency correction had at
 the last block, and theta walks off by that error for as long as no block
-completes. With ``ki`` from a noise bandwidth of 0.02 and a frequency
-detector gain of 0.05, ``cmb_acq_target`` located 174 of 200 preambles (87%),
-and its first shard, run again with theta's error printed per window, showed
-theta walking 0.0036 cycles per trial window, from -0.18 cycles after the
-training to -0.39 cycles 60 windows later. With the frequency detector off
-but ``ki`` kept, theta still walked 0.0029 cycles per window. The first-order loop holds theta within 0.02 cycles over a
-shard's 100 windows. The model's fringe, good to 2 Hz, leaves at most
-0.01 cycles of walk over that time.
+completes. With ``ki`` from a noise bandwidth of 0.02, a frequency detector
+gain of 0.05 and the training window closed at lock, ``cmb_acq_target``
+located 174 of 200 preambles (87%). Its first shard, run again with theta's
+error printed per window, showed theta walking 0.0036 cycles per trial
+window, from -0.18 cycles after the training to -0.39 cycles 60 windows
+later. With the frequency detector off but ``ki`` kept (noise bandwidth
+0.05, 10 blocks of settling), theta still walked 0.0029 cycles per window.
+The first-order loop held theta's error at -0.029, -0.017, 0.022 and 0.027
+cycles in the four shards, unchanged over each shard's 100 windows. The
+model's fringe is exact in this case. One off by 2 Hz would walk theta by
+0.01 cycles over a shard.
 
 The combined samples of each window go to ``bdg_acq`` from a store that
 stands in for the capture ring, one sample per clock. A trial counts as
@@ -234,7 +239,7 @@ the model is given. ``K_s`` = 1,024 and ``K_b`` = 16 are those of the
 16,384 pairs per block). The harness runs at ``decim`` = 2 with one input
 beat every 10 clocks, so a front-end sample lasts 20 clocks and
 ``freq_scale`` is set for that (``e`` = 4, ``m`` = 3,277). The error is then
-5e-6 cycles per clock. A real 10 ksym/s profile would take 2.35e-9 cycles per
+5e-6 cycles per clock. A real 10 ksym/s profile would take 4.7e-9 cycles per
 clock, but 1e-4 cycles per front-end sample and per pair in either case,
 which is all the back end and its loops see. The clock rate was chosen so
 that the error stays within ``freq_corr``'s range (7.6e-6 cycles per
