@@ -1,5 +1,4 @@
-// Acquisition on the combined stream: the acquisition unit searches each combined window,
-// read from a store that stands in for the capture ring
+// Acquisition on the combined stream, read from a store in place of the capture ring
 
 // The acquisition case of the requirements: P = 1,024, L = 16, N = 128, W = 64 symbols and
 // 63 bins either side, CFAR set for a design false-alarm rate of 0.1%

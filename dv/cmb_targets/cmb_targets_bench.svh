@@ -1,5 +1,4 @@
-// Stimulus, monitors and control shared by the combiner target harnesses. Included inside a
-// module that declares the clock, resets, ports, interfaces, the combiner and both front ends.
+// Stimulus, monitors and window control of the combiner target harness
 
 int errors = 0;
 int checks = 0;

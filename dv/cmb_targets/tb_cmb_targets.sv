@@ -1,6 +1,4 @@
-// Measured targets of the combiner on the combiner and its two front ends: combining gain,
-// phase jitter, the low-rate case, tracking and acquisition on the sum through the
-// acquisition unit. The case comes from +case=NAME.
+// Combiner, front ends and acquisition unit for the combining targets, case by +case=NAME
 module tb_cmb_targets;
   import bdg_pkg::*;
   import bdg_tb_pkg::*;
