@@ -263,7 +263,8 @@ time, so no compression is needed: 1e5 symbols at 50 Msym/s are 2 ms.
 The combined SNR is judged over the whole window and over each of 10
 segments of 10,000 symbols against branch A's SNR in the same segment. A
 cycle slip would show as theta's unwrapped error moving by more than half a
-cycle from its value at the window's start, and the test fails on that.
+cycle from its value at the window's start, and the test fails on that, and
+also when tau keeps its sign through the measured window.
 
 Continuous integration
 ----------------------

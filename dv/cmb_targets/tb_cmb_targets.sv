@@ -508,6 +508,11 @@ module tb_cmb_targets;
           fail($sformatf(
                "cycle slip: theta's error moved by %0.3f cycles from where it started", theta_worst
                ));
+        checks++;
+        if (tau_first * tau_last > 0.0)
+          fail($sformatf(
+               "tau did not cross zero in the measured window (%0.3f to %0.3f)", tau_first, tau_last
+               ));
       end
       "acq":   run_acq_case();
       default: fail($sformatf("unknown case %s", case_name));
