@@ -173,8 +173,7 @@ BUILD_JOBS = 2
 # The C++ of these testbenches' models is optimized, because their tests (or their target
 # runs outside CI) run long enough to repay it. The other models build in about half the
 # CPU time at -O0, and their tests take seconds.
-OPTIMIZED_TOPS = {"bdg_top_tb", "bdg_acq_tb", "tb_dmp", "tb_loop_pm", "bdg_ldp_tb", "tb_pll", "tb_cmb_targets",
-                  "tb_cmb_acq"}
+OPTIMIZED_TOPS = {"bdg_top_tb", "bdg_acq_tb", "tb_dmp", "tb_loop_pm", "bdg_ldp_tb", "tb_pll", "tb_cmb_targets"}
 
 
 def compiler_level(test):
