@@ -1,7 +1,7 @@
 Architecture
 ============
 
-Budgie-BDM is one chain of eleven units on one clock. Samples enter at the
+Budgie-BDM is one chain of twelve units on one clock. Samples enter at the
 front end, are captured into a ring, searched for a preamble, replayed through
 the timing and carrier loops, turned into LLRs, decoded and written out as
 records. Every unit handles one burst at a time and bursts never overtake one
@@ -29,7 +29,12 @@ Units
      - AXI4-Lite registers, four receive profiles, 16-entry schedule, modcod
        table in two pages, time counter with PPS, interrupt, soft resets
      - one register access every few clocks
-   * - ``bdg_fe``
+   * - ``bdg_cmb``
+     - second antenna: delay lines, fractional delay and fringe rotation of
+       antenna B ahead of the front ends, correlators, loops, lock and
+       weighted sum behind them
+     - one input sample per clock per port, never stalled
+   * - ``bdg_fe`` (two)
      - Doppler NCO, five-stage CIC, compensation and matched FIR, halfband,
        AGC, window tags
      - one input sample per clock, never stalled
@@ -136,6 +141,58 @@ slip. Everything after the carrier unit sees PSK symbols, apart from the
 demapper, which aborts a PM burst whose header names a QPSK entry, and the
 status record, which carries the carrier mode.
 
+Combining two antennas
+----------------------
+
+A second antenna's samples arrive on their own port, ``s_axis_iq_b``. The
+combiner (``bdg_cmb``) delays and rotates them so that they line up with
+antenna A, runs both through their own front end, and hands the capture ring
+a weighted sum. Everything from the ring on sees one stream, as before, so
+combining works for every modulation and carrier mode. Each profile chooses
+its source: antenna A, antenna B or the sum.
+
+.. code-block:: text
+
+   s_axis_iq   -> line A (D_ref) ------------------------> fe_a --+
+   s_axis_iq_b -> line B (D_ref - tau) -> Farrow -> rotator -> fe_b --+-> sum -> cap
+                         ^                          ^               |
+                        tau = model + loop      theta = model + loop <- correlators, loops, lock
+
+Delay and fringe belong to the geometry, not to the burst, so we apply them
+on the downconverter samples, where the sample rate never changes. Both front
+ends then remove the same Doppler from the same wavefront, and the combining
+phase does not depend on an entry's Doppler or on the profile's rate. The two
+downconverters share a sampling clock and mark the sample taken at the same
+instant (for example at each PPS edge) with a tuser bit, so B is aligned to
+A by index at the marks. Each port writes its own line by its own beat
+count, and the line is read once per A beat: A at a fixed delay ``D_ref``
+and B at ``D_ref - tau``, with a cubic Farrow on B's fraction. Skew between
+the ports of up to 64 clocks is absorbed by the line, and A never waits.
+The combiner delays the front ends' window events by the line's own fixed
+latency, and control delays them by ``D_ref`` input samples more, counted in
+clocks by software (``CMB_WIN_DELAY``), so time tags still refer to antenna
+A. With both at their reset values the front ends see every event on the same
+A sample as a block without the combiner.
+
+tau and the fringe phase theta follow software models evaluated from the time
+counter, plus corrections from two loops. Near threshold each branch is far
+below 0 dB per sample, so the loops measure after the front ends, where the
+SNR per sample is highest, by correlating the branches over coherent
+sub-blocks and summing the sub-blocks non-coherently for the lock test and the
+delay detector. A cross-product frequency detector pulls in the fringe-rate
+error, a second-order phase loop follows the phase of the block's coherent
+sum, and a normalized early-late detector drives a first-order delay loop.
+Only blocks that carry signal by the lock test's magnitude rule update the
+loops, so a noise-only branch cannot walk the alignment away, and the models keep the alignment through gaps
+and resets.
+
+The source is decided once per window, when it opens. A combined window is
+combined only when B is aligned and the combiner is locked, and otherwise
+falls back to A and says so in the status record, because a sum with the
+wrong phase can cancel the signal. The status record of a window that had
+the combiner enabled carries one more beat with the source used, lock,
+fallback, the alignment and delay errors, and tau and theta at the close.
+
 Descriptors and links
 ---------------------
 
@@ -157,6 +214,9 @@ Memories
    * - RAM
      - Size
      - Ports
+   * - Combiner delay lines
+     - 2 x 4,096 x 128 bits (16,384 samples of 32 bits per port)
+     - single port each
    * - Capture ring
      - 32,768 x 96 bits (131,072 samples of 24 bits)
      - single port
@@ -183,9 +243,9 @@ Every RAM is instantiated through ``bdg_ram_sp`` or ``bdg_ram_1r1w``. In
 simulation these hold a behavioural model whose contents start undefined. For
 synthesis, arrays up to 4,096 bits stay flops and larger ones are tiled from
 the PDK's macros (single-port SRAMs and 128 x 64 register files). The ring
-depth, the largest FFT, the largest lifting factor, the base matrix limits and
-the code table depth are top-level parameters, so proofs and layout can run
-at reduced sizes. The 64 lanes are fixed, because the air format depends on
+depth, the largest FFT, the largest lifting factor, the base matrix limits,
+the code table depth and the combiner's line length are top-level parameters,
+so proofs and layout can run at reduced sizes. The 64 lanes are fixed, because the air format depends on
 them.
 
 Four RAMs are not a power of two deep: the decoder's check RAM, the LLR
@@ -198,9 +258,11 @@ Resets
 ------
 
 ``rst_n`` is synchronous and resets everything. The receive reset, started
-from a control register, holds the receive path (front end to output unit) in
-reset for 16 clocks and drops the bursts in flight without records, while the
-registers, tables, schedule and time counter keep their values. The DMA reset
+from a control register, holds the receive path (combiner and front ends to
+output unit) in reset for 16 clocks and drops the bursts in flight without records, while the
+registers, tables, schedule and time counter keep their values, and the
+combiner's delay and fringe models, which run on the full reset alone, keep
+following the time counter. The DMA reset
 lets every issued write finish, then restarts issue from the heads and sends
 the retained records again. No port accepts a transfer while the logic
 behind it is in reset.
