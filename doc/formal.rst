@@ -663,8 +663,13 @@ history (15), and the watched sample read after the line has wrapped (19).
 In ``a_path`` the writes go on without limit and the 6-bit indices wrap, so
 the modular arithmetic of the counts and of the cached words is covered
 there. ``b_taps`` keeps its write count below 32, two laps of the line, with
-reads and clocks unlimited. The same task with wrapping indices was stopped
-undecided after 25 minutes. The specification's ``REACH`` is
+reads and clocks unlimited. The same task with wrapping indices fails
+after 32 minutes, at step 76: the read point stays on one word while the
+writes go once round the 6-bit index space, so a cached word of the
+previous lap still matches the base and is served as the new one. With the
+design's 32-bit indices this needs 2^32 B beats with no A beat in between,
+which the specification does not rule out, so it is listed as a weakness
+rather than fixed. The specification's ``REACH`` is
 ``LINE_SAMPLES - 32`` with a history of 32 samples. The proof allows reads
 up to 4 samples short of the line, more than its sizes would scale to, so it
 is the stronger claim. Two planted faults of ``formal/faults/faults.tsv`` go
