@@ -79,6 +79,9 @@ module bdg_cmb_be_sub
   chain_a_e                      state_a;
   chain_b_e                      state_b;
   logic                          first;
+  logic                          first_mag;
+  logic                          first_sum;
+  logic                          first_coherent;
   logic                          last;
   logic signed [        R_W-1:0] cur_i;
   logic signed [        R_W-1:0] cur_q;
@@ -128,9 +131,13 @@ module bdg_cmb_be_sub
   assign busy = state_a != A_IDLE || state_b != B_IDLE;
 
   always_ff @(posedge clk) begin
+    // The sums each get a copy of the first flag, to keep its fan-out small
     if (sub_valid) begin
       first <= sub_first;
-      last  <= sub_last;
+      first_mag <= sub_first;
+      first_sum <= sub_first;
+      first_coherent <= sub_first;
+      last <= sub_last;
       cur_i <= r0_i;
       cur_q <= r0_q;
       if (!sub_first) begin
@@ -161,10 +168,10 @@ module bdg_cmb_be_sub
 
   always_ff @(posedge clk) begin
     if (cordic_a_done && state_a == A_LATE) begin
-      late_sum <= (first ? '0 : late_sum) + MAG_SUM_W'(unsigned'(cordic_a_mag));
+      late_sum <= (first_mag ? '0 : late_sum) + MAG_SUM_W'(unsigned'(cordic_a_mag));
     end
     if (cordic_a_done && state_a == A_EARLY) begin
-      early_sum <= (first ? '0 : early_sum) + MAG_SUM_W'(unsigned'(cordic_a_mag));
+      early_sum <= (first_mag ? '0 : early_sum) + MAG_SUM_W'(unsigned'(cordic_a_mag));
     end
   end
 
@@ -292,9 +299,9 @@ module bdg_cmb_be_sub
 
   always_ff @(posedge clk) begin
     if (state_b == B_ACCUMULATE) begin
-      noncoherent <= (first ? '0 : noncoherent) + square;
-      plain_i <= (first ? '0 : plain_i) + S_W'(cur_i);
-      plain_q <= (first ? '0 : plain_q) + S_W'(cur_q);
+      noncoherent <= (first_sum ? '0 : noncoherent) + square;
+      plain_i <= (first_sum ? '0 : plain_i) + S_W'(cur_i);
+      plain_q <= (first_sum ? '0 : plain_q) + S_W'(cur_q);
       if (first) begin
         cross_sum_i <= '0;
         cross_sum_q <= '0;
@@ -356,8 +363,8 @@ module bdg_cmb_be_sub
 
   always_ff @(posedge clk) begin
     if (state_b == B_ROTATE && cordic_b_done) begin
-      coherent_i <= (first ? '0 : coherent_i) + C_W'(cordic_b_x_out);
-      coherent_q <= (first ? '0 : coherent_q) + C_W'(cordic_b_y_out);
+      coherent_i <= (first_coherent ? '0 : coherent_i) + C_W'(cordic_b_x_out);
+      coherent_q <= (first_coherent ? '0 : coherent_q) + C_W'(cordic_b_y_out);
     end
   end
 
