@@ -475,6 +475,15 @@ included.
      - 0
      - 6 min 54 s
      - passed
+   * - ``make pnr PNR_UNIT=cmb PNR_SMALL=1 JOBS=2``
+     - reduced
+     - 73,147
+     - 89,951
+     - 2
+     - 204.4
+     - 0
+     - 5 min 14 s
+     - passed
 
 Worst negative slack of the same runs, by OpenSTA on the routed netlists.
 Every total negative slack was 0.
@@ -522,6 +531,16 @@ Every total negative slack was 0.
      - +532.2 ps
      - +64.1 ps
      - +18.8 ps
+   * - bdg_cmb
+     - +287.0 ps
+     - +725.6 ps
+     - +47.2 ps
+     - +13.4 ps
+
+The combiner (``bdg_cmb``, both delay lines at ``LINE_SAMPLES`` = 1,024 with
+the input side, the window event delay and the back end) was laid out on
+commit ``d6b3b5e`` with two jobs, alone of its kind on the shared machine.
+Its two macros are the delay lines.
 
 On commit ``c178bfa`` the seven units of the two tables above were laid out
 again by the same commands, with three jobs each and up to four layouts at
