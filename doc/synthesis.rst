@@ -539,10 +539,10 @@ Every total negative slack was 0.
 
 The combiner (``bdg_cmb``, both delay lines at ``LINE_SAMPLES`` = 1,024 with
 the input side, the window event delay and the back end) was laid out on
-commit ``d6b3b5e`` with two jobs, alone of its kind on the shared machine.
-Its two macros are the delay lines.
+commit ``d6b3b5e`` with two jobs on the shared machine. Its two macros are
+the delay lines.
 
-On commit ``c178bfa`` the seven units of the two tables above were laid out
+On commit ``c178bfa`` the seven other units of the two tables above were laid out
 again by the same commands, with three jobs each and up to four layouts at
 once on a machine shared with other jobs. Every figure of both tables came
 out the same. The wall times grew with the load, from 3 min 29 s
