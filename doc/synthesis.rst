@@ -542,10 +542,10 @@ the input side, the window event delay and the back end) was laid out on
 commit ``d6b3b5e`` with two jobs on the shared machine. Its two macros are
 the delay lines.
 
-On commit ``c178bfa`` the seven other units of the two tables above were laid out
-again by the same commands, with three jobs each and up to four layouts at
-once on a machine shared with other jobs. Every figure of both tables came
-out the same. The wall times grew with the load, from 3 min 29 s
+On commit ``c178bfa`` the seven other units of the two tables above were
+laid out again by the same commands, with three jobs each and up to four
+layouts at once on a machine shared with other jobs. Every figure of both
+tables came out the same. The wall times grew with the load, from 3 min 29 s
 (``bdg_dma``) to 96 min (``bdg_llr``, most of it waiting for the processor),
 so they say nothing about the units.
 
