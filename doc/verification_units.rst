@@ -1017,7 +1017,8 @@ specification (Combiner input side and Combiner back end):
   Every pair on ``fe_valid`` is compared in its clock with ``CMB_LATENCY`` =
   16, and so are ``evt.align_err``, ``evt.delay_err``, ``status.aligned``
   and, while the loop gains are zero, ``status.tau``, ``status.theta`` and
-  ``status.freq_corr``. ``fe_ctl_fe`` must carry control's events exactly
+  ``status.freq_corr``. With the loops running the B words are still
+  compared, with the corrections learnt from the status (see Limits). ``fe_ctl_fe`` must carry control's events exactly
   ``CMB_LATENCY`` clocks later.
 * The output link must be ``win_a`` three clocks later with the in-window
   samples of the window's source (A, B or the rounded and saturated weighted
@@ -1139,10 +1140,16 @@ Limits
 ~~~~~~
 
 In the three tests with loop gains (``cmb_loops``, ``cmb_source`` and
-``cmb_decim``) the B words and ``status.tau`` and ``status.theta`` are not
-compared, because the corrections then come from the block stage's CORDIC,
-which the page gives only within bounds. The step checks and the pull-in
-stand in for them there. The line runs at 1,024 samples per port, not the
+``cmb_decim``) the corrections come from the block stage's CORDIC, which the
+page gives only within bounds, so the input side's reference learns them
+from the status port: ``tau`` and ``theta`` of seven clocks back, and
+``freq_corr``, whose sum gives the low bits of the phase correction. The B
+words are then compared exactly, except for the beats of the clock seven
+after an update and of the six clocks after a model load or a reset, which
+read corrections the status has not yet shown. ``status.tau`` and
+``status.theta`` are not compared in these tests, since they are the source
+of what is learnt; the step checks and the pull-in stand in for them.
+The line runs at 1,024 samples per port, not the
 default 16,384. A block whose phase is within the page's bound of
 ``lock_phase`` cannot be judged, so the tests keep every block's phase far
 from the limit and fail on one that is not. The page gives no clock for the

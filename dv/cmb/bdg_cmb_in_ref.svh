@@ -48,6 +48,11 @@ class cmb_in_exact;
   logic [31:0] pair_a[$];
   logic [31:0] pair_b[$];
   bit pair_clamped[$];
+  bit pair_blind[$];
+
+  // With the loops running, the corrections are learnt from the status port (see learn()),
+  // and the beats of the clock seven after an update cannot be predicted
+  longint blind_at[$];
   bit align_err;
   bit delay_err;
   int align_errors;
@@ -119,6 +124,8 @@ class cmb_in_exact;
     pair_a.delete();
     pair_b.delete();
     pair_clamped.delete();
+    pair_blind.delete();
+    blind_at.delete();
   endfunction
 
   function logic signed [31:0] tau_model(logic [63:0] t);
@@ -147,6 +154,21 @@ class cmb_in_exact;
 
   function logic [31:0] theta_back(int clocks);
     return theta_hist[theta_hist.size()-1-clocks];
+  endfunction
+
+  // Corrections learnt before the step of clock x from the status of that clock, which shows
+  // tau and theta of clock x - 7, and freq_corr of clocks x - 7 and on. low is the low 16 bits
+  // of phase_corr in clock x - 7, which the caller tracks from freq_corr alone. The history
+  // entries of clock x - 6, which this clock's read uses, are rebuilt from them.
+  function void learn(logic [63:0] t, logic signed [31:0] status_tau, logic [31:0] status_theta,
+                      logic signed [31:0] freq_back7, longint low_back7);
+    logic [31:0] tau_corr_back7 = status_tau - tau_model(t - 7);
+    logic [31:0] high_back7 = status_theta - theta_model(t - 7);
+    longint phase = longint'(high_back7) * 65536 + low_back7 + longint'(freq_back7);
+    logic [47:0] phase_back6 = 48'(phase);
+    tau_corr = longint'($signed(tau_corr_back7));
+    tau_hist[tau_hist.size()-6] = tau_model(t - 6) + tau_corr_back7;
+    theta_hist[theta_hist.size()-6] = theta_model(t - 6) + 32'(phase_back6 >> 16);
   endfunction
 
   // loop.tau and loop.theta of this clock, after its step
@@ -396,5 +418,13 @@ class cmb_in_exact;
     pair_a.push_back(a_out);
     pair_b.push_back(b_out);
     pair_clamped.push_back(tau_c != longint'(tau));
+    begin
+      bit blind = 0;
+      for (int k = blind_at.size() - 1; k >= 0; k--) begin
+        if (blind_at[k] == longint'(t)) blind = 1;
+        if (blind_at[k] <= longint'(t)) blind_at.delete(k);
+      end
+      pair_blind.push_back(blind);
+    end
   endfunction
 endclass

@@ -282,6 +282,7 @@ module bdg_cmb_tb;
     logic [31:0] b_want = ref_in.pair_b.pop_front();
     longint index = ref_in.pair_index.pop_front();
     bit clamped = ref_in.pair_clamped.pop_front();
+    bit blind = ref_in.pair_blind.pop_front();
     void'(ref_in.pair_due.pop_front());
     pairs++;
     if (fe_a_data !== a_want) begin
@@ -303,7 +304,7 @@ module bdg_cmb_tb;
             )
             ));
     end else checks++;
-    if (!check_b) return;
+    if (!check_b || blind) return;
     if (b_want != '0) b_pairs++;
     if (clamped) clamped_pairs++;
     if (fe_b_data !== b_want) begin
@@ -581,6 +582,36 @@ module bdg_cmb_tb;
     fallback_next = 0;
   endfunction
 
+  // Corrections learnt from the status while the loops run: freq_corr and the low bits of
+  // phase_corr of recent clocks, and how long ago the corrections were last cleared
+  bit learn_on = 0;
+  logic signed [31:0] freq_seen[$];
+  longint low_seen[$];
+  longint cleared_ago = 100;
+  bit cleared_last = 1;
+
+  function automatic void follow_corrections();
+    longint low = low_seen.size() > 0 ? low_seen[$] : 0;
+    logic signed [31:0] freq = freq_seen.size() > 0 ? freq_seen[$] : 0;
+    // Low bits of phase_corr in this clock, from those of the clock before
+    if (cleared_last) cleared_ago = 0;
+    low = cleared_last ? 0 : (low + longint'(freq)) & 65535;
+    cleared_last = cmb_ctl.model_load || !rx_rst_n;
+    freq_seen.push_back(cmb_ctl.status.freq_corr);
+    low_seen.push_back(low);
+    if (freq_seen.size() > 9) begin
+      void'(freq_seen.pop_front());
+      void'(low_seen.pop_front());
+    end
+    // The six clocks after a clearing read corrections from before it, which the
+    // status shows only in part, and learning needs seven clocks of cleared history
+    if (learn_on && cleared_ago == 0)
+      for (int k = 0; k < 6; k++) ref_in.blind_at.push_back(longint'(time_now) + k);
+    if (learn_on && cleared_ago >= 7 && freq_seen.size() == 9)
+      ref_in.learn(time_now, cmb_ctl.status.tau, cmb_ctl.status.theta, freq_seen[1], low_seen[1]);
+    cleared_ago++;
+  endfunction
+
   // Loop steps due, checked once the status shows them
   typedef struct {
     longint at;
@@ -622,6 +653,7 @@ module bdg_cmb_tb;
       blocks.pair(int'(win_a.sample.i), int'(win_a.sample.q), int'(win_b.sample.i),
                   int'(win_b.sample.q), cmb_ctl.cfg, cycle);
     updated = blocks.update(cycle, cfg_history[0], cfg_history[cfg_history.size()-2]);
+    if (updated && !blocks.last.cancelled) ref_in.blind_at.push_back(longint'(time_now) + 7);
     // A block without signal must leave every correction where it is
     if (updated && check_steps_on && !blocks.last.cancelled) begin
       if (blocks.last.signal) expect_steps(blocks.last, cfg_history[0]);
@@ -843,6 +875,7 @@ module bdg_cmb_tb;
       $display("clock %0d: kb_log2 becomes %0d", cycle, cmb_ctl.cfg.kb_log2);
     cfg_history.push_back(cmb_ctl.cfg);
     if (cfg_history.size() > 164) void'(cfg_history.pop_front());
+    follow_corrections();
     if (!rx_rst_n) begin
       ref_in.idle(time_now, !rst_n, int'(cmb_ctl.cfg.d_ref));
       if (rst_n && cmb_ctl.model_load) ref_in.model = cmb_ctl.model;

@@ -393,7 +393,7 @@ task automatic signal_setup();
   cmb_ctl.cfg <= cfg;
   traffic = 1;
   loops_frozen = 0;
-  check_b = 0;
+  learn_on = 1;
   check_lock = 1;
   check_block_timing = 1;
   check_steps_on = 1;
