@@ -1149,8 +1149,8 @@ after an update and of the six clocks after a model load or a reset, which
 read corrections the status has not yet shown. ``status.tau`` and
 ``status.theta`` are not compared in these tests, since they are the source
 of what is learnt; the step checks and the pull-in stand in for them.
-The line runs at 1,024 samples per port, not the
-default 16,384. A block whose phase is within the page's bound of
+
+The line runs at 1,024 samples per port, not the default 16,384. A block whose phase is within the page's bound of
 ``lock_phase`` cannot be judged, so the tests keep every block's phase far
 from the limit and fail on one that is not. The page gives no clock for the
 ``evt.unlock`` of a model load or a disable, and two clocks are allowed for
