@@ -1114,7 +1114,7 @@ Results
 The figures below are from the input side and back end as merged at the time
 of writing, run with ``python3 dv/run_tests.py --unit cmb --sim both
 --coverage`` (the tests of ``make test``). All nine tests passed under both
-simulators, in 1.8 CPU-minutes in all, 1.0 of them in the Verilator build
+simulators, in 1.7 CPU-minutes in all, 1.0 of them in the Verilator build
 (1.3 to 1.8 CPU-minutes over the last runs, with the machine shared).
 Both simulators give the same figures. In ``cmb_loops`` the mean errors over
 the last 5,000 clocks of the pull-in were 0.004 samples of tau, under 0.001
@@ -1133,7 +1133,7 @@ in another clock than the page gave.
 
 Line and branch coverage of ``rtl/cmb`` from these nine tests alone under
 Verilator (``make coverage`` data, reported by ``scripts/coverage_report.py``)
-is 99.0% of lines (1,198 of 1,210) and 98.6% of branches (579 of 587),
+is 99.0% of lines (1,201 of 1,213) and 98.6% of branches (579 of 587),
 against the goal of 90%. All eight cover points were hit.
 
 Limits
