@@ -73,7 +73,8 @@ class bdg_fe_model;
       mixed.im[n] = x.re[n] * $sin(phase) + x.im[n] * $cos(phase);
     end
 
-    // CIC as five cascaded boxcars of length R with the normalization, then decimation
+    // CIC as five cascaded boxcars of length R, then decimation. The boxcars already carry the
+    // CIC's gain of R^5, so only the shift and gain of the normalization follow.
     stage = mixed;
     if (cic_ratio > 1) begin
       boxcar = new[cic_ratio];
@@ -88,8 +89,8 @@ class bdg_fe_model;
       stage = out;
     end
     foreach (stage.re[n]) begin
-      stage.re[n] *= real'(cic_ratio) ** 5 * cic_norm;
-      stage.im[n] *= real'(cic_ratio) ** 5 * cic_norm;
+      stage.re[n] *= cic_norm;
+      stage.im[n] *= cic_norm;
     end
 
     out = new();
