@@ -694,7 +694,6 @@ task automatic test_cmb_two_rates();
   bit [31:0] data;
   int pick[3] = '{0, 1, 0};
   int ratio;
-  real cic_power;
 
   if (!$value$plusargs("slow_ratio=%d", ratio)) ratio = 50;
   reference_profile();
@@ -704,15 +703,12 @@ task automatic test_cmb_two_rates();
   prof.design_fir();
   rates[0] = prof;
 
-  // CIC normalization of about 2, as the reference profile's at R = 1
+  // Output level as the 50 Msym/s profile's
   rates[1] = new();
   rates[1].symbol_rate = 200.0e6 / real'(4 * ratio);
   rates[1].input_rate = 200.0e6;
   rates[1].cic_ratio = ratio;
-  cic_power = $pow(real'(ratio), 5.0);
-  rates[1].cic_shift = int'($floor($ln(cic_power) / $ln(2.0)));
-  rates[1].cic_gain = int'(65536.0 * $pow(2.0, real'(rates[1].cic_shift)) / cic_power);
-  if (rates[1].cic_gain > 65535) rates[1].cic_gain = 65535;
+  cic_normalize(rates[1]);
   rates[1].hb_enable = 1;
   rates[1].input_noise_rms = prof.input_noise_rms;
   rates[1].agc_target = int'(1.6 * rates[1].output_noise_rms());

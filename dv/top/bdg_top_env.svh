@@ -614,6 +614,7 @@ class bdg_top_env;
       "top_truncated_psk": test_truncated_psk();
       "top_truncated_pm": test_truncated_pm();
       "top_cmb": test_cmb();
+      "top_psk_ratio": test_psk_ratio();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1352,5 +1353,6 @@ class bdg_top_env;
   `include "bdg_top_pm.svh"
   `include "bdg_top_profile_checks.svh"
   `include "bdg_top_cmb.svh"
+  `include "bdg_top_ratio.svh"
 
 endclass
