@@ -57,6 +57,21 @@ helper takes the CIC's noise gain (the sum of its squared taps over the
 square of their sum, 0.246 at R = 2 and 0.0086 at R = 50) into the output
 noise from which the AGC target is set. At R = 1 all three are as before.
 
+The profile at ratio R normalizes the CIC to about 2 sqrt(R) (R^5 cic_gain /
+2^(cic_shift + 15), for example shift 25 and gain 49,759 at R = 50). A
+burst at a fixed input noise and Es/N0 carries 1/sqrt(R) of the reference
+amplitude per input sample, so this keeps the front end's output at the
+level of the reference profile, which is 2 at R = 1. The level matters
+because the AGC starts at unity on every start and takes thousands of
+samples to settle, and the timing detector shifts its product down by 2^12.
+With a normalization of 2 at R = 50 the output sat at a tenth of the
+reference level, the timing loop's rate ended up to 1e-2 samples per symbol
+off, and 5 of 9 bursts that the model decodes failed
+(``top_psk_ratio_r50_low`` keeps that setting). The release-style tests
+``top_psk_ratio_r4``, ``_r10`` and ``_r50`` send three A-only bursts of one
+r12_k1024 QPSK codeword at Es/N0 6 dB, with Doppler, at 12.5, 5 and
+1 Msym/s from 200 Msps, with the combiner at its reset state.
+
 Per window the test decides, from the source table of the combiner's back
 end, what the record must carry: whether the combiner words are present
 (enable at open), the source used, locked and aligned at open, fallback, and
@@ -150,6 +165,11 @@ top-level tests build anyway. On an earlier integration of the block the
 whole top-level list, these tests included, passed under the simulator apart
 from the two known issues below.
 
+The rows of the two-rate and ``top_psk_ratio`` tests were run the same way
+after the model's CIC gain and the profiles' level were corrected (Known
+issues). Of the other rows only ``top_cmb_end_to_end``, which has one
+profile at R = 2, depends on either, and it was run again.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 14 14 42
@@ -182,12 +202,12 @@ from the two known issues below.
        theta within 0.007 cycles of the model
    * - ``top_cmb_two_rates``
      - fail
-     - fail
-     - see Known issues
+     - pass
+     - every window decodes; under the simulator see Known issues
    * - ``top_cmb_two_rates_r10``
-     - fail
-     - fail
-     - see Known issues
+     - pass
+     - pass
+     - lock held from 50 to 5 Msym/s and back, every window decodes
    * - ``top_cmb_two_rates_r2``
      - pass
      - pass
@@ -206,19 +226,32 @@ from the two known issues below.
      - pass
      - pass
      - clamped tau 8,323,071 and -1,056,964,608 with the delay error flag
+   * - ``top_psk_ratio_r4``, ``_r10``, ``_r50``
+     - pass
+     - pass
+     - every burst decodes, carrier and timing rates as at R = 1
+   * - ``top_psk_ratio_r50_low``
+     - fail
+     - fail
+     - 2 of 3 bursts (simulator) and 1 of 3 (Verilator) fail to decode
 
 Known issues
 ------------
 
-Design review FC-2 is shown only for a step from a decimation of 2 to one of
-4 (``top_cmb_two_rates_r2``), not for the 50-fold step it names. At R = 50
-and R = 10 the slow window does not decode even when every profile uses
-antenna A, and at R = 4 (12.5 Msym/s from 200 Msps) the same A-only burst
-fails with the combiner in its reset state as well: the carrier loop ends
-0.05 cycles per symbol off while the model decodes the same samples. R = 2
-decodes. Profiles with R above 1 had not been run at the top before, so
-either the chain or the profile helper's settings at those ratios is at
-fault, and that is not traced.
+Design review FC-2 is shown for the steps from a decimation of 2 to one of
+4 (``top_cmb_two_rates_r2``) and to one of 20 (``top_cmb_two_rates_r10``). At
+R = 50 every window decodes, but the combiner's phase loop does not hold
+under the simulator, as the last paragraph describes.
+
+These R = 10 and R = 50 windows, and A-only bursts at R = 4 and above, at
+first did not decode at all. Two faults of the testbench caused it. The
+front-end model applied the CIC's gain of R^5 twice, so its AGC sat at its
+floor and the carrier loop's tracking gains, which the environment derives
+from the model's settled AGC gain, were programmed up to 256 times too
+large (the loop ended 0.05 cycles per symbol off). The profiles also left
+the front end's output too low, as described above. The same A-only bursts
+gave identical status records on the release before the combiner and on
+the integrated block, so neither fault was in the design.
 
 With the loops running, the frequency detector is off in every test
 (``freq_k`` = 0), as the back end's page advises for 64-pair sub-blocks at
@@ -228,7 +261,8 @@ cycles off. With ``freq_k`` = 0 the lock holds across the rate change at
 R = 10 under both simulators and at R = 50 under Verilator. At R = 50 under
 the simulator the 1 Msym/s window still closes 0.055 cycles off, the
 combiner unlocks before the next 50 Msym/s window, and that window closes
-with tau 0.31 input samples off, above its tolerance of a quarter sample. Both tests stay in the list as known issues.
+with tau 0.31 input samples off, above its tolerance of a quarter sample.
+``top_cmb_two_rates`` stays in the list as a known issue.
 
 The two-antenna view adds B's samples after interpolation in floating point,
 not through the Farrow, the rotator and the second front end, so it predicts
