@@ -144,7 +144,7 @@ Results
 The table gives each test at its listed seed under both simulators, from
 ``python3 dv/run_tests.py --test top_cmb_<case> --sim both --jobs 2`` on the
 integrated block (the runs that ``make test`` makes). The eleven tests took
-11.0 CPU-minutes on the two simulators together (5.7 under the simulator, 5.3
+10.4 CPU-minutes on the two simulators together (5.3 under the simulator, 5.1
 under Verilator) on a loaded machine, the top-level Verilator model aside, which the other
 top-level tests build anyway. On an earlier integration of the block the
 whole top-level list, these tests included, passed under the simulator apart
