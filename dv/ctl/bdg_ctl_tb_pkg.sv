@@ -27,6 +27,7 @@ package bdg_ctl_tb_pkg;
       value[REG_DERAND_SEED] = 32'hFFFFFFFF;
       value[REG_DEC_CTRL] = 32'h00000C19;
       value[REG_SCHED_PROD] = 0;
+      foreach (cmb_rw[i]) value[cmb_rw[i]] = 0;
       for (int r = 0; r < 2; r++) begin
         value[REG_FR_BASE_LO+r*32] = 0;
         value[REG_FR_BASE_HI+r*32] = 0;
@@ -64,6 +65,7 @@ package bdg_ctl_tb_pkg;
         'h44,
         'h48,
         'h4C,
+        'h50,
         'h80,
         'h84,
         'h88,
@@ -83,6 +85,43 @@ package bdg_ctl_tb_pkg;
         'hC0
     };
 
+    // Combiner settings and model registers, all reset to 0
+    static
+    int
+    cmb_rw[] = '{
+        REG_CMB_CTRL,
+        REG_CMB_DREF,
+        REG_CMB_WIN_DELAY,
+        REG_CMB_BLOCK,
+        REG_CMB_PHASE_KP,
+        REG_CMB_PHASE_KI,
+        REG_CMB_DELAY_K,
+        REG_CMB_FREQ_K,
+        REG_CMB_LOCK,
+        REG_CMB_LOCK_COUNT,
+        REG_CMB_WEIGHTS,
+        REG_CMB_TAU0,
+        REG_CMB_TAU_RATE,
+        REG_CMB_THETA0,
+        REG_CMB_FRINGE,
+        REG_CMB_T0_LO,
+        REG_CMB_T0_HI
+    };
+
+    static
+    int
+    cmb_ro[] = '{
+        REG_CMB_STATUS,
+        REG_CMB_TAU,
+        REG_CMB_THETA,
+        REG_CMB_FREQ_CORR,
+        REG_CMB_R0_I,
+        REG_CMB_R0_Q,
+        REG_CMB_POWER_A,
+        REG_CMB_POWER_B,
+        REG_CMB_BLOCKS
+    };
+
     // Read-only registers and their values while the block is idle
     static function bit read_only(int addr, output bit [31:0] idle);
       idle = 0;
@@ -95,7 +134,9 @@ package bdg_ctl_tb_pkg;
         REG_PPS_LAST_HI, REG_SCHED_CONS, REG_CNT_OPENED, REG_CNT_MISSED, REG_CNT_DETECTED,
         REG_CNT_FRAMES, REG_CNT_CRC_FAIL, REG_CNT_PARITY_FAIL, REG_CNT_OVERRUN,
         REG_CNT_DROPPED, REG_CNT_STATUS, REG_FR_HEAD, REG_ST_HEAD, REG_DMA_ERR,
-        REG_DMA_ERR_ADDR_LO, REG_DMA_ERR_ADDR_HI:
+        REG_DMA_ERR_ADDR_LO, REG_DMA_ERR_ADDR_HI, REG_CMB_STATUS, REG_CMB_TAU, REG_CMB_THETA,
+        REG_CMB_FREQ_CORR, REG_CMB_R0_I, REG_CMB_R0_Q, REG_CMB_POWER_A, REG_CMB_POWER_B,
+        REG_CMB_BLOCKS:
         return 1;
         default: return 0;
       endcase
@@ -117,6 +158,7 @@ package bdg_ctl_tb_pkg;
         'h44: return 32'h0000FF01;
         'h48: return 32'h0000FF0F;
         'h4C: return 32'h00001F01;
+        'h50: return 32'hFFFF0003;
         default: return 0;
       endcase
     endfunction
@@ -144,7 +186,16 @@ package bdg_ctl_tb_pkg;
       end
       case (addr)
         REG_CTRL: return 32'h13;
-        REG_IRQ_ENABLE: return 32'h3FF;
+        REG_IRQ_ENABLE: return 32'h7FFF;
+        REG_CMB_CTRL: return 32'h1;
+        REG_CMB_DREF: return 32'h0000FFFF;
+        REG_CMB_WIN_DELAY: return 32'h00FFFFFF;
+        REG_CMB_BLOCK: return 32'h00000F0F;
+        REG_CMB_PHASE_KP, REG_CMB_PHASE_KI, REG_CMB_DELAY_K, REG_CMB_FREQ_K: return 32'h003FFFFF;
+        REG_CMB_LOCK_COUNT: return 32'h0000FFFF;
+        REG_CMB_LOCK, REG_CMB_WEIGHTS, REG_CMB_TAU0, REG_CMB_TAU_RATE, REG_CMB_THETA0,
+        REG_CMB_FRINGE, REG_CMB_T0_LO, REG_CMB_T0_HI:
+        return 32'hFFFFFFFF;
         REG_PPS_LOAD_LO, REG_PPS_LOAD_HI, REG_UW_LO, REG_UW_HI, REG_DERAND_POLY, REG_DERAND_SEED:
         return 32'hFFFFFFFF;
         REG_PPS_CTRL: return 32'h1;
@@ -214,11 +265,14 @@ package bdg_ctl_tb_pkg;
     int              doppler;
     int              doppler_rate;
     int              cic;
+    int              cmb_source;
+    int              decim;
+    int              freq_scale;
   } ev_t;
 
   function automatic string ev_text(ev_t ev);
     return $sformatf(
-        "%s@%0d id=%0d entry=%0d prof=%0d page=%0d time=%0d skip=%0b missed=%0b cfg=%0b",
+        "%s@%0d id=%0d entry=%0d prof=%0d page=%0d time=%0d skip=%0b missed=%0b cfg=%0b cmb=%0d/%0d/%0h",
         ev.kind.name(),
         ev.cycle,
         ev.burst_id,
@@ -228,7 +282,10 @@ package bdg_ctl_tb_pkg;
         ev.win_time,
         ev.skip,
         ev.missed,
-        ev.config_err
+        ev.config_err,
+        ev.cmb_source,
+        ev.decim,
+        ev.freq_scale
     );
   endfunction
 
@@ -236,17 +293,26 @@ package bdg_ctl_tb_pkg;
   // of the capture ring and the time counter in every clock
   class bdg_ctl_sched_model;
 
-    sched_entry_t    entries           [       $];
-    longint          avail             [       $];
-    int              group_delay       [PROFILES];
-    bit              prof_valid        [PROFILES];
-    int              cic               [PROFILES];
+    sched_entry_t    entries               [       $];
+    longint          avail                 [       $];
+    int              group_delay           [PROFILES];
+    bit              prof_valid            [PROFILES];
+    int              cic                   [PROFILES];
+    bit              hb                    [PROFILES];
+    int              cmb_source            [PROFILES];
+    int              freq_scale            [PROFILES];
+    int              win_delay_at[longint];
     bit              ready_at[longint];
     longint unsigned time_at[longint];
     int              page_at[longint];
     int              first_slot;
     int              first_id;
-    ev_t             expected          [       $];
+    ev_t             expected              [       $];
+
+    // Window delay latched in a head clock
+    function longint shift_at(longint head);
+      return win_delay_at.exists(head) ? win_delay_at[head] : 0;
+    endfunction
 
     // First clock at or after from whose time equals target
     function longint clock_of(longint from, longint unsigned target);
@@ -279,13 +345,15 @@ package bdg_ctl_tb_pkg;
         longint offer;
         longint start_clock;
         longint open_clock;
+        longint shift;
         bit config_err;
         bit missed;
         ev_t take;
         e = entries[j];
         head = avail[j] > prev_take + 1 ? avail[j] : prev_take + 1;
         config_err = !prof_valid[e.mode] || e.length < 4;
-        missed = !config_err && e.start < time_at[head] + 8;
+        shift = shift_at(head);
+        missed = !config_err && e.start + shift < time_at[head] + 8;
         take = '{
             kind: EV_TAKE,
             cycle: 0,
@@ -299,7 +367,10 @@ package bdg_ctl_tb_pkg;
             config_err: config_err,
             doppler: 0,
             doppler_rate: 0,
-            cic: 0
+            cic: 0,
+            cmb_source: 0,
+            decim: 0,
+            freq_scale: 0
         };
         if (config_err || missed) begin
           offer = head + 7;
@@ -307,12 +378,13 @@ package bdg_ctl_tb_pkg;
           take.page = page_at[offer-1];
           expected.push_back(take);
         end else begin
-          start_clock = clock_of(head, e.start);
-          open_clock  = clock_of(head, e.start + group_delay[e.mode]);
-          expected.push_back('{kind: EV_START, cycle: start_clock, burst_id: 0, entry: 0,
-                             profile: e.mode, page: 0, win_time: 0, skip: 0, missed: 0,
-                             config_err: 0, doppler: e.doppler, doppler_rate: e.doppler_rate,
-                             cic: cic[e.mode]});
+          start_clock = clock_of(head, e.start + shift);
+          open_clock  = clock_of(head, e.start + shift + group_delay[e.mode]);
+          expected.push_back(
+              '{kind: EV_START, cycle: start_clock, burst_id: 0, entry: 0, profile: e.mode,
+              page: 0, win_time: 0, skip: 0, missed: 0, config_err: 0, doppler: e.doppler,
+              doppler_rate: e.doppler_rate, cic: cic[e.mode], cmb_source: cmb_source[e.mode],
+              decim: hb[e.mode] ? 2 * cic[e.mode] : cic[e.mode], freq_scale: freq_scale[e.mode]});
           if (prev_open && prev_close > start_clock) begin
             expected.push_back('{kind: EV_CUT, cycle: start_clock, default: 0});
             prev_open = 0;
@@ -326,7 +398,7 @@ package bdg_ctl_tb_pkg;
                                });
             if (prev_open) expected.push_back('{kind: EV_CLOSE, cycle: prev_close, default: 0});
             prev_open  = 1;
-            prev_close = clock_of(open_clock, e.start + group_delay[e.mode] + e.length);
+            prev_close = clock_of(open_clock, e.start + shift + group_delay[e.mode] + e.length);
           end else begin
             take.cycle  = first_ready(open_clock);
             take.missed = 1;
