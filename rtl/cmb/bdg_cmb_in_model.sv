@@ -72,6 +72,8 @@ module bdg_cmb_in_model
   // Time since the epoch and the offsets to add
   logic signed [DT_W-1:0] dt;
   logic signed [CMB_RATE_W-1:0] rate[MODELS];
+  logic signed [HALF:0] negated_rate_low[MODELS];
+  logic signed [HALF:0] negated_rate_high[MODELS];
   logic [31:0] tau_base[3];
   logic [31:0] theta_base[3];
 
@@ -79,6 +81,10 @@ module bdg_cmb_in_model
     dt <= DT_W'(time_now - set.t0);
     rate[TAU] <= set.tau_rate;
     rate[THETA] <= set.fringe;
+    negated_rate_low[TAU] <= -$signed({1'b0, set.tau_rate[15:0]});
+    negated_rate_low[THETA] <= -$signed({1'b0, set.fringe[15:0]});
+    negated_rate_high[TAU] <= -(HALF + 1)'($signed(set.tau_rate[31:16]));
+    negated_rate_high[THETA] <= -(HALF + 1)'($signed(set.fringe[31:16]));
     tau_base[0] <= set.tau0 + tau_corr;
     theta_base[0] <= set.theta0 + phase_corr[PHASE_W-1-:32];
     for (int stage = 1; stage < 3; stage++) begin
@@ -88,20 +94,23 @@ module bdg_cmb_in_model
   end
 
   // Partial products: rate = high x 2^16 + low, dt = top x 2^32 + middle x
-  // 2^16 + low, the low parts unsigned
+  // 2^16 + low, the low parts unsigned. The products with the middle of dt
+  // take their own copies of the rate halves to keep fan-out low. We negate
+  // these copies because synthesis merges equal registers, so only their
+  // lowest bit, which negation leaves alone, is still shared.
   logic [31:0] low_low[MODELS];
-  logic [31:0] low_middle[MODELS];
+  logic signed [32:0] negated_low_middle[MODELS];
   logic signed [32:0] high_low[MODELS];
-  logic signed [32:0] high_middle[MODELS];
+  logic signed [32:0] negated_high_middle[MODELS];
   logic signed [24:0] low_top[MODELS];
   logic signed [23:0] high_top[MODELS];
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < MODELS; index++) begin
       low_low[index] <= rate[index][15:0] * dt[15:0];
-      low_middle[index] <= rate[index][15:0] * dt[31:16];
+      negated_low_middle[index] <= negated_rate_low[index] * $signed({1'b0, dt[31:16]});
       high_low[index] <= $signed(rate[index][31:16]) * $signed({1'b0, dt[15:0]});
-      high_middle[index] <= $signed(rate[index][31:16]) * $signed({1'b0, dt[31:16]});
+      negated_high_middle[index] <= negated_rate_high[index] * $signed({1'b0, dt[31:16]});
       low_top[index] <= $signed({1'b0, rate[index][15:0]}) * $signed(dt[39:32]);
       high_top[index] <= $signed(rate[index][31:16]) * $signed(dt[39:32]);
     end
@@ -116,8 +125,8 @@ module bdg_cmb_in_model
   always_ff @(posedge clk) begin
     for (int index = 0; index < MODELS; index++) begin
       weight_0[index]  <= low_low[index];
-      weight_16[index] <= 34'($signed({1'b0, low_middle[index]})) + 34'(high_low[index]);
-      weight_32[index] <= 34'(high_middle[index]) + 34'(low_top[index]);
+      weight_16[index] <= 34'(high_low[index]) - 34'(negated_low_middle[index]);
+      weight_32[index] <= 34'(low_top[index]) - 34'(negated_high_middle[index]);
       weight_48[index] <= high_top[index];
     end
   end

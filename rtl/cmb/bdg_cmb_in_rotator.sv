@@ -63,6 +63,7 @@ module bdg_cmb_in_rotator
   logic signed [AMP_W-1:0] coarse_sin;
   logic signed [AMP_W-1:0] coarse_cos;
   logic signed [ANGLE_W:0] angle;
+  logic signed [ANGLE_W:0] negated_angle;
 
   always_ff @(posedge clk) begin
     case (quadrant)
@@ -84,17 +85,23 @@ module bdg_cmb_in_rotator
       end
     endcase
     angle <= $signed({1'b0, angle_product[TWO_PI_W+:ANGLE_W]});
+    negated_angle <= -$signed({1'b0, angle_product[TWO_PI_W+:ANGLE_W]});
   end
 
-  // First-order correction and clamp
+  // First-order correction and clamp. Each product reads its own copy of the
+  // angle and of cos and sin to keep fan-out low. One copy of each is negated
+  // because synthesis merges equal registers, so only the lowest bit, which
+  // negation leaves alone, is still shared.
   logic signed [FINE_W-1:0] fine_sin;
   logic signed [FINE_W-1:0] fine_cos;
   logic signed [ AMP_W-1:0] nco_sin;
   logic signed [ AMP_W-1:0] nco_cos;
+  logic signed [ AMP_W-1:0] negated_sin;
+  logic signed [ AMP_W-1:0] negated_cos;
 
   always_ff @(posedge clk) begin
     fine_sin <= (FINE_W'(coarse_sin) <<< 20) + FINE_W'(524288) + FINE_W'(coarse_cos) * FINE_W'(angle);
-    fine_cos <= (FINE_W'(coarse_cos) <<< 20) + FINE_W'(524287) - FINE_W'(coarse_sin) * FINE_W'(angle);
+    fine_cos <= (FINE_W'(coarse_cos) <<< 20) + FINE_W'(524287) + FINE_W'(coarse_sin) * FINE_W'(negated_angle);
   end
 
   function automatic logic signed [AMP_W-1:0] clamp_amplitude(logic signed [FINE_W-1:0] fine);
@@ -111,23 +118,25 @@ module bdg_cmb_in_rotator
   always_ff @(posedge clk) begin
     nco_sin <= clamp_amplitude(fine_sin);
     nco_cos <= clamp_amplitude(fine_cos);
+    negated_sin <= -clamp_amplitude(fine_sin);
+    negated_cos <= -clamp_amplitude(fine_cos);
   end
 
   // Complex multiply by cos - j sin, rounded at 2^-15
-  logic signed [PRODUCT_W-1:0] i_cos;
+  logic signed [PRODUCT_W-1:0] i_negated_cos;
   logic signed [PRODUCT_W-1:0] q_sin;
   logic signed [PRODUCT_W-1:0] q_cos;
-  logic signed [PRODUCT_W-1:0] i_sin;
+  logic signed [PRODUCT_W-1:0] i_negated_sin;
   logic signed [SUM_W-1:0] sum_i;
   logic signed [SUM_W-1:0] sum_q;
 
   always_ff @(posedge clk) begin
-    i_cos <= in_i * nco_cos;
+    i_negated_cos <= in_i * negated_cos;
     q_sin <= in_q * nco_sin;
     q_cos <= in_q * nco_cos;
-    i_sin <= in_i * nco_sin;
-    sum_i <= SUM_W'(i_cos) + SUM_W'(q_sin) + SUM_W'(16384);
-    sum_q <= SUM_W'(q_cos) - SUM_W'(i_sin) + SUM_W'(16384);
+    i_negated_sin <= in_i * negated_sin;
+    sum_i <= SUM_W'(q_sin) - SUM_W'(i_negated_cos) + SUM_W'(16384);
+    sum_q <= SUM_W'(q_cos) + SUM_W'(i_negated_sin) + SUM_W'(16384);
   end
 
   function automatic logic signed [IQ_IN_W-1:0] saturate(logic signed [SUM_W-1:0] sum);
