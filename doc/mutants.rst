@@ -39,6 +39,16 @@ data row in acq, so the PM lines of ctl, tim, dmp and out have no row. Rows 2
 and 3 lost their lines when the timing unit's preamble logic moved into its
 own module, and row 28 is gone as before.
 
+Two-antenna combining added about 1,800 lines of logic to the new combiner
+unit and to ctl and out, so it got 18 rows, half of them control, drawn the
+same way from the lines added or changed since the PM mode's last landing::
+
+    python3 scripts/mutants.py draw --units cmb ctl out --count 18 --seed 21 \
+      --since 77be6cd
+
+Each combiner row runs the combiner's unit tests. The shuffle put 15 rows in
+the combiner, two in ctl and one in out.
+
 Running the table
 -----------------
 

@@ -21,7 +21,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 PROOFS = os.path.join(ROOT, "formal", "mutants")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "result", "waiver"]
-UNITS = ["ctl", "fe", "cap", "acq", "tim", "pll", "dmp", "llr", "ldp", "out", "dma"]
+UNITS = ["ctl", "cmb", "fe", "cap", "acq", "tim", "pll", "dmp", "llr", "ldp", "out", "dma"]
 
 CONTROL_WORDS = re.compile(
     r"(rst|reset|state|valid|ready|ptr|pointer|count|full|empty|enable|start|done|last|first|owner|"
