@@ -363,3 +363,93 @@ specification and the RTL, or, for the long burst, in the testbench.
        weight codewords, a parity-unmet floor at the reset normalization)
        are listed as open faults.
      - ``make test-long`` (``top_burst_1e6_symbols``); ``make code-fer``
+
+
+Full-spectrum combining
+-----------------------
+
+The plan for combining two antennas was reviewed the same way, by a reviewer
+with only the requirements and the plan. Its first version delayed and
+rotated antenna B after the front end. Each case below was worked through and
+the plan was changed before design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FC-1
+     - With the delay applied after the front end, both Doppler NCOs remove
+       the same phase at the same input instant, but B is read tau later, so
+       the combining phase carries 2 pi f_N tau. Two entries 0.5 MHz apart
+       at tau = 21 us need phases half a turn apart, the held phase cancels
+       the signal, and a lock test blind to the phase of R0 still combines
+       and reports lock.
+     - serious
+     - The delay line, the Farrow and the fringe rotator sit ahead of the
+       front ends, on the downconverter samples, so both front ends remove
+       the same NCO phase from the same wavefront. A good block also needs
+       the phase of its coherent R0 within a register limit.
+     - ``top_cmb_doppler_apart`` (entries at +250 and -250 kHz, B 21 us
+       late, back to back); ``cmb_loops``
+   * - FC-2
+     - With tau counted in front-end samples, 2,000 samples at 100 Msps are
+       40 at 2 Msps, so a profile switch reads B almost 1 ms off with lock
+       held, and a fringe NCO stepping per front-end sample runs 50 times
+       too slow at the lower rate.
+     - serious
+     - tau, its rate and the fringe frequency are kept in input samples and
+       clocks, where the rate never changes, and the loop corrections are
+       converted with the profile's decimation and its front-end sample
+       rate (``freq_scale``).
+     - ``top_cmb_two_rates_r2`` and ``top_cmb_two_rates_r10`` (50 with 25
+       and 5 Msym/s interleaved); ``top_cmb_two_rates`` (50 with 1 Msym/s)
+       decodes every window but, under the simulator, closes the slow window
+       0.055 cycles off and unlocks, listed as a known issue
+   * - FC-3
+     - Loops updated by every block random-walk tau by about 15 samples RMS
+       over 10 s of noise-only B, out of the early-late detector's two-sample
+       reach, so the combiner never relocks, and a receive reset reseeds a
+       tau that has gone stale.
+     - serious
+     - Only blocks that pass the magnitude test update the loops. The delay
+       detector is normalized by abs(R+1) + abs(R-1). tau and theta follow
+       software models evaluated from the time counter, and a reset or a
+       model load clears only the loop corrections.
+     - ``top_cmb_noise_b`` (noise-only B, relock without a model load, and
+       after a receive reset with the model's epoch 2^30 clocks back);
+       ``cmb_loops``; ``cmb_model``
+   * - FC-4
+     - Enabling the combiner cleared fe_a and the line in mid-window,
+       cutting up to 2,048 symbols from a burst with no overrun counted, and
+       A waiting for a mark could lose whole windows and their status
+       records.
+     - serious
+     - A's path never changes and never waits for a mark. Enabling,
+       disabling and realignment touch B alone, and the source is decided
+       once per window, at its open.
+     - ``top_cmb_enable_mid_window``; ``cmb_a_path``; the input side's proof
+       that every A beat leaves the line once and in order
+   * - FC-5
+     - At -13 dB per branch a lock test needs blocks of about 16,384
+       samples, 0.8 s at 10 ksym/s, in which a fringe-rate error of 2 Hz
+       turns R0 by 1.6 cycles, so a coherent block loses about 14 dB and the
+       loop never pulls in.
+     - serious
+     - Coherent sub-blocks with K_s T at most 1 / (8 f_err), non-coherent
+       sums for the lock test and the delay detector, and a cross-product
+       frequency detector ahead of the phase loop.
+     - ``cmb_low_rate_target`` (the 10 ksym/s case at 2 Hz, run at a faster
+       clock with the same per-sample dynamics)
+
+Two decisions of the design differ from the plan's words, and the
+specification gives the reason for each. A block that carries signal updates
+the loops even when its phase fails the lock test, because an update gated on
+the phase could never pull in a phase error larger than the limit; only good
+blocks count toward lock. The combiner delays the front ends' window events by
+its line's fixed latency itself, so control's schedule is unchanged when the
+window delay register is zero.
