@@ -244,11 +244,13 @@ TIMEOUT = "wall-clock limit of"
 
 
 def builds(folder, unit=None):
-    """Verilator's lint of the unit that a row changes, or of the top where no unit is given.
+    """Verilator's lint of the unit that a row changes (with its list of other units' files, where it
+    has one), or of the top where no unit is given.
 
     The unit alone lints in about a sixth of the top's time, and a row changes one line
     inside its unit."""
-    sources = ["-f", "rtl/common.f", "-f", f"rtl/{unit}.f", "--top-module", f"bdg_{unit}"] if unit else \
+    deps = ["-f", f"rtl/{unit}_deps.f"] if unit and os.path.exists(os.path.join(folder, "rtl", f"{unit}_deps.f")) else []
+    sources = ["-f", "rtl/common.f"] + deps + ["-f", f"rtl/{unit}.f", "--top-module", f"bdg_{unit}"] if unit else \
         ["-f", "rtl/bdg_top.f", "--top-module", "bdg_top"]
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style"] + sources,
                           cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
