@@ -29,10 +29,18 @@ if [ ! -s "$routed" ]; then
   fail "no routed netlist at $routed"
 fi
 
+# A unit may read files of other units from its own list
+deps=""
+deps_options=""
+if [ -f "rtl/${unit}_deps.f" ]; then
+  deps="rtl/${unit}_deps.f"
+  deps_options="-f rtl/${unit}_deps.f"
+fi
+
 # Stages of the current RTL
 # synth.tcl has no switch for the stages, so its synthesize call is wrapped
 # here. The stages only guide the search, and eqcheck believes nothing in them.
-TMPDIR=/tmp SYN_TOP=$top SYN_LISTS="rtl/common.f rtl/$unit.f rtl/ram_macros.f" SYN_PARAMS="$params" \
+TMPDIR=/tmp SYN_TOP=$top SYN_LISTS="rtl/common.f $deps rtl/$unit.f rtl/ram_macros.f" SYN_PARAMS="$params" \
   SYN_SDC=syn/bdg_top.sdc SYN_OUT="$work/synth" SYN_THREADS=$threads SYN_STAGES="$work/in/stages" \
   gatesyn -e 'rename synthesize synthesize_plain' \
   'proc synthesize {args} {synthesize_plain {*}$args -stages $::env(SYN_STAGES)}' \
@@ -47,7 +55,7 @@ for param in $params; do
   ref_options="$ref_options -G $param"
 done
 TMPDIR=/tmp gatesyn ref --top "$top" $ref_options -D BDG_RAM_MACROS --ignore-assertions \
-  -f rtl/common.f -f "rtl/$unit.f" -f rtl/ram_macros.f \
+  -f rtl/common.f $deps_options -f "rtl/$unit.f" -f rtl/ram_macros.f \
   -o "$work/in/ref.v" --findings "$work/ref_findings.txt" > "$work/ref.log" 2>&1 \
   || fail "reference, see $work/ref.log"
 grep -E '^(x|z|undriven|full_case|parallel_case|latch|async|init) ' "$work/ref_findings.txt" \
