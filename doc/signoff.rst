@@ -1538,6 +1538,77 @@ an early arrival at BC of 86.3 to 94.6 ps, +25.0 ps of hold to an output
 routed netlist equal to the RTL (proof 31 s, 37 s in all). The table above
 gives the layout of the RTL before that change.
 
+Two-antenna combining
+---------------------
+
+Combining adds the combiner unit and changes the control and output units.
+The front ends are the same unit, now instantiated twice. These runs were
+made on the integrated RTL with the machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - Run
+     - RTL
+     - Result
+   * - ``make synth JOBS=3``, first attempt
+     - ``b2c1a08``
+     - 684,353 cells, 146,554 registers, 636,762 um². Path report -97.4 ps
+       (total -1,211.9 ps), worst at ``u_pll/u_group.arm_q[4][21]`` from
+       ``side_hist[1][14]`` through a fan-out of 114, then the combiner's
+       model products (``u_cmb.u_in.u_model.low_middle[1][30]`` -81.6 ps
+       from ``rate[1][11]``, fan-out 41) and its rotator (-33.8 ps).
+       OpenSTA +363.5 ps, no negative slack
+   * - ``make synth JOBS=3``, second attempt
+     - ``ddca7d6``
+     - The combiner's model and rotator products now take copies of their
+       operands. 684,872 cells, 146,664 registers, 636,797 um². Path report
+       -34.7 ps (total -272.2 ps, 15 endpoints), worst at
+       ``u_cmb.u_be.u_sub.u_wmul.high_low[24]``, then
+       ``u_pll/u_detector.d4_iq_low[22]`` -34.2 ps, the input side's Farrow
+       (-30.2 ps) and the demapper's SNR power (-17.3 ps). OpenSTA +373.7 ps,
+       no negative slack
+   * - ``make pnr PNR_UNIT=cmb PNR_SMALL=1 JOBS=3`` (``LINE_SAMPLES`` =
+       1,024)
+     - ``ddca7d6``
+     - 87,759 cells, two macros (the delay lines), every net routed, no
+       router violation. Setup +165.7 ps at WC and +746.2 ps at BC, hold
+       +43.3 ps at WC and +14.0 ps at BC
+   * - ``make pnr PNR_UNIT=ctl PNR_SMALL=1 JOBS=2``
+     - ``d4ba237`` (the control unit's RTL is unchanged since)
+     - 103,344 cells, every net routed, no router violation. Setup
+       +507.5 ps at WC and +767.7 ps at BC, hold +63.1 ps at WC and
+       +28.0 ps at BC
+   * - ``make pnr PNR_UNIT=out JOBS=2``
+     - ``d4ba237`` (the output unit's RTL is unchanged since)
+     - 35,695 cells, every net routed, no router violation. Setup +591.7 ps
+       at WC and +831.3 ps at BC, hold +22.8 ps at WC and +21.2 ps at BC
+   * - ``make equiv EQUIV_UNITS="ctl out" JOBS=2``
+     - the two layouts above
+     - both routed netlists proved equal to their RTL (ctl at
+       ``CODE_TABLE_DEPTH`` = 256, proof 75 s; out, proof 13 s)
+   * - ``make equiv EQUIV_UNITS=cmb JOBS=2``
+     - the combiner's layout above
+     - EQUIV_CMB
+   * - ``make gates GATES_TEST=top_cmb_two_rates_r2 JOBS=2``
+     - ``ddca7d6``
+     - the reset check from X passed (640 checks). GATES_TEST_RESULT
+
+The path report moves by tens of picoseconds from one synthesis run to the
+next, as the section on the full design after the timing and carrier changes
+explains. The first run's worst paths were fixed in the RTL: the combiner's
+model and rotator products got their own operand registers. Synthesis merges
+registers that hold the same value, so each copy holds the negated operand
+and the product that reads it is subtracted instead of added. The second
+run then met the clock in those paths, and its misses lie in paths that sat
+near zero and moved, two of them in units that combining did not change.
+After these two attempts the miss is listed as ``synth_full_path_report``
+with its best figure, -34.7 ps. The constraint was not changed.
+
+The full design was not laid out, and the combiner was laid out at a reduced
+line length only.
+
 Open points
 -----------
 

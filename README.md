@@ -8,8 +8,10 @@ and carrier, decodes accumulate-repeat-jagged-accumulate LDPC codewords with a
 64-lane layered decoder, and writes frame and status records into two host
 rings over AXI4. Everything runs on one 425 MHz clock.
 
-This is release 1.0 with one feature added since: residual-carrier PCM/PM
-reception with subcarrier tracking, chosen per burst by the receive profile.
+This is release 1.0 with two features added since, each chosen per burst by
+the receive profile: residual-carrier PCM/PM reception with subcarrier
+tracking, and full-spectrum combining of two antennas on a second sample
+port.
 The results below come from runs of the present RTL, apart from the layout
 and netlist rows, which give for each unchanged unit the runs that the
 sign-off page names. `dv/known_issues.list` lists the open
@@ -17,15 +19,22 @@ faults, verification gaps and design notes, and the document Sign-off checks
 says what was run for sign-off and what was not.
 
 ```
+                +------------+        +------+        +----------+
+s_axis_iq   --->| cmb input  |------->| fe_a |------->| cmb back |---> cap
+s_axis_iq_b --->| side: lines|------->| fe_b |------->| end: sum |
+                | Farrow,    |        +------+        | loops,   |---> out (combiner words)
+                | rotator    |<-----------------------| lock     |
+                +------------+    loop corrections    +----------+
+
             +----+   +-----+  replay  +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+
-s_axis_iq ->| fe |-->| cap |--------->| tim |-->| pll |-->| dmp |-->| llr |<->| ldp |-->| out |-->| dma |--> m_axi
-            +----+   +-----+          +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+
-              ^       |  ^                        ^  |       |  |      three LLR banks
+two ports ->|cmb,|-->| cap |--------->| tim |-->| pll |-->| dmp |-->| llr |<->| ldp |-->| out |-->| dma |--> m_axi
+            | fe |   +-----+          +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+
+            +----+    |  ^                        ^  |       |  |      three LLR banks
               |       v  |                        +--+       |  +-- burst done --> cap
               |      +-----+                   header result |
 s_axil ---->+-----+  | acq |                                 +-- modcod lookup --> ctl
 pps ------->| ctl |  +-----+
-irq <-------+-----+  registers, schedule, time counter, modcod and code tables
+irq <-------+-----+  registers, schedule, time counter, modcod and code tables, combiner settings
 ```
 
 ## Features
@@ -51,6 +60,14 @@ irq <-------+-----+  registers, schedule, time counter, modcod and code tables
   as the subcarrier loop, residual-carrier tracking on the carrier arm with
   its half turn decided from the carrier arm, and a chip-grouping search over
   the preamble and at every unique word
+- Full-spectrum combining of two antennas: a second AXI4-Stream port with
+  mark bits on both ports, 16,384-sample delay lines that absorb port skew
+  and the geometric delay, cubic Farrow fractional delay and fringe rotation
+  of antenna B ahead of a second front end, delay and fringe models from the
+  time counter with correlating loops (frequency detector, second-order phase
+  loop, normalized early-late delay loop), a lock test on magnitude and
+  phase, and a per-window source of A, B or the weighted sum with fallback
+  to A, reported in an 80-byte status record
 
 ## Layout
 
