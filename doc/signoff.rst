@@ -1590,10 +1590,10 @@ made on the integrated RTL with the machine shared with other jobs.
        ``CODE_TABLE_DEPTH`` = 256, proof 75 s; out, proof 13 s)
    * - ``make equiv EQUIV_UNITS=cmb JOBS=2``
      - the combiner's layout above
-     - EQUIV_CMB
+     - the routed netlist proved equal to the RTL at ``LINE_SAMPLES`` = 1,024 (proof 66 s, 81 s in all)
    * - ``make gates GATES_TEST=top_cmb_two_rates_r2 JOBS=2``
      - ``ddca7d6``
-     - the reset check from X passed (640 checks). GATES_TEST_RESULT
+     - the reset check from X passed (640 checks), and ``top_cmb_two_rates_r2`` (two combined windows at 50 and 25 Msym/s with the loops running) passed on the synthesized netlist (163 checks, 227 s)
 
 The path report moves by tens of picoseconds from one synthesis run to the
 next, as the section on the full design after the timing and carrier changes
@@ -1608,6 +1608,17 @@ with its best figure, -34.7 ps. The constraint was not changed.
 
 The full design was not laid out, and the combiner was laid out at a reduced
 line length only.
+
+The combining targets were run again on ``ddca7d6`` under the simulator
+(``python3 dv/run_tests.py --unit cmb_targets --sim sim``, the runs of
+``make test``), and the README gives these figures: combining gain worst
+-0.18 dB with equal branches and -0.31 dB with branches 6 dB apart, loop
+jitter 1.014 of the prediction, acquisition on the sum 200 of 200 with an RMS
+frequency error of 0.096 bin and no false alarm in 200, the low-rate case
+locked after 25 blocks at -0.05 dB, and the 1e5-symbol tracking run at
+-0.37 dB in its worst segment. The page on the combining targets gives the
+earlier runs on its own branch, which differ by up to 0.2 in the jitter
+ratio and by hundredths of a dB elsewhere.
 
 Open points
 -----------

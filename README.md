@@ -125,7 +125,9 @@ under the other. These run under the simulator in CI: the acquisition targets
 `acq_pm_false_alarm_target` and the three `acq_pm_window` tests),
 `ldp_fer_target`, `loop_jitter_target`, `loop_ramp_target`,
 `loop_pm_jitter_target`, the four `pll_pm_search` points,
-`top_pm_snr_target` and `top_pm_pre_snr_model`. `loop_pm_hold_target` and `loop_pm_snr_target` run under
+`top_pm_snr_target`, `top_pm_pre_snr_model` and the combining targets
+(`cmb_gain_equal_target`, `cmb_gain_6db_target`, `cmb_jitter_target`,
+`cmb_acq_target`, `cmb_low_rate_target`, `cmb_tracking_target`). `loop_pm_hold_target` and `loop_pm_snr_target` run under
 Verilator in CI, because they reach lines of the timing loop that no other
 test reaches. The two PM acquisition targets run their 200 trials as four
 shards of 50, and a last run judges the target on the sums of the shards'
@@ -166,11 +168,17 @@ conditions and history of each row.
 | PM implementation loss | payload SNR within 0.5 dB of Es_f/N0 at Es/N0 3 dB, m = 1.2 rad, N = 8 | 0.02 and -0.31 dB, every codeword decoded | `make test`, `make test-targets-other` (`top_pm_snr_target`) |
 | PM preamble estimate | mean bias within 0.5 dB at the same point; a 0.3-bin seed error decodes what the true phase decodes | -0.27 and -0.38 dB over 24 bursts (spread 0.37 and 0.41 dB); 12 of 12 codewords | `make test` (`loop_pm_pre_snr_target`, `loop_pm_seed_error`) |
 | PM end to end | N = 1, 2, 8 and 16 with exact records, interleaved with PSK | ten `top_pm_*` tests and the PM truncation and window-rule tests pass | `make test` |
+| Combining gain | two branches at Es/N0 -3 dB each, combiner locked: payload SNR within 0.5 dB of the sum; branches 6 dB apart with weights by the rule: within 0.5 dB of the optimum | worst -0.18 dB over 3 draws; worst -0.31 dB over 2 draws (SNR measured on the combined stream) | `make test` (`cmb_gain_equal_target`, `cmb_gain_6db_target`) |
+| Combiner loop jitter | RMS phase error within 20% of the linear prediction (NumPy) | 1.014 of the prediction (0.0313 against 0.0309 cycles) | `make test` (`cmb_jitter_target`) |
+| Acquisition on the sum | P = 1,024, -13 dB per branch: detection at least 95%, RMS error under 0.25 bin, false alarms at most 1%, 200 trials each | 200 of 200, 0.096 bin, 0 of 200 | `make test` (`cmb_acq_target`) |
+| Combining at low rate | 10 ksym/s with a 2 Hz fringe-rate error: locks and meets the combining gain | locked after 25 blocks, -0.05 dB (same per-sample dynamics at a faster clock) | `make test` (`cmb_low_rate_target`) |
+| Combiner tracking | tau crossing zero at the largest delay rate and a changing fringe rate over 1e5 symbols, no slip | worst 10% segment -0.37 dB, no slip | `make test` (`cmb_tracking_target`) |
+| Combining end to end | A, B and combined bursts interleaved at two rates, PM included, exact records; enable and disable in a window; resets; alignment errors; noise-only B and relock; both ports at 200 Msps | the `top_cmb_*` tests pass, except the 50 to 1 Msym/s case under the simulator (known issue `top_cmb_two_rates`) | `make test` |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2, k = 1,024, rate 1/2 | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches, the test plan's cover points | 99.0% of lines, 98.6% of branches, 81 of 81 cover points | `make coverage` |
-| Clock | 425 MHz at the slow corner | OpenSTA +436.5 ps; synthesis path report +69.0 ps | `make synth` |
-| Layout | every net routed, no violation, no negative setup or hold slack at WC and BC | every unit passes but `cap`, whose layout misses hold at BC by 2.8 ps (known issue `pnr_cap_hold_outputs`); `ctl`, `acq` and `ldp` at reduced size; the top not laid out | `make pnr`, `make pnr-arrival` |
-| Netlist checks | routed netlists equal to RTL; synthesized top passes a test and leaves reset from X | every routed unit proved, `cap`, `dmp`, `ctl` and `pll` on this RTL; reset check and five top-level tests on the PM landing's synthesized netlist | `make equiv`, `make gates`, `make gates-sim` |
+| Clock | 425 MHz at the slow corner | OpenSTA +373.7 ps; synthesis path report -34.7 ps at best after two attempts (known issue `synth_full_path_report`) | `make synth` |
+| Layout | every net routed, no violation, no negative setup or hold slack at WC and BC | every unit passes but `cap`, whose layout misses hold at BC by 2.8 ps (known issue `pnr_cap_hold_outputs`); `cmb`, `ctl`, `acq` and `ldp` at reduced size; the top not laid out | `make pnr`, `make pnr-arrival` |
+| Netlist checks | routed netlists equal to RTL; synthesized top passes a test and leaves reset from X | every routed unit proved, `cmb`, `ctl` and `out` on this RTL; reset check and `top_cmb_two_rates_r2` on this RTL's synthesized netlist | `make equiv`, `make gates` |
 | Formal | the four invariants proved at small sizes | proved, three unbounded and the rest bounded at 16 to 27 clocks; all 10 planted faults caught | `make formal` |
 | Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 46 rows: 36 killed, 3 proved equivalent, 2 waived, 5 gone or not building, none surviving | `make mutants` |
 
