@@ -540,7 +540,9 @@ Every total negative slack was 0.
 The combiner (``bdg_cmb``, both delay lines at ``LINE_SAMPLES`` = 1,024 with
 the input side, the window event delay and the back end) was laid out on
 commit ``d6b3b5e`` with two jobs on the shared machine. Its two macros are
-the delay lines.
+the delay lines. The final RTL, with the input side's operand copies, was laid
+out again and proved equal to its layout (Sign-off checks, Two-antenna
+combining).
 
 On commit ``c178bfa`` the seven other units of the two tables above were
 laid out again by the same commands, with three jobs each and up to four
