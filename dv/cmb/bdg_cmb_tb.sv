@@ -1106,6 +1106,7 @@ module bdg_cmb_tb;
     case (test)
       "cmb_a_path": test_a_path();
       "cmb_align": test_align();
+      "cmb_drift": test_drift();
       "cmb_model": test_model();
       "cmb_farrow": test_farrow();
       "cmb_reset": test_reset();

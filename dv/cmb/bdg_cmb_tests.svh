@@ -125,6 +125,94 @@ task automatic test_align();
   summary("cmb align");
 endtask
 
+// Drift of B against A, from the reference, in the clock just stepped
+bit drift_watch = 0;
+longint drift_low = 0;
+longint drift_high = 0;
+int drift_pulses = 0;
+
+always @(negedge clk) begin
+  if (drift_watch && rx_rst_n) begin
+    longint drift;
+    drift = ref_in.wb + ref_in.off - ref_in.wa;
+    if (ref_in.aligned_now && !ref_in.err_next) begin
+      if (drift < drift_low) drift_low = drift;
+      if (drift > drift_high) drift_high = drift;
+    end
+    drift_pulses += int'(cmb_ctl.evt.align_err === 1'b1);
+  end
+end
+
+function automatic void check_drift_error(int count);
+  check(ref_in.align_errors == count && align_err_count == count, $sformatf(
+        "%0d alignment errors expected, the reference found %0d", count, ref_in.align_errors));
+  check(ref_in.last_error == "B index out of reach", $sformatf(
+        "the last alignment error was %s, not the drift", ref_in.last_error));
+  check(drift_pulses == count, $sformatf("%0d align_err pulses, expected %0d", drift_pulses, count
+        ));
+  check(cmb_ctl.status.aligned === 1'b0, "B still aligned after the drift");
+endfunction
+
+// Drift beyond 64 samples with no marks after the alignment, so only the drift rule can fire
+task automatic test_drift();
+  source.random_data = 1;
+  write_dref(40);
+  set_enable(1);
+  rate_percent = 40;
+  delay_b = 20;
+  mark_period = 100;
+  drift_watch = 1;
+  traffic = 1;
+
+  // Marks on instant 0 only
+  wait_instants(50);
+  mark_period = 1_000_000_000;
+  check(cmb_ctl.status.aligned === 1'b1, "B not aligned at the first mark pair");
+  wait_instants(100);
+
+  // B pauses for 30 samples, then for 40 more, and falls behind past -64
+  b_on = 0;
+  wait_instants(30);
+  b_on = 1;
+  wait_instants(150);
+  check(ref_in.align_errors == 0 && drift_pulses == 0, "alignment error with B within 64 behind");
+  check(drift_low <= -30, $sformatf("B only %0d behind after a pause of 30", -drift_low));
+  check(cmb_ctl.status.aligned === 1'b1, "B unaligned within 64 behind");
+  b_on = 0;
+  wait_instants(40);
+  b_on = 1;
+  wait_instants(100);
+  check_drift_error(1);
+  check(drift_low == -64, $sformatf("lowest drift %0d while aligned, expected -64", drift_low));
+
+  // One mark pair realigns B
+  begin
+    longint pair_at;
+    mark_period = 100;
+    pair_at = next_mark(20);
+    wait_instants(pair_at + 1 - instant);
+    mark_period = 1_000_000_000;
+  end
+  wait_instants(60);
+  check(cmb_ctl.status.aligned === 1'b1 && ref_in.alignments == 2, "B not realigned");
+  drift_low = 0;
+  drift_high = 0;
+
+  // 40 extra B beats, then A pauses for 150 clocks, and B runs ahead past 64
+  b_extra = 40;
+  wait_instants(150);
+  check(ref_in.align_errors == 1 && drift_pulses == 1, "alignment error with B within 64 ahead");
+  check(drift_high >= 25, $sformatf("B only %0d ahead after 40 extra beats", drift_high));
+  check(cmb_ctl.status.aligned === 1'b1, "B unaligned within 64 ahead");
+  delay_a = 150;
+  wait_clocks(300);
+  check_drift_error(2);
+  check(drift_high == 64, $sformatf("highest drift %0d while aligned, expected 64", drift_high));
+  traffic = 0;
+  wait_clocks(300);
+  summary("cmb drift");
+endtask
+
 // ---------------------------------------------------------------------------
 // Delay and fringe models
 // ---------------------------------------------------------------------------
