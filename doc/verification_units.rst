@@ -1064,6 +1064,14 @@ and 1.18 LSB).
        pause of 100 samples, each an alignment error followed by
        realignment. Then B about 60 clocks ahead of A, with a disable and an
        enable inside a B window. Every pair, pulse and record exact.
+   * - cmb_drift
+     - B aligned at one mark pair, then no marks. B pauses for 30 samples,
+       which leaves it about 38 behind with no error, then for 40 more, so
+       it drifts past 64 behind. After one more mark pair realigns it, 40
+       extra B beats put it about 32 ahead with no error, then A pauses for
+       150 clocks, so it drifts past 64 ahead. Each ``align_err`` in its
+       clock and nowhere else, and a drift of exactly 64 is reached each
+       way without one.
    * - cmb_model
      - Models with rates, read back on the status port in every clock,
        loaded between windows and while a window is open (taken at the
