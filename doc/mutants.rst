@@ -47,7 +47,11 @@ same way from the lines added or changed since the PM mode's last landing::
       --since 77be6cd
 
 Each combiner row runs the combiner's unit tests. The shuffle put 15 rows in
-the combiner, two in ctl and one in out.
+the combiner, two in ctl and one in out. Every row but one was killed at the
+first run. Row 62 turns off the input side's drift rule (B more than 64 beats
+ahead of or behind A), which survived because every test that made B drift
+also broke a mark rule first. The unit test ``cmb_drift``, which drifts B both
+ways with no marks, was added to its list and kills it.
 
 Running the table
 -----------------
