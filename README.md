@@ -134,15 +134,17 @@ shards of 50, and a last run judges the target on the sums of the shards'
 tallies. A step may fail only if it is named in `dv/known_issues.list`.
 `tools/README.rst` says which tool runs each step.
 
-On a clean clone of `af24f39` with an empty home folder, on eight cores with
-nothing else running, `bash .ci/run` passed in 954 s (15.9 min) and used
-116 CPU-minutes (user and system time of the whole run): test 899 s and
-87.3 CPU-minutes (415 runs passed, none failed), then coverage 13 s, in one
-lane; lint 17 s, elab under 1 s, formal 652 s (16.3 CPU-minutes) and mutants
-282 s (11.7 CPU-minutes) in the other. On two cores the same work is
-estimated at 65 to 75 minutes from these CPU figures, not measured.
+On a clean clone of `daffdb8` with an empty home folder, on eight cores with
+nothing else running, `bash .ci/run` passed in 1,813 s (30.2 min) and used
+218.6 CPU-minutes (user and system time of the whole run): test 1,712 s and
+163.7 CPU-minutes (530 runs passed, none failed, 3 failed as listed; 60.9 of
+the CPU-minutes in 25 Verilator builds), then coverage 18 s, in one lane;
+lint 30 s, elab 3 s, formal 1,445 s (39.3 CPU-minutes) and mutants 330 s
+(14.6 CPU-minutes) in the other. This is over the CI budget of 150
+CPU-minutes and 30 minutes (known issue `ci_budget_combining`).
 `make test-targets-other` on `c890d2d` ran the other simulator's 27 runs in
-1,259 s and 54.5 CPU-minutes with three jobs, all passing.
+1,259 s and 54.5 CPU-minutes with three jobs, all passing. It was not run
+for the combining targets.
 
 ## Results
 
@@ -175,12 +177,12 @@ conditions and history of each row.
 | Combiner tracking | tau crossing zero at the largest delay rate and a changing fringe rate over 1e5 symbols, no slip | worst 10% segment -0.37 dB, no slip | `make test` (`cmb_tracking_target`) |
 | Combining end to end | A, B and combined bursts interleaved at two rates, PM included, exact records; enable and disable in a window; resets; alignment errors; noise-only B and relock; both ports at 200 Msps | the `top_cmb_*` tests pass, except the 50 to 1 Msym/s case under the simulator (known issue `top_cmb_two_rates`) | `make test` |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2, k = 1,024, rate 1/2 | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
-| Coverage | 90% of lines and branches, the test plan's cover points | 99.0% of lines, 98.6% of branches, 81 of 81 cover points | `make coverage` |
+| Coverage | 90% of lines and branches, the test plan's cover points | 99.1% of lines, 98.7% of branches (the combiner 99.0% and 98.8%), 89 of 89 cover points | `make coverage` |
 | Clock | 425 MHz at the slow corner | OpenSTA +373.7 ps; synthesis path report -34.7 ps at best after two attempts (known issue `synth_full_path_report`) | `make synth` |
 | Layout | every net routed, no violation, no negative setup or hold slack at WC and BC | every unit passes but `cap`, whose layout misses hold at BC by 2.8 ps (known issue `pnr_cap_hold_outputs`); `cmb`, `ctl`, `acq` and `ldp` at reduced size; the top not laid out | `make pnr`, `make pnr-arrival` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a test and leaves reset from X | every routed unit proved, `cmb`, `ctl` and `out` on this RTL; reset check and `top_cmb_two_rates_r2` on this RTL's synthesized netlist | `make equiv`, `make gates` |
-| Formal | the four invariants proved at small sizes | proved, three unbounded and the rest bounded at 16 to 27 clocks; all 10 planted faults caught | `make formal` |
-| Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 46 rows: 36 killed, 3 proved equivalent, 2 waived, 5 gone or not building, none surviving | `make mutants` |
+| Formal | the invariants proved at small sizes | proved, three unbounded and the rest bounded at 16 to 27 clocks, and the combiner's delay line (every A read and four-tap B read served from written words) unbounded at a 16-sample line; all 12 planted faults caught | `make formal` |
+| Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two), about one row per 100 new lines of logic for each feature | 64 rows: 53 killed, 3 proved equivalent, 2 waived, 6 gone or not building, none surviving | `make mutants` |
 
 The acquisition targets take Es/N0 as symbol energy over N0 at the block's
 input, with root-raised-cosine pulses through the front end's matched filter
