@@ -53,6 +53,16 @@ ahead of or behind A), which survived because every test that made B drift
 also broke a mark rule first. The unit test ``cmb_drift``, which drifts B both
 ways with no marks, was added to its list and kills it.
 
+Row 65 was written into the table by hand, with the same columns as a drawn
+row. The draw can never pick its line, because it skips every line that
+begins with ``localparam``, ``parameter``, ``typedef``, ``import``, a port
+declaration or a compiler directive. That leaves nothing in a package such
+as ``bdg_fe_pkg.sv`` for an operator to change. Even if the line were
+drawn, the first operator that fits (``- 1`` to ``+ 1``) would change the
+``RAIL_W - 1`` inside the power and not the final ``- 1``. We added the row
+because a fault in this constant passed the front end's unit tests and
+``top_smoke`` unchanged, down to the last line of every log.
+
 Running the table
 -----------------
 
