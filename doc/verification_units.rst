@@ -1163,3 +1163,114 @@ The line runs at 1,024 samples per port, not the default 16,384. A block whose p
 from the limit and fail on one that is not. The page gives no clock for the
 ``evt.unlock`` of a model load or a disable, and two clocks are allowed for
 it.
+
+Front end (dv/fe)
+-----------------
+
+``tb_fe`` drives ``bdg_fe`` alone and plays control. It gives the start with
+the profile, the Doppler settings and the window events. In the filter runs
+it changes ``ctl.prof`` after the start to show that the front end latched
+the profile. The filter tests compare the 12-bit output bit for bit with an
+integer model of the chain written from the specification, with the NCO at
+phase 0 and the AGC held at unity, and check the pipeline latency ``L``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - fe_filters
+     - Random profiles at R of 1, 3, 5, 7 and 16 with the halfband on and
+       off, random input words with valid gaps, a reset before one run and
+       one in mid-stream. Every output against the model, and the latency.
+   * - fe_filters_wide
+     - As fe_filters at R = 2,048 with the halfband off and R = 100 with it
+       on, at full rate.
+   * - fe_nco
+     - Three Doppler and rate settings. The mixer output is compared with a
+       floating-point rotation of the specified phase recurrence (error power,
+       largest error and phase).
+   * - fe_agc
+     - A constant-envelope input at three amplitude, target and shift
+       settings. Settling time and final level against a floating-point loop.
+   * - fe_windows
+     - Random opens, closes, cuts and touching windows. ``sow``, ``eow``,
+       ``in_win``, ``cut`` and ``burst_id`` are checked in every clock.
+   * - fe_window_cut
+     - Cuts by ``close_cut`` at a start, as control sends them, in
+       mid-window, one clock before a close and together with an open.
+   * - fe_saturation
+     - Directed inputs that land every 18-bit rail clamp and the 12-bit
+       output clamp on the limit and one past it, on both rails and both
+       signs, and bursts that make the clamped value itself visible at the
+       output. Every output against the model, and the clamp tallies below.
+
+Rail clamps
+~~~~~~~~~~~
+
+The random words of fe_filters never drive a rail into its positive clamp,
+so fe_saturation builds its inputs from segments of 128 CIC outputs. In a
+landing segment every input but one holds a single level, and one fine input
+sits where it reaches the chosen output only through a small tap, for
+example the FIR's end tap. The testbench searches the level and then the
+fine input with the model until the unclamped value at the chosen stage is
+exactly the target. The targets are 131,071, 131,072, -131,072 and -131,073
+at the CIC normalization ``a(n)``, the gain ``b(n)``, the FIR ``f(n)`` and
+the halfband, and 2,047, 2,048 and -2,048 before the output clamp. A target
+the search cannot reach fails the test. Segments at full scale and segments
+of random words add deep clamps. Each segment goes to I while its mirror
+goes to Q, so both rails see both signs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - R
+     - Halfband
+     - ``cic_shift``, ``cic_gain``
+     - FIR taps (value / 2^16)
+     - Limits landed
+   * - 2
+     - off
+     - 1, 33,792
+     - centre 65,536, next to it 8,192, ends 512
+     - CIC, gain, FIR, output
+   * - 1
+     - on
+     - 0, 65,535
+     - centre 131,071
+     - halfband, output
+   * - 3
+     - on
+     - 5, 40,000
+     - PM taps (Front end, Taps for PM bursts)
+     - CIC, gain
+   * - 1
+     - off
+     - 0, 65,535
+     - centre 131,071, next to it 65,536, ends 512
+     - FIR, output
+
+A value at the last 18-bit stage cannot be told from one next to it at the
+output, because at unity AGC 131,070 and 131,071 both give 2,047 and
+-131,071 and -131,072 both give -2,048. The earlier clamps are therefore
+also driven by a burst that clamps one CIC output at the FIR's centre tap
+(halfband off, FIR centre tap 1.0) or three FIR outputs at the halfband's
+centre taps (halfband on, FIR centre tap just under 2). The rest of the
+segment lands the final value either one below an output rounding step or
+exactly on it, so a clamp that is one too high or one too low moves the
+output. This is done for the CIC clamp at unity gain, the gain clamp with
+``cic_gain`` at 1.5 and the CIC output at 96,000, and the FIR clamp with the
+halfband on, all at R = 2.
+
+The model tallies, for every stage, rail and sign, the values it clamped,
+those exactly on the limit and those exactly one past it, and the log prints
+the tallies. The test fails unless each has 64 or more clamped values and at
+least one value on the limit and one past it. At unity AGC the output cannot
+fall below -2,048, so for the negative output clamp only a value on the
+limit is required.
+
+The clamp value of the last 18-bit stage (the FIR with the halfband off, the
+halfband with it on) is seen only where a wrong value changes the output by
+more than the rounding above hides, such as a wrap to the other sign.
+Checking it to one LSB needs an AGC gain below one, and the model holds the
+AGC at unity.

@@ -6,6 +6,20 @@ package bdg_fe_tb_pkg;
 
   localparam int HALFBAND_TAPS = 27;
 
+  // Clamp stages in chain order, tallied by rail (I, Q) and sign (+, -)
+  typedef enum int {
+    STAGE_CIC,
+    STAGE_GAIN,
+    STAGE_FIR,
+    STAGE_HALFBAND,
+    STAGE_OUTPUT
+  } stage_e;
+  localparam int STAGES = 5;
+  localparam int RAIL_I = 0;
+  localparam int RAIL_Q = 1;
+  localparam int SIGN_POSITIVE = 0;
+  localparam int SIGN_NEGATIVE = 1;
+
   function automatic wide_t floor_shift(wide_t value, int bits);
     return value >>> bits;
   endfunction
@@ -27,6 +41,12 @@ package bdg_fe_tb_pkg;
   class fe_filter_model;
     bdg_fe_prof_t prof;
     longint cic_taps[$];
+    // Values before each clamp in the last run, clipped to +-2^62
+    longint unclamped[STAGES][$];
+    // Values beyond the range, exactly on the limit and exactly one past it
+    int clamped[STAGES][2][2];
+    int on_limit[STAGES][2][2];
+    int one_past[STAGES][2][2];
 
     function new(bdg_fe_prof_t prof);
       longint base[$];
@@ -42,6 +62,21 @@ package bdg_fe_tb_pkg;
       end
     endfunction
 
+    // saturate() that also records the value and tallies where it fell
+    function automatic longint clamp(wide_t value, int bits, stage_e stage, int rail);
+      wide_t high = (wide_t'(1) <<< (bits - 1)) - 1;
+      wide_t low = -(wide_t'(1) <<< (bits - 1));
+      wide_t reach = wide_t'(1) <<< 62;
+      unclamped[stage].push_back(longint'(value > reach ? reach : value < -reach ? -reach : value));
+      if (value > high) clamped[stage][rail][SIGN_POSITIVE]++;
+      if (value < low) clamped[stage][rail][SIGN_NEGATIVE]++;
+      if (value == high) on_limit[stage][rail][SIGN_POSITIVE]++;
+      if (value == low) on_limit[stage][rail][SIGN_NEGATIVE]++;
+      if (value == high + 1) one_past[stage][rail][SIGN_POSITIVE]++;
+      if (value == low - 1) one_past[stage][rail][SIGN_NEGATIVE]++;
+      return saturate(value, bits);
+    endfunction
+
     function automatic longint mix(int x);
       return longint'(floor_shift(wide_t'(x) * 32767 + 16384, 15));
     endfunction
@@ -52,32 +87,36 @@ package bdg_fe_tb_pkg;
     endfunction
 
     // Outputs of one rail for the accepted inputs of a run
-    function automatic void run(input int inputs[$], output longint outputs[$]);
+    function automatic void run(input int inputs[$], output longint outputs[$],
+                                input int rail = RAIL_I);
       longint mixed[$];
       longint normalized[$];
       longint filtered[$];
       longint stage[$];
       int ratio = int'(prof.cic_ratio);
+      foreach (unclamped[index]) unclamped[index].delete();
       foreach (inputs[k]) mixed.push_back(mix(inputs[k]));
       for (int n = 0; (n + 1) * ratio <= mixed.size(); n++) begin
         wide_t  sum = 0;
         wide_t  shifted;
         longint a;
+        longint b;
         foreach (cic_taps[j]) begin
           int k = n * ratio + ratio - 1 - j;
           if (k >= 0) sum += wide_t'(cic_taps[j]) * wide_t'(mixed[k]);
         end
         shifted = floor_shift(sum, int'(prof.cic_shift));
-        a = saturate(shifted, 18);
-        normalized.push_back(saturate(
-                             floor_shift(wide_t'(a) * wide_t'(prof.cic_gain) + 16384, 15), 18));
+        a = clamp(shifted, 18, STAGE_CIC, rail);
+        b = clamp(floor_shift(wide_t'(a) * wide_t'(prof.cic_gain) + 16384, 15), 18, STAGE_GAIN,
+                  rail);
+        normalized.push_back(b);
       end
       foreach (normalized[n]) begin
         wide_t sum = 0;
         for (int i = 0; i < 33; i++) begin
           if (n - i >= 0) sum += wide_t'(fir_tap(i)) * wide_t'(normalized[n-i]);
         end
-        filtered.push_back(saturate(floor_shift(sum + 32768, 16), 18));
+        filtered.push_back(clamp(floor_shift(sum + 32768, 16), 18, STAGE_FIR, rail));
       end
       if (prof.hb_enable) begin
         for (int n = 0; 2 * n + 1 < filtered.size(); n++) begin
@@ -85,14 +124,15 @@ package bdg_fe_tb_pkg;
           for (int i = 0; i < HALFBAND_TAPS; i++) begin
             if (2 * n + 1 - i >= 0) sum += wide_t'(halfband_tap(i)) * wide_t'(filtered[2*n+1-i]);
           end
-          stage.push_back(saturate(floor_shift(sum + 65536, 17), 18));
+          stage.push_back(clamp(floor_shift(sum + 65536, 17), 18, STAGE_HALFBAND, rail));
         end
       end else begin
         stage = filtered;
       end
       outputs.delete();
       foreach (stage[n]) begin
-        outputs.push_back(saturate(floor_shift(wide_t'(stage[n]) * 65536 + 2097152, 22), 12));
+        outputs.push_back(
+            clamp(floor_shift(wide_t'(stage[n]) * 65536 + 2097152, 22), 12, STAGE_OUTPUT, rail));
       end
     endfunction
   endclass

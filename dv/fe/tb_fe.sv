@@ -126,10 +126,7 @@ module tb_fe;
   task automatic filter_run(bdg_fe_prof_t prof, int inputs, int valid_percent, bit reset_before,
                             bit reset_during);
     fe_filter_model model;
-    longint expected_i[$];
-    longint expected_q[$];
     int accepted = 0;
-    int mismatches = 0;
     if (reset_before) begin
       rst_n <= 1'b0;
       s_axis_iq_tvalid <= 1'b1;
@@ -170,8 +167,16 @@ module tb_fe;
     capturing = 0;
 
     model = new(prof);
-    model.run(in_i, expected_i);
-    model.run(in_q, expected_q);
+    compare_run(prof, model);
+  endtask
+
+  // Model the captured inputs and compare every output bit for bit
+  task automatic compare_run(bdg_fe_prof_t prof, fe_filter_model model);
+    longint expected_i[$];
+    longint expected_q[$];
+    int mismatches = 0;
+    model.run(in_i, expected_i, RAIL_I);
+    model.run(in_q, expected_q, RAIL_Q);
     check(out_i.size() == expected_i.size(), $sformatf(
           "R=%0d hb=%0d: %0d outputs, expected %0d",
           prof.cic_ratio,
@@ -585,6 +590,375 @@ module tb_fe;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Rail clamps: directed segments landed on the limits with the model
+  // ---------------------------------------------------------------------------
+
+  // CIC outputs per segment, and the least clamps each stage, rail and sign must see
+  localparam int SEGMENT_OUTPUTS = 128;
+  localparam int MIN_CLAMPED = 64;
+
+  int segment[$];
+  bit coarse[$];
+  int drive_i[$];
+  int drive_q[$];
+  int clamped[STAGES][2][2];
+  int on_limit[STAGES][2][2];
+  int one_past[STAGES][2][2];
+
+  function automatic string stage_name(int stage);
+    case (stage)
+      STAGE_CIC: return "cic";
+      STAGE_GAIN: return "gain";
+      STAGE_FIR: return "fir";
+      STAGE_HALFBAND: return "halfband";
+      default: return "output";
+    endcase
+  endfunction
+
+  function automatic bdg_fe_prof_t clamp_profile(int ratio, bit halfband, int shift, int gain);
+    bdg_fe_prof_t prof = '0;
+    prof.cic_ratio  = 12'(ratio);
+    prof.cic_shift  = 6'(shift);
+    prof.cic_gain   = 16'(gain);
+    prof.hb_enable  = halfband;
+    prof.agc_hold   = 1'b1;
+    prof.agc_target = 12'(1000);
+    prof.agc_shift  = 4'(4);
+    return prof;
+  endfunction
+
+  // Every input coarse and zero
+  function automatic void blank_segment(int ratio);
+    segment.delete();
+    coarse.delete();
+    repeat (SEGMENT_OUTPUTS * ratio) begin
+      segment.push_back(0);
+      coarse.push_back(1'b1);
+    end
+  endfunction
+
+  function automatic void fix_inputs(int first, int last, int value);
+    for (int k = first; k <= last; k++) begin
+      segment[k] = value;
+      coarse[k]  = 1'b0;
+    end
+  endfunction
+
+  function automatic void set_level(int level, int fine);
+    foreach (segment[k]) if (coarse[k] && k != fine) segment[k] = level;
+  endfunction
+
+  // Unclamped value of a stage at one output, with the segment run alone
+  function automatic longint segment_value(bdg_fe_prof_t prof, stage_e stage, int index);
+    fe_filter_model model = new(prof);
+    longint outputs[$];
+    model.run(segment, outputs);
+    if (index >= model.unclamped[stage].size()) $fatal(1, "fe tb: segment too short");
+    return model.unclamped[stage][index];
+  endfunction
+
+  // Sets the coarse inputs to one level and the fine input to one value so
+  // that the stage's unclamped value at index equals the target, or falls one
+  // short of it with short_of set. The fine input must raise that value in
+  // steps below one, so short_of leaves it just under the next rounding step.
+  function automatic void land(bdg_fe_prof_t prof, int fine, stage_e stage, int index,
+                               longint target, bit short_of);
+    string what = $sformatf(
+        "R=%0d hb=%0d %s %0d", prof.cic_ratio, prof.hb_enable, stage_name(stage), target
+    );
+    int low = 0;
+    int high = 65534;
+    bit rising;
+    longint bottom;
+    longint value;
+
+    // Coarse level: the first that reaches the target with the fine input at its top
+    segment[fine] = 32767;
+    set_level(-32767, fine);
+    bottom = segment_value(prof, stage, index);
+    set_level(32767, fine);
+    rising = segment_value(prof, stage, index) >= bottom;
+    set_level(rising ? 32767 : -32767, fine);
+    if (segment_value(prof, stage, index) < target) begin
+      check(0, $sformatf("%s: target out of reach", what));
+      return;
+    end
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      set_level(rising ? middle - 32767 : 32767 - middle, fine);
+      if (segment_value(prof, stage, index) >= target) high = middle;
+      else low = middle + 1;
+    end
+    set_level(rising ? low - 32767 : 32767 - low, fine);
+
+    // Fine input: the first value that reaches the target
+    segment[fine] = -32767;
+    value = segment_value(prof, stage, index);
+    if (value > target || (value == target && short_of)) begin
+      check(0, $sformatf("%s: fine input cannot span a coarse step", what));
+      return;
+    end
+    low  = -32767;
+    high = 32767;
+    while (low < high) begin
+      int middle = low + (high - low) / 2;
+      segment[fine] = middle;
+      if (segment_value(prof, stage, index) >= target) high = middle;
+      else low = middle + 1;
+    end
+    segment[fine] = short_of ? low - 1 : low;
+    value = segment_value(prof, stage, index);
+    check(value == (short_of ? target - 1 : target), $sformatf(
+          "%s: landed on %0d%s", what, value, short_of ? " short of it" : ""));
+  endfunction
+
+  // The positive segment leads on I and the negative one on Q
+  function automatic void add_pair(int positive[$], int negative[$]);
+    foreach (positive[k]) drive_i.push_back(positive[k]);
+    foreach (negative[k]) drive_i.push_back(negative[k]);
+    foreach (negative[k]) drive_q.push_back(negative[k]);
+    foreach (positive[k]) drive_q.push_back(positive[k]);
+  endfunction
+
+  function automatic void add_full_scale(int ratio);
+    int positive[$];
+    blank_segment(ratio);
+    set_level(32767, -1);
+    positive = segment;
+    set_level(-32768, -1);
+    add_pair(positive, segment);
+  endfunction
+
+  function automatic void add_random(int ratio);
+    int first[$];
+    blank_segment(ratio);
+    foreach (segment[k]) segment[k] = int'($signed(16'($urandom)));
+    first = segment;
+    foreach (segment[k]) segment[k] = int'($signed(16'($urandom)));
+    add_pair(first, segment);
+  endfunction
+
+  // Lands one output of a segment on a positive and on a negative target.
+  // The fine input sits where the value depends on it alone through a small tap
+  function automatic void add_landing(bdg_fe_prof_t prof, stage_e stage, longint positive_target,
+                                      longint negative_target);
+    int ratio = int'(prof.cic_ratio);
+    int last = SEGMENT_OUTPUTS - 1;
+    int fine;
+    int index = last;
+    int positive[$];
+    if (stage == STAGE_CIC || stage == STAGE_GAIN) begin
+      // Newest input of the last CIC output
+      fine = SEGMENT_OUTPUTS * ratio - 1;
+    end else if (stage == STAGE_FIR || !prof.hb_enable) begin
+      // CIC output at the last FIR output's oldest tap
+      fine = (last - 32) * ratio + ratio - 1;
+    end else begin
+      // FIR output at the last halfband output's newest tap, through the centre tap
+      fine  = (last - 16) * ratio + ratio - 1;
+      index = SEGMENT_OUTPUTS / 2 - 1;
+    end
+    blank_segment(int'(prof.cic_ratio));
+    land(prof, fine, stage, index, positive_target, 0);
+    positive = segment;
+    blank_segment(int'(prof.cic_ratio));
+    land(prof, fine, stage, index, negative_target, 0);
+    add_pair(positive, segment);
+  endfunction
+
+  // A clamped CIC output that reaches the final filter through taps summing
+  // to one or more, with the final value landed next to an output rounding
+  // step, so a clamp one off its limit moves the output. The positions assume
+  // R = 2 and an FIR with only its centre tap and, with the halfband off, a
+  // small tap at each end.
+  function automatic void add_visible_clamp(bdg_fe_prof_t prof, int burst_level, bit short_of);
+    int last = SEGMENT_OUTPUTS - 1;
+    int positive[$];
+    for (int sign = 0; sign < 2; sign++) begin
+      int level = sign == SIGN_POSITIVE ? burst_level : -burst_level;
+      // Final values one below an output rounding step. The step at 131,040
+      // is hidden by the output clamp, so the positive side takes the one below.
+      longint target = sign == SIGN_POSITIVE ? 130976 : -131040;
+      blank_segment(int'(prof.cic_ratio));
+      if (prof.hb_enable) begin
+        // CIC output feeding the halfband's centre tap, and the fine input's own CIC output
+        fix_inputs(2 * (last - 29) - 4, 2 * (last - 29) + 1, level);
+        fix_inputs(2 * (last - 16) - 4, 2 * (last - 16), 0);
+        land(prof, 2 * (last - 16) + 1, STAGE_HALFBAND, SEGMENT_OUTPUTS / 2 - 1, target, short_of);
+      end else begin
+        // CIC output at the FIR's centre tap, the rest at rest but the newest
+        fix_inputs(0, 2 * last - 5, 0);
+        fix_inputs(2 * (last - 16) - 4, 2 * (last - 16) + 1, level);
+        land(prof, 2 * last + 1, STAGE_FIR, last, target, short_of);
+      end
+      if (sign == SIGN_POSITIVE) positive = segment;
+    end
+    add_pair(positive, segment);
+  endfunction
+
+  // Drain, start, feed the directed inputs with gaps, drain, compare, tally
+  task automatic directed_run(bdg_fe_prof_t prof, int valid_percent);
+    fe_filter_model model;
+    int accepted = 0;
+    s_axis_iq_tvalid <= 1'b0;
+    repeat (400) @(posedge clk);
+    clear_capture();
+    capturing = 1;
+    ctl.start <= 1'b1;
+    ctl.prof <= prof;
+    ctl.doppler <= '0;
+    ctl.doppler_rate <= '0;
+    while (accepted < drive_i.size()) begin
+      bit valid = $urandom_range(99) < valid_percent || accepted == 0;
+      s_axis_iq_tvalid <= valid;
+      s_axis_iq_tdata  <= valid ? {16'(drive_q[accepted]), 16'(drive_i[accepted])} : $urandom;
+      @(posedge clk);
+      ctl.start <= 1'b0;
+      ctl.prof  <= random_profile(3, 1);
+      if (valid) accepted++;
+    end
+    s_axis_iq_tvalid <= 1'b0;
+    repeat (400) @(posedge clk);
+    capturing = 0;
+
+    check(in_i.size() == drive_i.size(), $sformatf(
+          "%0d inputs accepted, %0d driven", in_i.size(), drive_i.size()));
+    model = new(prof);
+    compare_run(prof, model);
+    for (int stage = 0; stage < STAGES; stage++) begin
+      for (int rail = 0; rail < 2; rail++) begin
+        for (int sign = 0; sign < 2; sign++) begin
+          clamped[stage][rail][sign] += model.clamped[stage][rail][sign];
+          on_limit[stage][rail][sign] += model.on_limit[stage][rail][sign];
+          one_past[stage][rail][sign] += model.one_past[stage][rail][sign];
+        end
+      end
+    end
+    drive_i.delete();
+    drive_q.delete();
+  endtask
+
+  task automatic saturation_runs();
+    bdg_fe_prof_t prof;
+    int pm_taps[FIR_HALF_TAPS] = '{
+        -101,
+        -161,
+        283,
+        603,
+        -585,
+        -1568,
+        1006,
+        3393,
+        -1511,
+        -6622,
+        2036,
+        12450,
+        -2499,
+        -25068,
+        2818,
+        82492,
+        128212
+    };
+
+    // R = 2, halfband off: CIC, gain, FIR and output limits
+    prof = clamp_profile(2, 0, 1, 33792);
+    prof.fir_taps[16] = 18'(65536);
+    prof.fir_taps[15] = 18'(8192);
+    prof.fir_taps[0] = 18'(512);
+    add_full_scale(int'(prof.cic_ratio));
+    add_random(int'(prof.cic_ratio));
+    add_landing(prof, STAGE_CIC, 131071, -131072);
+    add_landing(prof, STAGE_CIC, 131072, -131073);
+    add_landing(prof, STAGE_GAIN, 131071, -131072);
+    add_landing(prof, STAGE_GAIN, 131072, -131073);
+    add_landing(prof, STAGE_FIR, 131071, -131072);
+    add_landing(prof, STAGE_FIR, 131072, -131073);
+    add_landing(prof, STAGE_OUTPUT, 2047, -2048);
+    add_landing(prof, STAGE_OUTPUT, 2048, -2048);
+    directed_run(prof, 100);
+
+    // R = 1, halfband on: halfband and output limits behind a single FIR tap
+    prof = clamp_profile(1, 1, 0, 65535);
+    prof.fir_taps[16] = 18'(131071);
+    add_full_scale(int'(prof.cic_ratio));
+    add_random(int'(prof.cic_ratio));
+    add_landing(prof, STAGE_HALFBAND, 131071, -131072);
+    add_landing(prof, STAGE_HALFBAND, 131072, -131073);
+    add_landing(prof, STAGE_OUTPUT, 2047, -2048);
+    add_landing(prof, STAGE_OUTPUT, 2048, -2048);
+    directed_run(prof, 70);
+
+    // R = 3, halfband on, PM taps: CIC and gain limits
+    prof = clamp_profile(3, 1, 5, 40000);
+    foreach (pm_taps[tap]) prof.fir_taps[tap] = 18'(pm_taps[tap]);
+    add_full_scale(int'(prof.cic_ratio));
+    add_random(int'(prof.cic_ratio));
+    add_landing(prof, STAGE_CIC, 131071, -131072);
+    add_landing(prof, STAGE_CIC, 131072, -131073);
+    add_landing(prof, STAGE_GAIN, 131071, -131072);
+    add_landing(prof, STAGE_GAIN, 131072, -131073);
+    directed_run(prof, 50);
+
+    // R = 1, halfband off: FIR and output limits with an FIR gain of four
+    prof = clamp_profile(1, 0, 0, 65535);
+    prof.fir_taps[16] = 18'(131071);
+    prof.fir_taps[15] = 18'(65536);
+    prof.fir_taps[0] = 18'(512);
+    add_full_scale(int'(prof.cic_ratio));
+    add_random(int'(prof.cic_ratio));
+    add_landing(prof, STAGE_FIR, 131071, -131072);
+    add_landing(prof, STAGE_FIR, 131072, -131073);
+    add_landing(prof, STAGE_OUTPUT, 2047, -2048);
+    add_landing(prof, STAGE_OUTPUT, 2048, -2048);
+    directed_run(prof, 80);
+
+    // Clamped values that reach the output: CIC with unity gain, gain, then FIR
+    prof = clamp_profile(2, 0, 0, 32768);
+    prof.fir_taps[16] = 18'(65536);
+    prof.fir_taps[0] = 18'(512);
+    add_visible_clamp(prof, 32767, 1);
+    add_visible_clamp(prof, 32767, 0);
+    directed_run(prof, 90);
+    prof.cic_gain = 16'(49152);
+    add_visible_clamp(prof, 3000, 1);
+    add_visible_clamp(prof, 3000, 0);
+    directed_run(prof, 90);
+    prof = clamp_profile(2, 1, 0, 32768);
+    prof.fir_taps[16] = 18'(131071);
+    add_visible_clamp(prof, 32767, 1);
+    add_visible_clamp(prof, 32767, 0);
+    directed_run(prof, 90);
+
+    // Every clamp reached on both rails and signs. At unity AGC the output
+    // cannot fall below -2,048, so only its negative limit itself is required.
+    for (int stage = 0; stage < STAGES; stage++) begin
+      for (int rail = 0; rail < 2; rail++) begin
+        $display("fe clamps %s %s: clamped %0d+ %0d-, on the limit %0d+ %0d-, one past %0d+ %0d-",
+                 stage_name(stage), rail == RAIL_I ? "I" : "Q",
+                 clamped[stage][rail][SIGN_POSITIVE], clamped[stage][rail][SIGN_NEGATIVE],
+                 on_limit[stage][rail][SIGN_POSITIVE], on_limit[stage][rail][SIGN_NEGATIVE],
+                 one_past[stage][rail][SIGN_POSITIVE], one_past[stage][rail][SIGN_NEGATIVE]);
+        for (int sign = 0; sign < 2; sign++) begin
+          string where = $sformatf(
+              "%s %s %s", stage_name(stage), rail == RAIL_I ? "I" : "Q", sign == 0 ? "+" : "-"
+          );
+          check(on_limit[stage][rail][sign] >= 1, $sformatf("%s: no value on the limit", where));
+          if (stage != STAGE_OUTPUT || sign == SIGN_POSITIVE) begin
+            check(clamped[stage][rail][sign] >= MIN_CLAMPED, $sformatf(
+                  "%s: %0d clamped, expected %0d or more",
+                  where,
+                  clamped[stage][rail][sign],
+                  MIN_CLAMPED
+                  ));
+            check(one_past[stage][rail][sign] >= 1, $sformatf(
+                  "%s: no value one past the limit", where));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
 
@@ -627,6 +1001,7 @@ module tb_fe;
       end
       "windows": window_run();
       "window_cut": window_cut_run();
+      "saturation": saturation_runs();
       default: $fatal(1, "fe tb: unknown scenario %s", scenario);
     endcase
 
