@@ -42,9 +42,11 @@ specification, so that each stage can be checked with a stated tolerance:
      - Model
    * - Front end
      - NCO removing the entry's Doppler and rate per input sample, CIC as five
-       boxcars with the profile's normalization, the 33 loaded FIR taps, the
-       specified 27-tap halfband, and the AGC update rule without output
-       rounding. Filters are applied without delay, which is what the window
+       boxcars followed by the profile's shift and gain, the 33 loaded FIR
+       taps, the specified 27-tap halfband, and the AGC update rule without
+       output rounding. The 18-bit rails are clamped after the shift, the
+       gain, the FIR and the halfband, as the specification's ``sat(18, ...)``
+       does. Filters are applied without delay, which is what the window
        opening one group delay late gives at the ports.
    * - Acquisition
      - Segment sums by preamble sign over 2W hypotheses, zero-padded FFT of N
@@ -71,6 +73,21 @@ specification, so that each stage can be checked with a stated tolerance:
        and PM bursts alike, payload blocks 0 and 1 take the preamble
        estimate's gain and every later block b that of block b - 2, unless
        Es or N0 of block b - 2 is not above 0 and the gain in use stays.
+
+The front-end model keeps its rails in 18-bit LSBs from the CIC's shift to the
+AGC and clamps them to -131,072 and 131,071. It clamps a value before
+rounding, so a value less than an LSB beyond a limit counts as clamped where
+the front end only rounds it onto the limit. The model counts the clamped
+values of each stage per rail and sign, which a test reads after
+``predict()``. Each PSK prediction prints the counts of its burst, and every
+test prints the totals over all its model runs before its verdict, for
+example::
+
+    model: burst 0 front-end clamps +I -I +Q -Q: CIC shift 45 70 75 66 of 10531, ...
+
+The sent Es/N0 that the preamble estimates are held to is measured with the
+clamps off, because clamping the signal and the noise apart would describe
+neither the sent samples nor their clamped sum.
 
 At the top level the model rebuilds the exact input samples of each window
 (the DDC model's samples are a pure function of the sample index), runs the
@@ -594,6 +611,18 @@ with the lines of such a file in order. The PM bursts and the bursts of
        BPSK, one codeword each, with Es/N0 ranges of the same code rate and
        modulation
      - As ``top_random``
+   * - ``top_fe_saturation``
+     - Two QPSK bursts of ``r12_k1024`` (two codewords) at Es/N0 6 dB,
+       16.7 Msym/s from 200 Msps with R = 3 and the halfband, Doppler,
+       Doppler rate and symbol-rate error on, input jitter of up to 2 clocks
+       (seed 101). The input noise is 1,400 rms per rail, and the profile
+       sets ``cic_shift`` 2, ``cic_gain`` 40,000 and a FIR DC gain of 1.35,
+       about 20 times the usual CIC normalization at R = 3, so that all four
+       18-bit rail stages clamp on both rails and both signs
+     - Every frame and status record against the model with its clamps, and
+       the frame, status and detected counters. From the model's counts, each
+       burst must clamp at least 20 values at every stage, rail and sign, and
+       at least 5% of the FIR's rail values
 
    * - ``top_pm_window_rule``
      - Four profiles: PSK with N = 16 in CARRIER and W = 32, PM at the
@@ -709,6 +738,47 @@ this at the top level.
 Every frame of both bursts had CRC and parity ok under both simulators, and
 the status records counted 40 and 63 frames. The cycle watchdogs are set at
 1,500,000 and 1,600,000 clocks.
+
+Front-end clamps
+~~~~~~~~~~~~~~~~
+
+``top_fe_saturation`` drives the front end's 18-bit rails into their clamps
+and checks the bursts at the ports against the model with its clamps. At
+R = 3 the CIC has a gain of 243, so the shift of 2 leaves the rail after the
+shift clamping on the peaks of signal and noise. The gain of 40,000 (1.22)
+clamps more after it, and the FIR's DC gain of 1.35 and the halfband's DC gain
+of just above 1 carry the clamped runs on to the next two clamps. QPSK keeps
+its decisions through such clipping, so both bursts still decode.
+
+.. list-table:: Share of rail values clamped in the model, ``dv/run_tests.py --test top_fe_saturation``, bursts 0 and 1
+   :header-rows: 1
+
+   * - Stage
+     - Simulator
+     - Verilator
+   * - CIC shift
+     - 1.22%, 1.20%
+     - 1.21%, 1.35%
+   * - CIC gain
+     - 4.87%, 4.74%
+     - 4.86%, 5.01%
+   * - FIR
+     - 9.65%, 9.49%
+     - 9.51%, 9.78%
+   * - Halfband
+     - 6.17%, 5.87%
+     - 6.14%, 6.26%
+
+The fewest values at one clamp of one burst were 45 under the simulator and
+53 under Verilator, both at the CIC shift, against the 20 that the test
+requires. The block's preamble estimates were 5.49 and 5.17 dB under the
+simulator and 5.53 and 5.13 dB under Verilator, against 5.92 and 5.65 dB and
+5.81 and 5.32 dB sent over the same symbols. The run took 3.3 s under the
+simulator and 7.5 s under Verilator, after a Verilator build of 77 s. With the
+positive limit raised by one to 131,072, outside the 18-bit range (a
+deliberate test bug applied to a copy of the design), the test fails under
+both simulators on the parity of three or all four codewords and on the
+preamble estimate (1.3 to 1.6 dB).
 
 The 1e6-symbol burst
 ~~~~~~~~~~~~~~~~~~~~
@@ -1493,6 +1563,14 @@ Limitations
   is an allowance of the model, not a figure of the specification.
 * The ring wrap and the overrun run on a reduced ring, so the default ring
   size is covered only by tests that never wrap it.
+* The combiner tests run the front-end model once on the weighted sum of the
+  two antennas' samples, so its clamps would act on the sum, while the block
+  clamps each front end's rails before the combiner. ``top_cmb_end_to_end``
+  clamps no value in the model, and no combiner test is meant to reach a
+  clamp, so the difference is not exercised.
+* ``top_fe_saturation`` reaches the clamps with one profile at R = 3. The
+  clamps with R = 1, with the halfband off and in PM bursts are not driven at
+  the top level.
 * In ``top_rx_reset_random_3`` the second of the two bursts decoded after
   the resets fails its second codeword (25 iterations, CRC wrong) where the
   model decodes it in 3 iterations, and the block's carrier loop ends

@@ -1,11 +1,12 @@
 // Floating-point receive chain: front end, acquisition search, tracking loops, SNR and LLRs
-// Front end at the behaviour level, in floating point with the scaling of the specification.
-// Filters are applied without delay, which is what the window opening one group delay late
-// gives at the ports.
+// Front end at the behaviour level, in floating point with the scaling and the 18-bit rail
+// clamps of the specification. Filters are applied without delay, which is what the window
+// opening one group delay late gives at the ports.
 class bdg_fe_model;
 
   int cic_ratio = 1;
-  real cic_norm = 1.0;
+  int cic_shift = 0;
+  real cic_gain = 1.0;
   bit hb_enable = 1;
   real fir[];
   real halfband[];
@@ -13,6 +14,23 @@ class bdg_fe_model;
   int agc_shift = 6;
   bit agc_hold = 1;
   real agc_gain;
+
+  // Rail clamps, sat(18, ...) after the CIC shift, the CIC gain, the FIR and the halfband.
+  // clamped[stage][rail][sign] counts the values of the last run that hit a clamp (rail 0 is I,
+  // sign 0 the positive limit) and rail_values[stage] the values per rail. The static totals
+  // add up every run with the clamps on since the start of the simulation.
+  localparam int RailMax = 131071;
+  localparam int RailMin = -131072;
+  localparam int Stages = 4;
+  localparam int StageCicShift = 0;
+  localparam int StageCicGain = 1;
+  localparam int StageFir = 2;
+  localparam int StageHalfband = 3;
+  bit clamp_rails = 1;
+  longint clamped[Stages][2][2];
+  longint rail_values[Stages];
+  static longint clamped_total[Stages][2][2];
+  static longint rail_values_total[Stages];
 
   function new();
     int c[14];
@@ -23,13 +41,86 @@ class bdg_fe_model;
 
   function void set_profile(bdg_profile_cfg p);
     cic_ratio = p.cic_ratio;
-    cic_norm = p.cic_norm() / $pow(real'(p.cic_ratio), 5.0);
+    cic_shift = p.cic_shift;
+    cic_gain = real'(p.cic_gain) / 32768.0;
     hb_enable = p.hb_enable;
     agc_target = p.agc_target;
     agc_shift = p.agc_shift;
     agc_hold = p.agc_hold;
     fir = new[2 * FIR_HALF_TAPS - 1];
     foreach (fir[i]) fir[i] = p.fir_tap_value(i);
+  endfunction
+
+  // The model clamps the value before rounding, so a value less than an LSB beyond a limit
+  // counts as clamped where the bit-exact rule only rounds it onto the limit.
+  function real clamp(real value, int stage, int rail);
+    if (value > real'(RailMax)) begin
+      clamped[stage][rail][0]++;
+      clamped_total[stage][rail][0]++;
+      return real'(RailMax);
+    end
+    if (value < real'(RailMin)) begin
+      clamped[stage][rail][1]++;
+      clamped_total[stage][rail][1]++;
+      return real'(RailMin);
+    end
+    return value;
+  endfunction
+
+  function void clamp_stage(bdg_cvec x, int stage);
+    if (!clamp_rails) return;
+    rail_values[stage] += x.re.size();
+    rail_values_total[stage] += x.re.size();
+    foreach (x.re[n]) begin
+      x.re[n] = clamp(x.re[n], stage, 0);
+      x.im[n] = clamp(x.im[n], stage, 1);
+    end
+  endfunction
+
+  function longint clamped_sum(int stage);
+    return clamped[stage][0][0] + clamped[stage][0][1] + clamped[stage][1][0] +
+        clamped[stage][1][1];
+  endfunction
+
+  static function string stage_name(int stage);
+    case (stage)
+      StageCicShift: return "CIC shift";
+      StageCicGain: return "CIC gain";
+      StageFir: return "FIR";
+      default: return "halfband";
+    endcase
+  endfunction
+
+  // Clamped values per stage as +I -I +Q -Q of the values per rail, of the last run or in total
+  static function string format_counts(longint counts[Stages][2][2], longint values[Stages]);
+    string text;
+    string name;
+    text = "";
+    for (int stage = 0; stage < Stages; stage++) begin
+      name = stage_name(stage);
+      if (stage > 0) text = {text, ", "};
+      text = {
+        text,
+        $sformatf(
+            "%s %0d %0d %0d %0d of %0d",
+            name,
+            counts[stage][0][0],
+            counts[stage][0][1],
+            counts[stage][1][0],
+            counts[stage][1][1],
+            values[stage]
+        )
+      };
+    end
+    return text;
+  endfunction
+
+  function string clamp_report();
+    return format_counts(clamped, rail_values);
+  endfunction
+
+  static function string total_report();
+    return format_counts(clamped_total, rail_values_total);
   endfunction
 
   static function void filter(bdg_cvec x, real taps[], int step, bdg_cvec y);
@@ -66,6 +157,8 @@ class bdg_fe_model;
     real phase;
     real level;
     real gain;
+    foreach (clamped[stage, rail, sign]) clamped[stage][rail][sign] = 0;
+    foreach (rail_values[stage]) rail_values[stage] = 0;
     mixed = new(x.size());
     foreach (x.re[n]) begin
       phase = -2.0 * bdg_dsp::pi() * (freq * real'(n) + 0.5 * rate * real'(n) * real'(n - 1));
@@ -74,7 +167,8 @@ class bdg_fe_model;
     end
 
     // CIC as five cascaded boxcars of length R, then decimation. The boxcars already carry the
-    // CIC's gain of R^5, so only the shift and gain of the normalization follow.
+    // CIC's gain of R^5, so only the shift and gain of the normalization follow. Rails are in
+    // 18-bit LSBs from here to the AGC.
     stage = mixed;
     if (cic_ratio > 1) begin
       boxcar = new[cic_ratio];
@@ -89,17 +183,25 @@ class bdg_fe_model;
       stage = out;
     end
     foreach (stage.re[n]) begin
-      stage.re[n] *= cic_norm;
-      stage.im[n] *= cic_norm;
+      stage.re[n] /= $pow(2.0, real'(cic_shift));
+      stage.im[n] /= $pow(2.0, real'(cic_shift));
     end
+    clamp_stage(stage, StageCicShift);
+    foreach (stage.re[n]) begin
+      stage.re[n] *= cic_gain;
+      stage.im[n] *= cic_gain;
+    end
+    clamp_stage(stage, StageCicGain);
 
     out = new();
     filter(stage, fir, 1, out);
     stage = out;
+    clamp_stage(stage, StageFir);
     if (hb_enable) begin
       out = new();
       filter(stage, halfband, 2, out);
       stage = out;
+      clamp_stage(stage, StageHalfband);
     end
 
     // AGC as specified, without the rounding of the 12-bit output

@@ -38,6 +38,9 @@ class bdg_top_env;
   int draws_out_fd = 0;
   int draws_in_fd = 0;
 
+  // Front-end model of the last burst that predict() ran, with its clamp counts
+  bdg_fe_model predict_fe;
+
   function new(virtual bdg_tb_axil_if axil_vif, virtual bdg_tb_axi_if #(.ADDR_W(40)) axi_vif,
                virtual bdg_tb_iq_if iq_vif, int seed);
     this.axil_vif = axil_vif;
@@ -369,6 +372,10 @@ class bdg_top_env;
     fe = new();
     fe.set_profile(prof);
     fe.agc_hold = 1;
+
+    // The sent Es/N0 is taken through a linear front end: clamping the signal and the noise
+    // apart would describe neither the sent samples nor what the clamps do to their sum
+    fe.clamp_rails = 0;
     y_signal = new();
     y_noise = new();
     fe.run(clean, b.predicted_freq * air.clocks_per_sample,
@@ -442,6 +449,8 @@ class bdg_top_env;
     y = new();
     fe.run(x, b.predicted_freq * air.clocks_per_sample,
            b.predicted_rate * air.clocks_per_sample * air.clocks_per_sample, y);
+    predict_fe = fe;
+    $display("model: burst %0d front-end clamps +I -I +Q -Q: %s", b.burst_id, fe.clamp_report());
     prof.agc_payload_gain = prof.agc_hold ? 1.0 : fe.agc_gain;
     skip = int'(nw - n0) / decim;
     win = new(y.size() - skip);
@@ -612,6 +621,8 @@ class bdg_top_env;
              ));
     sb.check(iq.samples_refused == 0, $sformatf(
              "%0d input samples refused outside reset", iq.samples_refused));
+    $display("model: front-end clamps +I -I +Q -Q over every run: %s",
+             bdg_fe_model::total_report());
     if (sb.errors == 0 && bus.errors == 0) $display("TEST PASSED checks=%0d", sb.checks);
     else begin
       $error("%0d scoreboard errors, %0d register errors", sb.errors, bus.errors);
@@ -664,6 +675,7 @@ class bdg_top_env;
       test_window_cut(name);
       "top_pps_backlog", "top_pps_zero_lead", "top_rst_restart_lead": test_pps_restart(name);
       "top_win_cut_random": test_win_cut_random();
+      "top_fe_saturation": test_fe_saturation();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1409,5 +1421,6 @@ class bdg_top_env;
   `include "bdg_top_window_cut.svh"
   `include "bdg_top_pps_restart.svh"
   `include "bdg_top_window_cut_random.svh"
+  `include "bdg_top_fe_saturation.svh"
 
 endclass
