@@ -53,15 +53,22 @@ ahead of or behind A), which survived because every test that made B drift
 also broke a mark rule first. The unit test ``cmb_drift``, which drifts B both
 ways with no marks, was added to its list and kills it.
 
-Row 65 was written into the table by hand, with the same columns as a drawn
-row. The draw can never pick its line, because it skips every line that
-begins with ``localparam``, ``parameter``, ``typedef``, ``import``, a port
-declaration or a compiler directive. That leaves nothing in a package such
-as ``bdg_fe_pkg.sv`` for an operator to change. Even if the line were
+Rows 65 and 66 are written into the table by hand, with the same columns as
+a drawn row. The draw can never pick their line, because it skips every line
+that begins with ``localparam``, ``parameter``, ``typedef``, ``import``, a
+port declaration or a compiler directive. That leaves nothing in a package
+such as ``bdg_fe_pkg.sv`` for an operator to change. Even if the line were
 drawn, the first operator that fits (``- 1`` to ``+ 1``) would change the
-``RAIL_W - 1`` inside the power and not the final ``- 1``. We added the row
-because a fault in this constant passed the front end's unit tests and
-``top_smoke`` unchanged, down to the last line of every log.
+``RAIL_W - 1`` inside the power and not the final ``- 1``.
+
+Both rows make the front end's positive rail limit ``RAIL_MAX`` equal to
+2^17. The clamps of the CIC normalization, the FIR and the halfband cast
+the limit to 18 bits, where 2^17 becomes -131,072, so every positive
+overflow comes out at the most negative value. The two rows differ only in
+their tests. Row 65 runs the front end's ``fe_saturation`` first, and row 66
+runs ``top_fe_saturation`` alone, to show the fault at the ports of
+``bdg_top``. There the clipped bursts fail their frame parity and preamble
+SNR checks against the model.
 
 Running the table
 -----------------
@@ -452,10 +459,13 @@ Results
 -------
 
 The table records the last full run, ``make mutants MUTANT_JOBS=2
-MUTANT_RECORD=1`` on the RTL of ``b261f42``. It covered all 64 rows and the
+MUTANT_RECORD=1`` on the RTL of ``b261f42``. It covered rows 1 to 64 and the
 three proofs with two jobs on a shared eight-core machine, took 4.1
 minutes, and exited with 0. The run changed no verdict of the table.
-Of the 64 rows, 56 count, because rows 21 and 42
+Rows 65 and 66 came later and ran on their own, ``python3 scripts/mutants.py
+run --row 65 --record`` and the same for row 66, on the RTL of ``b261f42``
+with the tests of ``e3987d1``. Each took 0.2 minutes.
+Of the 66 rows, 58 count, because rows 21 and 42
 do not build (row 21's narrowed coefficient no longer matches the array it
 is connected to, and row 42 gives the hold buffer a depth of 0) and the
 lines of rows 1, 2, 3, 28, 37 and 47 are gone. Row 1's sum now adds two more
@@ -463,7 +473,7 @@ terms, so its drawn text no longer occurs. Row 37's counter update in the
 carrier unit and row 47's window end in the combiner back end were rewritten
 by later fixes.
 
-.. list-table:: Outcome of the 64 rows
+.. list-table:: Outcome of the 66 rows
    :header-rows: 1
 
    * - Outcome
@@ -471,8 +481,8 @@ by later fixes.
      - Count
    * - killed
      - 4 to 8, 10 to 18, 22 to 27, 29, 31 to 36, 38 to 41, 43, 44, 46,
-       48 to 64
-     - 51
+       48 to 66
+     - 53
    * - survived, proved equivalent
      - 19, 30 (eqy), 45 (SymbiYosys miter)
      - 3

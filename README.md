@@ -185,7 +185,7 @@ conditions and history of each row.
 | Layout | every net routed, no violation, no negative setup or hold slack at WC and BC | under port budgets that add up to the period, every unit passes but two, each missed after two attempts: `cap` (setup at WC -3.1 ps and hold at BC -1.6 ps at best, known issues `pnr_cap_job_desc_setup` and `pnr_cap_hold_outputs`) and `llr` (setup at WC -285.2 ps on its bank read data, `pnr_llr_setup_outputs`); `cmb`, `ctl`, `acq` and `ldp` at reduced size; the top not laid out | `make pnr`, `make pnr-arrival` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a test and leaves reset from X | every unit's latest layout proved equal to its RTL; reset check (640 checks) and `top_smoke` (81 checks) on this RTL's synthesized netlist | `make equiv`, `make gates` |
 | Formal | the invariants proved at small sizes | proved, three unbounded and the rest bounded at 16 to 27 clocks, and the combiner's delay line (every A read and four-tap B read served from written words) unbounded at a 16-sample line; all 12 planted faults caught | `make formal` |
-| Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two), about one row per 100 new lines of logic for each feature | 64 rows: 51 killed, 3 proved equivalent, 2 waived, 2 not building and 6 with their line gone, none surviving (4.1 min with two jobs on `b261f42`) | `make mutants` |
+| Mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two), about one row per 100 new lines of logic for each feature | 66 rows: 53 killed, 3 proved equivalent, 2 waived, 2 not building and 6 with their line gone, none surviving (rows 1 to 64 in 4.1 min with two jobs, rows 65 and 66 in 0.2 min each, on the RTL of `b261f42`) | `make mutants` |
 
 The acquisition targets take Es/N0 as symbol energy over N0 at the block's
 input, with root-raised-cosine pulses through the front end's matched filter
