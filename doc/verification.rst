@@ -750,7 +750,7 @@ clamps more after it, and the FIR's DC gain of 1.35 and the halfband's DC gain
 of just above 1 carry the clamped runs on to the next two clamps. QPSK keeps
 its decisions through such clipping, so both bursts still decode.
 
-.. list-table:: Share of rail values clamped in the model, ``dv/run_tests.py --test top_fe_saturation``, bursts 0 and 1
+.. list-table:: Share of rail values clamped in the model, ``make test`` (test ``top_fe_saturation``), bursts 0 and 1
    :header-rows: 1
 
    * - Stage
