@@ -1,11 +1,12 @@
-Unit testbenches for acquisition and the decoder
-================================================
+Unit testbenches for acquisition, the decoder and the front end
+===============================================================
 
-Acquisition and the LDPC decoder have their own testbenches in ``dv/acq`` and
-``dv/ldp``. Both are plain class-based SystemVerilog. Every expected value
-comes from a bit-exact model written from the specification, and every test
-runs under the simulator and under Verilator. The tests are listed in each
-folder's ``tests.list`` and are run by ``make test``.
+Acquisition, the LDPC decoder and the front end have their own testbenches in
+``dv/acq``, ``dv/ldp`` and ``dv/fe``. They are plain class-based
+SystemVerilog. Every expected value comes from a bit-exact model written
+from the specification, and every test runs under the simulator and under
+Verilator. The tests are listed in each folder's ``tests.list`` and are run
+by ``make test``.
 
 Decoder (dv/ldp)
 ----------------

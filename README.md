@@ -189,6 +189,6 @@ conditions and history of each row.
 
 The acquisition targets take Es/N0 as symbol energy over N0 at the block's
 input, with root-raised-cosine pulses through the front end's matched filter
-and halfband, as the document Unit testbenches for acquisition and the
-decoder describes. The PM rows use
+and halfband, as the document Unit testbenches for acquisition, the
+decoder and the front end describes. The PM rows use
 Es_f/N0 = (8/pi^2) sin^2(m) Es/N0.
