@@ -137,14 +137,14 @@ may fail only under the simulator that its line there names
 (`top_cmb_two_rates[sim]`), or under both where the line names none.
 `tools/README.rst` says which tool runs each step.
 
-On a clean clone of `e5f4219` with an empty home folder, on eight cores with
-nothing else running, `bash .ci/run` passed in 2,000 s (33.3 min) and used
-227.7 CPU-minutes in its steps: test 1,833 s and 169.8 CPU-minutes (591 runs
-passed, none failed, 4 failed as listed; 67.9 of the CPU-minutes in 27
-Verilator builds), then coverage 26 s, in one lane; lint 24 s, elab 2 s,
-formal 1,647 s (43.6 CPU-minutes) and mutants 309 s (13.1 CPU-minutes) in the
-other. This is over the CI budget of 150 CPU-minutes and 30 minutes (known
-issue `ci_budget_combining`).
+On a clean clone of `a0bc45d` with an empty home folder, on eight cores with
+nothing else running, `bash .ci/run` passed in 1,480 s (24.7 min) and used
+185.4 CPU-minutes in its steps: test 1,412 s and 140.0 CPU-minutes (595 runs
+passed, none failed, 4 failed as listed; 44.7 of the CPU-minutes in 27
+Verilator builds), then coverage 22 s, in one lane; lint 14 s, elab 1 s,
+formal 1,172 s (32.4 CPU-minutes) and mutants 283 s (12.2 CPU-minutes) in the
+other. This is within 30 minutes but over the CI budget of 150 CPU-minutes
+(known issue `ci_budget_combining`).
 `make test-targets-other` on `c890d2d` ran the other simulator's 27 runs in
 1,259 s and 54.5 CPU-minutes with three jobs, all passing. It was not run
 for the combining targets.
