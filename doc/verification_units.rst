@@ -1112,6 +1112,21 @@ and 1.18 LSB).
      - Random pairs at 45% of clocks, where pairs are lost, then at 24% with
        ``kb`` = 0, where most blocks are dropped, then at 20% with ``kb`` =
        2. Every update, with its status fields, in its clock.
+   * - cmb_model_load_burst
+     - With the model right and ``lock_count`` = 1, each SUM window is
+       closed so that a block ends just before it, and a burst of 1, 2, 3,
+       4, 5, 8, 12, 16 or 32 model loads two clocks apart follows the
+       block's last pair. The burst
+       starts in the next clock, sits in the middle of the time to the block
+       stage, ends in the clock before the block stage takes the block, or
+       straddles that clock, and bursts of 4 and 8 also come after it. In
+       some windows a faster tail of pairs fills the queue, so that 32 loads
+       fit before the block stage. This runs with ``kb`` = 2 and again with
+       ``kb`` = 0 and ``ks`` = 6. ``loop.update`` inside the combiner must
+       come in the clock of every update that is not cancelled, with steps
+       within the page's bounds, and in no other clock. The lock events and
+       state are exact, and at least 44 blocks must be cancelled by 4 or
+       more loads before their block stage.
 
 The cover module ``bdg_cmb_cover`` counts, from the record and event ports,
 the source used (A, B and SUM), a fallback, a lock, an unlock, an alignment

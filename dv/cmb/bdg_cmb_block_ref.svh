@@ -8,6 +8,7 @@ typedef struct {
   bit     good;
   bit     uncertain;
   bit     cancelled;
+  int     loads;
   longint pa;
   longint pb;
   longint n_sum;
@@ -82,6 +83,8 @@ class cmb_block_ref;
   int good_blocks;
   int uncertain;
   int cancelled;
+  int burst_cancelled;
+  int ended;
   int lock_events;
   int unlock_events;
   cmb_block_t last;
@@ -241,6 +244,7 @@ class cmb_block_ref;
     block.decim = decim;
     block.freq_scale = freq_scale;
     block.cancelled = 0;
+    block.loads = 0;
     block.last_pair = at;
     block.update_at = last_entry + (kb > 0 ? 223 : 208);
     block.ks = ks;
@@ -254,6 +258,7 @@ class cmb_block_ref;
           block.update_at,
           have_kept && block.update_at - 163 - kept_last < 163 ? " (dropped)" : ""
       );
+    ended++;
     // The block stage takes a block 163 clocks before its update
     if (have_kept && block.update_at - 163 - kept_last < 163) dropped++;
     else begin
@@ -279,9 +284,12 @@ class cmb_block_ref;
   endfunction
 
   // A model load after a block's last pair, or a disable in the clock before its update,
-  // cancels the update and the lock count; the block still counts and sets the status
+  // cancels the update and the lock count; the block still counts and sets the status.
+  // Loads that fall before the block stage takes the block are counted per block.
   function void cancel(longint now, bit load, bit enable);
     foreach (pending[k]) begin
+      if (load && now > pending[k].last_pair && now < pending[k].update_at - 163)
+        pending[k].loads++;
       if (!pending[k].cancelled && ((load && now > pending[k].last_pair &&
           now < pending[k].update_at) || (!enable && now == pending[k].update_at - 1))) begin
         pending[k].cancelled = 1;
@@ -337,7 +345,10 @@ class cmb_block_ref;
     judge(cfg);
     block = last;
     blocks++;
-    if (block.cancelled) return 1;
+    if (block.cancelled) begin
+      burst_cancelled += int'(block.loads >= 4);
+      return 1;
+    end
     signal_blocks += int'(block.signal);
     good_blocks += int'(block.good);
     uncertain += int'(block.uncertain);

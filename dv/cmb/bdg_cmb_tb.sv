@@ -638,6 +638,56 @@ module bdg_cmb_tb;
   int block_errors = 0;
   logic [31:0] blocks_seen = '0;
 
+  // Loop link, read inside the combiner: an update in the clock of every block with signal
+  // that is not cancelled, with its steps within the page's bounds, and no update in any
+  // other clock. A block without signal may send zero steps instead of none.
+  bit check_loop_link = 0;
+  int loop_updates = 0;
+  int loop_errors = 0;
+
+  function automatic void follow_loop_link(bit due, bit cancelled);
+    step_t wanted;
+    longint tau_step = longint'(dut.loop.tau_step);
+    longint theta_step = longint'(dut.loop.theta_step);
+    longint freq_step = longint'(dut.loop.freq_step);
+    bit zero = tau_step == 0 && theta_step == 0 && freq_step == 0;
+    if (!due || !blocks.last.signal) begin
+      if (dut.loop.update === 1'b0 || (due && dut.loop.update === 1'b1 && zero)) checks++;
+      else begin
+        loop_errors++;
+        check(0, $sformatf(
+              "loop.update %b with steps %0d %0d %0d, expected none%s",
+              dut.loop.update,
+              tau_step,
+              theta_step,
+              freq_step,
+              cancelled ? " (the block of this clock is cancelled)" : ""
+              ));
+      end
+      return;
+    end
+    wanted = steps_due[$];
+    loop_updates++;
+    if (dut.loop.update !== 1'b1 || real'(tau_step - wanted.tau_step) > wanted.tau_tol ||
+        real'(wanted.tau_step - tau_step) > wanted.tau_tol ||
+        real'(theta_step - wanted.theta_step) > wanted.theta_tol ||
+        real'(wanted.theta_step - theta_step) > wanted.theta_tol ||
+        real'(freq_step - wanted.freq_step) > wanted.freq_tol ||
+        real'(wanted.freq_step - freq_step) > wanted.freq_tol) begin
+      loop_errors++;
+      check(0, $sformatf(
+            "loop.update %b with steps %0d %0d %0d, expected 1 with %0d %0d %0d",
+            dut.loop.update,
+            tau_step,
+            theta_step,
+            freq_step,
+            wanted.tau_step,
+            wanted.theta_step,
+            wanted.freq_step
+            ));
+    end else checks++;
+  endfunction
+
   // Pairs of this clock into the reference blocks, after the input side's step; then the
   // update of this clock, which status.blocks and the lock events must show in the same clock
   function automatic void follow_blocks();
@@ -659,6 +709,8 @@ module bdg_cmb_tb;
       if (blocks.last.signal) expect_steps(blocks.last, cfg_history[0]);
       else steps_due.push_back('{cycle, 0, 0.0, 0, 0.0, 0, 0.0});
     end
+    if (check_loop_link && check_steps_on)
+      follow_loop_link(updated && !blocks.last.cancelled, updated && blocks.last.cancelled);
     if (!check_block_timing) begin
       blocks_seen = cmb_ctl.status.blocks;
       return;
@@ -1114,6 +1166,7 @@ module bdg_cmb_tb;
       "cmb_source": test_source();
       "cmb_throughput": test_throughput();
       "cmb_decim": test_decim();
+      "cmb_model_load_burst": test_model_load_burst();
       default: $fatal(1, "cmb tb: unknown test %s", test);
     endcase
 

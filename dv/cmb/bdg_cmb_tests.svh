@@ -749,3 +749,142 @@ task automatic test_source();
   $display("cmb source: %0d combined samples saturated", saturated_sums);
   summary("cmb source");
 endtask
+
+// ---------------------------------------------------------------------------
+// Model load bursts behind a block
+// ---------------------------------------------------------------------------
+
+// Cancelled blocks by the number of loads before their block stage, for kb = 0 and kb > 0
+bit burst_watch = 0;
+int burst_blocks = 0;
+int loads_seen[2][64];
+
+always @(negedge clk) begin
+  if (burst_watch && blocks.blocks != burst_blocks) begin
+    int side;
+    int loads;
+    side = int'(blocks.last.kb > 0);
+    loads = blocks.last.loads < 63 ? blocks.last.loads : 63;
+    burst_blocks = blocks.blocks;
+    if (blocks.last.cancelled) loads_seen[side][loads]++;
+  end
+end
+
+function automatic int block_pairs();
+  return blocks.subs * (1 << blocks.ks) + blocks.in_sub;
+endfunction
+
+// A SUM window whose second block ends just after control closes the window, then count
+// model loads two clocks apart, the fastest control gives with no window open. The burst
+// starts in the clock after the block's last pair (where = 0), sits in the middle of the
+// time to the block stage (1), ends in the clock before the block stage takes the block
+// (2), straddles that clock (3) or follows it (4). A burst too long for its place starts
+// after the last pair and runs on past the block stage.
+task automatic burst_round(int count, int where, bit fast);
+  int size = 1 << (int'(cmb_ctl.cfg.ks_log2) + int'(cmb_ctl.cfg.kb_log2));
+  int ended;
+  longint span = 2 * (count - 1);
+  longint last_pair;
+  longint take;
+  longint update_at;
+  longint first;
+  start_run(CMB_SOURCE_SUM);
+  wait_clocks(80);
+  open_window();
+
+  // One whole block, then the block the loads follow
+  ended = blocks.ended;
+  @(negedge clk);
+  while (blocks.ended == ended) @(negedge clk);
+  // A faster tail fills the pair queue, which puts the block stage later
+  if (fast) begin
+    while (size - block_pairs() > 36) @(negedge clk);
+    instant_period = 3;
+  end
+  while (size - block_pairs() > (fast ? 4 : 2)) @(negedge clk);
+  ended = blocks.ended;
+  close_window(0);
+  instant_period = PAIR_PERIOD;
+  @(negedge clk);
+  repeat (60) if (blocks.ended == ended) @(negedge clk);
+  if (blocks.ended == ended || blocks.pending.size() == 0 ||
+      blocks.pending[$].last_pair != cycle - 1) begin
+    check(0, $sformatf("no block kept at the close for the burst of %0d loads", count));
+    wait_clocks(400);
+    return;
+  end
+
+  // Loads from the negative edge, so each is in the clock that cycle names
+  last_pair = blocks.pending[$].last_pair;
+  update_at = blocks.pending[$].update_at;
+  take = update_at - 163;
+  case (where)
+    0: first = last_pair + 1;
+    1: first = last_pair + 1 + (take - last_pair - 2 - span) / 2;
+    2: first = take - 1 - span;
+    3: first = take - 2 * (count / 2);
+    default: first = take + 1;
+  endcase
+  if (first <= last_pair) first = last_pair + 1;
+  for (int k = 0; k < count; k++) begin
+    while (cycle < first + 2 * k) @(negedge clk);
+    cmb_ctl.model_load <= 1'b1;
+    @(negedge clk);
+    cmb_ctl.model_load <= 1'b0;
+  end
+  $display("clock %0d: %0d loads from last pair + %0d, block stage at + %0d, kb %0d", first, count,
+           first - last_pair, take - last_pair, blocks.kb);
+  while (cycle <= update_at + 20) @(negedge clk);
+endtask
+
+task automatic test_model_load_burst();
+  int lengths[9] = '{1, 2, 3, 4, 5, 8, 12, 16, 32};
+  int reached[7] = '{1, 2, 3, 4, 5, 8, 32};
+  signal_setup();
+  cmb_ctl.cfg.lock_count <= 8'd1;
+  load_model(make_model(TRUE_TAU, 0.0, true_turn0 + true_fringe * real'(time_now), true_fringe));
+  check_loop_link = 1;
+  burst_watch = 1;
+  burst_blocks = blocks.blocks;
+  for (int phase = 0; phase < 2; phase++) begin
+    // ks_log2 and kb_log2 change only while the combiner is disabled
+    if (phase == 1) begin
+      set_enable(0);
+      cmb_ctl.cfg.ks_log2 <= 4'd6;
+      cmb_ctl.cfg.kb_log2 <= 4'd0;
+      set_enable(1);
+      wait_instants(250);
+    end
+    foreach (lengths[s])
+    for (int where = 0; where < 4; where++)
+    burst_round(lengths[s], where, lengths[s] >= 16 || (s + where) % 2 == 1);
+    burst_round(4, 4, 0);
+    burst_round(8, 4, 1);
+  end
+  traffic = 0;
+  wait_clocks(300);
+  check_blocks();
+  check_windows();
+  for (int kb = 0; kb < 2; kb++) begin
+    string counts = "";
+    for (int n = 0; n < 64; n++)
+    if (loads_seen[kb][n] > 0) counts = {counts, $sformatf(" %0d:%0d", n, loads_seen[kb][n])};
+    $display("cancelled blocks with kb %s by loads before the block stage (loads:blocks):%s",
+             kb > 0 ? "> 0" : "= 0", counts);
+    foreach (reached[w])
+    check(loads_seen[kb][reached[w]] > 0, $sformatf(
+          "no block with kb %s cancelled by %0d loads before its block stage",
+          kb > 0 ? "> 0" : "= 0",
+          reached[w]
+          ));
+  end
+  $display("%0d blocks cancelled by 4 or more loads, %0d loop updates checked on the link",
+           blocks.burst_cancelled, loop_updates);
+  check(
+      blocks.burst_cancelled >= 44, $sformatf(
+      "only %0d blocks cancelled by 4 or more loads before the block stage", blocks.burst_cancelled
+      ));
+  check(loop_updates > 0 && loop_errors == 0, $sformatf(
+        "%0d loop link mismatches in %0d updates", loop_errors, loop_updates));
+  summary("cmb model load burst");
+endtask
