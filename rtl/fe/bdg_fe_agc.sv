@@ -29,6 +29,8 @@ module bdg_fe_agc
   localparam int PRODUCT_W = DATA_W + GAIN_W + 1;
   localparam logic [GAIN_W-1:0] UNITY = GAIN_W'(65536);
   localparam logic [GAIN_W-1:0] GAIN_MIN = GAIN_W'(256);
+  localparam logic signed [GAIN_W+1:0] NEXT_MIN = (GAIN_W + 2)'(GAIN_MIN);
+  localparam logic signed [GAIN_W+1:0] NEXT_MAX = (GAIN_W + 2)'((1 << GAIN_W) - 1);
   localparam int ERROR_W = 14;
   localparam int STEP_W = GAIN_W + ERROR_W + 1;
   localparam int STEP_SHIFT = 12;
@@ -98,6 +100,24 @@ module bdg_fe_agc
     end
   end
 
+  // Samples of the current run. Outputs of samples taken before the first
+  // sample of a run still leave, but they must not move the restarted gain.
+  logic [SUM_LATENCY+1:0] scale_current;
+  logic out_current;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_current <= '0;
+      out_current   <= 1'b0;
+    end else if (in_valid && in_first) begin
+      scale_current <= (SUM_LATENCY + 2)'(1);
+      out_current   <= 1'b0;
+    end else begin
+      scale_current <= {scale_current[SUM_LATENCY:0], in_valid};
+      out_current   <= scale_current[SUM_LATENCY+1];
+    end
+  end
+
   always_ff @(posedge clk) begin
     out_sample.i <= saturate(product_i_late);
     out_sample.q <= saturate(product[1]);
@@ -124,7 +144,7 @@ module bdg_fe_agc
     if (!rst_n || (in_valid && in_first)) begin
       update_valid <= '0;
     end else begin
-      update_valid <= {update_valid[UPDATE_STAGES-2:0], out_valid && !hold};
+      update_valid <= {update_valid[UPDATE_STAGES-2:0], out_current && !hold};
     end
   end
 
@@ -156,9 +176,9 @@ module bdg_fe_agc
     end else if (in_valid && in_first) begin
       gain <= UNITY;
     end else if (update_valid[UPDATE_STAGES-1]) begin
-      if (gain_next > (GAIN_W + 2)'((1 << GAIN_W) - 1)) begin
+      if (gain_next > NEXT_MAX) begin
         gain <= '1;
-      end else if (gain_next < (GAIN_W + 2)'(GAIN_MIN)) begin
+      end else if (gain_next < NEXT_MIN) begin
         gain <= GAIN_MIN;
       end else begin
         gain <= GAIN_W'(gain_next);
