@@ -276,7 +276,11 @@ The update is pipelined. Counting clocks at the output, its timing is:
   the outputs up to clock ``u - 14``.
 
 With outputs 6 or more clocks apart this is the formula above with one
-``G``. The loop settles to a mean ``|yi| + |yq|`` of ``agc_target`` with a
+``G``. With outputs closer together and the gain falling, the step comes from
+a higher gain than the one it is added to, so the sum can be negative, and it
+then clamps to 256. Outputs of samples taken before the start of a run
+update no gain, so a new run's gain moves only by the updates of its own
+outputs. The loop settles to a mean ``|yi| + |yq|`` of ``agc_target`` with a
 time constant of about ``2^(12 + agc_shift) / agc_target`` output samples.
 With ``agc_hold`` set the gain stays at 1.0 for the whole run.
 

@@ -73,7 +73,10 @@ midpoint is evaluated when sample n + floor(s) is accepted, with mu = the top
 P_k < 8, floor(s) is at most 4. For example, P_k = 5.5 and r = 0.75 give
 s = 3.5, so the midpoint is evaluated at sample n + 3 with mu = 0.5.
 A midpoint is never due after the on-time instant of symbol k+1, and when
-both fall on the same sample the midpoint is taken first.
+both fall on the same sample the midpoint is taken first. One sample can
+then carry three instants: the midpoint between k and k+1, the on-time
+instant of k+1 and, where s of that instant is below 1, the midpoint between
+k+1 and k+2.
 
 Timing detector and loop
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -115,8 +118,10 @@ Flow control
 
 The unit accepts one sample per clock. It holds ``in_link.ready`` low when
 the output buffer could not take the symbols in flight, when an on-time
-instant is due and its period is not yet computed (P_k waits for e_k-8), and
-between bursts until END has been sent.
+instant is due and its period is not yet computed (P_k waits for e_k-8),
+for one clock after a sample that carries two midpoints, because the second
+one is evaluated in that clock, and between bursts until END has been
+sent.
 
 A START can be accepted as soon as the previous END has been sent. Every
 burst starts from the seeded NCO and loop state above, and no detector
