@@ -20,7 +20,11 @@ module bdg_cmb_be
 );
 
   localparam int CMB_BE_LATENCY = 3;
-  localparam int EPOCH_W = 2;
+  // A block counts only if no model load came after its last pair. Loads come
+  // at most every two clocks, and a block reaches the block stage at most 93
+  // clocks after its last pair arrived (32 in the pair queue, 60 in the
+  // correlators), so seven bits never wrap back onto a block's own epoch.
+  localparam int EPOCH_W = 7;
   localparam int TAG_W = EPOCH_W + CMB_DECIM_W + CMB_SCALE_W;
   localparam int WEIGHTED_W = SAMPLE_W + 17;
   localparam int SUM_W = WEIGHTED_W + 1;
