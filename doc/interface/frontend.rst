@@ -53,7 +53,10 @@ it, is input sample ``k = 0`` of the new run. At that sample the NCO is
 loaded, every filter state is cleared (as if all earlier inputs were zero),
 the CIC and halfband decimation phases restart and the AGC gain returns to
 unity. Outputs of samples taken before the start that are still in the
-pipeline leave normally and carry no window tags unless a window is open.
+pipeline leave and carry no window tags unless a window is open. Their values
+are not specified, because the stages they are still in already use the new
+profile. Control cuts an open window at the start (Control, "Scheduled
+window"), so in the block these outputs never fall in a window.
 Until the first ``ctl.start`` after reset the front end emits no samples.
 
 In the formulas below every index counts accepted samples of the current run,
@@ -279,7 +282,7 @@ With outputs 6 or more clocks apart this is the formula above with one
 ``G``. With outputs closer together and the gain falling, the step comes from
 a higher gain than the one it is added to, so the sum can be negative, and it
 then clamps to 256. Outputs of samples taken before the start of a run
-update no gain, so a new run's gain moves only by the updates of its own
+never reach the new run's gain, which moves only by the updates of its own
 outputs. The loop settles to a mean ``|yi| + |yq|`` of ``agc_target`` with a
 time constant of about ``2^(12 + agc_shift) / agc_target`` output samples.
 With ``agc_hold`` set the gain stays at 1.0 for the whole run.

@@ -101,11 +101,14 @@ the on-time instant of symbol k from the integrator I (signed, units of
 
     u   = I_k-1 - ((e_k-8 x ki.mant) >> ki.shift)
     I_k = clamp(u, -2^26, 2^26)
-    P_k = 2 + (u - ((e_k-8 x kp.mant) >> kp.shift)) x 2^-32
+    P_k = max(1, 2 + (u - ((e_k-8 x kp.mant) >> kp.shift)) x 2^-32)
 
-with e_j = 0 for j < 1 and ``I_-1 = 0``. ``res.tim_rate`` is the last I_k, the
-symbol period minus 2 samples in units of 2^-32 samples (a symbol-rate error
-of +100 ppm gives about -859,000).
+with e_j = 0 for j < 1 and ``I_-1 = 0``. The floor of one sample keeps
+r - 1 + P_k at or above 0, so a sample never carries two on-time instants.
+Gains at the top of their range can need it, because with ``kp.mant``
+65,535 and shift 0 the proportional term alone moves P_k by up to 2
+samples. ``res.tim_rate`` is the last I_k, the symbol period minus 2 samples
+in units of 2^-32 samples (a symbol-rate error of +100 ppm gives about -859,000).
 
 For raised-cosine pulses with roll-off 0.35 the mean detector gain near lock
 is about 0.6 A^2 / 2^12 per sample of timing error, where A is the symbol

@@ -439,7 +439,7 @@ module bdg_tim
   logic signed [TERM_W-1:0] load_kp;
   logic signed [TERM_W-1:0] shifted_ki;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The period is taken modulo its width, so the top bit of the kp term is not needed
+  // The kp term stays below 2^33, so the top bit is not needed
   logic signed [TERM_W-1:0] shifted_kp;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -479,7 +479,15 @@ module bdg_tim
     else if (integrator_next < -SHORT_W'(INT_LIMIT)) integrator_clamped = -INT_LIMIT;
     else integrator_clamped = INT_W'(integrator_next);
   end
-  assign period_next = (PERIOD_W'(2) << FRAC_W) + PERIOD_W'(integrator) - head_ki - head_kp;
+
+  // The period has a floor of one sample, because a shorter one would put two
+  // on-time instants on one sample. The gain terms stay below 2^33, so their
+  // registers sign-extend.
+  logic signed [PERIOD_W+1:0] period_sum;
+  assign period_sum = ((PERIOD_W + 2)'(2) << FRAC_W) + (PERIOD_W + 2)'(integrator)
+      - (PERIOD_W + 2)'(signed'(head_ki)) - (PERIOD_W + 2)'(signed'(head_kp));
+  assign period_next = (period_sum < ((PERIOD_W + 2)'(1) << FRAC_W)) ? PERIOD_W'(1) << FRAC_W
+      : PERIOD_W'(period_sum);
 
   logic period_take;
   assign period_take = fire_ontime;

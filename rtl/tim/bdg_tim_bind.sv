@@ -15,6 +15,7 @@ bind bdg_tim bdg_tim_chk u_tim_chk (
     .fifo_count    (fifo_count),
     .queue_count   (queue_count),
     .period_count  (period_count),
+    .period        (period),
     .ontime_fire   (fire_ontime),
     .ontime_due    (ontime_due),
     .ontime_valid  (ontime_valid),

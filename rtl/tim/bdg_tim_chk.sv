@@ -17,6 +17,7 @@ module bdg_tim_chk
     input logic        [ 4:0] fifo_count,
     input logic        [ 4:0] queue_count,
     input logic        [ 1:0] period_count,
+    input logic        [34:0] period,
     input logic               ontime_fire,
     input logic               ontime_due,
     input logic               ontime_valid,
@@ -61,6 +62,8 @@ module bdg_tim_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 5'd16);
   a_period_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ontime_fire |-> period_count != 2'd0);
+  a_period_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) ontime_fire |-> period[34:32] != 3'd0);
   a_period_bound :
   assert property (@(posedge clk) disable iff (!rst_n) period_count <= 2'd2);
   a_due_blocks :
