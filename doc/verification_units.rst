@@ -1174,6 +1174,10 @@ it changes ``ctl.prof`` after the start to show that the front end latched
 the profile. The filter tests compare the 12-bit output bit for bit with an
 integer model of the chain written from the specification, with the NCO at
 phase 0 and the AGC held at unity, and check the pipeline latency ``L``.
+fe_agc_floor and fe_agc_restart put a bit-exact AGC model behind the same
+chain. It places each output ``L`` clocks after the input that completes it
+and follows the update timing of the specification (Front end, AGC) clock by
+clock.
 
 .. list-table::
    :header-rows: 1
@@ -1194,6 +1198,29 @@ phase 0 and the AGC held at unity, and check the pipeline latency ``L``.
    * - fe_agc
      - A constant-envelope input at three amplitude, target and shift
        settings. Settling time and final level against a floating-point loop.
+   * - fe_agc_floor
+     - R = 1, halfband off, FIR centre tap 1.0 and ``agc_hold`` clear, at
+       ``agc_shift`` 0, 1 and 2 over eight runs, with one sample every 2 to 4
+       clocks (mostly every 2 at shift 2, where the step lags enough only
+       then). Each run twice gives zeros until the gain reaches 2^20 - 1 and
+       then a square wave of +-30,000 on both rails with half periods of 20
+       to 80 samples. ``agc_target`` is 400 to 1,800 (to 800 at shift 2).
+       Every output and its clock against the model. The test fails unless
+       the model clamps a negative sum to 256 at least 4 times at each shift
+       and each wave meets the gain at 2^20 - 1.
+   * - fe_agc_restart
+     - 160 runs back to back on a continuous input of random words, one
+       sample every 2 to 4 clocks. Every second run has R = 2, halfband off,
+       ``cic_gain`` 16,384, FIR centre tap 1.0, ``agc_target`` 349 and
+       ``agc_shift`` 3, and the others have the same profile or a random one.
+       Every output and its clock against the model, in which each run starts
+       from unity gain and moves only by its own updates. The front end
+       applies a new profile to samples still in its pipeline, so where the
+       two profiles differ, the old run's outputs that leave after the start
+       are not compared. The test fails unless at least 20 restarts put the
+       new run's first output less than 7 clocks after the old run's last
+       (10 of them with the same profile), and at least 3 at 7 clocks and 3
+       beyond.
    * - fe_windows
      - Random opens, closes, cuts and touching windows. ``sow``, ``eow``,
        ``in_win``, ``cut`` and ``burst_id`` are checked in every clock.

@@ -43,6 +43,8 @@ package bdg_fe_tb_pkg;
     longint cic_taps[$];
     // Values before each clamp in the last run, clipped to +-2^62
     longint unclamped[STAGES][$];
+    // AGC input of the last run
+    longint agc_input[$];
     // Values beyond the range, exactly on the limit and exactly one past it
     int clamped[STAGES][2][2];
     int on_limit[STAGES][2][2];
@@ -129,11 +131,76 @@ package bdg_fe_tb_pkg;
       end else begin
         stage = filtered;
       end
+      agc_input = stage;
       outputs.delete();
       foreach (stage[n]) begin
         outputs.push_back(
             clamp(floor_shift(wide_t'(stage[n]) * 65536 + 2097152, 22), 12, STAGE_OUTPUT, rail));
       end
+    endfunction
+  endclass
+
+  localparam longint AGC_UNITY = 65536;
+  localparam longint AGC_GAIN_MIN = 256;
+  localparam longint AGC_GAIN_MAX = 1048575;
+  // Clocks from an output back to the updates its step and its scaling see
+  localparam longint AGC_STEP_DELAY = 6;
+  localparam longint AGC_SCALE_DELAY = 14;
+
+  // AGC of one run, bit-exact and clock-exact at the output
+  class fe_agc_model;
+    bdg_fe_prof_t prof;
+    // gains[j] holds the updates of outputs 0 to j - 1
+    longint gains[$];
+    longint clocks[$];
+    longint scales[$];
+    int floor_clamps = 0;
+    int negative_sums = 0;
+    int ceiling_clamps = 0;
+
+    function new(bdg_fe_prof_t prof);
+      this.prof = prof;
+      gains = '{AGC_UNITY};
+    endfunction
+
+    // Gain holding the updates of every output up to the clock
+    function automatic longint gain_at(longint clock);
+      int count = clocks.size();
+      while (count > 0 && clocks[count-1] > clock) count--;
+      return gains[count];
+    endfunction
+
+    function automatic longint scale(longint value, longint gain);
+      return saturate(floor_shift(wide_t'(value) * wide_t'(gain) + 2097152, 22), 12);
+    endfunction
+
+    // Output of the AGC input pair in the clock, then its update
+    function automatic void step(input longint input_i, input longint input_q, input longint clock,
+                                 output longint out_i, output longint out_q);
+      longint gain = gain_at(clock - AGC_SCALE_DELAY);
+      longint level;
+      longint change;
+      longint sum;
+      out_i = scale(input_i, gain);
+      out_q = scale(input_q, gain);
+      scales.push_back(gain);
+      level = (out_i < 0 ? -out_i : out_i) + (out_q < 0 ? -out_q : out_q);
+      sum   = gains[$];
+      if (!prof.agc_hold) begin
+        change = (gain_at(clock - AGC_STEP_DELAY) * (longint'(prof.agc_target) - level)) >>>
+            (12 + int'(prof.agc_shift));
+        sum += change;
+        if (sum < AGC_GAIN_MIN) begin
+          floor_clamps++;
+          if (sum < 0) negative_sums++;
+          sum = AGC_GAIN_MIN;
+        end else if (sum > AGC_GAIN_MAX) begin
+          ceiling_clamps++;
+          sum = AGC_GAIN_MAX;
+        end
+      end
+      clocks.push_back(clock);
+      gains.push_back(sum);
     endfunction
   endclass
 

@@ -68,8 +68,10 @@ module tb_fe;
   int out_i[$];
   int out_q[$];
   longint out_time[$];
+  longint start_time[$];
 
   always @(posedge clk) begin
+    if (capturing && ctl.start) start_time.push_back(cycle);
     if (capturing && s_axis_iq_tvalid && s_axis_iq_tready) begin
       in_i.push_back(int'($signed(s_axis_iq_tdata[15:0])));
       in_q.push_back(int'($signed(s_axis_iq_tdata[31:16])));
@@ -89,6 +91,7 @@ module tb_fe;
     out_i.delete();
     out_q.delete();
     out_time.delete();
+    start_time.delete();
   endtask
 
   task automatic idle_ctl();
@@ -959,6 +962,361 @@ module tb_fe;
   endtask
 
   // ---------------------------------------------------------------------------
+  // AGC loop: bit-exact runs against the AGC model
+  // ---------------------------------------------------------------------------
+
+  localparam int SQUARE_LEVEL = 30000;
+
+  // Idle clocks before each driven sample, and the runs started on them
+  int drive_gap[$];
+  int run_first[$];
+  int run_lead[$];
+  bdg_fe_prof_t run_prof[$];
+
+  longint expect_i[$];
+  longint expect_q[$];
+  longint expect_time[$];
+  longint expect_gain[$];
+  longint expect_input[$];
+  int expect_run[$];
+  longint skip_from[$];
+  longint skip_to[$];
+
+  function automatic void clear_schedule();
+    drive_i.delete();
+    drive_q.delete();
+    drive_gap.delete();
+    run_first.delete();
+    run_lead.delete();
+    run_prof.delete();
+    expect_i.delete();
+    expect_q.delete();
+    expect_time.delete();
+    expect_gain.delete();
+    expect_input.delete();
+    expect_run.delete();
+    skip_from.delete();
+    skip_to.delete();
+  endfunction
+
+  // One sample every 2 to 4 clocks, or mostly every 2 when dense
+  function automatic void add_sample(int value_i, int value_q, bit dense = 0);
+    drive_i.push_back(value_i);
+    drive_q.push_back(value_q);
+    if (dense && $urandom_range(3) != 0) drive_gap.push_back(1);
+    else drive_gap.push_back($urandom_range(dense ? 2 : 1, 3));
+  endfunction
+
+  function automatic void add_run(bdg_fe_prof_t prof);
+    run_first.push_back(drive_i.size());
+    run_prof.push_back(prof);
+    run_lead.push_back(-1);
+  endfunction
+
+  function automatic bdg_fe_prof_t agc_profile(int ratio, int gain, int target, int shift);
+    bdg_fe_prof_t prof = '0;
+    prof.cic_ratio = 12'(ratio);
+    prof.cic_gain = 16'(gain);
+    prof.fir_taps[FIR_HALF_TAPS-1] = 18'(65536);
+    prof.agc_target = 12'(target);
+    prof.agc_shift = 4'(shift);
+    return prof;
+  endfunction
+
+  // Drive the schedule on one continuous input, then drain. A start comes in
+  // the clock of the run's first sample or in an idle clock before it.
+  task automatic drive_runs();
+    int run = 0;
+    s_axis_iq_tvalid <= 1'b0;
+    repeat (400) @(posedge clk);
+    clear_capture();
+    capturing = 1;
+    foreach (drive_i[k]) begin
+      bit starts;
+      starts = run < run_first.size() && run_first[run] == k;
+      if (starts) run_lead[run] = $urandom_range(0, drive_gap[k]);
+      for (int idle = drive_gap[k]; idle >= 0; idle--) begin
+        bit start_now;
+        start_now = starts && idle == run_lead[run];
+        s_axis_iq_tvalid <= idle == 0;
+        s_axis_iq_tdata <= idle == 0 ? {16'(drive_q[k]), 16'(drive_i[k])} : $urandom;
+        ctl.start <= start_now;
+        ctl.prof <= start_now ? run_prof[run] : random_profile(3, 1);
+        @(posedge clk);
+      end
+      if (starts) run++;
+    end
+    ctl.start <= 1'b0;
+    s_axis_iq_tvalid <= 1'b0;
+    repeat (400) @(posedge clk);
+    capturing = 0;
+    check(in_i.size() == drive_i.size(), $sformatf(
+          "%0d inputs accepted, %0d driven", in_i.size(), drive_i.size()));
+  endtask
+
+  // Model one run of the captured inputs and queue its outputs. Output n
+  // leaves LATENCY clocks after the input that completes it.
+  function automatic fe_agc_model model_agc_run(int run);
+    bdg_fe_prof_t prof = run_prof[run];
+    fe_filter_model filters = new(prof);
+    fe_agc_model agc = new(prof);
+    int first = run_first[run];
+    int last = run + 1 < run_first.size() ? run_first[run+1] : in_i.size();
+    int per_output = prof.hb_enable ? 2 * int'(prof.cic_ratio) : int'(prof.cic_ratio);
+    int inputs_i[$];
+    int inputs_q[$];
+    longint stage_i[$];
+    longint stage_q[$];
+    longint unused[$];
+    for (int k = first; k < last; k++) begin
+      inputs_i.push_back(in_i[k]);
+      inputs_q.push_back(in_q[k]);
+    end
+    filters.run(inputs_i, unused, RAIL_I);
+    stage_i = filters.agc_input;
+    filters.run(inputs_q, unused, RAIL_Q);
+    stage_q = filters.agc_input;
+    foreach (stage_i[n]) begin
+      longint clock = in_time[first+(n+1)*per_output-1] + LATENCY;
+      longint value_i;
+      longint value_q;
+      agc.step(stage_i[n], stage_q[n], clock, value_i, value_q);
+      expect_i.push_back(value_i);
+      expect_q.push_back(value_q);
+      expect_time.push_back(clock);
+      expect_gain.push_back(agc.scales[n]);
+      expect_input.push_back(stage_i[n]);
+      expect_run.push_back(run);
+    end
+    return agc;
+  endfunction
+
+  // Every output against the model, with its clock. Outputs that leave
+  // inside a skipped range of clocks, after skip_from and before skip_to, are
+  // left out on both sides.
+  function automatic bit skipped(longint clock);
+    foreach (skip_from[range]) begin
+      if (clock > skip_from[range] && clock < skip_to[range]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void compare_agc(string what);
+    int mismatches = 0;
+    int first_run = -1;
+    int expected[$];
+    int seen[$];
+    foreach (expect_i[n]) if (!skipped(expect_time[n])) expected.push_back(n);
+    foreach (out_i[n]) if (!skipped(out_time[n])) seen.push_back(n);
+    check(seen.size() == expected.size(), $sformatf(
+          "%s: %0d outputs compared, expected %0d", what, seen.size(), expected.size()));
+    foreach (expected[index]) begin
+      int n = expected[index];
+      int m;
+      if (index >= seen.size()) break;
+      m = seen[index];
+      if (out_i[m] != int'(expect_i[n]) || out_q[m] != int'(expect_q[n]) ||
+          out_time[m] != expect_time[n]) begin
+        mismatches++;
+        if (first_run < 0) first_run = expect_run[n];
+        if (mismatches <= 5) begin
+          check(0, $sformatf(
+                "%s run %0d output %0d: expected %0d,%0d in clock %0d at gain %0d, seen %0d,%0d in clock %0d",
+                what,
+                expect_run[n],
+                n,
+                expect_i[n],
+                expect_q[n],
+                expect_time[n],
+                expect_gain[n],
+                out_i[m],
+                out_q[m],
+                out_time[m]
+                ));
+        end
+      end else begin
+        checks++;
+      end
+    end
+    check(mismatches == 0, $sformatf(
+          "%s: %0d mismatches of %0d outputs, first in run %0d",
+          what,
+          mismatches,
+          expected.size(),
+          first_run
+          ));
+  endfunction
+
+  // Zeros until the gain reaches its ceiling, then a full-scale square wave
+  // that drives the gain down faster than the lagging step can follow. The
+  // zero runs are long enough for the gain to climb from the floor at the
+  // slowest rate. At agc_shift 2 the step lags enough only with outputs
+  // mostly two clocks apart, so those runs are dense.
+  task automatic agc_floor_run(int target, int shift, output int negative_sums);
+    localparam int SQUARES = 2;
+    fe_agc_model agc;
+    real rise;
+    bit dense = shift >= 2;
+    int peaks = 0;
+    rise = $ln(1.0 + real'(target) / real'(1 << (12 + shift)));
+    clear_schedule();
+    add_run(agc_profile(1, 32768, target, shift));
+    for (int square = 0; square < SQUARES; square++) begin
+      int zeros;
+      int sign;
+      zeros = 24 + int'((square == 0 ? $ln(16.0) : $ln(4096.0)) / rise);
+      sign  = $urandom_range(1) ? 1 : -1;
+      repeat (zeros) add_sample(0, 0, dense);
+      for (int half = 0; half < 8; half++) begin
+        int length;
+        length = $urandom_range(20, 80);
+        repeat (length) add_sample(sign * SQUARE_LEVEL, sign * SQUARE_LEVEL, dense);
+        sign = -sign;
+      end
+    end
+    drive_runs();
+    agc = model_agc_run(0);
+    compare_agc($sformatf("agc floor target=%0d shift=%0d", target, shift));
+
+    // Gain at the ceiling when the wave reaches the AGC
+    for (int n = 1; n < expect_input.size(); n++) begin
+      if (expect_input[n] != 0 && expect_input[n-1] == 0 && agc.gains[n] == AGC_GAIN_MAX &&
+          expect_gain[n] == AGC_GAIN_MAX) begin
+        peaks++;
+      end
+    end
+    negative_sums = agc.negative_sums;
+    $display(
+        "fe agc floor target=%0d shift=%0d: %0d outputs, %0d floor clamps (%0d from a negative sum), %0d ceiling clamps, %0d of %0d waves from the ceiling",
+        target, shift, expect_i.size(), agc.floor_clamps, agc.negative_sums, agc.ceiling_clamps,
+        peaks, SQUARES);
+    check(peaks == SQUARES, $sformatf(
+          "agc floor target=%0d shift=%0d: %0d of %0d waves from the ceiling",
+          target,
+          shift,
+          peaks,
+          SQUARES
+          ));
+  endtask
+
+  task automatic agc_floor_runs();
+    int shifts[8] = '{2, 0, 1, 2, 2, 1, 0, 2};
+    int negative_sums[3] = '{0, 0, 0};
+    foreach (shifts[run]) begin
+      int count;
+      int target;
+      target = shifts[run] >= 2 ? $urandom_range(400, 800) : $urandom_range(400, 1800);
+      agc_floor_run(target, shifts[run], count);
+      negative_sums[shifts[run]] += count;
+    end
+    $display(
+        "fe agc floor: floor clamps from a negative sum %0d, %0d and %0d at agc_shift 0, 1 and 2",
+        negative_sums[0], negative_sums[1], negative_sums[2]);
+    foreach (negative_sums[shift]) begin
+      check(negative_sums[shift] >= 4, $sformatf(
+            "%0d floor clamps from a negative sum at agc_shift %0d, expected 4 or more",
+            negative_sums[shift],
+            shift
+            ));
+    end
+  endtask
+
+  // Runs back to back on one continuous input, every second one with the
+  // restart profile and the others with the same profile or a random one.
+  // Each restart comes while the old run's outputs are still in the pipeline.
+  // The front end applies a new profile to the old run's samples still in its
+  // pipeline, so where the profiles differ the old run's outputs after the
+  // start are not compared.
+  task automatic agc_restart_runs();
+    localparam int RUNS = 160;
+    int amplitudes[4] = '{300, 2000, 8000, 32767};
+    bdg_fe_prof_t restart = agc_profile(2, 16384, 349, 3);
+    bit same[RUNS];
+    longint first_clock[RUNS];
+    longint last_clock[RUNS];
+    int gaps[int];
+    string histogram = "";
+    int near_same = 0;
+    int near = 0;
+    int at_seven = 0;
+    int beyond = 0;
+    int in_flight = 0;
+    clear_schedule();
+    for (int run = 0; run < RUNS; run++) begin
+      bdg_fe_prof_t prof;
+      int amplitude;
+      int length;
+      amplitude = amplitudes[$urandom_range(3)];
+      prof = restart;
+      if (run % 2 == 0 && $urandom_range(1)) begin
+        prof = random_profile($urandom_range(1, 3), 1'($urandom_range(1)));
+        prof.agc_hold = $urandom_range(7) == 0;
+        prof.agc_target = 12'($urandom_range(100, 3000));
+        prof.agc_shift = 4'($urandom_range(0, 6));
+      end
+      same[run] = run > 0 && prof == run_prof[run-1];
+      add_run(prof);
+      length = $urandom_range(40, 160);
+      repeat (length) begin
+        int value_i;
+        int value_q;
+        value_i = int'($urandom_range(2 * amplitude)) - amplitude;
+        value_q = int'($urandom_range(2 * amplitude)) - amplitude;
+        add_sample(value_i, value_q);
+      end
+    end
+    drive_runs();
+    check(start_time.size() == RUNS, $sformatf("%0d starts, %0d given", start_time.size(), RUNS));
+
+    for (int run = 0; run < RUNS; run++) begin
+      int outputs;
+      outputs = expect_i.size();
+      void'(model_agc_run(run));
+      first_clock[run] = expect_time[outputs];
+      last_clock[run]  = expect_time[$];
+      if (run > 0 && !same[run] && run < start_time.size()) begin
+        skip_from.push_back(start_time[run]);
+        skip_to.push_back(first_clock[run]);
+      end
+    end
+    compare_agc("agc restart");
+
+    // Clocks from the old run's last output to the new run's first
+    for (int run = 1; run < RUNS; run++) begin
+      int gap;
+      gap = int'(first_clock[run] - last_clock[run-1]);
+      if (last_clock[run-1] > in_time[run_first[run]]) in_flight++;
+      if (gaps.exists(gap)) gaps[gap]++;
+      else gaps[gap] = 1;
+      if (gap < 7) begin
+        near++;
+        if (same[run]) near_same++;
+      end else if (gap == 7) begin
+        at_seven++;
+      end else begin
+        beyond++;
+      end
+    end
+    foreach (gaps[gap]) histogram = {histogram, $sformatf(" %0d:%0d", gap, gaps[gap])};
+    $display("fe agc restart: %0d restarts, %0d with old outputs after the new start", RUNS - 1,
+             in_flight);
+    $display(
+        "fe agc restart: clocks from the old run's last output to the new run's first, with counts:%s",
+        histogram);
+    $display("fe agc restart: %0d under 7 clocks (%0d with the same profile), %0d at 7, %0d over",
+             near, near_same, at_seven, beyond);
+    check(in_flight == RUNS - 1, $sformatf(
+          "%0d of %0d restarts with old outputs in the pipeline", in_flight, RUNS - 1));
+    check(near >= 20 && near_same >= 10 && at_seven >= 3 && beyond >= 3, $sformatf(
+          "restart gaps: %0d under 7 clocks (%0d with the same profile), %0d at 7, %0d over",
+          near,
+          near_same,
+          at_seven,
+          beyond
+          ));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
 
@@ -1002,6 +1360,8 @@ module tb_fe;
       "windows": window_run();
       "window_cut": window_cut_run();
       "saturation": saturation_runs();
+      "agc_floor": agc_floor_runs();
+      "agc_restart": agc_restart_runs();
       default: $fatal(1, "fe tb: unknown scenario %s", scenario);
     endcase
 
