@@ -623,6 +623,33 @@ with the lines of such a file in order. The PM bursts and the bursts of
        the frame, status and detected counters. From the model's counts, each
        burst must clamp at least 20 values at every stage, rail and sign, and
        at least 5% of the FIR's rail values
+   * - ``top_fe_agc_floor``
+     - Three windows at R = 1 with the halfband off, ``cic_gain`` 32,768,
+       only the FIR's centre tap (1.0) and ``agc_shift`` 2, 1 and 0
+       (``agc_target`` 600, 1,000 and 1,500), no Doppler (seed 111). Input
+       samples come 2 to 4 clocks apart, mostly 2. Each window's input is
+       zero for 130 samples from its start, then a square wave of +-30,000
+       on both rails with a half period of 20 to 80 samples, Q a quarter
+       period ahead of I
+     - Every acquisition field of the three status records against the
+       exact acquisition model on the window samples of a bit-exact front-end
+       model with the AGC's update timing. The model's gain must reach
+       2^20 - 1 before the square wave, and in every window the model must
+       clamp a negative gain sum to 256 at least once within the window's
+       first 2P samples
+   * - ``top_fe_agc_restart``
+     - Two windows on continuous noise of 1,000 rms per rail, samples 2 to 4
+       clocks apart (seed 112). The first (R = 1, ``agc_target`` 20,
+       ``agc_shift`` 3) closes in the clock of the second's start. The
+       second has R = 2, the halfband off, ``cic_gain`` 16,384, only the
+       FIR's centre tap, ``agc_target`` 349 and ``agc_shift`` 3, and starts
+       on a sample chosen so that the first run's last output leaves after
+       the start and 5 clocks or fewer ahead of the second run's first output
+     - Every acquisition field of both status records against the exact
+       models as above, where the second run's gain starts at unity and
+       moves only by its own outputs. In the model that old output must
+       leave between the start and the new run's first output, with a level
+       at least 100 away from the new target
 
    * - ``top_pm_window_rule``
      - Four profiles: PSK with N = 16 in CARRIER and W = 32, PM at the
