@@ -676,6 +676,7 @@ class bdg_top_env;
       "top_pps_backlog", "top_pps_zero_lead", "top_rst_restart_lead": test_pps_restart(name);
       "top_win_cut_random": test_win_cut_random();
       "top_fe_saturation": test_fe_saturation();
+      "top_tim_midpoint_three": test_tim_midpoint_three();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1422,5 +1423,6 @@ class bdg_top_env;
   `include "bdg_top_pps_restart.svh"
   `include "bdg_top_window_cut_random.svh"
   `include "bdg_top_fe_saturation.svh"
+  `include "bdg_top_tim_midpoint.svh"
 
 endclass
