@@ -677,6 +677,7 @@ class bdg_top_env;
       "top_win_cut_random": test_win_cut_random();
       "top_fe_saturation": test_fe_saturation();
       "top_fe_agc_floor", "top_fe_agc_restart": test_fe_agc(name);
+      "top_tim_midpoint_three": test_tim_midpoint_three();
       default: $fatal(1, "unknown test %s", name);
     endcase
     finish();
@@ -1424,5 +1425,6 @@ class bdg_top_env;
   `include "bdg_top_window_cut_random.svh"
   `include "bdg_top_fe_saturation.svh"
   `include "bdg_top_fe_agc.svh"
+  `include "bdg_top_tim_midpoint.svh"
 
 endclass
