@@ -17,12 +17,14 @@ module bdg_tim_chk
     input logic        [ 4:0] fifo_count,
     input logic        [ 4:0] queue_count,
     input logic        [ 1:0] period_count,
+    input logic        [34:0] period,
     input logic               ontime_fire,
     input logic               ontime_due,
     input logic               ontime_valid,
     input logic        [ 2:0] mid_wait,
     input logic               mid_fire,
     input logic               mid_due,
+    input logic               mid_extra,
     input logic               burst_idle,
     input logic               burst_start,
     input logic               error_valid,
@@ -60,6 +62,8 @@ module bdg_tim_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 5'd16);
   a_period_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ontime_fire |-> period_count != 2'd0);
+  a_period_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) ontime_fire |-> period[34:32] != 3'd0);
   a_period_bound :
   assert property (@(posedge clk) disable iff (!rst_n) period_count <= 2'd2);
   a_due_blocks :
@@ -94,6 +98,11 @@ module bdg_tim_chk
   assert property (@(posedge clk) disable iff (!rst_n) ontime_fire |-> mid_owed == '0 || mid_due);
   a_mid_due_owed :
   assert property (@(posedge clk) disable iff (!rst_n) mid_due |-> mid_owed == 2'd1 && mid_fire);
+
+  // The second midpoint of a sample takes the clock after it, with the input held
+  a_mid_extra :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mid_extra |-> mid_fire && !in_ready && !ontime_fire && mid_owed == 2'd1);
 
   // Loop state at START
   a_seeded_start :
