@@ -1135,12 +1135,11 @@ error and a delay clamp.
 Results
 ~~~~~~~
 
-The figures below are from the input side and back end as merged at the time
-of writing, run with ``python3 dv/run_tests.py --unit cmb --sim both
---coverage`` (the tests of ``make test``). All nine tests passed under both
-simulators, in 1.7 CPU-minutes in all, 1.0 of them in the Verilator build
-(1.3 to 1.8 CPU-minutes over the last runs, with the machine shared).
-Both simulators give the same figures. In ``cmb_loops`` the mean errors over
+The figures below are from the present RTL, run with ``python3
+dv/run_tests.py --unit cmb --sim both --coverage`` (the tests of ``make
+test``). All eleven tests passed under both simulators, in 1.6 CPU-minutes
+in all, 0.8 of them in the Verilator build. Both simulators give the same
+figures. In ``cmb_loops`` the mean errors over
 the last 5,000 clocks of the pull-in were 0.004 samples of tau, under 0.001
 cycles of theta and 2.3e-7 cycles per clock of the fringe rate, from 0.6
 samples, 0.03 cycles and 2e-6 cycles per clock. In ``cmb_decim`` they were
@@ -1155,9 +1154,9 @@ of the back end firing outside windows under the simulator, the receive
 reset's first clock on the output link, and a block reading ``kb_log2``
 in another clock than the page gave.
 
-Line and branch coverage of ``rtl/cmb`` from these nine tests alone under
+Line and branch coverage of ``rtl/cmb`` from these eleven tests alone under
 Verilator (``make coverage`` data, reported by ``scripts/coverage_report.py``)
-is 99.0% of lines (1,201 of 1,213) and 98.6% of branches (579 of 587),
+is 99.0% of lines (1,208 of 1,220) and 98.6% of branches (579 of 587),
 against the goal of 90%. All eight cover points were hit.
 
 Limits
