@@ -1789,7 +1789,11 @@ out on commit ``f0a8a32``, and the other five on ``b42047b``, which adds the
 descriptor output change. Only the timing, carrier and demapper units differ
 between the two. ``bdg_ctl`` was laid out again on ``870aa9c``, ``bdg_dma``
 on ``aa10299`` and ``bdg_llr`` on ``6131536``, which hold those three
-changes, and the RTL of every unit on main is that of its last row below.
+changes. ``bdg_fe`` was laid out again on ``c901618`` and ``bdg_cmb`` and
+``bdg_tim`` on ``4aadc9c``, which hold the AGC's clamp of a negative sum and
+its restart rule, the combiner's seven-bit model epoch, and the timing
+unit's second midpoint of a sample and period floor. The RTL of every unit
+on main is that of its last row below.
 The capture unit's second layout ran on RTL that main does not hold
 (described below).
 
@@ -1831,22 +1835,22 @@ equiv``.
      - no violation, every net routed
      - passed
      - equivalent, proof 157 s (200 s in all)
-   * - ``bdg_fe``
+   * - ``bdg_fe``, on ``c901618``
      - full
-     - 88,557
-     - +202.2 / +217.5 ps
-     - +27.7 / +13.2 ps
+     - 88,261
+     - +192.3 / +214.4 ps
+     - +35.8 / +16.9 ps
      - no violation, every net routed
      - passed
-     - equivalent, proof 74 s (95 s in all)
-   * - ``bdg_cmb``
+     - equivalent, proof 137 s (150 s in all)
+   * - ``bdg_cmb``, on ``4aadc9c``
      - reduced (``LINE_SAMPLES=1024``)
-     - 87,792
-     - +72.2 / +182.0 ps
-     - +38.0 / +17.8 ps
+     - 87,915
+     - +82.9 / +176.7 ps
+     - +48.4 / +15.9 ps
      - no violation, every net routed
      - passed
-     - equivalent, proof 68 s (88 s in all)
+     - equivalent, proof 46 s (56 s in all)
    * - ``bdg_cap``, first layout
      - full
      - 130,387
@@ -1927,14 +1931,14 @@ equiv``.
      - no violation, every net routed
      - passed
      - equivalent, proof 12 s (17 s in all)
-   * - ``bdg_tim``
+   * - ``bdg_tim``, on ``4aadc9c``
      - full
-     - 36,320
-     - +149.6 / +192.1 ps
-     - +27.0 / +20.2 ps
+     - 38,361
+     - +132.6 / +186.7 ps
+     - +31.3 / +18.8 ps
      - no violation, every net routed
      - passed
-     - equivalent, proof 134 s (181 s in all)
+     - equivalent, proof 19 s (23 s in all)
    * - ``bdg_pll``
      - full
      - 43,721
@@ -1975,10 +1979,10 @@ path. In ``bdg_ctl``, ``bdg_fe``, ``bdg_acq``, ``bdg_out``, ``bdg_dma``,
      - +42.1 ps
    * - ``bdg_fe``
      - feedthrough ``rst_n`` to ``s_axis_iq_tready``
-     - +202.2 ps
+     - +192.3 ps
    * - ``bdg_cmb``
-     - input ``win_a.sample[12]`` to ``u_be.weighted_a_q[27]``
-     - +72.2 ps
+     - input ``win_b.sample[12]`` to ``u_be.weighted_b_q[27]``
+     - +82.9 ps
    * - ``bdg_cap``, first layout
      - register ``job_head[2]`` to the output ``acq.job_desc[673]``
      - -3.1 ps
@@ -2002,8 +2006,8 @@ path. In ``bdg_ctl``, ``bdg_fe``, ``bdg_acq``, ``bdg_out``, ``bdg_dma``,
      - feedthrough ``rec.beats[3]`` to ``rec.ready``
      - +31.0 ps
    * - ``bdg_tim``
-     - feedthrough ``rst_n`` to ``in_link.desc_ready``
-     - +149.6 ps
+     - feedthrough ``rst_n`` to ``out_link.valid``
+     - +132.6 ps
    * - ``bdg_pll``
      - feedthrough ``rst_n`` to ``out_link.valid``
      - +67.9 ps
@@ -2012,9 +2016,8 @@ path. In ``bdg_ctl``, ``bdg_fe``, ``bdg_acq``, ``bdg_out``, ``bdg_dma``,
      - +30.7 ps
 
 The worst hold path at BC runs between registers, or from a register into a
-RAM macro, in every unit but ``bdg_cap``, ``bdg_ldp`` and ``bdg_tim``,
-whose worst are outputs (below, and ``start_desc[776]`` to
-``out_link.desc[776]`` with +20.2 ps in the timing unit).
+RAM macro, in every unit but ``bdg_cap`` and ``bdg_ldp``, whose worst are
+outputs (below).
 
 The decoder's first layout, with its hold repair aimed at 10 ps as the
 layout settings then gave it, missed hold at BC by 1.2 ps (total -1.5 ps)
@@ -2112,16 +2115,16 @@ and the worst port hold, against the unit's figure in the constraints:
      - +46.4 ps (the same path)
    * - ``bdg_fe``
      - 115 ps
-     - 117.2 to 129.0 ps
-     - 128.6 to 141.4 / 218.2 to 229.0 ps
-     - +16.2 ps (``rst_n`` to ``s_axis_iq_tready``)
-     - +16.2 ps (the same path)
+     - 107.3 to 121.9 ps
+     - 118.5 to 134.7 / 208.0 to 223.4 ps
+     - +19.5 ps (``rst_n`` to ``s_axis_iq_tready``)
+     - +19.5 ps (the same path)
    * - ``bdg_cmb``
      - 80 ps
-     - 127.8 to 140.7 ps
-     - 138.5 to 155.2 / 244.9 to 261.6 ps
-     - +50.7 ps (``rx_rst_n`` to ``fe_valid``)
-     - +50.7 ps (the same path)
+     - 123.7 to 139.4 ps
+     - 136.5 to 155.2 / 231.8 to 242.3 ps
+     - +43.4 ps (``rx_rst_n`` to ``s_axis_iq_tready``)
+     - +43.4 ps (the same path)
    * - ``bdg_cap``, first layout
      - 300 ps
      - 247.3 to 269.0 ps
@@ -2166,10 +2169,10 @@ and the worst port hold, against the unit's figure in the constraints:
      - +44.6 ps (``rec.data[56]`` to a write data pin of a RAM macro)
    * - ``bdg_tim``
      - 80 ps
-     - 78.9 to 86.8 ps
-     - 90.8 to 100.0 / 149.7 to 158.4 ps
-     - +20.2 ps (``start_desc[776]`` to ``out_link.desc[776]``)
-     - +36.9 ps (``rst_n`` to ``out_link.desc_valid``)
+     - 82.8 to 91.8 ps
+     - 93.1 to 104.2 / 156.4 to 164.9 ps
+     - +22.6 ps (``start_desc[650]`` to ``out_link.desc[650]``)
+     - +44.4 ps (``rst_n`` to ``in_link.desc_ready``)
    * - ``bdg_pll``
      - 80 ps
      - 91.5 to 96.9 ps
@@ -2184,17 +2187,19 @@ and the worst port hold, against the unit's figure in the constraints:
      - +53.4 ps (``rst_n`` to ``in_link.ready``)
 
 The rows of ``bdg_ctl``, ``bdg_llr`` and ``bdg_dma`` are those of their
-latest layouts. The earliest flip-flop of ``bdg_cap`` lies 52.7 ps below its
-figure in the first layout and 25.8 ps in the second, that of ``bdg_ldp``
-16.9 ps, and those of ``bdg_tim`` and ``bdg_out`` 1.1 ps and 0.8 ps below
-the default of 80 ps. If a neighbour's tree is like the unit's own, its
-minimum input delays are optimistic by that much. The worst inputs of the
-decoder and of the timing and output units keep +43.2 ps, +36.9 ps and
-+33.8 ps of hold slack at BC, well above it, but the worst input of the
-capture unit's first layout keeps only +29.7 ps. The margin is not part of
-the figures (see ``pnr_insertion_delay_drift``). In the other units the
-figure lies below the earliest flip-flop, by 2.2 ps in ``bdg_fe``, 18.0 ps
-in ``bdg_llr`` and up to 54.5 ps in ``bdg_acq``.
+latest layouts, and those of ``bdg_fe``, ``bdg_cmb`` and ``bdg_tim`` are
+those of their layouts on ``c901618`` and ``4aadc9c``. The earliest
+flip-flop of ``bdg_cap`` lies 52.7 ps below its figure in the first layout
+and 25.8 ps in the second, that of ``bdg_ldp`` 16.9 ps, that of ``bdg_fe``
+7.7 ps, and that of ``bdg_out`` 0.8 ps below the default of 80 ps. If a
+neighbour's tree is like the unit's own, its minimum input delays are
+optimistic by that much. The worst inputs of the decoder, the front end and
+the output unit keep +43.2 ps, +19.5 ps and +33.8 ps of hold slack at BC,
+well above it, but the worst input of the capture unit's first layout keeps
+only +29.7 ps. The margin is not part of the figures (see
+``pnr_insertion_delay_drift``). In the other units the figure lies below the
+earliest flip-flop, by 2.8 ps in ``bdg_tim``, 18.0 ps in ``bdg_llr`` and up
+to 54.5 ps in ``bdg_acq``.
 
 From synthesis to the timing check the layouts took from 1 min 39 s
 (``bdg_dma``) to 35 min (the decoder's first layout), while the machine ran
