@@ -2208,7 +2208,7 @@ at a load of up to 27 on eight cores.
 Full synthesis and netlist checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The full design was synthesized, and its netlist simulated, on ``b261f42``,
+The full design was synthesized, and its netlist simulated, on ``f35ceb7``,
 whose RTL is that of main with every change above:
 
 .. list-table::
@@ -2218,33 +2218,36 @@ whose RTL is that of main with every change above:
    * - Run
      - Result
    * - ``make synth``
-     - 685,035 cells, 147,165 registers, 636,980 um². Path report -46.1 ps
-       (total -192.8 ps), on 14 endpoints, all in the combiner: the back
-       end's correlator products (``u_cmb/u_be.u_corr.products[2][22]`` from
-       ``slot[1]``), the input side's rotator (``i_negated_cos[30]``
-       -28.7 ps, ``q_sin[30]`` -27.6 ps), its model products
-       (``negated_low_middle[0][32]`` -23.7 ps) and the back end's CORDIC
-       (``u_be.u_block.u_cordic.x[30]`` -20.4 ps). The synthesis estimate of
-       the layout meets the clock with 80 ps to spare. OpenSTA +376.7 ps, no
-       negative slack, with the worst port paths +445.8 ps from an input to
-       a register, +716.8 ps from a register to an output and +376.7 ps
-       from ``rst_n`` to ``s_axis_iq_b_tready`` through the top. About
-       17 min with OpenSTA
+     - 685,726 cells, 147,669 registers, 637,209 um². Path report -75.4 ps
+       (total -2,279.4 ps), on 86 endpoints, all in the combiner: the back
+       end's block stage shifter (``u_cmb/u_be.u_block.shifted[33]`` from
+       ``op[0]``, and most of the others), the input side's model products
+       (``negated_low_middle[1][31]`` -49.0 ps), its Farrow filter
+       (``u_farrow_q.h1[20]`` -48.0 ps), the sub-block CORDIC
+       (``u_be.u_sub.u_cordic_a.x[30]`` -30.6 ps) and the correlator
+       products (``u_be.u_corr.products[0][22]`` -25.4 ps). The synthesis
+       estimate of the layout meets the clock with 66 ps to spare. OpenSTA
+       +339.1 ps, no negative slack, with the worst port paths +339.1 ps from
+       ``rst_n`` to the combiner's ``u_in.tau_clamped[31]``, +720.0 ps from a
+       register to an output and +362.9 ps from ``rst_n`` to
+       ``s_axis_iq_b_tready`` through the top. 3.7 min with OpenSTA, three
+       threads
    * - ``make gates``
-     - passed. The same netlist as ``make synth`` (685,035 cells). The
+     - passed. The same netlist as ``make synth`` (685,726 cells). The
        reset check from X passed (640 checks, all ten control outputs
        known), and ``top_smoke`` passed on the netlist (81 checks)
-
-Before this run the netlist testbench's file list lacked the packages and
-include folder that the top testbench reads since the tests of cut windows,
-so ``make gates`` on ``b42047b`` failed to compile ``top_smoke``. The list
-now has them.
+   * - ``make gates-sim GATES_TEST=<test>`` on that netlist
+     - ``top_fe_agc_floor`` (72 checks), ``top_fe_agc_restart`` (48 checks)
+       and ``top_tim_midpoint_three`` (349 checks) passed
 
 The combiner is kept as a module of its own in full-design synthesis, as
 the other units are. The path report stays a miss
-(``synth_full_path_report``), now in the combiner alone, among paths that
-sit near zero and move by tens of picoseconds between runs (-58.7 ps on
-nine endpoints on ``b42047b``). OpenSTA meets the clock.
+(``synth_full_path_report``), in the combiner alone, among paths that sit
+near zero and move by tens of picoseconds between runs (-58.7 ps on nine
+endpoints on ``b42047b``, -46.1 ps on 14 on ``b261f42``). Of the combiner's
+RTL only the width of its model epoch changed since ``b261f42``, and the
+worst paths lie elsewhere. OpenSTA meets the clock, and so does the
+combiner's own layout.
 
 Not run in this round:
 
@@ -2253,7 +2256,7 @@ Not run in this round:
 * The proof of the decoder's first layout.
 * ``make equiv-rtl`` to an answer for the LLR unit's registered selects
   (``llr_port_selects_equiv``).
-* ``make gates`` with any test but ``top_smoke``, and ``make gates
+* ``make gates`` with any test but those above, and ``make gates
   GATES_SMALL=1``.
 * A layout of the top.
 
