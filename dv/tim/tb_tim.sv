@@ -209,6 +209,19 @@ module tb_tim;
     end
   end
 
+  // Outputs of the unit's midpoint interpolator
+  int mid_seen_i[$];
+  int mid_seen_q[$];
+
+  always begin
+    @(posedge clk);
+    #2;
+    if (rst_n && dut.mid_valid) begin
+      mid_seen_i.push_back(int'($signed(dut.mid_i)));
+      mid_seen_q.push_back(int'($signed(dut.mid_q)));
+    end
+  end
+
   // Loop model results
   localparam longint ONE = 64'sd1 << 32;
   localparam longint INT_LIMIT = 64'sd1 << 26;
@@ -237,6 +250,21 @@ module tb_tim;
   real slope_prev[$];
   real slope_period[$];
   real error_bound[$];
+
+  // Per midpoint between symbols k and k+1: its value, the sample it is due
+  // on and whether its mu is 0
+  real model_mid_i[$];
+  real model_mid_q[$];
+  bit model_mid_exact[$];
+  int model_mid_sample[$];
+
+  // On-time symbols whose sample also carries the midpoints on both sides
+  int model_three[$];
+
+  // Every detector output so far is the one the design must compute, so the
+  // NCO and the integrator match the design's exactly
+  bit model_timing_exact;
+  bit model_wrapped;
 
   // ---------------------------------------------------------------------------
   // Checks against the transmitted symbols
@@ -381,8 +409,12 @@ module tb_tim;
     return (e * longint'(g.mant)) >>> g.shift;
   endfunction
 
-  function automatic void run_model(bit with_tolerance = 1'b1);
+  function automatic void run_model(bit with_tolerance = 1'b1, int sample_limit = 0);
     longint r = (64'sd10 << 32) + (longint'(index_frac) << 24);
+    int samples = (sample_limit > 0 && sample_limit < in_i.size()) ? sample_limit : in_i.size();
+    bit timing_exact = 1'b1;
+    longint y_low_i[$], y_high_i[$], y_low_q[$], y_high_q[$];
+    longint m_low_i[$], m_high_i[$], m_low_q[$], m_high_q[$];
     longint integ = 0;
     longint u, period, s;
     logic [23:0] lfsr = cfg_value.pre_seed;
@@ -408,14 +440,24 @@ module tb_tim;
     model_integ.delete();
     model_excess.delete();
     model_ahead.delete();
+    model_mid_i.delete();
+    model_mid_q.delete();
+    model_mid_exact.delete();
+    model_mid_sample.delete();
+    model_three.delete();
+    model_wrapped = 1'b0;
     // Midpoint before symbol 0 is never used
     m_i.push_back(0);
     m_q.push_back(0);
+    m_low_i.push_back(0);
+    m_high_i.push_back(0);
+    m_low_q.push_back(0);
+    m_high_q.push_back(0);
     m_slope_i.push_back(0.0);
     m_slope_q.push_back(0.0);
     m_exact.push_back(1'b1);
     m_zero.push_back(1'b1);
-    for (int n = 0; n < in_i.size(); n++) begin
+    for (int n = 0; n < samples; n++) begin
       if (r < ONE) begin
         int mu16 = int'((r >> 16) & 64'hffff);
         real v_i = interpolate(n - 2, mu16, 1'b0);
@@ -434,6 +476,10 @@ module tb_tim;
         y_slope_q.push_back(interpolate_slope(n - 2, mu16, 1'b1));
         y_exact.push_back(mu16 == 0);
         y_zero.push_back(zero_taps(n - 2));
+        y_low_i.push_back(span_low(v_i, mu16 == 0 || rail_zero(n - 2, 1'b0)));
+        y_high_i.push_back(span_high(v_i, mu16 == 0 || rail_zero(n - 2, 1'b0)));
+        y_low_q.push_back(span_low(v_q, mu16 == 0 || rail_zero(n - 2, 1'b1)));
+        y_high_q.push_back(span_high(v_q, mu16 == 0 || rail_zero(n - 2, 1'b1)));
 
         // Gardner error, gated over the preamble
         bit_now = lfsr[0];
@@ -441,9 +487,20 @@ module tb_tim;
         if (k >= 1 && (k >= np || bit_now != bit_prev)) begin
           longint d_i = y_i[k] - y_i[k-1];
           longint d_q = y_q[k] - y_q[k-1];
+          longint low = 0, high = 0;
+          bit fixed;
           e = (m_i[k] * d_i + m_q[k] * d_q) >>> 12;
           if (e > 131071) e = 131071;
           if (e < -131071) e = -131071;
+
+          // While the timing is exact, an error whose range of design values
+          // floors and clamps to one number is exact too
+          product_range(m_low_i[k], m_high_i[k], y_low_i[k] - y_high_i[k-1],
+                        y_high_i[k] - y_low_i[k-1], low, high);
+          product_range(m_low_q[k], m_high_q[k], y_low_q[k] - y_high_q[k-1],
+                        y_high_q[k] - y_low_q[k-1], low, high);
+          fixed = timing_exact && error_clamp(low >>> 12) == error_clamp(high >>> 12);
+          if (!fixed) timing_exact = 1'b0;
 
           // Error per 2^-32 samples of shift in each instant
           now = (m_i[k] * y_slope_i[k] + m_q[k] * y_slope_q[k]) / 4096.0 / real'(ONE);
@@ -455,7 +512,7 @@ module tb_tim;
           // then on every value may be 1 LSB off the formula, the model's
           // rounding another half LSB, and the quantized mu one step.
           if (!(y_exact[k] && y_exact[k-1] && m_exact[k])) diverged = 1'b1;
-          if (diverged && !(y_zero[k] && y_zero[k-1] && m_zero[k]))
+          if (diverged && !fixed && !(y_zero[k] && y_zero[k-1] && m_zero[k]))
             bound = (rail_error_bound(
                 m_i[k], d_i, y_slope_i[k], y_slope_i[k-1], m_slope_i[k]
             ) + rail_error_bound(
@@ -483,10 +540,20 @@ module tb_tim;
         // floor(s) or the top 16 fraction bits of s.
         s = r + (period >>> 1);
         begin
-          int ahead = int'(s >>> 32);
-          int mu_mid = int'((s >> 16) & 64'hffff);
-          m_i.push_back(rail_round(interpolate(n - 2 + ahead, mu_mid, 1'b0)));
-          m_q.push_back(rail_round(interpolate(n - 2 + ahead, mu_mid, 1'b1)));
+          int  ahead = int'(s >>> 32);
+          int  mu_mid = int'((s >> 16) & 64'hffff);
+          real mid_i = interpolate(n - 2 + ahead, mu_mid, 1'b0);
+          real mid_q = interpolate(n - 2 + ahead, mu_mid, 1'b1);
+          m_i.push_back(rail_round(mid_i));
+          m_q.push_back(rail_round(mid_q));
+          m_low_i.push_back(span_low(mid_i, mu_mid == 0 || rail_zero(n - 2 + ahead, 1'b0)));
+          m_high_i.push_back(span_high(mid_i, mu_mid == 0 || rail_zero(n - 2 + ahead, 1'b0)));
+          m_low_q.push_back(span_low(mid_q, mu_mid == 0 || rail_zero(n - 2 + ahead, 1'b1)));
+          m_high_q.push_back(span_high(mid_q, mu_mid == 0 || rail_zero(n - 2 + ahead, 1'b1)));
+          model_mid_i.push_back(mid_i);
+          model_mid_q.push_back(mid_q);
+          model_mid_exact.push_back(mu_mid == 0);
+          model_mid_sample.push_back(n + ahead);
           m_slope_i.push_back(interpolate_slope(n - 2 + ahead, mu_mid, 1'b0));
           m_slope_q.push_back(interpolate_slope(n - 2 + ahead, mu_mid, 1'b1));
           m_exact.push_back(mu_mid == 0);
@@ -496,13 +563,60 @@ module tb_tim;
           if (ahead > model_farthest) model_farthest = ahead;
         end
         r = r - ONE + period;
+        if (r < 0) model_wrapped = 1'b1;
         k++;
       end else begin
         r = r - ONE;
       end
     end
     model_rate = integ;
+    model_timing_exact = timing_exact;
+
+    // The midpoint between k-1 and k is due on the sample of on-time k, and s of k is below 1
+    for (int j = 1; j < model_sample.size(); j++)
+    if (model_mid_sample[j-1] == model_sample[j] && model_ahead[j] == 0) model_three.push_back(j);
+
     if (with_tolerance) rate_tolerance();
+  endfunction
+
+  function automatic bit rail_zero(int base, bit q_rail);
+    for (int n = base - 1; n <= base + 2; n++) if (input_rail(n, q_rail) != 0.0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Lowest and highest value the design may give for a formula value: within
+  // 1 LSB, and exact at mu = 0 or where the rail's four taps are zero
+  function automatic longint span_low(real value, bit exact);
+    longint low = exact ? rail_round(value) : longint'($ceil(value - 1.0));
+    return (low < -32768) ? -32768 : (low > 32767) ? 32767 : low;
+  endfunction
+
+  function automatic longint span_high(real value, bit exact);
+    longint high = exact ? rail_round(value) : longint'($floor(value + 1.0));
+    return (high < -32768) ? -32768 : (high > 32767) ? 32767 : high;
+  endfunction
+
+  // Adds the range of one rail's m d to low and high
+  function automatic void product_range(longint m_low, longint m_high, longint d_low,
+                                        longint d_high, inout longint low, inout longint high);
+    longint corner[4];
+    longint least, most;
+    corner[0] = m_low * d_low;
+    corner[1] = m_low * d_high;
+    corner[2] = m_high * d_low;
+    corner[3] = m_high * d_high;
+    least = corner[0];
+    most = corner[0];
+    for (int c = 1; c < 4; c++) begin
+      if (corner[c] < least) least = corner[c];
+      if (corner[c] > most) most = corner[c];
+    end
+    low += least;
+    high += most;
+  endfunction
+
+  function automatic longint error_clamp(longint e);
+    return (e > 131071) ? 131071 : (e < -131071) ? -131071 : e;
   endfunction
 
   // Bound on m d - m' d' of one rail for the values' error bounds above
@@ -836,6 +950,169 @@ module tb_tim;
     run_against_model(label);
   endtask
 
+  // The errors of symbols k and k+1 pass the data-aided gate and those of k-1
+  // and k+2 are forced to 0: preamble bits A A B A A
+  function automatic bit kick_bits(bit bits[$], int k);
+    return bits[k-2] == bits[k-1] && bits[k-1] != bits[k] && bits[k+1] == bits[k-1] &&
+        bits[k+2] == bits[k-1];
+  endfunction
+
+  // Also ungated at the three instants that symbol k + 9 will carry
+  function automatic bit late_bits(bit bits[$], int k);
+    return kick_bits(bits, k) && bits[k+8] != bits[k+9] && bits[k+9] != bits[k+10];
+  endfunction
+
+  function automatic bit carries_three(int k);
+    foreach (model_three[j]) if (model_three[j] == k) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Six full-scale samples from the on-time instant of symbol k-1 on. With r
+  // near 1 or near 0 one of the shapes drives e_k and e_k+1 past the
+  // detector's clamp, which makes them exact. The symbols around k have zero
+  // taps or gated errors, so no other error changes.
+  function automatic bit place_kick(int k, int sign, bit want_three);
+    int kick[3][6] = '{'{-1, 1, 1, -1, -1, -1}, '{-1, -1, 1, 1, -1, -1}, '{-1, -1, -1, 1, 1, -1}};
+    int limit = 2 * k + 60;
+    int base;
+    bit found;
+    run_model(1'b0, limit);
+    base = model_sample[k-1] - 2;
+    for (int shape = 0; shape < 3; shape++) begin
+      for (int i = 0; i < 6; i++) begin
+        in_i[base+i] = 2047 * kick[shape][i];
+        in_q[base+i] = 2047 * kick[shape][i];
+      end
+      run_model(1'b0, limit);
+      found = model_error[k] == sign * 131071 && model_error[k+1] == sign * 131071;
+      if (want_three) found = found && carries_three(k + 9);
+      if (found && model_timing_exact && !model_wrapped) return 1'b1;
+    end
+    for (int i = 0; i < 6; i++) begin
+      in_i[base+i] = 0;
+      in_q[base+i] = 0;
+    end
+    return 1'b0;
+  endfunction
+
+  // Small samples on the I rail around the three instants of on-time symbol k
+  // make e_k and e_k+1 nonzero, of one sign, and still exact
+  function automatic bit place_ramp(int k);
+    int ramp[3][6] = '{'{3, 0, 0, 3, -1, 3}, '{3, -3, 0, 3, 3, 3}, '{3, 3, 3, 0, -3, 3}};
+    int scales[5] = '{40, 36, 44, 32, 48};
+    int limit = 2 * k + 60;
+    int base = model_sample[k] - 4;
+    longint first, second;
+    bit found;
+    for (int shape = 0; shape < 3; shape++)
+    for (int scale = 0; scale < 5; scale++) begin
+      for (int i = 0; i < 6; i++) in_i[base+i] = scales[scale] * ramp[shape][i];
+      run_model(1'b0, limit);
+      first  = model_error[k];
+      second = model_error[k+1];
+      found  = (first >= 8 && second >= 8) || (first <= -8 && second <= -8);
+      if (found && carries_three(k) && model_timing_exact && !model_wrapped) return 1'b1;
+    end
+    for (int i = 0; i < 6; i++) in_i[base+i] = 0;
+    return 1'b0;
+  endfunction
+
+  // A saturated error moves P by 1.47 samples, and r starts at 1 - 3/256. Two
+  // late errors at k and k+1 give P_k+8 = P_k+9 = 0.53, so the midpoint
+  // between k+8 and k+9 falls on the sample of on-time k+9, whose own s is
+  // r + 0.265 < 1. Two early errors a few symbols on give r back its old
+  // fraction. The integrator term drifts r down by about 1/1000 per cell,
+  // against a window of 0.94 to 1.
+  task automatic midpoint_three_case(string label, int cells_wanted);
+    localparam int SEARCH_LEN = 4000;
+    bit bits[$];
+    logic [23:0] lfsr = cfg_value.pre_seed;
+    int cursor = 20;
+    int cells = 0;
+    int fed = 0;
+    int late, early;
+
+    index_frac = 253;
+    for (int k = 0; k < SEARCH_LEN + 20; k++) begin
+      bits.push_back(lfsr[0]);
+      lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
+    end
+    start_desc.prof.acq.preamble_len = 14'(SEARCH_LEN);
+    clear_input(2 * SEARCH_LEN + 100);
+
+    while (cells < cells_wanted) begin
+      // Late errors
+      late = cursor;
+      while (late < SEARCH_LEN - 40 && !late_bits(bits, late)) late++;
+      if (late >= SEARCH_LEN - 40) break;
+      if (!place_kick(late, 1, 1'b1)) begin
+        cursor = late + 1;
+        continue;
+      end
+      void'(place_ramp(late + 9));
+
+      // Early errors after the three instants
+      early = late + 16;
+      while (early < SEARCH_LEN - 40 && !kick_bits(bits, early)) early++;
+      if (early >= SEARCH_LEN - 40 || !place_kick(early, -1, 1'b0)) break;
+      cells++;
+      cursor = early + 12;
+    end
+
+    // Zero input to the end, with the preamble ending inside it
+    while (in_i.size() > 2 * cursor + 40) begin
+      void'(in_i.pop_back());
+      void'(in_q.pop_back());
+    end
+    start_desc.prof.acq.preamble_len = 14'(cursor);
+    run_model();
+    foreach (model_three[j])
+      if (model_error[model_three[j]] != 0 && model_error[model_three[j]+1] != 0) fed++;
+    $display("%s: %0d cells, %0d samples with three instants, %0d with both midpoints in the loop",
+             label, cells, model_three.size(), fed);
+    check(model_three.size() >= 20, $sformatf(
+          "%s: %0d samples with three instants, wanted at least 20", label, model_three.size()));
+    check(fed >= 20, $sformatf(
+          "%s: %0d samples whose two midpoints reach the loop, wanted at least 20", label, fed));
+    check(model_timing_exact && !model_wrapped && model_rate_tol == 0, $sformatf(
+          "%s: the model's timing is not exact (tolerance %0d)", label, model_rate_tol));
+
+    mid_seen_i.delete();
+    mid_seen_q.delete();
+    run_against_model(label);
+    check_midpoints(label);
+  endtask
+
+  // Every midpoint due on an accepted sample, in order, within 1 LSB (exact at mu = 0)
+  task automatic check_midpoints(string label);
+    int expected = 0;
+    int bad = 0;
+    repeat (20) drive_tick();
+    foreach (model_mid_sample[k]) if (model_mid_sample[k] < in_i.size()) expected++;
+    check(mid_seen_i.size() == expected, $sformatf(
+          "%s: %0d midpoints evaluated, expected %0d", label, mid_seen_i.size(), expected));
+    for (int k = 0; k < expected && k < mid_seen_i.size(); k++) begin
+      real limit = model_mid_exact[k] ? 0.0 : 1.0;
+      real d_i = mid_seen_i[k] - model_mid_i[k];
+      real d_q = mid_seen_q[k] - model_mid_q[k];
+      checks++;
+      if (d_i > limit || d_i < -limit || d_q > limit || d_q < -limit) begin
+        if (bad < 5)
+          fail($sformatf(
+               "%s: midpoint after symbol %0d is (%0d, %0d), expected (%0.2f, %0.2f)",
+               label,
+               k,
+               mid_seen_i[k],
+               mid_seen_q[k],
+               model_mid_i[k],
+               model_mid_q[k]
+               ));
+        bad++;
+      end
+    end
+    if (bad > 5) fail($sformatf("%s: %0d midpoints off the model in all", label, bad));
+  endtask
+
   // Preamble bit of symbol k
   function automatic bit preamble_bit(int k);
     logic [23:0] lfsr = cfg_value.pre_seed;
@@ -999,6 +1276,20 @@ module tb_tim;
         start_desc.prof.tim.kp = '{mant: 16'd65535, shift: 6'd0};
         start_desc.prof.tim.ki = '{mant: 16'd65535, shift: 6'd0};
         midpoint_four_case("midpoint 4 ahead");
+      end
+      "midpoint_three": begin
+        start_desc.prof.tim.kp = '{mant: 16'd48169, shift: 6'd0};
+        start_desc.prof.tim.ki = '{mant: 16'd1, shift: 6'd2};
+        midpoint_three_case("three instants", 30);
+        repeat (20) drive_tick();
+
+        // Same burst with input gaps and output backpressure
+        valid_pct = 70;
+        ready_pct = 50;
+        mid_seen_i.delete();
+        mid_seen_q.delete();
+        run_against_model("three instants, gaps");
+        check_midpoints("three instants, gaps");
       end
       "queue": begin
         // Output backpressure holds several loop errors at once
