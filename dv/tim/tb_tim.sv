@@ -261,6 +261,11 @@ module tb_tim;
   // On-time symbols whose sample also carries the midpoints on both sides
   int model_three[$];
 
+  // Periods before the floor of one sample, and the on-time symbols whose
+  // sample would carry three instants with those periods
+  longint model_raw_period[$];
+  int model_unfloored_three[$];
+
   // Every detector output so far is the one the design must compute, so the
   // NCO and the integrator match the design's exactly
   bit model_timing_exact;
@@ -445,6 +450,8 @@ module tb_tim;
     model_mid_exact.delete();
     model_mid_sample.delete();
     model_three.delete();
+    model_raw_period.delete();
+    model_unfloored_three.delete();
     model_wrapped = 1'b0;
     // Midpoint before symbol 0 is never used
     m_i.push_back(0);
@@ -535,6 +542,10 @@ module tb_tim;
             (u > INT_LIMIT) ? u - INT_LIMIT : (u < -INT_LIMIT) ? -INT_LIMIT - u : 0);
         period = (64'sd2 << 32) + u - gain_term(e_late, start_desc.prof.tim.kp);
 
+        // Floor of one sample
+        model_raw_period.push_back(period);
+        if (period < ONE) period = ONE;
+
         // Midpoint to the next symbol, floor(s) samples after this one.
         // Halving the period drops its last bit, which can never change
         // floor(s) or the top 16 fraction bits of s.
@@ -575,6 +586,16 @@ module tb_tim;
     // The midpoint between k-1 and k is due on the sample of on-time k, and s of k is below 1
     for (int j = 1; j < model_sample.size(); j++)
     if (model_mid_sample[j-1] == model_sample[j] && model_ahead[j] == 0) model_three.push_back(j);
+
+    for (int j = 1; j < model_raw_period.size(); j++) begin
+      longint first = model_raw_period[j-1];
+      longint second = model_raw_period[j];
+      longint reach = model_r[j-1] + first;
+      longint mid_reach = model_r[j-1] + (first >>> 1);
+      if (first < ONE && second < ONE && reach >= ONE && (mid_reach >>> 32) == (reach >>> 32) &&
+          (reach & (ONE - 1)) + (second >>> 1) < ONE)
+        model_unfloored_three.push_back(j);
+    end
 
     if (with_tolerance) rate_tolerance();
   endfunction
@@ -710,6 +731,10 @@ module tb_tim;
     model_rate_tol   = longint'($ceil(6.0 * $sqrt(variance)));
     if (model_rate_tol > model_rate_worst) model_rate_tol = model_rate_worst;
     if (!settled) model_rate_tol = 2 * INT_LIMIT;
+
+    // The linearized loop does not model the period's floor
+    foreach (model_raw_period[k])
+    if (model_raw_period[k] < ONE && model_rate_worst > 0) model_rate_tol = 2 * INT_LIMIT;
   endfunction
 
   function automatic real absolute(real value);
@@ -952,111 +977,137 @@ module tb_tim;
 
   // The errors of symbols k and k+1 pass the data-aided gate and those of k-1
   // and k+2 are forced to 0: preamble bits A A B A A
-  function automatic bit kick_bits(bit bits[$], int k);
+  function automatic bit pair_bits(bit bits[$], int k);
     return bits[k-2] == bits[k-1] && bits[k-1] != bits[k] && bits[k+1] == bits[k-1] &&
         bits[k+2] == bits[k-1];
   endfunction
 
-  // Also ungated at the three instants that symbol k + 9 will carry
-  function automatic bit late_bits(bit bits[$], int k);
-    return kick_bits(bits, k) && bits[k+8] != bits[k+9] && bits[k+9] != bits[k+10];
+  // Also ungated at symbols k + 9 and k + 10, whose midpoints the test follows
+  function automatic bit case_bits(bit bits[$], int k);
+    return pair_bits(bits, k) && bits[k+8] != bits[k+9] && bits[k+9] != bits[k+10];
   endfunction
 
-  function automatic bit carries_three(int k);
-    foreach (model_three[j]) if (model_three[j] == k) return 1'b1;
+  // Errors of k to k+2 pass, those of k-1 and k+3 are forced to 0: A A B A B B
+  function automatic bit triple_bits(bit bits[$], int k);
+    return bits[k-2] == bits[k-1] && bits[k-1] != bits[k] && bits[k] != bits[k+1] &&
+        bits[k+1] != bits[k+2] && bits[k+3] == bits[k+2];
+  endfunction
+
+  function automatic bit found_in(int list[$], int k);
+    foreach (list[j]) if (list[j] == k) return 1'b1;
     return 1'b0;
   endfunction
 
-  // Six full-scale samples from the on-time instant of symbol k-1 on. With r
-  // near 1 or near 0 one of the shapes drives e_k and e_k+1 past the
-  // detector's clamp, which makes them exact. The symbols around k have zero
-  // taps or gated errors, so no other error changes.
-  function automatic bit place_kick(int k, int sign, bit want_three);
-    int kick[3][6] = '{'{-1, 1, 1, -1, -1, -1}, '{-1, -1, 1, 1, -1, -1}, '{-1, -1, -1, 1, 1, -1}};
+  // Full-scale samples from the on-time instant of symbol k-1 on. With r near
+  // 1 one of the first three shapes drives e_k and e_k+1 past the detector's
+  // positive clamp, and one of the last three drives e_k to e_k+2 past the
+  // negative clamp, which makes them exact. The symbols around them have zero
+  // taps or gated errors.
+  function automatic bit place_kick(int k, int sign, bit want_case);
+    int kick[6][8] = '{
+        '{-1, 1, 1, -1, -1, -1, 0, 0},
+        '{-1, -1, 1, 1, -1, -1, 0, 0},
+        '{-1, -1, -1, 1, 1, -1, 0, 0},
+        '{-1, -1, -1, 1, 1, -1, -1, 1},
+        '{-1, -1, 1, 1, -1, -1, 1, 1},
+        '{-1, -1, 1, 1, -1, -1, 1, -1}
+    };
+    int errors = (sign > 0) ? 2 : 3;
+    int first_shape = (sign > 0) ? 0 : 3;
     int limit = 2 * k + 60;
     int base;
     bit found;
     run_model(1'b0, limit);
     base = model_sample[k-1] - 2;
-    for (int shape = 0; shape < 3; shape++) begin
-      for (int i = 0; i < 6; i++) begin
+    for (int shape = first_shape; shape < first_shape + 3; shape++) begin
+      for (int i = 0; i < 8; i++) begin
         in_i[base+i] = 2047 * kick[shape][i];
         in_q[base+i] = 2047 * kick[shape][i];
       end
       run_model(1'b0, limit);
-      found = model_error[k] == sign * 131071 && model_error[k+1] == sign * 131071;
-      if (want_three) found = found && carries_three(k + 9);
+      found = 1'b1;
+      for (int j = k; j < k + errors; j++) if (model_error[j] != sign * 131071) found = 1'b0;
+      if (want_case) found = found && found_in(model_unfloored_three, k + 9);
       if (found && model_timing_exact && !model_wrapped) return 1'b1;
     end
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < 8; i++) begin
       in_i[base+i] = 0;
       in_q[base+i] = 0;
     end
     return 1'b0;
   endfunction
 
-  // Small samples on the I rail around the three instants of on-time symbol k
-  // make e_k and e_k+1 nonzero, of one sign, and still exact
+  // Small samples on the I rail around the instants of symbols k + 8 to
+  // k + 10 make e_k+9 and e_k+10 nonzero, of one sign, and still exact
   function automatic bit place_ramp(int k);
-    int ramp[3][6] = '{'{3, 0, 0, 3, -1, 3}, '{3, -3, 0, 3, 3, 3}, '{3, 3, 3, 0, -3, 3}};
-    int scales[5] = '{40, 36, 44, 32, 48};
+    int ramp[3][6] = '{'{2, 0, -3, 2, -1, -2}, '{3, 0, 3, -2, 1, 2}, '{3, 0, -3, 2, -1, -1}};
+    int scales[6] = '{40, 36, 44, 32, 48, 28};
     int limit = 2 * k + 60;
-    int base = model_sample[k] - 4;
+    int base = model_sample[k+8] - 3;
     longint first, second;
     bit found;
     for (int shape = 0; shape < 3; shape++)
-    for (int scale = 0; scale < 5; scale++) begin
+    for (int scale = 0; scale < 6; scale++) begin
       for (int i = 0; i < 6; i++) in_i[base+i] = scales[scale] * ramp[shape][i];
       run_model(1'b0, limit);
-      first  = model_error[k];
-      second = model_error[k+1];
+      first  = model_error[k+9];
+      second = model_error[k+10];
       found  = (first >= 8 && second >= 8) || (first <= -8 && second <= -8);
-      if (found && carries_three(k) && model_timing_exact && !model_wrapped) return 1'b1;
+      if (found && found_in(model_unfloored_three, k + 9) && model_timing_exact && !model_wrapped)
+        return 1'b1;
     end
     for (int i = 0; i < 6; i++) in_i[base+i] = 0;
     return 1'b0;
   endfunction
 
-  // A saturated error moves P by 1.47 samples, and r starts at 1 - 3/256. Two
-  // late errors at k and k+1 give P_k+8 = P_k+9 = 0.53, so the midpoint
-  // between k+8 and k+9 falls on the sample of on-time k+9, whose own s is
-  // r + 0.265 < 1. Two early errors a few symbols on give r back its old
-  // fraction. The integrator term drifts r down by about 1/1000 per cell,
-  // against a window of 0.94 to 1.
-  task automatic midpoint_three_case(string label, int cells_wanted);
+  // A saturated error moves P by 4/3 of a sample. Two late errors at k and
+  // k+1 give P_k+8 and P_k+9 of 2/3 before the floor, which at r from 2/3 to
+  // 1 would put the midpoint between k+8 and k+9, on-time k+9 and the
+  // midpoint between k+9 and k+10 on one sample. The floor makes both periods
+  // 1 and leaves the fraction of r as it was. Three early errors lengthen
+  // three periods by 4/3 and so also keep the fraction. Pairs and triples
+  // alternate to hold the integrator near 0, so r stays close to its start of
+  // 15/16, where the full-scale shapes saturate.
+  task automatic midpoint_three_case(string label, int cases_wanted);
     localparam int SEARCH_LEN = 4000;
     bit bits[$];
     logic [23:0] lfsr = cfg_value.pre_seed;
     int cursor = 20;
-    int cells = 0;
+    int cases = 0;
+    int balance = 0;
     int fed = 0;
-    int late, early;
+    int k;
 
-    index_frac = 253;
-    for (int k = 0; k < SEARCH_LEN + 20; k++) begin
+    index_frac = 240;
+    for (int j = 0; j < SEARCH_LEN + 20; j++) begin
       bits.push_back(lfsr[0]);
       lfsr = (lfsr >> 1) ^ (lfsr[0] ? cfg_value.pre_poly : 24'd0);
     end
     start_desc.prof.acq.preamble_len = 14'(SEARCH_LEN);
     clear_input(2 * SEARCH_LEN + 100);
 
-    while (cells < cells_wanted) begin
-      // Late errors
-      late = cursor;
-      while (late < SEARCH_LEN - 40 && !late_bits(bits, late)) late++;
-      if (late >= SEARCH_LEN - 40) break;
-      if (!place_kick(late, 1, 1'b1)) begin
-        cursor = late + 1;
-        continue;
+    while (cases < cases_wanted) begin
+      k = cursor;
+      if (balance >= 0) begin
+        while (k < SEARCH_LEN - 40 && !case_bits(bits, k)) k++;
+        if (k >= SEARCH_LEN - 40) break;
+        if (!place_kick(k, 1, 1'b1)) begin
+          cursor = k + 1;
+          continue;
+        end
+        void'(place_ramp(k));
+        cases++;
+        balance -= 2;
+      end else begin
+        while (k < SEARCH_LEN - 40 && !triple_bits(bits, k)) k++;
+        if (k >= SEARCH_LEN - 40) break;
+        if (!place_kick(k, -1, 1'b0)) begin
+          cursor = k + 1;
+          continue;
+        end
+        balance += 3;
       end
-      void'(place_ramp(late + 9));
-
-      // Early errors after the three instants
-      early = late + 16;
-      while (early < SEARCH_LEN - 40 && !kick_bits(bits, early)) early++;
-      if (early >= SEARCH_LEN - 40 || !place_kick(early, -1, 1'b0)) break;
-      cells++;
-      cursor = early + 12;
+      cursor = k + 18;
     end
 
     // Zero input to the end, with the preamble ending inside it
@@ -1066,14 +1117,16 @@ module tb_tim;
     end
     start_desc.prof.acq.preamble_len = 14'(cursor);
     run_model();
-    foreach (model_three[j])
-      if (model_error[model_three[j]] != 0 && model_error[model_three[j]+1] != 0) fed++;
-    $display("%s: %0d cells, %0d samples with three instants, %0d with both midpoints in the loop",
-             label, cells, model_three.size(), fed);
-    check(model_three.size() >= 20, $sformatf(
-          "%s: %0d samples with three instants, wanted at least 20", label, model_three.size()));
+    foreach (model_unfloored_three[j]) begin
+      k = model_unfloored_three[j];
+      if (model_error[k] != 0 && model_error[k+1] != 0) fed++;
+    end
+    $display("%s: %0d cases, %0d with both midpoints in the loop, %0d samples with three instants",
+             label, model_unfloored_three.size(), fed, model_three.size());
+    check(model_unfloored_three.size() >= 20, $sformatf(
+          "%s: %0d cases, wanted at least 20", label, model_unfloored_three.size()));
     check(fed >= 20, $sformatf(
-          "%s: %0d samples whose two midpoints reach the loop, wanted at least 20", label, fed));
+          "%s: %0d cases whose two midpoints reach the loop, wanted at least 20", label, fed));
     check(model_timing_exact && !model_wrapped && model_rate_tol == 0, $sformatf(
           "%s: the model's timing is not exact (tolerance %0d)", label, model_rate_tol));
 
@@ -1278,8 +1331,8 @@ module tb_tim;
         midpoint_four_case("midpoint 4 ahead");
       end
       "midpoint_three": begin
-        start_desc.prof.tim.kp = '{mant: 16'd48169, shift: 6'd0};
-        start_desc.prof.tim.ki = '{mant: 16'd1, shift: 6'd2};
+        start_desc.prof.tim.kp = '{mant: 16'd43691, shift: 6'd0};
+        start_desc.prof.tim.ki = '{mant: 16'd1, shift: 6'd0};
         midpoint_three_case("three instants", 30);
         repeat (20) drive_tick();
 
