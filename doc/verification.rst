@@ -657,9 +657,8 @@ with the lines of such a file in order. The PM bursts and the bursts of
        is held, TIM_KP is 65,535 with shift 0, ``cfar_alpha`` is 1 and every
        modcod entry of page 0 is valid with one or two codewords, so every
        window is detected and runs through the timing unit while the noise
-       moves P_k by up to two samples. A sample can then carry the midpoint
-       between k and k+1, the on-time instant of k+1 and the midpoint
-       between k+1 and k+2
+       drives P_k toward and below one sample, where its floor holds it and
+       a midpoint falls on the sample of the next on-time instant
      - The bound checkers, among them the timing unit's midpoint checks,
        every status and frame record in order, the acquisition fields
        against the exact window and acquisition models, ``detect`` set with
@@ -670,12 +669,10 @@ with the lines of such a file in order. The PM bursts and the bursts of
        and frame counters. At least half of the model's output values must
        lie at the rails. The modcod index, ``truncated``, ``slip`` and the
        loop results are left to the design. The test does not count the
-       samples with three instants, because neither a model nor the unit's
-       input link can tell them. The interpolator is specified only to
-       1 LSB, and at this loop gain such a difference moves every later
-       instant, so a model's count is not the unit's. The unit also holds
-       its input ready low for its output buffer and for a period not yet
-       computed
+       periods that take the floor, because the interpolator is specified
+       only to 1 LSB, and at this loop gain such a difference moves every
+       later instant, so a model's count is not the unit's.
+       ``tim_midpoint_three`` counts them at the unit
 
    * - ``top_pm_window_rule``
      - Four profiles: PSK with N = 16 in CARRIER and W = 32, PM at the

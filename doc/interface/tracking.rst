@@ -73,10 +73,10 @@ midpoint is evaluated when sample n + floor(s) is accepted, with mu = the top
 P_k < 8, floor(s) is at most 4. For example, P_k = 5.5 and r = 0.75 give
 s = 3.5, so the midpoint is evaluated at sample n + 3 with mu = 0.5.
 A midpoint is never due after the on-time instant of symbol k+1, and when
-both fall on the same sample the midpoint is taken first. One sample can
-then carry three instants: the midpoint between k and k+1, the on-time
-instant of k+1 and, where s of that instant is below 1, the midpoint between
-k+1 and k+2.
+both fall on the same sample the midpoint is taken first. A sample never
+carries two midpoints, because of the period's floor of one sample (below).
+When the midpoint between k and k+1 falls on the sample of on-time instant
+k+1, the r of that instant is at least P_k / 2, so its own s is at least 1.
 
 Timing detector and loop
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -104,11 +104,12 @@ the on-time instant of symbol k from the integrator I (signed, units of
     P_k = max(1, 2 + (u - ((e_k-8 x kp.mant) >> kp.shift)) x 2^-32)
 
 with e_j = 0 for j < 1 and ``I_-1 = 0``. The floor of one sample keeps
-r - 1 + P_k at or above 0, so a sample never carries two on-time instants.
-Gains at the top of their range can need it, because with ``kp.mant``
-65,535 and shift 0 the proportional term alone moves P_k by up to 2
-samples. ``res.tim_rate`` is the last I_k, the symbol period minus 2 samples
-in units of 2^-32 samples (a symbol-rate error of +100 ppm gives about -859,000).
+r - 1 + P_k at or above 0, so a sample never carries two on-time instants,
+nor two midpoints. Gains at the top of their range can need it, because with
+``kp.mant`` 65,535 and shift 0 the proportional term alone moves P_k by up
+to 2 samples. ``res.tim_rate`` is the last I_k, the symbol period minus 2
+samples in units of 2^-32 samples (a symbol-rate error of +100 ppm gives
+about -859,000).
 
 For raised-cosine pulses with roll-off 0.35 the mean detector gain near lock
 is about 0.6 A^2 / 2^12 per sample of timing error, where A is the symbol
@@ -121,10 +122,8 @@ Flow control
 
 The unit accepts one sample per clock. It holds ``in_link.ready`` low when
 the output buffer could not take the symbols in flight, when an on-time
-instant is due and its period is not yet computed (P_k waits for e_k-8),
-for one clock after a sample that carries two midpoints, because the second
-one is evaluated in that clock, and between bursts until END has been
-sent.
+instant is due and its period is not yet computed (P_k waits for e_k-8), and
+between bursts until END has been sent.
 
 A START can be accepted as soon as the previous END has been sent. Every
 burst starts from the seeded NCO and loop state above, and no detector

@@ -1,13 +1,13 @@
 // Noise windows through the timing loop at its largest proportional gain, included in the
 // environment class
 
-// TIM_KP is 65,535 with shift 0, so noise near full scale moves P_k by up to two samples, and a
-// sample can then carry a midpoint, an on-time instant and the next midpoint. We use R = 2
+// TIM_KP is 65,535 with shift 0, so noise near full scale drives P_k below one sample, where its
+// floor holds it and a midpoint falls on the sample of the next on-time instant. We use R = 2
 // without the halfband, where the CIC's gain of 32 clips the noise, so that most output values
 // sit at the 12-bit rails and jump between them. The front end is held at unity gain, so the
 // exact window and acquisition models give every acquisition field.
 //
-// The test cannot count those samples. The interpolator is specified to 1 LSB, and at this loop
+// The test cannot count the floored periods. The interpolator is specified to 1 LSB, and at this loop
 // gain such a difference moves every later instant, so a model's count is not the unit's. The
 // unit's input link shows only its ready, which the unit also drops for its output buffer and
 // for a period not yet computed.

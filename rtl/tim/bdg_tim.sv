@@ -3,8 +3,7 @@
 // The Gardner detector, gated by the known preamble transitions, feeds a
 // second-order loop whose period for symbol k uses the error of symbol k-8.
 // Periods are computed ahead into a two-entry queue, so the input only waits
-// when an instant is due and its period is not ready yet, or for one clock
-// after a sample that carries two midpoints. The path from an
+// when an instant is due and its period is not ready yet. The path from an
 // on-time instant to the period that uses its error is 15 clocks, which at one
 // sample per clock is just inside the 8-symbol loop delay.
 module bdg_tim
@@ -93,12 +92,8 @@ module bdg_tim
   logic room;
   assign room = (32'(fifo_count) + 32'(inflight)) <= (FIFO_DEPTH - FIFO_RESERVE);
 
-  // Second midpoint of one sample, evaluated in the clock after it
-  logic mid_extra;
-
   logic can_take;
-  assign can_take = (state == RUN) && !end_seen && room && !(ontime_due && period_count == '0)
-      && !mid_extra;
+  assign can_take = (state == RUN) && !end_seen && room && !(ontime_due && period_count == '0);
 
   always_comb begin
     in_link.ready = 1'b0;
@@ -143,18 +138,12 @@ module bdg_tim
   always_comb begin
     fire_mid = 1'b0;
     mu_mid   = mid_pending_mu;
-    if (mid_due || mid_extra) fire_mid = 1'b1;
+    if (mid_due) fire_mid = 1'b1;
     else if (fire_ontime && mid_now) begin
       fire_mid = 1'b1;
       mu_mid   = mid_sum[FRAC_W-1:FRAC_W-16];
     end
   end
-
-  // When the pending midpoint and the midpoint of this sample's own on-time
-  // instant fall on one sample, the engine takes the pending one now and the
-  // other in the next clock, on the tap line shifted by that sample.
-  logic mid_two;
-  assign mid_two = mid_due && fire_ontime && mid_now;
 
   // Tap line: samples n-4 to n-1 before sample n is shifted in
   bdg_sample_t taps[4];
@@ -206,27 +195,15 @@ module bdg_tim
       .out_q    (ontime_q)
   );
 
-  bdg_sample_t mid_taps[4];
-  always_comb begin
-    if (mid_extra) begin
-      mid_taps = taps;
-    end else begin
-      mid_taps[0] = taps[1];
-      mid_taps[1] = taps[2];
-      mid_taps[2] = taps[3];
-      mid_taps[3] = in_sample;
-    end
-  end
-
   bdg_tim_farrow u_mid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (fire_mid),
       .mu       (mu_mid),
-      .tap_old  (mid_taps[0]),
-      .tap_base (mid_taps[1]),
-      .tap_next (mid_taps[2]),
-      .tap_far  (mid_taps[3]),
+      .tap_old  (taps[1]),
+      .tap_base (taps[2]),
+      .tap_next (taps[3]),
+      .tap_far  (in_sample),
       .out_valid(mid_valid),
       .out_i    (mid_i),
       .out_q    (mid_q)
@@ -481,8 +458,8 @@ module bdg_tim
   end
 
   // The period has a floor of one sample, because a shorter one would put two
-  // on-time instants on one sample. The gain terms stay below 2^33, so their
-  // registers sign-extend.
+  // on-time instants, or two midpoints, on one sample. The gain terms stay
+  // below 2^33, so their registers sign-extend.
   logic signed [PERIOD_W+1:0] period_sum;
   assign period_sum = ((PERIOD_W + 2)'(2) << FRAC_W) + (PERIOD_W + 2)'(integrator)
       - (PERIOD_W + 2)'(signed'(head_ki)) - (PERIOD_W + 2)'(signed'(head_kp));
@@ -654,7 +631,6 @@ module bdg_tim
       remainder <= '0;
       mid_wait <= '0;
       mid_pending_mu <= '0;
-      mid_extra <= 1'b0;
     end else begin
       state <= state_next;
 
@@ -663,13 +639,14 @@ module bdg_tim
         end_desc <= in_link.desc;
       end
 
-      mid_extra <= mid_two;
       if (accept) begin
         if (mid_pending) mid_wait <= mid_wait - 3'd1;
         if (fire_ontime) begin
           remainder <= remainder - (NCO_W'(1) << FRAC_W) + NCO_W'(period);
-          if (!mid_now) mid_wait <= 3'(mid_sum[NCO_W-1:FRAC_W]);
-          if (!mid_now || mid_two) mid_pending_mu <= 16'(mid_sum[FRAC_W-1:FRAC_W-16]);
+          if (!mid_now) begin
+            mid_wait <= 3'(mid_sum[NCO_W-1:FRAC_W]);
+            mid_pending_mu <= 16'(mid_sum[FRAC_W-1:FRAC_W-16]);
+          end
         end else begin
           remainder <= remainder - (NCO_W'(1) << FRAC_W);
         end

@@ -22,7 +22,6 @@ bind bdg_tim bdg_tim_chk u_tim_chk (
     .mid_wait      (mid_wait),
     .mid_fire      (fire_mid),
     .mid_due       (mid_due),
-    .mid_extra     (mid_extra),
     .burst_idle    (state == IDLE),
     .burst_start   (state == START_OUT),
     .error_valid   (g6_valid),

@@ -24,7 +24,6 @@ module bdg_tim_chk
     input logic        [ 2:0] mid_wait,
     input logic               mid_fire,
     input logic               mid_due,
-    input logic               mid_extra,
     input logic               burst_idle,
     input logic               burst_start,
     input logic               error_valid,
@@ -98,11 +97,6 @@ module bdg_tim_chk
   assert property (@(posedge clk) disable iff (!rst_n) ontime_fire |-> mid_owed == '0 || mid_due);
   a_mid_due_owed :
   assert property (@(posedge clk) disable iff (!rst_n) mid_due |-> mid_owed == 2'd1 && mid_fire);
-
-  // The second midpoint of a sample takes the clock after it, with the input held
-  a_mid_extra :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mid_extra |-> mid_fire && !in_ready && !ontime_fire && mid_owed == 2'd1);
 
   // Loop state at START
   a_seeded_start :
