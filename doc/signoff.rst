@@ -1789,11 +1789,11 @@ out on commit ``f0a8a32``, and the other five on ``b42047b``, which adds the
 descriptor output change. Only the timing, carrier and demapper units differ
 between the two. ``bdg_ctl`` was laid out again on ``870aa9c``, ``bdg_dma``
 on ``aa10299`` and ``bdg_llr`` on ``6131536``, which hold those three
-changes. ``bdg_fe`` was laid out again on ``c901618`` and ``bdg_cmb`` and
-``bdg_tim`` on ``4aadc9c``, which hold the AGC's clamp of a negative sum and
-its restart rule, the combiner's seven-bit model epoch, and the timing
-unit's second midpoint of a sample and period floor. The RTL of every unit
-on main is that of its last row below.
+changes. ``bdg_fe`` was laid out again on ``c901618``, ``bdg_cmb`` on
+``4aadc9c`` and ``bdg_tim`` on ``f7d2ff8``, which hold the AGC's clamp of a
+negative sum and its restart rule, the combiner's seven-bit count of model
+loads, and the timing unit's period floor of one sample. The RTL of every
+unit on main is that of its last row below.
 The capture unit's second layout ran on RTL that main does not hold
 (described below).
 
@@ -1931,11 +1931,11 @@ equiv``.
      - no violation, every net routed
      - passed
      - equivalent, proof 12 s (17 s in all)
-   * - ``bdg_tim``, on ``4aadc9c``
+   * - ``bdg_tim``, on ``f7d2ff8``
      - full
-     - 38,361
-     - +132.6 / +186.7 ps
-     - +31.3 / +18.8 ps
+     - 37,066
+     - +130.7 / +185.8 ps
+     - +36.2 / +23.3 ps
      - no violation, every net routed
      - passed
      - equivalent, proof 19 s (23 s in all)
@@ -2006,8 +2006,8 @@ path. In ``bdg_ctl``, ``bdg_fe``, ``bdg_acq``, ``bdg_out``, ``bdg_dma``,
      - feedthrough ``rec.beats[3]`` to ``rec.ready``
      - +31.0 ps
    * - ``bdg_tim``
-     - feedthrough ``rst_n`` to ``out_link.valid``
-     - +132.6 ps
+     - feedthrough ``rst_n`` to ``out_link.desc_valid``
+     - +130.7 ps
    * - ``bdg_pll``
      - feedthrough ``rst_n`` to ``out_link.valid``
      - +67.9 ps
@@ -2169,10 +2169,10 @@ and the worst port hold, against the unit's figure in the constraints:
      - +44.6 ps (``rec.data[56]`` to a write data pin of a RAM macro)
    * - ``bdg_tim``
      - 80 ps
-     - 82.8 to 91.8 ps
-     - 93.1 to 104.2 / 156.4 to 164.9 ps
-     - +22.6 ps (``start_desc[650]`` to ``out_link.desc[650]``)
-     - +44.4 ps (``rst_n`` to ``in_link.desc_ready``)
+     - 86.0 to 93.9 ps
+     - 98.7 to 108.3 / 160.4 to 167.2 ps
+     - +26.3 ps (``start_desc[436]`` to ``out_link.desc[436]``)
+     - +45.4 ps (``rst_n`` to ``out_link.valid``)
    * - ``bdg_pll``
      - 80 ps
      - 91.5 to 96.9 ps
@@ -2188,8 +2188,8 @@ and the worst port hold, against the unit's figure in the constraints:
 
 The rows of ``bdg_ctl``, ``bdg_llr`` and ``bdg_dma`` are those of their
 latest layouts, and those of ``bdg_fe``, ``bdg_cmb`` and ``bdg_tim`` are
-those of their layouts on ``c901618`` and ``4aadc9c``. The earliest
-flip-flop of ``bdg_cap`` lies 52.7 ps below its figure in the first layout
+those of their layouts on ``c901618``, ``4aadc9c`` and ``f7d2ff8``. The
+earliest flip-flop of ``bdg_cap`` lies 52.7 ps below its figure in the first layout
 and 25.8 ps in the second, that of ``bdg_ldp`` 16.9 ps, that of ``bdg_fe``
 7.7 ps, and that of ``bdg_out`` 0.8 ps below the default of 80 ps. If a
 neighbour's tree is like the unit's own, its minimum input delays are
@@ -2198,7 +2198,7 @@ the output unit keep +43.2 ps, +19.5 ps and +33.8 ps of hold slack at BC,
 well above it, but the worst input of the capture unit's first layout keeps
 only +29.7 ps. The margin is not part of the figures (see
 ``pnr_insertion_delay_drift``). In the other units the figure lies below the
-earliest flip-flop, by 2.8 ps in ``bdg_tim``, 18.0 ps in ``bdg_llr`` and up
+earliest flip-flop, by 6.0 ps in ``bdg_tim``, 18.0 ps in ``bdg_llr`` and up
 to 54.5 ps in ``bdg_acq``.
 
 From synthesis to the timing check the layouts took from 1 min 39 s
@@ -2245,7 +2245,7 @@ the other units are. The path report stays a miss
 (``synth_full_path_report``), in the combiner alone, among paths that sit
 near zero and move by tens of picoseconds between runs (-58.7 ps on nine
 endpoints on ``b42047b``, -46.1 ps on 14 on ``b261f42``). Of the combiner's
-RTL only the width of its model epoch changed since ``b261f42``, and the
+RTL only the width of its count of model loads changed since ``b261f42``, and the
 worst paths lie elsewhere. OpenSTA meets the clock, and so does the
 combiner's own layout.
 
