@@ -2208,7 +2208,7 @@ at a load of up to 27 on eight cores.
 Full synthesis and netlist checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The full design was synthesized, and its netlist simulated, on ``f35ceb7``,
+The full design was synthesized, and its netlist simulated, on ``f7d2ff8``,
 whose RTL is that of main with every change above:
 
 .. list-table::
@@ -2218,22 +2218,21 @@ whose RTL is that of main with every change above:
    * - Run
      - Result
    * - ``make synth``
-     - 685,726 cells, 147,669 registers, 637,209 um². Path report -75.4 ps
-       (total -2,279.4 ps), on 86 endpoints, all in the combiner: the back
-       end's block stage shifter (``u_cmb/u_be.u_block.shifted[33]`` from
-       ``op[0]``, and most of the others), the input side's model products
-       (``negated_low_middle[1][31]`` -49.0 ps), its Farrow filter
-       (``u_farrow_q.h1[20]`` -48.0 ps), the sub-block CORDIC
-       (``u_be.u_sub.u_cordic_a.x[30]`` -30.6 ps) and the correlator
-       products (``u_be.u_corr.products[0][22]`` -25.4 ps). The synthesis
-       estimate of the layout meets the clock with 66 ps to spare. OpenSTA
-       +339.1 ps, no negative slack, with the worst port paths +339.1 ps from
-       ``rst_n`` to the combiner's ``u_in.tau_clamped[31]``, +720.0 ps from a
-       register to an output and +362.9 ps from ``rst_n`` to
-       ``s_axis_iq_b_tready`` through the top. 3.7 min with OpenSTA, three
-       threads
+     - 685,972 cells, 147,254 registers, 637,057 um². Path report -85.4 ps
+       (total -1,051.8 ps), on 38 endpoints, 37 of them in the combiner:
+       the back end's correlator products
+       (``u_cmb/u_be.u_corr.products[3][22]`` from ``slot[1]``), the input
+       side's rotator (``u_rotator.fine_sin[35]`` -83.8 ps), its model
+       products (``negated_low_middle[0][31]`` -59.9 ps), its Farrow filters
+       and the sub-block CORDIC (``u_be.u_sub.u_cordic_a.y[30]`` -41.1 ps).
+       The other is in the carrier unit (``u_pll/u_group.metric_i[3][28]``,
+       -4.0 ps). The synthesis estimate of the layout meets the clock with
+       60 ps to spare. OpenSTA +364.3 ps, no negative slack, with the worst
+       port paths +377.3 ps from ``rst_n`` to the combiner's
+       ``u_in.tau_clamped[31]``, +690.6 ps from a register to an output and
+       +364.3 ps from ``rst_n`` to ``s_axis_iq_b_tready`` through the top
    * - ``make gates``
-     - passed. The same netlist as ``make synth`` (685,726 cells). The
+     - passed. The same netlist as ``make synth`` (685,972 cells). The
        reset check from X passed (640 checks, all ten control outputs
        known), and ``top_smoke`` passed on the netlist (81 checks)
    * - ``make gates-sim GATES_TEST=<test>`` on that netlist
@@ -2242,11 +2241,13 @@ whose RTL is that of main with every change above:
 
 The combiner is kept as a module of its own in full-design synthesis, as
 the other units are. The path report stays a miss
-(``synth_full_path_report``), in the combiner alone, among paths that sit
-near zero and move by tens of picoseconds between runs (-58.7 ps on nine
-endpoints on ``b42047b``, -46.1 ps on 14 on ``b261f42``). Of the combiner's
-RTL only the width of its count of model loads changed since ``b261f42``, and the
-worst paths lie elsewhere. OpenSTA meets the clock, and so does the
+(``synth_full_path_report``), among paths that sit near zero and move by
+tens of picoseconds between runs (-58.7 ps on nine endpoints on
+``b42047b``, -46.1 ps on 14 on ``b261f42``, and -75.4 ps on 86 endpoints
+of the combiner's block stage and input side on ``f35ceb7``, whose RTL
+differs from ``f7d2ff8`` in the timing unit alone). Of the combiner's RTL
+only the width of its count of model loads changed since ``b261f42``, and
+the worst paths lie elsewhere. OpenSTA meets the clock, and so does the
 combiner's own layout.
 
 Not run in this round:

@@ -181,7 +181,7 @@ conditions and history of each row.
 | Combining end to end | A, B and combined bursts interleaved at two rates, PM included, exact records; enable and disable in a window; resets; alignment errors; noise-only B and relock; both ports at 200 Msps | the `top_cmb_*` tests pass, except the 50 to 1 Msym/s case on the bursts the simulator draws (known issue `top_cmb_two_rates`) | `make test` |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2, k = 1,024, rate 1/2 | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
 | Coverage | 90% of lines and branches, the test plan's cover points | 99.1% of lines, 98.7% of branches (the combiner 99.0% and 98.8%), 89 of 89 cover points | `make coverage` |
-| Clock | 425 MHz at the slow corner | OpenSTA +339.1 ps; synthesis path report -75.4 ps on 86 endpoints of the combiner, -34.7 ps at best after two attempts (known issue `synth_full_path_report`) | `make synth` |
+| Clock | 425 MHz at the slow corner | OpenSTA +364.3 ps; synthesis path report -85.4 ps on 38 endpoints, all but one in the combiner, -34.7 ps at best after two attempts (known issue `synth_full_path_report`) | `make synth` |
 | Layout | every net routed, no violation, no negative setup or hold slack at WC and BC | under port budgets that add up to the period, every unit passes but two, each missed after two attempts: `cap` (setup at WC -3.1 ps and hold at BC -1.6 ps at best, known issues `pnr_cap_job_desc_setup` and `pnr_cap_hold_outputs`) and `llr` (setup at WC -285.2 ps on its bank read data, `pnr_llr_setup_outputs`); `cmb`, `ctl`, `acq` and `ldp` at reduced size; the top not laid out | `make pnr`, `make pnr-arrival` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a test and leaves reset from X | every unit's latest layout proved equal to its RTL; reset check (640 checks), `top_smoke` (81 checks) and the AGC and midpoint tests `top_fe_agc_floor`, `top_fe_agc_restart` and `top_tim_midpoint_three` on this RTL's synthesized netlist | `make equiv`, `make gates`, `make gates-sim` |
 | Formal | the invariants proved at small sizes | proved, three unbounded and the rest bounded at 16 to 27 clocks, and the combiner's delay line (every A read and four-tap B read served from written words) unbounded at a 16-sample line; all 12 planted faults caught | `make formal` |
