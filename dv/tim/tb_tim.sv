@@ -266,6 +266,10 @@ module tb_tim;
   longint model_raw_period[$];
   int model_unfloored_three[$];
 
+  // On-time symbols whose period before the floor would put the next on-time
+  // instant on their own sample: 0 <= r + P < 1
+  int model_unfloored_two[$];
+
   // Every detector output so far is the one the design must compute, so the
   // NCO and the integrator match the design's exactly
   bit model_timing_exact;
@@ -452,6 +456,7 @@ module tb_tim;
     model_three.delete();
     model_raw_period.delete();
     model_unfloored_three.delete();
+    model_unfloored_two.delete();
     model_wrapped = 1'b0;
     // Midpoint before symbol 0 is never used
     m_i.push_back(0);
@@ -544,6 +549,7 @@ module tb_tim;
 
         // Floor of one sample
         model_raw_period.push_back(period);
+        if (r + period >= 0 && r + period < ONE) model_unfloored_two.push_back(k);
         if (period < ONE) period = ONE;
 
         // Midpoint to the next symbol, floor(s) samples after this one.
@@ -998,12 +1004,20 @@ module tb_tim;
     return 1'b0;
   endfunction
 
+  // Late errors at k and k+1 give a case at k+9, or with two_on_time at k+8
+  // and k+9
+  function automatic bit case_found(int k, bit two_on_time);
+    if (two_on_time)
+      return found_in(model_unfloored_two, k + 8) && found_in(model_unfloored_two, k + 9);
+    return found_in(model_unfloored_three, k + 9);
+  endfunction
+
   // Full-scale samples from the on-time instant of symbol k-1 on. With r near
   // 1 one of the first three shapes drives e_k and e_k+1 past the detector's
   // positive clamp, and one of the last three drives e_k to e_k+2 past the
   // negative clamp, which makes them exact. The symbols around them have zero
   // taps or gated errors.
-  function automatic bit place_kick(int k, int sign, bit want_case);
+  function automatic bit place_kick(int k, int sign, bit want_case, bit two_on_time);
     int kick[6][8] = '{
         '{-1, 1, 1, -1, -1, -1, 0, 0},
         '{-1, -1, 1, 1, -1, -1, 0, 0},
@@ -1014,7 +1028,7 @@ module tb_tim;
     };
     int errors = (sign > 0) ? 2 : 3;
     int first_shape = (sign > 0) ? 0 : 3;
-    int limit = 2 * k + 60;
+    int limit = 3 * k + 60;
     int base;
     bit found;
     run_model(1'b0, limit);
@@ -1027,7 +1041,7 @@ module tb_tim;
       run_model(1'b0, limit);
       found = 1'b1;
       for (int j = k; j < k + errors; j++) if (model_error[j] != sign * 131071) found = 1'b0;
-      if (want_case) found = found && found_in(model_unfloored_three, k + 9);
+      if (want_case) found = found && case_found(k, two_on_time);
       if (found && model_timing_exact && !model_wrapped) return 1'b1;
     end
     for (int i = 0; i < 8; i++) begin
@@ -1039,10 +1053,10 @@ module tb_tim;
 
   // Small samples on the I rail around the instants of symbols k + 8 to
   // k + 10 make e_k+9 and e_k+10 nonzero, of one sign, and still exact
-  function automatic bit place_ramp(int k);
+  function automatic bit place_ramp(int k, bit two_on_time);
     int ramp[3][6] = '{'{2, 0, -3, 2, -1, -2}, '{3, 0, 3, -2, 1, 2}, '{3, 0, -3, 2, -1, -1}};
     int scales[6] = '{40, 36, 44, 32, 48, 28};
-    int limit = 2 * k + 60;
+    int limit = 3 * k + 60;
     int base = model_sample[k+8] - 3;
     longint first, second;
     bit found;
@@ -1053,8 +1067,7 @@ module tb_tim;
       first  = model_error[k+9];
       second = model_error[k+10];
       found  = (first >= 8 && second >= 8) || (first <= -8 && second <= -8);
-      if (found && found_in(model_unfloored_three, k + 9) && model_timing_exact && !model_wrapped)
-        return 1'b1;
+      if (found && case_found(k, two_on_time) && model_timing_exact && !model_wrapped) return 1'b1;
     end
     for (int i = 0; i < 6; i++) in_i[base+i] = 0;
     return 1'b0;
@@ -1068,7 +1081,13 @@ module tb_tim;
   // three periods by 4/3 and so also keep the fraction. Pairs and triples
   // alternate to hold the integrator near 0, so r stays close to its start of
   // 15/16, where the full-scale shapes saturate.
-  task automatic midpoint_three_case(string label, int cases_wanted);
+  //
+  // With two_on_time the caller sets kp to 65535, so a saturated error moves P
+  // by 2 - 4.6e-5 samples. The pair then takes P_k+8 and P_k+9 to within a
+  // few 1e-4 of 0 before the floor, which at r near 15/16 would put on-time
+  // k+9 and k+10 on the samples of k+8 and k+9. The fraction of r is kept as
+  // before, but every triple adds 6 samples where a pair takes away 2.
+  task automatic floor_case(string label, int cases_wanted, bit two_on_time);
     localparam int SEARCH_LEN = 4000;
     bit bits[$];
     logic [23:0] lfsr = cfg_value.pre_seed;
@@ -1076,6 +1095,7 @@ module tb_tim;
     int cases = 0;
     int balance = 0;
     int fed = 0;
+    int tail;
     int k;
 
     index_frac = 240;
@@ -1091,17 +1111,17 @@ module tb_tim;
       if (balance >= 0) begin
         while (k < SEARCH_LEN - 40 && !case_bits(bits, k)) k++;
         if (k >= SEARCH_LEN - 40) break;
-        if (!place_kick(k, 1, 1'b1)) begin
+        if (!place_kick(k, 1, 1'b1, two_on_time)) begin
           cursor = k + 1;
           continue;
         end
-        void'(place_ramp(k));
+        void'(place_ramp(k, two_on_time));
         cases++;
         balance -= 2;
       end else begin
         while (k < SEARCH_LEN - 40 && !triple_bits(bits, k)) k++;
         if (k >= SEARCH_LEN - 40) break;
-        if (!place_kick(k, -1, 1'b0)) begin
+        if (!place_kick(k, -1, 1'b0, two_on_time)) begin
           cursor = k + 1;
           continue;
         end
@@ -1111,22 +1131,45 @@ module tb_tim;
     end
 
     // Zero input to the end, with the preamble ending inside it
-    while (in_i.size() > 2 * cursor + 40) begin
+    tail = 2 * cursor + 40;
+    run_model(1'b0, 3 * cursor + 60);
+    if (model_sample.size() > cursor && model_sample[cursor] + 40 > tail)
+      tail = model_sample[cursor] + 40;
+    while (in_i.size() > tail) begin
       void'(in_i.pop_back());
       void'(in_q.pop_back());
     end
     start_desc.prof.acq.preamble_len = 14'(cursor);
     run_model();
-    foreach (model_unfloored_three[j]) begin
-      k = model_unfloored_three[j];
-      if (model_error[k] != 0 && model_error[k+1] != 0) fed++;
+
+    if (two_on_time) begin
+      // The instant that would share the sample reaches the loop
+      foreach (model_unfloored_two[j]) begin
+        k = model_unfloored_two[j];
+        if (model_error[k+1] != 0) fed++;
+      end
+      $display("%s: %0d cases, %0d with the next on-time instant in the loop", label,
+               model_unfloored_two.size(), fed);
+      check(model_unfloored_two.size() >= 20, $sformatf(
+            "%s: %0d cases, wanted at least 20", label, model_unfloored_two.size()));
+      check(fed >= 20, $sformatf(
+            "%s: %0d cases whose next on-time instant reaches the loop, wanted at least 20",
+            label,
+            fed
+            ));
+    end else begin
+      foreach (model_unfloored_three[j]) begin
+        k = model_unfloored_three[j];
+        if (model_error[k] != 0 && model_error[k+1] != 0) fed++;
+      end
+      $display(
+          "%s: %0d cases, %0d with both midpoints in the loop, %0d samples with three instants",
+          label, model_unfloored_three.size(), fed, model_three.size());
+      check(model_unfloored_three.size() >= 20, $sformatf(
+            "%s: %0d cases, wanted at least 20", label, model_unfloored_three.size()));
+      check(fed >= 20, $sformatf(
+            "%s: %0d cases whose two midpoints reach the loop, wanted at least 20", label, fed));
     end
-    $display("%s: %0d cases, %0d with both midpoints in the loop, %0d samples with three instants",
-             label, model_unfloored_three.size(), fed, model_three.size());
-    check(model_unfloored_three.size() >= 20, $sformatf(
-          "%s: %0d cases, wanted at least 20", label, model_unfloored_three.size()));
-    check(fed >= 20, $sformatf(
-          "%s: %0d cases whose two midpoints reach the loop, wanted at least 20", label, fed));
     check(model_timing_exact && !model_wrapped && model_rate_tol == 0, $sformatf(
           "%s: the model's timing is not exact (tolerance %0d)", label, model_rate_tol));
 
@@ -1333,7 +1376,7 @@ module tb_tim;
       "midpoint_three": begin
         start_desc.prof.tim.kp = '{mant: 16'd43691, shift: 6'd0};
         start_desc.prof.tim.ki = '{mant: 16'd1, shift: 6'd0};
-        midpoint_three_case("three instants", 30);
+        floor_case("three instants", 30, 1'b0);
         repeat (20) drive_tick();
 
         // Same burst with input gaps and output backpressure
@@ -1343,6 +1386,20 @@ module tb_tim;
         mid_seen_q.delete();
         run_against_model("three instants, gaps");
         check_midpoints("three instants, gaps");
+      end
+      "period_floor": begin
+        start_desc.prof.tim.kp = '{mant: 16'd65535, shift: 6'd0};
+        start_desc.prof.tim.ki = '{mant: 16'd1, shift: 6'd0};
+        floor_case("two on-time instants", 20, 1'b1);
+        repeat (20) drive_tick();
+
+        // Same burst with input gaps and output backpressure
+        valid_pct = 70;
+        ready_pct = 50;
+        mid_seen_i.delete();
+        mid_seen_q.delete();
+        run_against_model("two on-time instants, gaps");
+        check_midpoints("two on-time instants, gaps");
       end
       "queue": begin
         // Output backpressure holds several loop errors at once
