@@ -137,12 +137,12 @@ may fail only under the simulator that its line there names
 (`top_cmb_two_rates[sim]`), or under both where the line names none.
 `tools/README.rst` says which tool runs each step.
 
-On a clean clone of `a0bc45d` with an empty home folder, on eight cores with
-nothing else running, `bash .ci/run` passed in 1,480 s (24.7 min) and used
-185.4 CPU-minutes in its steps: test 1,412 s and 140.0 CPU-minutes (595 runs
-passed, none failed, 4 failed as listed; 44.7 of the CPU-minutes in 27
-Verilator builds), then coverage 22 s, in one lane; lint 14 s, elab 1 s,
-formal 1,172 s (32.4 CPU-minutes) and mutants 283 s (12.2 CPU-minutes) in the
+On a clean clone of `5e6d371` with an empty home folder, on eight cores with
+nothing else running, `bash .ci/run` passed in 1,403 s (23.4 min) and used
+178.4 CPU-minutes in its steps: test 1,369 s and 136.7 CPU-minutes (611 runs
+passed, none failed, 4 failed as listed; 44.2 of the CPU-minutes in 27
+Verilator builds), then coverage 21 s, in one lane; lint 26 s, elab 1 s,
+formal 1,079 s (29.0 CPU-minutes) and mutants 294 s (11.8 CPU-minutes) in the
 other. This is within 30 minutes but over the CI budget of 150 CPU-minutes
 (known issue `ci_budget_combining`).
 `make test-targets-other` on `c890d2d` ran the other simulator's 27 runs in
@@ -180,7 +180,7 @@ conditions and history of each row.
 | Combiner tracking | tau crossing zero at the largest delay rate and a changing fringe rate over 1e5 symbols, no slip | worst 10% segment -0.37 dB, no slip | `make test` (`cmb_tracking_target`) |
 | Combining end to end | A, B and combined bursts interleaved at two rates, PM included, exact records; enable and disable in a window; resets; alignment errors; noise-only B and relock; both ports at 200 Msps | the `top_cmb_*` tests pass, except the 50 to 1 Msym/s case on the bursts the simulator draws (known issue `top_cmb_two_rates`) | `make test` |
 | Decoder | within 0.25 dB of the floating-point decoder at FER 1e-2, k = 1,024, rate 1/2 | 0.154 dB | `make test` (`theory_ldpc_fer`, `ldp_fer_target`) |
-| Coverage | 90% of lines and branches, the test plan's cover points | 99.1% of lines, 98.7% of branches (the combiner 99.0% and 98.8%), 89 of 89 cover points | `make coverage` |
+| Coverage | 90% of lines and branches, the test plan's cover points | 99.2% of lines, 98.8% of branches (the combiner 99.0% and 98.8%), 89 of 89 cover points | `make coverage` |
 | Clock | 425 MHz at the slow corner | OpenSTA +364.3 ps; synthesis path report -85.4 ps on 38 endpoints, all but one in the combiner, -34.7 ps at best after two attempts (known issue `synth_full_path_report`) | `make synth` |
 | Layout | every net routed, no violation, no negative setup or hold slack at WC and BC | under port budgets that add up to the period, every unit passes but two, each missed after two attempts: `cap` (setup at WC -3.1 ps and hold at BC -1.6 ps at best, known issues `pnr_cap_job_desc_setup` and `pnr_cap_hold_outputs`) and `llr` (setup at WC -285.2 ps on its bank read data, `pnr_llr_setup_outputs`); `cmb`, `ctl`, `acq` and `ldp` at reduced size; the top not laid out | `make pnr`, `make pnr-arrival` |
 | Netlist checks | routed netlists equal to RTL; synthesized top passes a test and leaves reset from X | every unit's latest layout proved equal to its RTL; reset check (640 checks), `top_smoke` (81 checks) and the AGC and midpoint tests `top_fe_agc_floor`, `top_fe_agc_restart` and `top_tim_midpoint_three` on this RTL's synthesized netlist | `make equiv`, `make gates`, `make gates-sim` |
